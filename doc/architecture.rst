@@ -1,0 +1,467 @@
+==============================
+Antequera-SF Microarchitecture
+==============================
+
+.. This file holds the binding unit boundaries. Section 1 is expanded with
+   the block diagram, budgets and unit descriptions.
+
+1 Overview
+==========
+
+Antequera-SF is a dual-plane cell switch on one 80 MHz clock. Packets enter
+on 128-bit AXI4-Stream ports, are cut into 80-byte cells (a 16-byte header
+and 64 bytes of payload, five beats), reserved by a cyclic-reservation-interval
+scheduler against egress credits, carried over two baseline planes of
+buffered 2x2 elements, resequenced and reassembled at the egress, and
+scheduled out. Every internal cell link moves at most one cell per slot of
+five cycles.
+
+2 Global conventions
+====================
+
+2.1 Clock, reset and slot counter
+---------------------------------
+
+Every unit runs on ``clk`` and takes the internal synchronous reset ``rst``
+(active high). ``atq_slot`` drives the slot counter shared by every unit.
+
+.. list-table:: Slot counter signals
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``slot_phase``
+     - 3
+     - Cycle within the slot, 0 to 4. Phase 0 is the first cycle after reset.
+   * - ``slot_start``
+     - 1
+     - High when ``slot_phase`` is 0.
+   * - ``slot_count``
+     - 16
+     - Slot number, incremented at phase 0, wraps modulo 2^16. Zero in the
+       first slot after reset.
+
+2.2 Port vectors
+----------------
+
+Verilog-2005 has no port arrays, so a per-port signal of width W over N ports
+is a flat vector of N*W bits, and port k occupies bits ``[k*W +: W]``. Both
+planes of a per-plane signal are packed the same way, plane 0 in the low bits.
+A VOQ index is ``{class[1:0], egress[3:0]}``, six bits, for every build.
+
+2.3 Fabric cell link
+--------------------
+
+Every link between ``atq_dc``, the switch elements and the plane outlets
+carries one cell per slot at most. The header is beat 0 at phase 0 and payload
+beat k is sent at phase k.
+
+.. list-table:: Fabric link
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``*_valid``
+     - 1
+     - down
+     - High on the five cycles of a cell, phases 0 to 4.
+   * - ``*_data``
+     - 128
+     - down
+     - Header at phase 0, payload bytes 16(k-1) to 16k-1 at phase k.
+   * - ``*_sb``
+     - 22
+     - down
+     - SECDED sideband codeword, held for all five beats.
+   * - ``*_credit``
+     - 1
+     - up
+     - One-cycle pulse when the receiving queue frees a place. The sender
+       holds a counter per link that starts at 4 (``ATQ_SE_QUEUE_DEPTH``)
+       and sends only while it is above zero. Plane outlets have no credit.
+
+2.4 SECDED code
+---------------
+
+``atq_secded_enc`` and ``atq_secded_dec`` implement an extended Hamming code
+for a data width D. The codeword is ``{parity, check[C-1:0], data[D-1:0]}``.
+Data bit d is given Hamming position ``pos(d)``, the (d+1)-th integer of 3, 5,
+6, 7, 9, 10, ... that is not a power of two. Check bit j is the XOR of the
+data bits whose position has bit j set. The overall parity bit is the XOR of
+every other codeword bit. The decoder corrects one flipped bit anywhere in the
+codeword and flags two as uncorrectable.
+
+.. list-table:: SECDED widths in use
+   :header-rows: 1
+
+   * - Use
+     - D
+     - C
+     - Codeword
+   * - Fabric sideband
+     - 16
+     - 5
+     - 22
+   * - RAM word
+     - 64
+     - 7
+     - 72
+
+2.5 CRC-32
+----------
+
+The cell CRC is CRC-32/ISO-HDLC (the Ethernet and zlib CRC: reflected
+polynomial 0xEDB88320, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF) over
+the 80 bytes of the cell in order, with the CRC field (header bytes 12 to 15)
+taken as zero. Byte k of beat b is ``data[8k+7:8k]`` and is cell byte
+16b + k. The CRC is stored in header bits 127:96 as the plain 32-bit value.
+``atq_crc32_step`` advances the CRC over one 128-bit beat per cycle.
+
+3 Unit boundaries
+=================
+
+3.1 atq_ing to atq_rsv (per ingress)
+------------------------------------
+
+.. list-table:: VOQ status and grants
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``voq_pending``
+     - 64
+     - ing to rsv
+     - The VOQ holds at least one admitted cell that has not been granted.
+   * - ``voq_head_last``
+     - 64
+     - ing to rsv
+     - The oldest ungranted cell of the VOQ is the last cell of its packet.
+       Valid while ``voq_pending`` is set.
+   * - ``grant_valid``
+     - 1
+     - rsv to ing
+     - One cell of ``grant_voq`` is granted. At most one per cycle and at
+       most two per slot, at phases 1 and 3.
+   * - ``grant_voq``
+     - 6
+     - rsv to ing
+     - The granted VOQ. It always has ``voq_pending`` set.
+
+``voq_pending`` and ``voq_head_last`` reflect a grant seen at cycle c from
+cycle c+2 on, so the second pick of a slot and the first pick of the next see
+the VOQ after the previous grant. An admission may set ``voq_pending`` at any
+cycle.
+
+3.2 atq_rsv to atq_dc (per ingress)
+-----------------------------------
+
+``atq_rsv`` keeps the send schedule, one entry per target slot, each holding
+the VOQs of up to two granted cells in grant order. It offers the oldest
+entry whose target slot has begun and that holds cells. ``atq_dc`` pops it.
+
+.. list-table:: Send schedule
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``sched_valid``
+     - 1
+     - rsv to dc
+     - A due entry is offered.
+   * - ``sched_two``
+     - 1
+     - rsv to dc
+     - The entry holds two cells. Otherwise it holds one.
+   * - ``sched_voq_a``
+     - 6
+     - rsv to dc
+     - VOQ of the first cell.
+   * - ``sched_voq_b``
+     - 6
+     - rsv to dc
+     - VOQ of the second cell, valid with ``sched_two``.
+   * - ``sched_pop``
+     - 1
+     - dc to rsv
+     - The offered entry is taken. The next entry may be offered from the
+       following cycle.
+
+An entry whose target slot is s becomes due at phase 0 of slot s. ``atq_dc``
+sends its cells from phase 0 of slot s+2 on, which gives the pipeline delay
+D = 3 slots between the grant slot t and the send slot t + CRI + D.
+
+3.3 atq_dc to atq_ing (per port)
+--------------------------------
+
+.. list-table:: Cell fetch
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``fetch_valid``
+     - 1
+     - dc to ing
+     - Fetch and free the oldest unsent cell of ``fetch_voq``. At most one
+       fetch per two cycles. The VOQ always holds a granted unsent cell.
+   * - ``fetch_voq``
+     - 6
+     - dc to ing
+     - VOQ to fetch from.
+   * - ``cell_valid``
+     - 1
+     - ing to dc
+     - Fetch answer, in request order, four cycles after the fetch.
+   * - ``cell_payload``
+     - 512
+     - ing to dc
+     - Payload bytes 0 to 63, byte k in bits ``[8k+7:8k]``, corrected.
+   * - ``cell_first``, ``cell_last``
+     - 1, 1
+     - ing to dc
+     - Cell position flags.
+   * - ``cell_index``
+     - 5
+     - ing to dc
+     - Cell number within its packet, 0 to 23.
+   * - ``cell_bytes``
+     - 7
+     - ing to dc
+     - Payload bytes in this cell, 1 to 64.
+   * - ``cell_pkt_len``
+     - 11
+     - ing to dc
+     - Packet length in bytes, 1 to 1536.
+   * - ``cell_error``
+     - 1
+     - ing to dc
+     - An uncorrectable RAM error was seen in this cell.
+
+3.4 atq_dc to the planes (per port and plane)
+---------------------------------------------
+
+Each ingress drives inlet k of both planes with a fabric link (2.3). The
+credit counter of each inlet tells ``atq_dc`` the first-stage queue length.
+
+3.5 Plane outlets to atq_pmon and atq_rsq
+-----------------------------------------
+
+Outlet k of each plane is a fabric link without credit. ``atq_pmon`` and
+``atq_rsq`` of egress k both watch the two outlet links of k. ``atq_pmon``
+answers every cell one cycle after its last beat, that is at phase 0 of the
+next slot.
+
+.. list-table:: Outlet verdict, per outlet link
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``chk_valid``
+     - 1
+     - pmon to rsq
+     - Verdict for the cell that ended in the previous cycle.
+   * - ``chk_crc_ok``
+     - 1
+     - pmon to rsq
+     - The CRC-32 over the cell matches the header CRC field.
+   * - ``chk_sb_ok``
+     - 1
+     - pmon to rsq
+     - The sideband decodes with no uncorrectable error and its corrected
+       fields agree with the header (destination, source, class, paired
+       flag, pair index, protected flag).
+   * - ``chk_sb_id``
+     - 16
+     - pmon to rsq
+     - The corrected sideband data, for the identity of a failed cell.
+   * - ``chk_sb_unc``
+     - 1
+     - pmon to rsq
+     - The sideband was uncorrectable.
+
+A cell is good when both ``chk_crc_ok`` and ``chk_sb_ok`` are set. A failed
+cell takes its identity from the header when ``chk_crc_ok`` is set, from the
+sideband when only the sideband decoded, and is unknown otherwise.
+
+3.6 atq_rsq to atq_rasm (per egress)
+------------------------------------
+
+.. list-table:: Release stream
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``rel_valid``
+     - 1
+     - rsq to rasm
+     - A cell is released in flow order. At most one per cycle, never
+       back-pressured.
+   * - ``rel_addr``
+     - 10
+     - rsq to rasm
+     - Egress RAM address of the cell.
+   * - ``rel_src``, ``rel_class``
+     - 4, 2
+     - rsq to rasm
+     - Flow of the cell.
+   * - ``rel_first``, ``rel_last``, ``rel_index``, ``rel_bytes``,
+       ``rel_pkt_len``
+     - 1, 1, 5, 7, 11
+     - rsq to rasm
+     - Header fields of the cell.
+   * - ``gap_valid``
+     - 1
+     - rsq to rasm
+     - A gap was declared in flow (``gap_src``, ``gap_class``). The open
+       packet of that flow is discarded before any later release of the flow.
+   * - ``gap_src``, ``gap_class``
+     - 4, 2
+     - rsq to rasm
+     - Flow of the gap.
+
+3.7 Egress RAM access (per egress)
+----------------------------------
+
+``atq_rsq`` owns the egress cell RAM and its free list. ``atq_rasm`` reads
+cells for transmission and returns addresses.
+
+.. list-table:: Egress RAM read and free
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``rd_req``
+     - 1
+     - rasm to rsq
+     - Read the cell at ``rd_addr``. At most one per four cycles.
+   * - ``rd_addr``
+     - 10
+     - rasm to rsq
+     - Cell address.
+   * - ``rd_valid``
+     - 1
+     - rsq to rasm
+     - Read answer, in order, at most four cycles after the request.
+   * - ``rd_cell``
+     - 640
+     - rsq to rasm
+     - The whole cell after SECDED correction, header in bits 127:0.
+   * - ``rd_unc``
+     - 1
+     - rsq to rasm
+     - An uncorrectable RAM error was seen.
+   * - ``free_valid``
+     - 1
+     - rasm to rsq
+     - Return ``free_addr`` to the free list. At most one per cycle.
+   * - ``free_addr``
+     - 10
+     - rasm to rsq
+     - Address to free.
+
+3.8 Credit return to atq_rsv (per egress)
+-----------------------------------------
+
+Each egress returns credits on one port. ``atq_egs`` merges the returns of
+``atq_rsq`` (failed, late, eliminated and flushed cells), ``atq_rasm``
+(discarded packets) and its own (cells sent).
+
+.. list-table:: Credit return
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``credit_valid``
+     - 1
+     - egress to rsv
+     - Return ``credit_count`` credits to ingress ``credit_src`` for this
+       egress.
+   * - ``credit_src``
+     - 4
+     - egress to rsv
+     - Ingress that owns the credits.
+   * - ``credit_prot``
+     - 1
+     - egress to rsv
+     - The credits belong to the protected counter. Otherwise the other
+       counter.
+   * - ``credit_count``
+     - 11
+     - egress to rsv
+     - Number of credits, 1 or more.
+
+Inside an egress the units offer returns to ``atq_egs`` with the same four
+signals plus a ready: ``atq_rsq`` on ``rsq_credit_*`` and ``atq_rasm`` on
+``rasm_credit_*``. Each must be accepted within a bounded time, so the sources
+hold a small queue.
+
+3.9 Events to atq_csr
+---------------------
+
+Every unit reports counter events to ``atq_csr`` as a pulse per event on a
+per-port vector of 32 bits. Bit k adds one to counter k of that port in the
+same cycle (see ``ATQ_EV_*`` in ``atq_defs.vh``). Each bit has exactly one
+owner.
+
+.. list-table:: Event owners
+   :header-rows: 1
+
+   * - Bits
+     - Owner
+     - Counter
+   * - 0 to 3
+     - atq_ing
+     - Packets admitted, per class.
+   * - 4 to 12
+     - atq_ing
+     - Packets dropped, per reason (``ATQ_DROP_*`` plus 4).
+   * - 13, 14
+     - atq_ing
+     - Ingress RAM corrected and uncorrectable words.
+   * - 15
+     - atq_dc
+     - Sends that waited for a twin record.
+   * - 16 to 19
+     - atq_egs
+     - Packets sent, per class.
+   * - 20
+     - atq_egs
+     - Cells sent.
+   * - 21 to 24
+     - atq_rsq
+     - Failed cells, late cells, gaps declared, eliminated twins.
+   * - 25, 26
+     - atq_rasm
+     - Packets discarded, readout CRC errors.
+   * - 27, 28
+     - atq_rsq
+     - Egress RAM corrected and uncorrectable words.
+   * - 29, 30
+     - atq_pmon
+     - Failed outlet checks of this egress on plane 0 and plane 1.
+   * - 31
+     - atq_ing
+     - Packets received, whether admitted or dropped.
+
+3.10 Configuration from atq_csr
+-------------------------------
+
+``atq_csr`` drives every configuration field as a register output, named
+``cfg_<field>``. Per-port fields are flat vectors (2.2). Field widths and reset
+values are those of the register map in the interface specification.

@@ -1,0 +1,736 @@
+=====================================
+Antequera-SF Interface Specification
+=====================================
+
+1 Design
+========
+
+Antequera-SF switches packets between N ports, with N = 16 or N = 8 in the
+shipped builds and N = 4 for formal proofs. Each port has a 128-bit
+AXI4-Stream slave for ingress and a 128-bit AXI4-Stream master for egress,
+both at one beat per cycle of the 80 MHz switch clock. An APB4 slave on the
+same clock gives access to the registers and counters, and one level
+interrupt reports events. All timing in this document is in cycles of
+``clk`` or in slots of five cycles.
+
+2 Ports
+=======
+
+2.1 Top-level ports
+-------------------
+
+The top level ``atq_top`` has the parameter ``N_PORTS`` (16, 8 or 4). Per-port
+signals are flat vectors, port k in bits ``[k*W +: W]``.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - Switch clock, 80 MHz.
+   * - ``rst_n``
+     - 1
+     - in
+     - Reset, active low, asynchronous assertion. It is synchronized inside
+       and applied synchronously.
+   * - ``s_axis_tvalid``
+     - N
+     - in
+     - Ingress beat valid.
+   * - ``s_axis_tready``
+     - N
+     - out
+     - Ingress beat accepted.
+   * - ``s_axis_tdata``
+     - 128N
+     - in
+     - Ingress data. Byte k of a beat is ``tdata[8k+7:8k]``.
+   * - ``s_axis_tkeep``
+     - 16N
+     - in
+     - Ingress byte enables.
+   * - ``s_axis_tlast``
+     - N
+     - in
+     - Last beat of a packet.
+   * - ``s_axis_tuser``
+     - 8N
+     - in
+     - First beat of a packet: bits 3:0 egress port, bits 5:4 class.
+       Ignored on other beats.
+   * - ``m_axis_tvalid``
+     - N
+     - out
+     - Egress beat valid.
+   * - ``m_axis_tready``
+     - N
+     - in
+     - Egress beat accepted.
+   * - ``m_axis_tdata``
+     - 128N
+     - out
+     - Egress data.
+   * - ``m_axis_tkeep``
+     - 16N
+     - out
+     - Egress byte enables.
+   * - ``m_axis_tlast``
+     - N
+     - out
+     - Last beat of a packet.
+   * - ``m_axis_tuser``
+     - 8N
+     - out
+     - Every beat: bits 3:0 source ingress, bits 5:4 class. Bit 6 is the
+       error bit, valid on the last beat and zero on others.
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - 1 each
+     - in
+     - APB4 control.
+   * - ``s_apb_paddr``
+     - 16
+     - in
+     - Byte address. Bits 1:0 are ignored.
+   * - ``s_apb_pwdata``
+     - 32
+     - in
+     - Write data.
+   * - ``s_apb_pstrb``
+     - 4
+     - in
+     - Write strobes. A write with any strobe low is rejected with PSLVERR.
+   * - ``s_apb_pprot``
+     - 3
+     - in
+     - Ignored.
+   * - ``s_apb_pready``
+     - 1
+     - out
+     - Transfer complete.
+   * - ``s_apb_prdata``
+     - 32
+     - out
+     - Read data.
+   * - ``s_apb_pslverr``
+     - 1
+     - out
+     - Transfer error.
+   * - ``irq``
+     - 1
+     - out
+     - Level interrupt, high while any enabled status bit is set.
+
+2.2 Ingress AXI4-Stream
+-----------------------
+
+A packet is 1 to 1536 bytes. Every beat but the last must have all 16
+``tkeep`` bits set. The last beat must have ``tkeep`` set contiguously from
+bit 0. The egress and class are taken from ``tuser`` on the first beat. The
+ingress holds ``tready`` low while reset is asserted and during the
+initialization after it, and when its write path is full, which happens only
+under a sustained run of packets shorter than 64 bytes. Otherwise ``tready``
+is high, also while the ingress is disabled.
+
+2.3 Egress AXI4-Stream
+----------------------
+
+Packets of one port leave one at a time. Within a packet every beat but the
+last carries 16 bytes, and the last carries 1 to 16 bytes with ``tkeep``
+contiguous from bit 0. ``tvalid`` is not dropped within a packet while
+``tready`` is low, and ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` hold.
+Packets are sent back to back when data and tokens allow. The error bit is set
+on the last beat of a packet whose readout CRC check failed or that was cut
+short by an egress flush.
+
+2.4 APB4
+--------
+
+The APB slave completes every access. ``pready`` is low while reset is
+asserted and during the initialization after it. Otherwise a transfer
+completes in its access phase with ``pready`` high, so an access takes two
+cycles. PSLVERR is raised, and the write has no effect, for an unmapped
+address, a write to a read-only register, a write with a strobe low, and a
+rejected value as listed in section 9.
+
+3 Reset
+=======
+
+``rst_n`` low resets every control register, queue, list, counter and
+register field to its reset value. RAM contents are not reset and no RAM word
+is read before it is written, because every free list hands out never-used
+addresses first. The internal reset is released four cycles after ``rst_n``
+rises. ``tready`` and ``pready`` are low while ``rst_n`` is low and until the
+internal reset is released, and rise in the next cycle. The first slot begins
+in the first cycle after the internal reset is released. A reset in
+mid-traffic discards every packet and cell in the switch.
+
+4 Cells
+=======
+
+A packet of L bytes is cut into ceil(L/64) cells. Cell k carries packet bytes
+64k to 64k+63 (the last cell fewer). Each cell is five beats on the fabric: the
+header, then four payload beats. Unused payload bytes of a last cell are zero.
+
+.. list-table:: Cell header, beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - dest
+     - Egress port.
+   * - 7:4
+     - src
+     - Ingress port.
+   * - 9:8
+     - class
+     - Traffic class. Class 0 is the protected class.
+   * - 10, 11
+     - first, last
+     - Cell position in its packet.
+   * - 12
+     - prot
+     - Protected cell (class 0).
+   * - 13
+     - paired
+     - The cell is one copy of a replicated pair.
+   * - 14
+     - ierr
+     - The ingress RAM reported an uncorrectable error for this cell.
+   * - 20:16
+     - index
+     - Cell number within its packet.
+   * - 30:24
+     - bytes
+     - Payload bytes in this cell, 1 to 64.
+   * - 42:32
+     - len
+     - Packet length in bytes.
+   * - 47:44
+     - pair
+     - Twin record index, valid with paired.
+   * - 79:64
+     - seq
+     - Flow sequence number, per (src, dest, class), modulo 2^16.
+   * - 95:80
+     - ts
+     - Slot count at the send slot of the cell's first copy.
+   * - 127:96
+     - crc
+     - CRC-32 over the cell with this field zero.
+
+Unlisted bits are zero. The sideband carries dest (3:0), src (7:4), class
+(9:8), paired (10), pair (14:11) and prot (15) under SECDED. The CRC and the
+SECDED code are defined in the microarchitecture document, sections 2.4 and
+2.5.
+
+5 Ingress
+=========
+
+5.1 Admission
+-------------
+
+An ingress writes each packet into its cell buffer as it arrives and decides
+at ``tlast`` whether to admit it whole or drop it whole. The first applicable
+reason in the following table drops the packet. Every received packet counts
+once in RX_PKT (counter 31), and either in ADMIT for its class or in DROP for
+its reason.
+
+.. list-table:: Drop reasons, in order of precedence
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Condition
+   * - 6
+     - Ingress disabled
+     - IN_DISABLE of the ingress was set at the first beat.
+   * - 5
+     - Bad destination
+     - The egress in ``tuser`` is N or above.
+   * - 4
+     - Malformed tkeep
+     - A beat other than the last has a ``tkeep`` bit low, or the last beat's
+       ``tkeep`` is zero or not contiguous from bit 0.
+   * - 3
+     - Oversize
+     - The packet is longer than 1536 bytes. Beats past 1536 bytes are
+       accepted and discarded.
+   * - 7
+     - Egress disabled
+     - OUT_DISABLE of the egress was set at ``tlast``.
+   * - 8
+     - Flush
+     - An ingress flush of this ingress, or an egress flush of its egress,
+       was in progress at ``tlast``.
+   * - 2
+     - Buffer full
+     - A cell of the packet found no free place in the cell buffer.
+   * - 1
+     - Class threshold
+     - Queued cells of the class at this ingress plus the packet's cells
+       exceed CLASS_THRESH of the class.
+   * - 0
+     - VOQ threshold
+     - Queued cells of the VOQ plus the packet's cells exceed VOQ_THRESH.
+
+Queued cells are cells admitted and not yet sent into a plane. A dropped
+packet's places are free again from the cycle after ``tlast``. An admitted
+packet is appended to its VOQ (egress, class) in arrival order.
+
+5.2 Ingress rate
+----------------
+
+The ingress accepts one beat per cycle. It deasserts ``tready`` only when its
+buffer write path is full, which needs a sustained run of packets shorter
+than 64 bytes, and never for more than the cycles needed to drain it. No
+packet is lost while ``tready`` is low.
+
+6 Reservation and credits
+=========================
+
+6.1 Tables and ring
+-------------------
+
+The scheduler holds N reservation tables. Each table has one count per
+egress, 0 to 2, and a cap, the number of planes in service when the table
+was cleared. In slot t ingress i holds one table, and its reservation
+interval is ``CRI_i(t) = (i + tau*t) mod N``, with t the slot count since
+reset (``slot_count``; tau*t is taken modulo N). At phase 0 of slot t+1
+ingress i receives the table that ingress ``(i + 1 + tau) mod N`` held in
+slot t. In slot 0 ingress i holds table i. The ingress with CRI = N-1, the
+first reserver, clears every count of the table it receives and sets its cap
+before it picks.
+
+A cell granted by ingress i in slot t is sent in slot ``t + CRI_i(t) + 3``.
+
+6.2 Picks
+---------
+
+Each ingress makes up to two picks per slot, pick A at phase 1 and pick B at
+phase 3. Pick B sees the table, credits, allowances and VOQ state left by pick
+A. A pick is made only when all of the following hold: SCHED_EN is set, the
+number of picks already made in this slot is below the number of planes in
+service, and the send-schedule entry of the target slot holds no cell that
+has not been sent.
+
+A VOQ (e, c) of ingress i is eligible when:
+
+- it holds an ungranted cell;
+- the table's count for e is below the table's cap;
+- the credit counter of (i, e) for its class group is at least 1 (protected
+  for class 0, other for classes 1 to 3);
+- for c not 0, no packet of another class from i to e is in progress;
+- the allowance of (i, e) is above zero.
+
+A packet of classes 1 to 3 is in progress from its first granted cell until
+its last cell is granted. Class 0 has one VOQ per egress and needs no lock.
+
+The class is chosen by weighted round robin. Each ingress has a class pointer
+p (reset 0) and a count per class (reset to its weight). Let E be the classes
+with an eligible VOQ in the search window below. If some class in E has a
+count above zero, the first such class in the order p, p+1, p+2, p+3 (mod 4)
+is chosen. Otherwise, if E is not empty, every count is reloaded with its
+weight and the first class of E in that order is chosen. The chosen class's
+count then decrements. If it reaches zero, p moves to the next class,
+otherwise p stays on the chosen class.
+
+Inside class c the ingress keeps a VOQ pointer q_c (reset 0). The search
+window is the first d VOQs of class c that hold an ungranted cell, in the
+order q_c, q_c+1, ... (mod N), with d the search depth. The first eligible
+VOQ of the window is granted, and q_c moves to the egress after it.
+
+A grant increments the table's count for e, takes one credit of (i, e) for the
+class group, decrements the allowance of (i, e), and sets or clears the
+in-progress lock of (i, e). The granted VOQ's cell is appended to the
+send-schedule entry of the target slot.
+
+6.3 Allowances
+--------------
+
+Every (ingress i, egress e) has an allowance, reset and reloaded to
+8 * IN_WEIGHT[i] of egress e. At phase 0 of every slot, for each egress e, if
+no ingress both has a demand for e and an allowance above zero, every
+allowance for e is reloaded. Ingress i has a demand for e when some VOQ
+(e, c) holds an ungranted cell, has credit, and is free of the in-progress
+lock. The allowance makes shares of a congested egress follow the weights
+rather than the table order, because with tau even the first reserver is
+always an ingress of the parity of N-1.
+
+6.4 Credits
+-----------
+
+Each ingress holds two counters per egress, protected and other, reset to the
+quotas. A grant takes one credit. The egress returns a credit when a cell
+leaves its buffer on the wire or is discarded there. A cell never enters a
+plane without a credit, so the egress never back-pressures a plane.
+
+A quota write changes the live counter by the new quota minus the applied
+quota. A decrease is applied at once and may make the counter negative, and a
+negative counter grants nothing. An increase is held until no credit counter
+of that egress is negative, and then applied. A grant and a return on one
+counter in one cycle are both applied.
+
+6.5 Sending
+-----------
+
+The data path of each ingress binds, at the send slot, the oldest unsent cell
+of the granted VOQ, and assigns its sequence number (per flow, starting at 0
+after reset, +1 per cell, modulo 2^16) and its timestamp. A cell goes to the
+plane in service whose first-stage queue holds fewer cells, plane 0 on a tie.
+If no plane in service has space, the send waits and every later send of that
+ingress waits behind it.
+
+7 Fabric
+========
+
+7.1 Switch elements
+-------------------
+
+Each plane is a baseline network of log2(N) stages of N/2 elements. Outlet e
+of a plane receives every cell for egress e. Each element has two input
+queues of four cells. Each queue offers, for each output, its oldest cell for
+that output. At the end of every slot, each output of each element chooses
+among its at most two offers for the next slot, but only if the queue it
+feeds has space (outlets always have space).
+
+.. list-table:: Contention decision for one output
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - 1
+     - An offer whose contention counter has reached AGING wins. If both
+       have, step 6 decides.
+   * - 2
+     - A single beats an original, which beats a replica.
+   * - 3
+     - Two originals: the one leading its twin by more stages wins.
+   * - 4
+     - Two replicas: the one lagging its twin by more stages wins.
+   * - 5
+     - Equal roles and distances: the higher contention counter wins.
+   * - 6
+     - Full tie: the input that lost the last full tie of this output wins.
+       Reset: input 0 wins the first.
+
+The winner's counter is cleared and the loser's incremented, saturating at
+255. A cell's counter belongs to the cell while it waits in that queue. Until
+replication is built, every cell is a single.
+
+7.2 Sideband
+------------
+
+Each element corrects the sideband at its inputs and forwards the corrected
+codeword. An uncorrectable sideband is forwarded unchanged and the element
+routes that cell on the header's destination. Corrections and uncorrectable
+words are counted in SB_COR and SB_UNC.
+
+7.3 Outlet checks
+-----------------
+
+Every cell leaving a plane is checked: CRC-32 over the cell, sideband
+decoding, and agreement of the sideband with the header. A cell that fails
+counts in OUT_ERR of its egress and plane and is discarded at the egress.
+Its credit is returned to the ingress and class group named by the header
+when the CRC passed, otherwise by the sideband when it decoded. A cell with
+neither is discarded without a credit return, which is a known limit.
+
+8 Egress
+========
+
+8.1 Resequencing
+----------------
+
+The egress keeps, for every flow (src, class), the next expected sequence
+number, 0 after reset. A good cell with the expected number is released with
+every held cell that continues the sequence. A cell ahead of the expected
+number (by 1 to 2^15-1, modulo 2^16) is held. A cell behind it is late,
+dropped, counted in RSQ_LATE and its credit returned. When both outlets of an
+egress deliver a cell in one cycle, plane 0's is handled first.
+
+A failed cell whose flow is known arms that flow's gap timer. A failed cell
+with unknown flow arms every flow of every egress. An armed flow declares a
+gap after GAP_AGE slots: the expected number moves to the lowest held cell,
+which is released with every cell that continues from it, and the open packet
+of the flow is discarded. With nothing held, the expected number stays and the
+timer restarts when the next cell ahead of it is held. A flow stays armed
+while it has lost cells not yet covered by a declared gap. Without a failed
+cell no timer runs, so a held cell waits for its predecessor however long
+the planes take.
+
+8.2 Reassembly
+--------------
+
+Each flow has one reassembly context. A released cell must continue its
+context: a first cell opens a packet, the index must be one more than the
+previous cell's, and the last cell's bytes must bring the total to the
+packet length in the header. A packet that breaks a rule is discarded whole
+with its credits and counted in RASM_DISC. A complete packet is queued for
+transmission on its flow.
+
+8.3 Scheduling and shaping
+--------------------------
+
+Class 0 has strict priority while the PROT_BUCKET token count is above zero.
+Classes 1 to 3 share by deficit round robin with the CLASS_QUANTUM quanta.
+Inside each class, ingresses share by deficit round robin with quantum
+512 * IN_WEIGHT bytes. A packet starts only while the SHAPER token count is
+above zero. Token buckets add RATE/16 bytes every slot up to BURST and are
+charged the packet's bytes when it starts, so a count may go negative. Each
+cell read from the buffer has its CRC checked after correction. A failure
+sets the error bit on the packet's last beat and counts in RASM_CRC. Credits
+return when a cell's last beat is accepted.
+
+8.4 Disable and flush
+---------------------
+
+A disabled egress finishes its current packet and then holds its queues.
+An egress flush discards every cell for the egress, cuts a packet on the
+wire short with ``tlast`` and the error bit on its next beat, and completes
+when every ingress holds its full quota for that egress. The flow state of the
+egress is then cleared at both ends.
+
+9 Registers
+===========
+
+9.1 Register map
+----------------
+
+Registers are 32 bits wide. Unlisted bits read zero and ignore writes.
+Access types: RW read-write, RO read-only, W1C write one to clear, W1S write
+one to set. Reset values marked N-dependent are given for N = 16 and N = 8.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x41545153
+     - Identification.
+   * - 0x0004
+     - CONFIG
+     - RO
+     - N | 0x100
+     - 4:0 N_PORTS, 15:8 VERSION.
+   * - 0x0008
+     - CTRL
+     - RW
+     - 0x1
+     - 0 SCHED_EN. Clearing it stops new grants. Cells already granted are
+       sent.
+   * - 0x000C
+     - TAU
+     - RW
+     - 2
+     - 3:0 ring step tau. Rejected while SCHED_EN is set and for a value
+       that is odd, zero or at least N.
+   * - 0x0010
+     - DEPTH
+     - RW
+     - 4
+     - 4:0 search depth d. Rejected while SCHED_EN is set and outside 1 to N.
+   * - 0x0014
+     - CLASS_WT
+     - RW
+     - 0x2248
+     - Reservation class weights, 4 bits each: 3:0 class 0, 7:4 class 1,
+       11:8 class 2, 15:12 class 3. A zero weight is rejected.
+   * - 0x0018
+     - PLANE_CTRL
+     - RW
+     - 0x3
+     - 1:0 plane enable. Clearing a bit takes the plane out of service; it
+       drains. Setting it re-admits the plane from the next slot. A write
+       that clears both bits is rejected.
+   * - 0x001C
+     - PLANE_STAT
+     - RO
+     - 0x33
+     - 1:0 planes in service, 5:4 plane empty (no cell in any queue).
+   * - 0x0020
+     - AGING
+     - RW
+     - 16
+     - 7:0 switch-element aging limit, 1 to 255.
+   * - 0x0024
+     - LAG
+     - RW
+     - 2
+     - 2:0 lag distance LD, 1 to 7.
+   * - 0x0028
+     - GAP_AGE
+     - RW
+     - 256
+     - 15:0 gap age in slots, 1 to 65535.
+   * - 0x002C
+     - INJ_CTRL
+     - RW
+     - 0
+     - 0 ENABLE, 1 PLANE, 7:4 INGRESS, 8 ALL (every ingress), 31:16 COUNT.
+       While ENABLE is set and COUNT is not zero, each cell sent by a
+       selected ingress on the selected plane has payload bit INJ_BIT
+       inverted after its CRC is computed, and COUNT decrements. Hardware
+       clears ENABLE when COUNT reaches zero. An APB write in the same cycle
+       as a decrement takes effect and the decrement is lost.
+   * - 0x0030
+     - INJ_BIT
+     - RW
+     - 0
+     - 8:0 payload bit index, 0 to 511.
+   * - 0x0034
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt status bits (9.3). A hardware set in the same cycle as a
+       clear wins.
+   * - 0x0038
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - One enable per status bit.
+   * - 0x0040
+     - IN_DISABLE
+     - RW
+     - 0
+     - One bit per ingress. A disabled ingress accepts and drops packets.
+   * - 0x0044
+     - OUT_DISABLE
+     - RW
+     - 0
+     - One bit per egress. Packets to a disabled egress are dropped at
+       admission, and the egress stops after its current packet.
+   * - 0x0048
+     - IN_FLUSH
+     - W1S
+     - 0
+     - One bit per ingress. Discards the queued packets of the ingress that
+       have no granted cell. The bit reads one until the flush completes.
+   * - 0x004C
+     - OUT_FLUSH
+     - W1S
+     - 0
+     - One bit per egress. Egress flush (section 8).
+   * - 0x0050
+     - PMON_WINDOW
+     - RW
+     - 4096
+     - 15:0 error window in slots, at least 1.
+   * - 0x0054
+     - PMON_THRESH
+     - RW
+     - 4
+     - 7:0 plane error threshold per window, at least 1.
+   * - 0x0058
+     - SB_COR
+     - RO, write clears
+     - 0
+     - Sideband words corrected in the planes, saturating at 2^32-1.
+   * - 0x005C
+     - SB_UNC
+     - RO, write clears
+     - 0
+     - Uncorrectable sideband words seen in the planes, saturating.
+
+Port k has a block of registers at 0x1000 + 0x100k, for k below N.
+
+.. list-table:: Per-port registers, offset from the port block
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - VOQ_THRESH
+     - RW
+     - 256
+     - 10:0 cells. A packet is dropped if the cells queued in its VOQ plus its
+       own cells exceed this.
+   * - 0x04 + 4c
+     - CLASS_THRESH[c]
+     - RW
+     - 512
+     - 10:0 cells, for class c = 0 to 3 at this ingress, summed over
+       egresses.
+   * - 0x14
+     - PROT_BUCKET
+     - RW
+     - 0x0C000280
+     - Egress protected-class token bucket. 11:0 RATE in 1/16 byte per slot,
+       31:16 BURST in bytes.
+   * - 0x18
+     - SHAPER
+     - RW
+     - 0x0C000500
+     - Egress port shaper. 11:0 RATE in 1/16 byte per slot (0x500 is line
+       rate), 31:16 BURST in bytes.
+   * - 0x1C
+     - CLASS_QUANTUM
+     - RW
+     - 0x00181818
+     - Egress DRR quanta of classes 1, 2, 3 in 64-byte units: 7:0, 15:8,
+       23:16. Zero is rejected.
+   * - 0x20
+     - IN_WEIGHT_LO
+     - RW
+     - 0x11111111
+     - Egress DRR weight of ingresses 0 to 7, 4 bits each. Zero is rejected.
+   * - 0x24
+     - IN_WEIGHT_HI
+     - RW
+     - 0x11111111
+     - Ingresses 8 to 15. Reads zero and ignores writes when N = 8.
+   * - 0x40 + 4i
+     - QUOTA[i]
+     - RW
+     - N-dependent
+     - Credit quota of ingress i for this egress. 10:0 PROT, 26:16 OTHER.
+       Reset 28 and 36 (N = 16), 48 and 80 (N = 8). Rejected when PROT is
+       below 25, OTHER below 24, either above ``SEQ_WINDOW`` (1024/N), or
+       the new sum over the ingresses of this egress above 1024.
+
+9.2 Counters
+------------
+
+Counter j of port k is a 64-bit value at 0x8000 + 0x100k + 8j, low word
+first. Reading the low word returns it and latches the high word, which the
+next read of the high word returns. Counters are read-only and wrap modulo
+2^64. The counter indices are the ``ATQ_EV_*`` values of ``atq_defs.vh`` and
+are listed in the microarchitecture document, section 3.9.
+
+9.3 Interrupts
+--------------
+
+.. list-table:: Interrupt status bits
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - 0, 1
+     - Plane 0 or plane 1 reached its error threshold in a window.
+   * - 2, 3
+     - Plane 0 or plane 1 became empty while out of service.
+   * - 4
+     - An ingress RAM word was uncorrectable.
+   * - 5
+     - An egress RAM word was uncorrectable.
+   * - 6
+     - A gap was declared at any egress.
+   * - 7
+     - A readout CRC check failed at any egress.
+   * - 8
+     - An ingress or egress flush completed.
