@@ -17,9 +17,34 @@ RUNFLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS       := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab unit units top model clean
+.PHONY: all ci lint test elab unit units test-units test-top model clean
+
+RESULTS     := $(BUILD)/results.txt
 
 all: lint test elab
+
+ci: lint test elab
+
+# ----------------------------------------------------------------------------
+# Self-checking tests, unit then top level, one verdict line each
+# ----------------------------------------------------------------------------
+test: | $(BUILD)
+	@rm -f $(RESULTS)
+	-@$(MAKE) --no-print-directory test-units
+	-@$(MAKE) --no-print-directory test-top
+	@dv/scripts/summary.sh $(RESULTS)
+
+test-units: | $(BUILD)
+	@status=0; for u in $(UNITS); do \
+	  if $(VERILATOR) $(VFLAGS) -f dv/unit/$$u/files.f --top-module tb_$$u \
+	       -Mdir $(BUILD)/unit_$$u -o sim > $(BUILD)/unit_$$u.build.log 2>&1; then \
+	    dv/scripts/run_test.sh $(RESULTS) unit_$$u $(BUILD)/unit_$$u.log \
+	      $(BUILD)/unit_$$u/sim $(RUNFLAGS) || status=1; \
+	  else \
+	    echo "FAIL unit_$$u (build, $(BUILD)/unit_$$u.build.log)"; \
+	    echo "FAIL unit_$$u" >> $(RESULTS); status=1; \
+	  fi; \
+	done; exit $$status
 
 # ----------------------------------------------------------------------------
 # Unit testbenches
@@ -34,8 +59,8 @@ unit:
 $(BUILD):
 	mkdir -p $(BUILD)
 
-units: | $(BUILD)
-	@for u in $(UNITS); do $(MAKE) --no-print-directory unit NAME=$$u || exit 1; done
+model:
+	$(MAKE) -C model
 
 clean:
 	rm -rf $(BUILD)

@@ -2,9 +2,6 @@
 Antequera-SF Microarchitecture
 ==============================
 
-.. This file holds the binding unit boundaries. Section 1 is expanded with
-   the block diagram, budgets and unit descriptions.
-
 1 Overview
 ==========
 
@@ -14,7 +11,61 @@ and 64 bytes of payload, five beats), reserved by a cyclic-reservation-interval
 scheduler against egress credits, carried over two baseline planes of
 buffered 2x2 elements, resequenced and reassembled at the egress, and
 scheduled out. Every internal cell link moves at most one cell per slot of
-five cycles.
+five cycles, so two planes give each port 2 cells per slot of fabric access
+against 1.25 cells per slot of line payload.
+
+The block diagram below shows one port of each kind and the shared units.
+
+.. code-block:: text
+
+      s_axis[k]                                                   m_axis[k]
+          |                                                           ^
+     +----v-----+  voq status  +---------+  credits  +---------+  +---+-----+
+     | atq_ing  |------------->| atq_rsv |<----------| atq_egs |  | atq_egs |
+     | cell RAM |<-------------| N tables|           +----^----+  +---^-----+
+     | VOQ lists|   grants     | ring    |                |           |
+     +----+-----+              +----+----+           +----+----+      |
+          | fetch                   | send schedule  | atq_rasm|------+
+     +----v-----+<------------------+                +----^----+
+     | atq_dc   |                                         | release, RAM reads
+     | header,  |   plane 0   +-----------------+    +----+----+
+     | CRC, seq |------------>| atq_plane 0     |--->| atq_rsq |
+     |          |   plane 1   | log2 N stages of|    | egress  |
+     |          |------------>| atq_se 2x2      |--->| RAM,    |
+     +----------+             +-----------------+    | reseq   |
+                              | atq_plane 1     |    +----^----+
+                              +--------+--------+         | verdicts
+                                       +------------->+---+------+
+                                                      | atq_pmon |
+                                                      +----------+
+      APB4 ---> atq_csr (registers, 64-bit counters, interrupt) ---> irq
+
+The key figures of the two shipped builds are listed in the following table.
+
+.. list-table:: Build figures
+   :header-rows: 1
+
+   * - Item
+     - 16-port build
+     - 8-port build
+   * - Ports N, stages P = log2 N
+     - 16, 4
+     - 8, 3
+   * - Switch elements per plane
+     - 32
+     - 12
+   * - Ingress and egress buffer per port
+     - 1,024 cells each
+     - 1,024 cells each
+   * - Credit quota per (ingress, egress), default
+     - 28 protected, 36 other
+     - 48 protected, 80 other
+   * - Resequencing window per flow (``SEQ_WINDOW``)
+     - 64
+     - 128
+   * - Valid ring step tau
+     - even, 2 to 14
+     - even, 2 to 6
 
 2 Global conventions
 ====================

@@ -1,0 +1,197 @@
+=============================
+Antequera-SF Design Review
+=============================
+
+1 Method
+========
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked from the requirements and the plan alone. They worked concrete
+cases through the plan step by step, recomputed its budgets, and reported
+only faults they could show with a failing case. A second review of the plan
+added cases DR-14 to DR-19. Each fault, its fix and the test or run that
+covers it are listed below. The status column says whether that test runs
+today.
+
+2 Findings
+==========
+
+The findings are listed in the following table.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 30 6 28 20 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR-01
+     - Singles from two busy ingresses hold one output of a stage-1 element
+       every slot, and an original and a replica for that output lose every
+       contention and never reach the outlet.
+     - high
+     - An offer whose contention counter reaches the aging limit wins
+       whatever its role (interface specification 7.1).
+     - atq_se unit test of the aging rule against the reference model;
+       wait-bound assertion in the switch-element checker
+     - see 3
+   * - DR-02
+     - Cell n of a flow is delayed in one plane past the gap age while n+1
+       is held. n+1 is released with a gap, the packet is discarded and n is
+       dropped as late.
+     - high
+     - A gap timer is armed only by the discard of a cell that was the only
+       copy of its sequence number (8.1).
+     - Top-level test with one egress held far past the gap age and no error
+     - see 3
+   * - DR-03
+     - Eight pair identifiers per ingress committed at reservation are too
+       few, and identifiers of pairs later sent single or discarded leak.
+     - high
+     - Twin records are taken at the first copy's send and released when
+       both copies are accounted for.
+     - Replication not built yet
+     - not built
+   * - DR-04
+     - A protected pair that needs two units of one table entry waits for an
+       empty entry, which misses the latency budget.
+     - high
+     - Original and replica are granted in different tables of the same
+       ingress.
+     - Replication not built yet; protected latency measured with single
+       cells
+     - not built
+   * - DR-05
+     - A shaped egress with a class-2 backlog holds every credit of an
+       ingress, so protected cells cannot enter the egress buffer.
+     - high
+     - Separate protected and other credit counters, one unprotected packet
+       in progress per (ingress, egress), quotas of at least M + 1 and M.
+     - Top-level test of a shaped egress with a class-2 backlog and
+       protected traffic
+     - see 3
+   * - DR-06
+     - Packets of 16 bytes or less arrive at one cell per beat, five cells per
+       slot into a RAM with room for three.
+     - medium
+     - The ingress deasserts ``tready`` when its write path is full.
+     - atq_ing unit test of minimum-size packets at line rate
+     - see 3
+   * - DR-07
+     - A 2x2 element with FIFO input queues saturates at 0.75 per input,
+       close to the 0.64 load of the throughput target.
+     - medium
+     - Each input queue offers its oldest cell for each output.
+     - Throughput measurement at 85 percent load on the 16-port build
+     - see 3
+   * - DR-08
+     - The last cells of two packets of one (ingress, egress) fail their
+       outlet check. Nothing is held, the open contexts keep their credits,
+       and the flows deadlock.
+     - high
+     - A sole-copy discard arms the gap timer even with nothing held.
+     - Top-level test that corrupts the last cell of an unprotected packet
+     - see 3
+   * - DR-09
+     - A flipped pair identifier in an unchecked sideband releases the wrong
+       pair, and a flipped destination misroutes a cell.
+     - high
+     - SECDED on the sideband, corrected at every element input, and a
+       sideband that disagrees with the header fails the outlet check.
+     - Sideband flip test inside a plane
+     - not run
+   * - DR-10
+     - A quota write with credits outstanding reloads the counters and
+       overfills the egress buffer.
+     - high
+     - A quota write changes the live counter by the difference, and a
+       negative counter grants nothing.
+     - atq_rsv unit test of quota changes with credits outstanding
+     - see 3
+   * - DR-11
+     - Both planes reach the error threshold in one slot and both are
+       quarantined.
+     - medium
+     - Quarantine is decided in a fixed order, plane 0 first.
+     - Errors injected on both planes in the same slot
+     - not run
+   * - DR-12
+     - Tables already in the ring hold two cells for an egress after a
+       quarantine.
+     - low
+     - The cap is the number of planes in service when the table was
+       cleared.
+     - Cap assertion in the atq_rsv checker, plane taken out of service in
+       mid-traffic
+     - see 3
+   * - DR-13
+     - An egress flush waits for the packet on the wire, which never ends
+       while the sink holds ``tready`` low.
+     - low
+     - The packet on the wire is cut short with ``tlast`` and the error bit.
+     - Egress flush not built yet
+     - not built
+   * - DR-14
+     - A protected cell's first copy fails on plane 1, plane 1 is
+       quarantined, and the rule that a second copy not yet sent is not sent
+       cancels the good-plane copy too.
+     - high
+     - After a quarantine an unsent second copy is cancelled only if it was
+       bound for the quarantined plane or its first copy has passed the
+       outlet check. The rule is in the message model.
+     - Message model (make model); top-level test when replication is built
+     - not built
+   * - DR-15
+     - With tau even the first reserver always has the parity of N-1. With
+       one plane and a hot egress the even ingresses never get a grant.
+     - high
+     - A weighted allowance per (ingress, egress), renewed when no ingress
+       with demand has any left (6.3).
+     - Hot-spot measurement and a hot-egress test with one plane out of
+       service
+     - see 3
+   * - DR-16
+     - Two cells of one flow are lost within one gap age. After the first gap
+       the flow waits for the second forever and blocks its credits.
+     - high
+     - A flow counts its lost cells and stays armed while any are not
+       covered by a declared gap.
+     - Message and pipeline models; atq_rsq unit test
+     - see 3
+   * - DR-17
+     - Quotas moved between ingresses under load: a decrease waits on a
+       negative counter while an increase is used at once, and 1,032 cells
+       are granted into a 1,024-cell buffer.
+     - high
+     - An increase is held until no counter of that egress is negative, and
+       a write that makes the quotas of an egress sum above 1,024 is
+       rejected.
+     - atq_rsv unit test of the quota move
+     - see 3
+   * - DR-18
+     - After a gap with nothing held, the next packet's cells arrive out of
+       order, the expected number jumps to the later one and the earlier
+       good cell is dropped as late.
+     - high
+     - With nothing held at expiry the expected number stays, and the timer
+       restarts when a cell ahead of it is held.
+     - Message and pipeline models; atq_rsq unit test
+     - see 3
+   * - DR-19
+     - A cell whose sideband is uncorrectable is discarded and its credit,
+       owned by an unknown flow, leaks until an egress flush never ends.
+     - medium
+     - Identity is taken from the header when its CRC passes. A cell with
+       neither a good CRC nor a decodable sideband still leaks its credit,
+       which is a known issue.
+     - Sideband double-flip test
+     - open
+
+3 Status
+========
+
+The status of each test named above is kept in the verification plan and
+the known-issues list of the README.

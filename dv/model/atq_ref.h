@@ -1,0 +1,167 @@
+/* ==========================================================================
+ * atq_ref.h : reference model of the switch, DPI-C interface
+ * ========================================================================== */
+#ifndef ATQ_REF_H
+#define ATQ_REF_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* --------------------------------------------------------------------------
+ * Limits and codes
+ * -------------------------------------------------------------------------- */
+#define REF_MAX_PORTS     16
+#define REF_CLASSES       4
+#define REF_REASONS       9
+#define REF_COUNTERS      32
+#define REF_BUFFER_CELLS  1024
+#define REF_MAX_PKT_BYTES 1536
+#define REF_CELL_BYTES    64
+
+/* Admission outcome mask returned by ref_pkt_in: bit r for drop reason r
+ * (interface specification, section 5.1), REF_ADMIT when admission is
+ * possible. Exactly one bit set means the outcome is certain. */
+#define REF_ADMIT         0x200
+
+/* Status codes of ref_pkt_out */
+#define REF_OUT_OK          0
+#define REF_OUT_UNEXPECTED  1
+#define REF_OUT_SKIPPED     2
+#define REF_OUT_ERR_BIT     3
+#define REF_OUT_BAD_FLOW    4
+
+/* Three-valued flag used for register state seen by a packet */
+#define REF_NO            0
+#define REF_YES           1
+#define REF_UNKNOWN       2
+
+/* --------------------------------------------------------------------------
+ * Cell-level model of admission, delivery and counters
+ *
+ * The testbench reports every packet at its tlast (ref_pkt_in), every cell
+ * whose last beat leaves an egress (ref_cell_out) and every packet that
+ * leaves an egress (ref_pkt_out). Packets are matched per flow (ingress,
+ * egress, class) by length and a 32-bit payload hash, and must arrive
+ * exactly once and in order.
+ * -------------------------------------------------------------------------- */
+void        ref_init(int n_ports);
+void        ref_set_voq_thresh(int ingress, int cells);
+void        ref_set_class_thresh(int ingress, int cls, int cells);
+void        ref_set_quota(int ingress, int egress, int prot, int other);
+
+int         ref_pkt_in(int ingress, int dest, int cls, int len, int keep_bad,
+                       int in_dis, int out_dis, int flush, int hash,
+                       long long tag);
+void        ref_cell_out(int egress, int src, int cls);
+int         ref_pkt_out(int egress, int src, int cls, int len, int hash,
+                        int err, long long *tag);
+const char *ref_last_msg(void);
+
+/* Mark every packet still pending on matching flows as one that may be
+ * lost (-1 matches any ingress, egress or class). */
+void        ref_allow_loss(int ingress, int egress, int cls);
+
+int         ref_pending_must(void);
+int         ref_pending_all(void);
+int         ref_flow_pending(int ingress, int egress, int cls);
+int         ref_uncertain_count(void);
+int         ref_lost_count(void);
+int         ref_delivered_count(void);
+int         ref_admitted_count(void);
+int         ref_offered_count(void);
+
+/* Resolve packets still pending at the end of a test, then read the
+ * expected range of counter index of a port. ref_counter_allow replaces
+ * the range of one counter (port -1 for every port). */
+void        ref_finalize(void);
+long long   ref_counter_lo(int port, int index);
+long long   ref_counter_hi(int port, int index);
+void        ref_counter_allow(int port, int index, long long lo,
+                              long long hi);
+
+/* --------------------------------------------------------------------------
+ * CRC-32 and SECDED of the microarchitecture conventions
+ * -------------------------------------------------------------------------- */
+
+/* CRC-32/ISO-HDLC over one byte, on the raw register (start 0xFFFFFFFF and
+ * invert at the end). */
+unsigned int ref_crc32_byte(unsigned int crc, int byte);
+
+/* Check bits and overall parity of the extended Hamming code over the low
+ * width bits of data (width 16 or 64). The result is {parity, check}, so the
+ * codeword is {result, data}. */
+int         ref_secded_check(unsigned long long data, int width);
+
+/* --------------------------------------------------------------------------
+ * Reservation tables, picks, allowances and credits (interface section 6)
+ *
+ * One scheduler is modelled. Call order inside one clock cycle:
+ *   1. ref_rsv_voq for every ingress whose VOQ state the scheduler sees in
+ *      this cycle (voq_pending and voq_head_last, bit {class, egress});
+ *   2. at phase 0, ref_rsv_slot(slot_count);
+ *   3. at phase 1 (pick A) and phase 3 (pick B), ref_rsv_pick per ingress;
+ *   4. ref_rsv_credit for each credit return seen in the cycle;
+ *   5. ref_rsv_tick once, which applies held quota increases.
+ * A pick returns the granted VOQ {class, egress} or -1. The grant's send
+ * slot is ref_rsv_target(ingress, slot). Pick B must be given the VOQ state
+ * after pick A. The caller reports whether the send-schedule entry of the
+ * target slot still holds an unsent cell of an earlier grant slot, because
+ * the depth of that schedule is a design choice.
+ *
+ * The class pointer rule is read as follows: after a pick of class c whose
+ * count stays above zero the pointer is set to c, and after a pick that
+ * takes the count to zero it is set to c + 1 (mod 4).
+ * -------------------------------------------------------------------------- */
+void        ref_rsv_init(int n_ports, int tau, int depth, int class_wt,
+                         int planes);
+void        ref_rsv_set_sched_en(int enable);
+void        ref_rsv_set_planes(int planes);
+void        ref_rsv_set_weight(int egress, int ingress, int weight);
+void        ref_rsv_set_quota(int ingress, int egress, int prot, int other);
+void        ref_rsv_voq(int ingress, long long pending,
+                        long long head_last);
+void        ref_rsv_slot(int slot);
+int         ref_rsv_pick(int ingress, int entry_blocked);
+void        ref_rsv_credit(int ingress, int egress, int prot, int count);
+void        ref_rsv_tick(void);
+int         ref_rsv_target(int ingress, int slot);
+int         ref_rsv_cri(int ingress, int slot);
+int         ref_rsv_count(int ingress, int egress);
+int         ref_rsv_cap(int ingress);
+int         ref_rsv_table_id(int ingress);
+int         ref_rsv_credits(int ingress, int egress, int prot);
+int         ref_rsv_allowance(int ingress, int egress);
+int         ref_rsv_lock(int ingress, int egress);
+int         ref_rsv_class_ptr(int ingress);
+
+/* --------------------------------------------------------------------------
+ * Switch-element contention for one output (interface section 7.1)
+ *
+ * Roles: 0 single, 1 original, 2 replica. dist is the number of stages by
+ * which an original leads, or a replica lags, its twin. count is the
+ * offer's contention counter. tie_winner is the input that wins the next
+ * full tie (0 after reset). The result is -1 with no valid offer, otherwise
+ * the winning input plus 2 when the decision was a full tie, after which
+ * the caller sets tie_winner to the losing input.
+ * -------------------------------------------------------------------------- */
+#define REF_ROLE_SINGLE   0
+#define REF_ROLE_ORIGINAL 1
+#define REF_ROLE_REPLICA  2
+#define REF_SE_COUNT_MAX  255
+
+int         ref_se_decide(int valid0, int role0, int dist0, int count0,
+                          int valid1, int role1, int dist1, int count1,
+                          int aging, int tie_winner);
+
+/* Contention counter after a decision: cleared for the winner, incremented
+ * and saturated at 255 for the loser. */
+int         ref_se_count_next(int count, int won);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,3 @@
+rtl/csr/atq_csr_port.v
+rtl/csr/atq_csr_cnt.v
+rtl/csr/atq_csr.v

@@ -1,0 +1,2 @@
+rtl/dc/atq_dc_hdr.v
+rtl/dc/atq_dc.v

@@ -1,0 +1,212 @@
+// ============================================================================
+// atq_se.v : 2x2 buffered switch element
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_se #(
+    parameter STAGE  = 0,
+    parameter STAGES = 4,
+    parameter LAST   = 0
+) (
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire [`ATQ_PHASE_W-1:0]     slot_phase,
+    input  wire                        slot_start,
+
+    input  wire                        s0_valid,
+    input  wire [`ATQ_BEAT_W-1:0]      s0_data,
+    input  wire [`ATQ_SB_CODE_W-1:0]   s0_sb,
+    output wire                        s0_credit,
+    input  wire                        s1_valid,
+    input  wire [`ATQ_BEAT_W-1:0]      s1_data,
+    input  wire [`ATQ_SB_CODE_W-1:0]   s1_sb,
+    output wire                        s1_credit,
+
+    output wire                        m0_valid,
+    output wire [`ATQ_BEAT_W-1:0]      m0_data,
+    output wire [`ATQ_SB_CODE_W-1:0]   m0_sb,
+    input  wire                        m0_credit,
+    output wire                        m1_valid,
+    output wire [`ATQ_BEAT_W-1:0]      m1_data,
+    output wire [`ATQ_SB_CODE_W-1:0]   m1_sb,
+    input  wire                        m1_credit,
+
+    input  wire [`ATQ_AGE_W-1:0]       cfg_aging,
+
+    // Offer k is queue k/2 for output k%2. Role and distance are sampled at
+    // phase 4 with the decision: role 0 single, 1 original, 2 replica.
+    output wire [3:0]                  offer_valid,
+    output wire [4*2*`ATQ_PAIR_W-1:0]  offer_pair,
+    input  wire [4*2-1:0]              offer_role,
+    input  wire [4*`ATQ_LAG_W-1:0]     offer_dist,
+
+    output wire [1:0]                  sb_cor,
+    output wire [1:0]                  sb_unc,
+    output wire                        empty
+);
+
+  localparam ROUTE_BIT = STAGES - 1 - STAGE;
+  localparam BEAT_W    = `ATQ_BEAT_W;
+  localparam SB_W      = `ATQ_SB_CODE_W;
+  localparam AGE_W     = `ATQ_AGE_W;
+  localparam LAG_W     = `ATQ_LAG_W;
+  localparam DEPTH     = `ATQ_SE_QUEUE_DEPTH;
+  localparam SPACE_W   = $clog2(DEPTH + 1);
+  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+
+  wire slot_end = slot_phase == LAST_PHASE;
+
+  // --------------------------------------------------------------------------
+  // Input queues
+  // --------------------------------------------------------------------------
+  wire [1:0]              queue_offer_valid [0:1];
+  wire [2*AGE_W-1:0]      queue_offer_count [0:1];
+  wire [4*`ATQ_PAIR_W-1:0] queue_offer_pair [0:1];
+  wire [2*BEAT_W-1:0]     queue_data        [0:1];
+  wire [2*SB_W-1:0]       queue_sb          [0:1];
+  wire [1:0]              queue_busy;
+  wire [1:0]              queue_send        [0:1];
+  wire [1:0]              queue_lose        [0:1];
+
+  atq_se_queue #(
+      .ROUTE_BIT(ROUTE_BIT)
+  ) u_queue0 (
+      .clk        (clk),
+      .rst        (rst),
+      .slot_phase (slot_phase),
+      .slot_start (slot_start),
+      .s_valid    (s0_valid),
+      .s_data     (s0_data),
+      .s_sb       (s0_sb),
+      .s_credit   (s0_credit),
+      .sb_cor     (sb_cor[0]),
+      .sb_unc     (sb_unc[0]),
+      .offer_valid(queue_offer_valid[0]),
+      .offer_count(queue_offer_count[0]),
+      .offer_pair (queue_offer_pair[0]),
+      .send       (queue_send[0]),
+      .lose       (queue_lose[0]),
+      .m_data     (queue_data[0]),
+      .m_sb       (queue_sb[0]),
+      .busy       (queue_busy[0])
+  );
+
+  atq_se_queue #(
+      .ROUTE_BIT(ROUTE_BIT)
+  ) u_queue1 (
+      .clk        (clk),
+      .rst        (rst),
+      .slot_phase (slot_phase),
+      .slot_start (slot_start),
+      .s_valid    (s1_valid),
+      .s_data     (s1_data),
+      .s_sb       (s1_sb),
+      .s_credit   (s1_credit),
+      .sb_cor     (sb_cor[1]),
+      .sb_unc     (sb_unc[1]),
+      .offer_valid(queue_offer_valid[1]),
+      .offer_count(queue_offer_count[1]),
+      .offer_pair (queue_offer_pair[1]),
+      .send       (queue_send[1]),
+      .lose       (queue_lose[1]),
+      .m_data     (queue_data[1]),
+      .m_sb       (queue_sb[1]),
+      .busy       (queue_busy[1])
+  );
+
+  // --------------------------------------------------------------------------
+  // Offers to the twin unit
+  // --------------------------------------------------------------------------
+  genvar offer;
+  generate
+    for (offer = 0; offer < 4; offer = offer + 1) begin : g_offer
+      assign offer_valid[offer] = queue_offer_valid[offer/2][offer%2];
+      assign offer_pair[offer*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W] =
+          queue_offer_pair[offer/2][(offer%2)*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Output arbitration
+  // --------------------------------------------------------------------------
+  reg [2*SPACE_W-1:0] space_reg;
+  reg [2*SPACE_W-1:0] space_next;
+  reg [1:0]           out_valid_reg;
+  reg [1:0]           out_valid_next;
+  reg [1:0]           out_queue_reg;
+  reg [1:0]           out_queue_next;
+
+  wire [1:0] m_credit = {m1_credit, m0_credit};
+  wire [1:0] has_space;
+  wire [1:0] win       [0:1];
+  wire [1:0] lose      [0:1];
+
+  genvar out;
+  generate
+    for (out = 0; out < 2; out = out + 1) begin : g_out
+      // The last stage feeds an outlet, which never runs out of space
+      assign has_space[out] = (LAST != 0) || (space_reg[out*SPACE_W+:SPACE_W] != {SPACE_W{1'b0}});
+
+      atq_se_arb u_arb (
+          .clk        (clk),
+          .rst        (rst),
+          .decide     (slot_end && has_space[out]),
+          .offer_valid({queue_offer_valid[1][out], queue_offer_valid[0][out]}),
+          .offer_role ({offer_role[(2+out)*2+:2], offer_role[out*2+:2]}),
+          .offer_dist ({offer_dist[(2+out)*LAG_W+:LAG_W], offer_dist[out*LAG_W+:LAG_W]}),
+          .offer_count({queue_offer_count[1][out*AGE_W+:AGE_W], queue_offer_count[0][out*AGE_W+:AGE_W]}),
+          .cfg_aging  (cfg_aging),
+          .win        (win[out]),
+          .lose       (lose[out])
+      );
+
+      assign queue_send[0][out] = win[out][0];
+      assign queue_send[1][out] = win[out][1];
+      assign queue_lose[0][out] = lose[out][0];
+      assign queue_lose[1][out] = lose[out][1];
+    end
+  endgenerate
+
+  integer index;
+
+  always @* begin
+    space_next     = space_reg;
+    out_valid_next = out_valid_reg;
+    out_queue_next = out_queue_reg;
+    for (index = 0; index < 2; index = index + 1) begin
+      if (LAST == 0) begin
+        space_next[index*SPACE_W+:SPACE_W] = space_reg[index*SPACE_W+:SPACE_W] +
+            {{(SPACE_W - 1) {1'b0}}, m_credit[index]} - {{(SPACE_W - 1) {1'b0}}, |win[index]};
+      end
+      if (slot_end) begin
+        out_valid_next[index] = |win[index];
+        out_queue_next[index] = win[index][1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      space_reg     <= {2{DEPTH[SPACE_W-1:0]}};
+      out_valid_reg <= 2'b00;
+      out_queue_reg <= 2'b00;
+    end else begin
+      space_reg     <= space_next;
+      out_valid_reg <= out_valid_next;
+      out_queue_reg <= out_queue_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output links
+  // --------------------------------------------------------------------------
+  assign m0_valid = out_valid_reg[0];
+  assign m0_data  = queue_data[out_queue_reg[0]][0+:BEAT_W];
+  assign m0_sb    = queue_sb[out_queue_reg[0]][0+:SB_W];
+  assign m1_valid = out_valid_reg[1];
+  assign m1_data  = queue_data[out_queue_reg[1]][BEAT_W+:BEAT_W];
+  assign m1_sb    = queue_sb[out_queue_reg[1]][SB_W+:SB_W];
+
+  assign empty = !(|queue_busy) && !s0_valid && !s1_valid;
+
+endmodule

@@ -1,0 +1,295 @@
+// ============================================================================
+// atq_se_queue.v : switch-element input queue with per-output offers
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_se_queue #(
+    parameter ROUTE_BIT = 0
+) (
+    input  wire                          clk,
+    input  wire                          rst,
+    input  wire [`ATQ_PHASE_W-1:0]       slot_phase,
+    input  wire                          slot_start,
+    input  wire                          s_valid,
+    input  wire [`ATQ_BEAT_W-1:0]        s_data,
+    input  wire [`ATQ_SB_CODE_W-1:0]     s_sb,
+    output wire                          s_credit,
+    output wire                          sb_cor,
+    output wire                          sb_unc,
+    output wire [1:0]                    offer_valid,
+    output wire [2*`ATQ_AGE_W-1:0]       offer_count,
+    output wire [4*`ATQ_PAIR_W-1:0]      offer_pair,
+    input  wire [1:0]                    send,
+    input  wire [1:0]                    lose,
+    output wire [2*`ATQ_BEAT_W-1:0]      m_data,
+    output wire [2*`ATQ_SB_CODE_W-1:0]   m_sb,
+    output wire                          busy
+);
+
+  localparam PLACES       = `ATQ_SE_QUEUE_DEPTH;
+  localparam PLACE_W      = $clog2(PLACES);
+  localparam BEATS        = `ATQ_CELL_BEATS;
+  localparam BEAT_W       = `ATQ_BEAT_W;
+  localparam SB_W         = `ATQ_SB_CODE_W;
+  localparam AGE_W        = `ATQ_AGE_W;
+  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE  = `ATQ_SLOT_CYCLES - 1;
+  localparam [AGE_W-1:0]        AGE_MAX     = {AGE_W{1'b1}};
+
+  integer place;
+  integer other;
+  integer output_index;
+
+  wire header_beat = slot_start;
+  wire slot_end    = slot_phase == LAST_PHASE;
+
+  // --------------------------------------------------------------------------
+  // Sideband correction
+  // --------------------------------------------------------------------------
+  wire [`ATQ_SB_DATA_W-1:0] sb_fixed;
+  wire [SB_W-1:0]           sb_clean;
+  wire                      sb_corrected;
+  wire                      sb_uncorrectable;
+
+  atq_secded_dec #(
+      .DATA_W(`ATQ_SB_DATA_W)
+  ) u_sb_dec (
+      .code         (s_sb),
+      .data         (sb_fixed),
+      .corrected    (sb_corrected),
+      .uncorrectable(sb_uncorrectable)
+  );
+
+  atq_secded_enc #(
+      .DATA_W(`ATQ_SB_DATA_W)
+  ) u_sb_enc (
+      .data(sb_fixed),
+      .code(sb_clean)
+  );
+
+  // An uncorrectable codeword travels on unchanged and the cell is steered by
+  // the header destination, which the outlet check will still catch.
+  wire [SB_W-1:0] sb_store  = sb_uncorrectable ? s_sb : sb_clean;
+  wire [3:0]      dest      = sb_uncorrectable ? s_data[`ATQ_HDR_DEST] : sb_fixed[`ATQ_SB_DEST];
+  wire            route_in  = dest[ROUTE_BIT];
+  wire            arrival   = s_valid && header_beat;
+
+  assign sb_cor = arrival && sb_corrected;
+  assign sb_unc = arrival && sb_uncorrectable;
+
+  // --------------------------------------------------------------------------
+  // Place state
+  // --------------------------------------------------------------------------
+  reg [PLACES-1:0]         valid_reg;
+  reg [PLACES-1:0]         valid_next;
+  reg [PLACES-1:0]         route_reg;
+  reg [PLACES-1:0]         route_next;
+  reg [PLACES*PLACES-1:0]  older_reg;
+  reg [PLACES*PLACES-1:0]  older_next;
+  reg [PLACES*AGE_W-1:0]   count_reg;
+  reg [PLACES*AGE_W-1:0]   count_next;
+  reg [PLACES*SB_W-1:0]    sb_reg;
+  reg [PLACES*SB_W-1:0]    sb_next;
+  reg                      write_active_reg;
+  reg                      write_active_next;
+  reg [PLACE_W-1:0]        write_place_reg;
+  reg [PLACE_W-1:0]        write_place_next;
+  reg [1:0]                send_valid_reg;
+  reg [1:0]                send_valid_next;
+  reg [2*PLACE_W-1:0]      send_place_reg;
+  reg [2*PLACE_W-1:0]      send_place_next;
+  reg                      credit_reg;
+  reg                      credit_next;
+  reg                      credit_owed_reg;
+  reg                      credit_owed_next;
+
+  // --------------------------------------------------------------------------
+  // Free place for an arrival
+  // --------------------------------------------------------------------------
+  reg [PLACE_W-1:0] free_place;
+  reg               free_found;
+
+  always @* begin
+    free_place = {PLACE_W{1'b0}};
+    free_found = 1'b0;
+    for (place = PLACES - 1; place >= 0; place = place - 1) begin
+      if (!valid_reg[place]) begin
+        free_place = place[PLACE_W-1:0];
+        free_found = 1'b1;
+      end
+    end
+  end
+
+  wire    allocate   = arrival && free_found;
+  integer free_index;
+
+  always @* free_index = {{(32 - PLACE_W) {1'b0}}, free_place};
+
+  // --------------------------------------------------------------------------
+  // Places in transfer
+  // --------------------------------------------------------------------------
+  reg [PLACES-1:0] sending;
+
+  always @* begin
+    sending = {PLACES{1'b0}};
+    for (output_index = 0; output_index < 2; output_index = output_index + 1) begin
+      if (send_valid_reg[output_index]) begin
+        sending[send_place_reg[output_index*PLACE_W+:PLACE_W]] = 1'b1;
+      end
+    end
+  end
+
+  wire [PLACES-1:0] release_place = slot_end ? sending : {PLACES{1'b0}};
+
+  // --------------------------------------------------------------------------
+  // Oldest waiting cell per output
+  // --------------------------------------------------------------------------
+  reg [2*PLACES-1:0]  candidate;
+  reg [1:0]           oldest_valid;
+  reg [2*PLACE_W-1:0] oldest_place;
+  reg                 has_older;
+
+  always @* begin
+    oldest_valid = 2'b00;
+    oldest_place = {2 * PLACE_W{1'b0}};
+    for (output_index = 0; output_index < 2; output_index = output_index + 1) begin
+      for (place = 0; place < PLACES; place = place + 1) begin
+        candidate[output_index*PLACES+place] = valid_reg[place] && !sending[place] &&
+            (route_reg[place] == output_index[0]);
+      end
+      for (place = 0; place < PLACES; place = place + 1) begin
+        has_older = 1'b0;
+        for (other = 0; other < PLACES; other = other + 1) begin
+          if (candidate[output_index*PLACES+other] && older_reg[other*PLACES+place]) has_older = 1'b1;
+        end
+        if (candidate[output_index*PLACES+place] && !has_older) begin
+          oldest_valid[output_index] = 1'b1;
+          oldest_place[output_index*PLACE_W+:PLACE_W] = place[PLACE_W-1:0];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+  reg [PLACE_W-1:0] offered;
+  reg [1:0]         released_count;
+
+  always @* begin
+    valid_next        = valid_reg & ~release_place;
+    route_next        = route_reg;
+    older_next        = older_reg;
+    count_next        = count_reg;
+    sb_next           = sb_reg;
+    write_active_next = write_active_reg;
+    write_place_next  = write_place_reg;
+    send_valid_next   = send_valid_reg;
+    send_place_next   = send_place_reg;
+    offered           = {PLACE_W{1'b0}};
+
+    // arrival
+    if (allocate) begin
+      valid_next[free_place]                = 1'b1;
+      route_next[free_place]                = route_in;
+      count_next[free_place*AGE_W+:AGE_W]   = {AGE_W{1'b0}};
+      sb_next[free_place*SB_W+:SB_W]        = sb_store;
+      for (other = 0; other < PLACES; other = other + 1) begin
+        older_next[free_index*PLACES+other] = 1'b0;
+        older_next[other*PLACES+free_index] = valid_reg[other];
+      end
+      write_active_next = 1'b1;
+      write_place_next  = free_place;
+    end else if (slot_end) begin
+      write_active_next = 1'b0;
+    end
+
+    // contention counters and departures
+    if (slot_end) begin
+      for (output_index = 0; output_index < 2; output_index = output_index + 1) begin
+        offered = oldest_place[output_index*PLACE_W+:PLACE_W];
+        if (send[output_index]) begin
+          count_next[offered*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+        end else if (lose[output_index] && count_reg[offered*AGE_W+:AGE_W] != AGE_MAX) begin
+          count_next[offered*AGE_W+:AGE_W] = count_reg[offered*AGE_W+:AGE_W] + 1'b1;
+        end
+      end
+      send_valid_next = send & oldest_valid;
+      send_place_next = oldest_place;
+    end
+  end
+
+  // Two places can be released in one cycle, so the second credit pulse is
+  // owed and sent one cycle later.
+  always @* begin
+    released_count = {1'b0, release_place[0]} + {1'b0, release_place[1]} +
+        {1'b0, release_place[2]} + {1'b0, release_place[3]};
+    credit_next      = (released_count != 2'd0) || credit_owed_reg;
+    credit_owed_next = released_count == 2'd2;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg        <= {PLACES{1'b0}};
+      route_reg        <= {PLACES{1'b0}};
+      older_reg        <= {PLACES * PLACES{1'b0}};
+      count_reg        <= {PLACES * AGE_W{1'b0}};
+      sb_reg           <= {PLACES * SB_W{1'b0}};
+      write_active_reg <= 1'b0;
+      write_place_reg  <= {PLACE_W{1'b0}};
+      send_valid_reg   <= 2'b00;
+      send_place_reg   <= {2 * PLACE_W{1'b0}};
+      credit_reg       <= 1'b0;
+      credit_owed_reg  <= 1'b0;
+    end else begin
+      valid_reg        <= valid_next;
+      route_reg        <= route_next;
+      older_reg        <= older_next;
+      count_reg        <= count_next;
+      sb_reg           <= sb_next;
+      write_active_reg <= write_active_next;
+      write_place_reg  <= write_place_next;
+      send_valid_reg   <= send_valid_next;
+      send_place_reg   <= send_place_next;
+      credit_reg       <= credit_next;
+      credit_owed_reg  <= credit_owed_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cell storage
+  // --------------------------------------------------------------------------
+  reg [BEAT_W-1:0] beat_mem[0:PLACES*BEATS-1];
+
+  wire [PLACE_W-1:0] beat_place = header_beat ? free_place : write_place_reg;
+  wire               beat_write = header_beat ? allocate : write_active_reg;
+
+  // Storage holds data only and needs no reset
+  always @(posedge clk) begin
+    if (beat_write) beat_mem[beat_place*BEATS+slot_phase] <= s_data;
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  genvar output_slot;
+  generate
+    for (output_slot = 0; output_slot < 2; output_slot = output_slot + 1) begin : g_output
+      wire [PLACE_W-1:0] read_place = send_place_reg[output_slot*PLACE_W+:PLACE_W];
+      wire [PLACE_W-1:0] offer_at = oldest_place[output_slot*PLACE_W+:PLACE_W];
+
+      assign m_data[output_slot*BEAT_W+:BEAT_W]   = beat_mem[read_place*BEATS+slot_phase];
+      assign m_sb[output_slot*SB_W+:SB_W]         = sb_reg[read_place*SB_W+:SB_W];
+      assign offer_count[output_slot*AGE_W+:AGE_W] = count_reg[offer_at*AGE_W+:AGE_W];
+      wire [SB_W-1:0]    offer_code = sb_reg[offer_at*SB_W+:SB_W];
+
+      assign offer_pair[output_slot*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W] = {
+        offer_code[`ATQ_SB_SRC], offer_code[`ATQ_SB_PAIR]
+      };
+    end
+  endgenerate
+
+  assign offer_valid = oldest_valid;
+  assign s_credit    = credit_reg;
+  assign busy        = |valid_reg;
+
+endmodule

@@ -1,0 +1,166 @@
+// ============================================================================
+// atq_rsv_pick.v : class and VOQ pick of one ingress
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_rsv_pick #(
+    parameter N_PORTS = 16
+) (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire                  pick_en,
+    input  wire [`ATQ_VOQS-1:0]  voq_pending,
+    input  wire [`ATQ_VOQS-1:0]  voq_eligible,
+    input  wire [4:0]            cfg_depth,
+    input  wire [15:0]           cfg_class_wt,
+    output wire                  grant_valid,
+    output wire [`ATQ_VOQ_W-1:0] grant_voq
+);
+
+  function integer log2;
+    input integer value;
+    integer rest;
+    begin
+      log2 = 0;
+      for (rest = value - 1; rest > 0; rest = rest >> 1) log2 = log2 + 1;
+    end
+  endfunction
+
+  localparam RING_W    = log2(N_PORTS);
+  localparam WINDOW_W  = RING_W + 1;
+  localparam DEPTH_W   = 5;
+  localparam WEIGHT_W  = 4;
+  localparam CLASSES   = `ATQ_CLASSES;
+  localparam CLASS_W   = `ATQ_CLASS_W;
+  localparam CLASS_VOQ = `ATQ_MAX_PORTS;
+
+  // --------------------------------------------------------------------------
+  // WRR and VOQ pointers
+  // --------------------------------------------------------------------------
+  reg [CLASS_W-1:0]          class_ptr_reg;
+  reg [CLASS_W-1:0]          class_ptr_next;
+  reg [CLASSES*WEIGHT_W-1:0] class_count_reg;
+  reg [CLASSES*WEIGHT_W-1:0] class_count_next;
+  reg [CLASSES*RING_W-1:0]   voq_ptr_reg;
+  reg [CLASSES*RING_W-1:0]   voq_ptr_next;
+
+  // --------------------------------------------------------------------------
+  // Search window per class
+  // --------------------------------------------------------------------------
+  reg [N_PORTS-1:0]        ring_pending;
+  reg [N_PORTS-1:0]        ring_eligible;
+  reg [N_PORTS-1:0]        upto_first;
+  reg [N_PORTS-1:0]        first_onehot;
+  reg [WINDOW_W-1:0]       window_count;
+  reg [RING_W-1:0]         first_offset;
+  reg [RING_W-1:0]         position;
+  reg [CLASSES-1:0]        class_found;
+  reg [CLASSES*RING_W-1:0] class_egress;
+
+  integer                  class_idx;
+  integer                  slot_idx;
+
+  always @* begin
+    class_found  = {CLASSES{1'b0}};
+    class_egress = {CLASSES * RING_W{1'b0}};
+
+    for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
+      for (slot_idx = 0; slot_idx < N_PORTS; slot_idx = slot_idx + 1) begin
+        position                = voq_ptr_reg[class_idx*RING_W+:RING_W] + slot_idx[RING_W-1:0];
+        ring_pending[slot_idx]  = voq_pending[class_idx*CLASS_VOQ+position];
+        ring_eligible[slot_idx] = voq_eligible[class_idx*CLASS_VOQ+position];
+      end
+
+      // Mask up to and including the first eligible VOQ
+      upto_first   = ring_eligible ^ (ring_eligible - 1'b1);
+      first_onehot = ring_eligible & upto_first;
+
+      window_count = {WINDOW_W{1'b0}};
+      first_offset = {RING_W{1'b0}};
+      for (slot_idx = 0; slot_idx < N_PORTS; slot_idx = slot_idx + 1) begin
+        window_count = window_count + {{RING_W{1'b0}}, ring_pending[slot_idx] & upto_first[slot_idx]};
+        first_offset = first_offset | ({RING_W{first_onehot[slot_idx]}} & slot_idx[RING_W-1:0]);
+      end
+
+      class_found[class_idx] = (|ring_eligible) &&
+          ({{(DEPTH_W + 1 - WINDOW_W) {1'b0}}, window_count} <= {1'b0, cfg_depth});
+      class_egress[class_idx*RING_W+:RING_W] = voq_ptr_reg[class_idx*RING_W+:RING_W] + first_offset;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Class choice
+  // --------------------------------------------------------------------------
+  reg  [CLASSES-1:0]          class_ready;
+  reg  [CLASSES-1:0]          class_pool;
+  reg  [CLASS_W-1:0]          class_chosen;
+  reg  [CLASS_W-1:0]          class_try;
+  reg                         class_taken;
+  reg                         counts_reload;
+  reg  [CLASSES*WEIGHT_W-1:0] counts_base;
+  reg  [WEIGHT_W-1:0]         chosen_count;
+  reg  [RING_W-1:0]           chosen_egress;
+  integer                     order_idx;
+
+  wire                        any_found = |class_found;
+
+  always @* begin
+    for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
+      class_ready[class_idx] = class_found[class_idx] &&
+          (class_count_reg[class_idx*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
+    end
+
+    counts_reload = !(|class_ready) && any_found;
+    class_pool    = counts_reload ? class_found : class_ready;
+    counts_base   = counts_reload ? cfg_class_wt : class_count_reg;
+
+    // First class of the pool in the order p, p+1, p+2, p+3
+    class_chosen  = class_ptr_reg;
+    class_taken   = 1'b0;
+    for (order_idx = 0; order_idx < CLASSES; order_idx = order_idx + 1) begin
+      class_try = class_ptr_reg + order_idx[CLASS_W-1:0];
+      if (!class_taken && class_pool[class_try]) begin
+        class_chosen = class_try;
+        class_taken  = 1'b1;
+      end
+    end
+
+    chosen_count  = counts_base[class_chosen*WEIGHT_W+:WEIGHT_W] - 1'b1;
+    chosen_egress = class_egress[class_chosen*RING_W+:RING_W];
+  end
+
+  assign grant_valid = pick_en && any_found;
+  assign grant_voq   = {class_chosen, {(`ATQ_PORT_W - RING_W) {1'b0}}, chosen_egress};
+
+  // --------------------------------------------------------------------------
+  // Pointer and count update
+  // --------------------------------------------------------------------------
+  always @* begin
+    class_ptr_next   = class_ptr_reg;
+    class_count_next = class_count_reg;
+    voq_ptr_next     = voq_ptr_reg;
+
+    if (grant_valid) begin
+      class_count_next = counts_base;
+      class_count_next[class_chosen*WEIGHT_W+:WEIGHT_W] = chosen_count;
+      class_ptr_next = (chosen_count == {WEIGHT_W{1'b0}}) ? class_chosen + 1'b1 : class_chosen;
+      voq_ptr_next[class_chosen*RING_W+:RING_W] = chosen_egress + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      class_ptr_reg   <= {CLASS_W{1'b0}};
+      class_count_reg <= cfg_class_wt;
+      voq_ptr_reg     <= {CLASSES * RING_W{1'b0}};
+    end else begin
+      class_ptr_reg   <= class_ptr_next;
+      class_count_reg <= class_count_next;
+      voq_ptr_reg     <= voq_ptr_next;
+    end
+  end
+
+  // Egress bits above the port count are never pending
+  wire unused_voq = &{1'b0, voq_pending, voq_eligible};
+
+endmodule

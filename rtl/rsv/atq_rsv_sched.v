@@ -1,0 +1,124 @@
+// ============================================================================
+// atq_rsv_sched.v : send schedule ring of one ingress
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_rsv_sched #(
+    parameter N_PORTS = 16
+) (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire [`ATQ_SLOT_W-1:0] slot_count,
+    input  wire [`ATQ_SLOT_W-1:0] target_slot,
+    output wire [1:0]            target_fill,
+    input  wire                  write_valid,
+    input  wire [`ATQ_VOQ_W-1:0] write_voq,
+    output wire                  sched_valid,
+    output wire                  sched_two,
+    output wire [`ATQ_VOQ_W-1:0] sched_voq_a,
+    output wire [`ATQ_VOQ_W-1:0] sched_voq_b,
+    input  wire                  sched_pop
+);
+
+  function integer log2;
+    input integer value;
+    integer rest;
+    begin
+      log2 = 0;
+      for (rest = value - 1; rest > 0; rest = rest >> 1) log2 = log2 + 1;
+    end
+  endfunction
+
+  localparam ENTRIES = 2 * N_PORTS;
+  localparam INDEX_W = log2(ENTRIES);
+  localparam FILL_W  = 2;
+  localparam VOQ_W   = `ATQ_VOQ_W;
+  localparam SLOT_W  = `ATQ_SLOT_W;
+
+  localparam [FILL_W-1:0] FILL_EMPTY = 2'd0;
+  localparam [FILL_W-1:0] FILL_ONE   = 2'd1;
+  localparam [FILL_W-1:0] FILL_TWO   = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Ring entries and read pointer
+  // --------------------------------------------------------------------------
+  reg [ENTRIES*FILL_W-1:0] fill_reg;
+  reg [ENTRIES*FILL_W-1:0] fill_next;
+  reg [ENTRIES-1:0]        lap_reg;
+  reg [ENTRIES-1:0]        lap_next;
+  reg [ENTRIES*VOQ_W-1:0]  voq_a_reg;
+  reg [ENTRIES*VOQ_W-1:0]  voq_a_next;
+  reg [ENTRIES*VOQ_W-1:0]  voq_b_reg;
+  reg [ENTRIES*VOQ_W-1:0]  voq_b_next;
+  reg [SLOT_W-1:0]         read_slot_reg;
+  reg [SLOT_W-1:0]         read_slot_next;
+
+  // --------------------------------------------------------------------------
+  // Offer
+  // --------------------------------------------------------------------------
+  wire [INDEX_W-1:0] read_index  = read_slot_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] write_index = target_slot[INDEX_W-1:0];
+  wire [SLOT_W-1:0]  read_lag    = slot_count - read_slot_reg;
+
+  wire [FILL_W-1:0]  read_fill   = fill_reg[read_index*FILL_W+:FILL_W];
+  wire [FILL_W-1:0]  write_fill  = fill_reg[write_index*FILL_W+:FILL_W];
+
+  // An entry holding cells of a later lap is passed over as empty, because the
+  // read pointer can fall more than N slots behind while the data path waits.
+  wire               read_due    = !read_lag[SLOT_W-1];
+  wire               read_holds  = (read_fill != FILL_EMPTY) &&
+                                   (lap_reg[read_index] == read_slot_reg[INDEX_W]);
+  wire               read_skip   = read_due && !read_holds;
+
+  assign sched_valid = read_due && read_holds;
+  assign sched_two   = sched_valid && (read_fill == FILL_TWO);
+  assign sched_voq_a = sched_valid ? voq_a_reg[read_index*VOQ_W+:VOQ_W] : {VOQ_W{1'b0}};
+  assign sched_voq_b = sched_two ? voq_b_reg[read_index*VOQ_W+:VOQ_W] : {VOQ_W{1'b0}};
+  assign target_fill = write_fill;
+
+  // --------------------------------------------------------------------------
+  // Pop and append
+  // --------------------------------------------------------------------------
+  always @* begin
+    fill_next      = fill_reg;
+    lap_next       = lap_reg;
+    voq_a_next     = voq_a_reg;
+    voq_b_next     = voq_b_reg;
+    read_slot_next = read_slot_reg;
+
+    if (sched_valid && sched_pop) begin
+      fill_next[read_index*FILL_W+:FILL_W] = FILL_EMPTY;
+    end
+    if (read_skip || (sched_valid && sched_pop)) begin
+      read_slot_next = read_slot_reg + 1'b1;
+    end
+
+    if (write_valid) begin
+      if (write_fill == FILL_EMPTY) begin
+        fill_next[write_index*FILL_W+:FILL_W] = FILL_ONE;
+        lap_next[write_index]                 = target_slot[INDEX_W];
+        voq_a_next[write_index*VOQ_W+:VOQ_W]  = write_voq;
+      end else begin
+        fill_next[write_index*FILL_W+:FILL_W] = FILL_TWO;
+        voq_b_next[write_index*VOQ_W+:VOQ_W]  = write_voq;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_reg      <= {ENTRIES * FILL_W{1'b0}};
+      lap_reg       <= {ENTRIES{1'b0}};
+      voq_a_reg     <= {ENTRIES * VOQ_W{1'b0}};
+      voq_b_reg     <= {ENTRIES * VOQ_W{1'b0}};
+      read_slot_reg <= {SLOT_W{1'b0}};
+    end else begin
+      fill_reg      <= fill_next;
+      lap_reg       <= lap_next;
+      voq_a_reg     <= voq_a_next;
+      voq_b_reg     <= voq_b_next;
+      read_slot_reg <= read_slot_next;
+    end
+  end
+
+endmodule
