@@ -55,7 +55,7 @@ module atq_dc #(
   // --------------------------------------------------------------------------
   // Parameters
   // --------------------------------------------------------------------------
-  localparam BUFFER_CELLS = 8;
+  localparam BUFFER_CELLS = 6;
   localparam ENTRY_W      = $clog2(BUFFER_CELLS);
   localparam COUNT_W      = $clog2(BUFFER_CELLS + 1);
   localparam CREDIT_W     = $clog2(`ATQ_SE_QUEUE_DEPTH + 1);
@@ -70,6 +70,18 @@ module atq_dc #(
   genvar plane;
   genvar beat;
   integer plane_index;
+
+  // Buffer index plus 0 to 2, modulo the buffer size
+  function [ENTRY_W-1:0] entry_step;
+    input [ENTRY_W-1:0] entry;
+    input [1:0] amount;
+    reg [ENTRY_W:0] sum;
+    begin
+      sum = {1'b0, entry} + {{(ENTRY_W - 1) {1'b0}}, amount};
+      if (sum >= BUFFER_CELLS) sum = sum - BUFFER_CELLS;
+      entry_step = sum[ENTRY_W-1:0];
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -159,11 +171,12 @@ module atq_dc #(
   wire fetch_second = second_pending_reg && !fetch_last_reg;
   wire has_room     = used_count_reg <= ROOM_LIMIT;
 
-  assign sched_pop   = sched_valid && has_room && !second_pending_reg && !fetch_last_reg;
+  assign sched_pop   = !rst && sched_valid && has_room && !second_pending_reg && !fetch_last_reg;
   assign fetch_valid = sched_pop || fetch_second;
   assign fetch_voq   = sched_pop ? sched_voq_a : second_voq_reg;
 
   wire [ENTRY_W-1:0] fetch_entry = sched_pop ? tail_reg : second_entry_reg;
+  wire [ENTRY_W-1:0] tail_second = entry_step(tail_reg, 2'd1);
 
   // --------------------------------------------------------------------------
   // Sequence numbers
@@ -206,7 +219,7 @@ module atq_dc #(
   // --------------------------------------------------------------------------
   // Head cells and their headers
   // --------------------------------------------------------------------------
-  wire [ENTRY_W-1:0] second_entry = head_reg + 1'b1;
+  wire [ENTRY_W-1:0] second_entry = entry_step(head_reg, 2'd1);
   wire [ENTRY_W-1:0] candidate_entry[0:1];
 
   assign candidate_entry[0] = head_reg;
@@ -282,8 +295,8 @@ module atq_dc #(
     used_next           = used_reg;
     filled_next         = filled_reg;
     aged_next           = aged_reg;
-    head_next           = head_reg + commit_count;
-    tail_next           = tail_reg + alloc_count;
+    head_next           = entry_step(head_reg, commit_count);
+    tail_next           = entry_step(tail_reg, alloc_count);
     fill_next           = fill_reg;
     used_count_next     = used_count_reg - {{(COUNT_W - 2) {1'b0}}, commit_count}
                           + {{(COUNT_W - 2) {1'b0}}, alloc_count};
@@ -318,12 +331,12 @@ module atq_dc #(
       filled_next[tail_reg] = 1'b0;
       aged_next[tail_reg]   = 1'b0;
       if (sched_two) begin
-        used_next[tail_reg+1'b1]   = 1'b1;
-        filled_next[tail_reg+1'b1] = 1'b0;
-        aged_next[tail_reg+1'b1]   = 1'b0;
-        second_pending_next        = 1'b1;
-        second_voq_next            = sched_voq_b;
-        second_entry_next          = tail_reg + 1'b1;
+        used_next[tail_second]   = 1'b1;
+        filled_next[tail_second] = 1'b0;
+        aged_next[tail_second]   = 1'b0;
+        second_pending_next      = 1'b1;
+        second_voq_next          = sched_voq_b;
+        second_entry_next        = tail_second;
       end
     end else if (fetch_second) begin
       second_pending_next = 1'b0;
@@ -332,7 +345,7 @@ module atq_dc #(
     // Fill answered cells
     if (stage_valid_reg) begin
       filled_next[fill_reg] = 1'b1;
-      fill_next             = fill_reg + 1'b1;
+      fill_next             = entry_step(fill_reg, 2'd1);
     end
 
     if (seq_pending_reg) seq_known_next[seq_voq_reg] = 1'b1;

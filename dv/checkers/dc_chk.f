@@ -1,0 +1,1 @@
+dv/checkers/atq_dc_chk.sv

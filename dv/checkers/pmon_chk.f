@@ -1,0 +1,1 @@
+dv/checkers/atq_pmon_chk.sv

@@ -1,0 +1,2 @@
+rtl/pmon/atq_pmon_link.v
+rtl/pmon/atq_pmon.v
