@@ -244,7 +244,9 @@ entry whose target slot has begun and that holds cells. ``atq_dc`` pops it.
      - The offered entry is taken. The next entry may be offered from the
        following cycle.
 
-An entry whose target slot is s becomes due at phase 0 of slot s. ``atq_dc``
+``sched_pop`` may depend combinationally on ``sched_valid``, so
+``sched_valid`` must not depend on ``sched_pop``. An entry whose target slot
+is s becomes due at phase 0 of slot s. ``atq_dc``
 sends its cells from phase 0 of slot s+2 on, which gives the pipeline delay
 D = 3 slots between the grant slot t and the send slot t + CRI + D.
 
@@ -459,8 +461,8 @@ Each egress returns credits on one port. ``atq_egs`` merges the returns of
 
 Inside an egress the units offer returns to ``atq_egs`` with the same four
 signals plus a ready: ``atq_rsq`` on ``rsq_credit_*`` and ``atq_rasm`` on
-``rasm_credit_*``. Each must be accepted within a bounded time, so the sources
-hold a small queue.
+``rasm_credit_*``. The returns of ``atq_egs`` for cells sent have priority,
+and the other two sources alternate. Each source holds a small queue.
 
 3.9 Events to atq_csr
 ---------------------
@@ -516,3 +518,48 @@ owner.
 ``atq_csr`` drives every configuration field as a register output, named
 ``cfg_<field>``. Per-port fields are flat vectors (2.2). Field widths and reset
 values are those of the register map in the interface specification.
+
+3.11 atq_rasm to atq_egs (per egress)
+-------------------------------------
+
+A reassembly context is indexed by class times N plus source. ``atq_rasm``
+tells ``atq_egs`` which contexts hold a complete packet and the length of
+each head packet, ``atq_egs`` selects one context, and ``atq_rasm`` streams
+that packet's beats from the egress RAM into ``atq_egs``.
+
+.. list-table:: Packet selection and beat stream
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``ctx_pkt``
+     - 4N
+     - rasm to egs
+     - The context holds at least one complete packet.
+   * - ``ctx_head_valid``
+     - 4N
+     - rasm to egs
+     - The head length is valid. It is low for two cycles after a packet is
+       taken while more are queued.
+   * - ``ctx_head_len``
+     - 44N
+     - rasm to egs
+     - Length of the head packet in bytes.
+   * - ``sel_valid``, ``sel_ctx``
+     - 1, log2(4N)
+     - egs to rasm
+     - The head packet of ``sel_ctx`` is taken.
+   * - ``sel_ready``
+     - 1
+     - rasm to egs
+     - Every read of the previous packet has been issued.
+   * - ``beat_*``
+     - 
+     - rasm to egs
+     - Beat stream with valid and ready: data, keep, last, cell end, error,
+       source and class.
+
+The event vectors of ``atq_rasm`` and ``atq_egs`` are ORed in ``atq_top``.
+

@@ -387,6 +387,13 @@ plane in service whose first-stage queue holds fewer cells, plane 0 on a tie.
 If no plane in service has space, the send waits and every later send of that
 ingress waits behind it.
 
+A cell whose schedule entry is taken in slot s leaves at phase 0 of slot s+2
+at the earliest. The send is planned at phase 4 of the slot before, from the
+inlet credits and the planes in service of that cycle. The oldest ready cell
+goes to the plane with more credits, and the next to the other plane if it is
+in service and has a credit, otherwise in a later slot. The timestamp is the
+slot of the actual send.
+
 7 Fabric
 ========
 
@@ -442,6 +449,23 @@ Its credit is returned to the ingress and class group named by the header
 when the CRC passed, otherwise by the sideband when it decoded. A cell with
 neither is discarded without a credit return, which is a known limit.
 
+7.4 Quarantine and re-admission
+-------------------------------
+
+Each plane counts its failed outlet checks, saturating at 255, over fixed
+back-to-back windows of PMON_WINDOW slots from the first slot after reset.
+Failures on a plane out of service are counted too. When the count reaches
+PMON_THRESH inside a window, status bit 0 (plane 0) or 1 (plane 1) is set,
+once per window, and the plane is quarantined if the other plane is in
+service. Plane 0 is decided first, so both planes are never quarantined
+together. A plane whose cells fail in slot t is out of service from slot t+2.
+
+The planes in service are the PLANE_CTRL enables without the quarantined
+planes. The set is constant within a slot and changes at phase 0. A PLANE_CTRL
+write clears the quarantine and the error count of every plane whose enable
+bit it sets, and that plane is back in service from the next slot. Status bit
+2 or 3 is set when a plane out of service becomes empty.
+
 8 Egress
 ========
 
@@ -475,6 +499,14 @@ packet length in the header. A packet that breaks a rule is discarded whole
 with its credits and counted in RASM_DISC. A complete packet is queued for
 transmission on its flow.
 
+Every cell but the last must carry 64 bytes. A first cell that arrives while
+a packet is open discards the open packet and opens a new one. A cell that is
+not first and finds no packet open is discarded with the cells that follow it
+up to its last cell, a first cell or a gap, and counts once in RASM_DISC. A
+gap and a release of the same flow in one cycle apply the gap first. The
+credits of a discarded packet return in one return after its places are
+freed.
+
 8.3 Scheduling and shaping
 --------------------------
 
@@ -487,6 +519,15 @@ charged the packet's bytes when it starts, so a count may go negative. Each
 cell read from the buffer has its CRC checked after correction. A failure
 sets the error bit on the packet's last beat and counts in RASM_CRC. Credits
 return when a cell's last beat is accepted.
+
+A deficit round robin adds its quantum when its pointer moves to a queue,
+serves the head packet while the deficit covers its length, and clears the
+deficit of a queue it leaves empty. Class 0 goes below the other classes only
+while classes 1 to 3 hold no complete packet. Both token buckets are empty
+after reset. Disable and the shaper act when a packet is taken for readout,
+which can be one packet ahead of the wire. Cells are read at most once per
+four cycles, so packets whose cells carry 48 bytes or fewer leave idle cycles
+on the port.
 
 8.4 Disable and flush
 ---------------------
@@ -559,7 +600,8 @@ one to set. Reset values marked N-dependent are given for N = 16 and N = 8.
      - PLANE_STAT
      - RO
      - 0x33
-     - 1:0 planes in service, 5:4 plane empty (no cell in any queue).
+     - 1:0 planes in service, 5:4 plane empty (no cell in any queue), 9:8
+       plane quarantined.
    * - 0x0020
      - AGING
      - RW
