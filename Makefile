@@ -10,7 +10,7 @@ SEED        ?= 1
 JOBS        ?= $(shell nproc)
 
 VFLAGS      := --binary --timing --assert -Wall -Wno-fatal \
-               --x-assign unique --x-initial unique \
+               --x-assign unique --x-initial unique --timescale 1ns/1ps \
                -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
                +incdir+rtl/include +incdir+dv/include -j $(JOBS)
 RUNFLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -61,6 +61,76 @@ $(BUILD):
 
 model:
 	$(MAKE) -C model
+
+# ----------------------------------------------------------------------------
+# Top-level tests and measurements
+# ----------------------------------------------------------------------------
+TOP_PORTS      ?= 8 16
+TOP_TESTS      ?= smoke regs counters drops reset crc plane gap_hold shaped uniform hotspot
+TOP_SEEDS      ?= 1
+MEASURE_PORTS  ?= 16
+MEASURE_TESTS  ?= m_load85 m_hotspot m_latency m_single
+MEASURE_SEEDS  ?= 1
+TOP_RESULTS    := $(BUILD)/top_results.txt
+TOP_VFLAGS     := $(VFLAGS) -f dv/top/files.f --top-module tb_top -o sim
+
+# $(1) port counts, $(2) tests, $(3) seeds. Every run is recorded as
+# top<N>/<test> and a failed build fails every test of that build.
+define top_run
+	@rm -f $(TOP_RESULTS)
+	@for p in $(1); do \
+	  mkdir -p $(BUILD)/top$$p; \
+	  echo "building tb_top with $$p ports"; \
+	  if $(VERILATOR) $(TOP_VFLAGS) -DATQ_TB_PORTS=$$p -Mdir $(BUILD)/top$$p \
+	       > $(BUILD)/top$$p/build.log 2>&1; then \
+	    for t in $(2); do for s in $(3); do \
+	      dv/scripts/run_test.sh $(TOP_RESULTS) top$$p/$$t $(BUILD)/top$$p/$$t.$$s.log \
+	        $(BUILD)/top$$p/sim +verilator+rand+reset+2 +verilator+seed+$$s \
+	        +test=$$t +seed=$$s || true; \
+	    done; done; \
+	  else \
+	    tail -20 $(BUILD)/top$$p/build.log; \
+	    for t in $(2); do echo "FAIL top$$p/$$t (build)"; echo "FAIL top$$p/$$t" >> $(TOP_RESULTS); done; \
+	  fi; \
+	done
+	@cat $(TOP_RESULTS) >> $(RESULTS)
+	@dv/scripts/summary.sh $(TOP_RESULTS)
+endef
+
+test-top: | $(BUILD)
+	$(call top_run,$(TOP_PORTS),$(TOP_TESTS),$(TOP_SEEDS))
+
+measure: | $(BUILD)
+	$(call top_run,$(MEASURE_PORTS),$(MEASURE_TESTS),$(MEASURE_SEEDS))
+
+# ----------------------------------------------------------------------------
+# Lint and elaboration of the shipped builds
+# ----------------------------------------------------------------------------
+LINT_PORTS  ?= 16 8
+ELAB_PORTS  ?= 8 16
+LINT_VFLAGS := --lint-only -Wall +incdir+rtl/include rtl/lint.vlt -f rtl/atq.f --top-module atq_top
+LINT_SFLAGS := --top atq_top -Werror -f rtl/atq.f -f dv/checkers/atq_chk.f
+
+lint: | $(BUILD)
+	@for p in $(LINT_PORTS); do \
+	  echo "lint: verilator, $$p ports"; \
+	  $(VERILATOR) $(LINT_VFLAGS) -GN_PORTS=$$p || exit 1; \
+	  echo "lint: slang, $$p ports"; \
+	  $(SLANG) $(LINT_SFLAGS) -G N_PORTS=$$p > $(BUILD)/lint_slang_$$p.log 2>&1 \
+	    || { cat $(BUILD)/lint_slang_$$p.log; exit 1; }; \
+	done
+
+# Every Yosys warning fails, and so does a log without the closing line.
+elab: | $(BUILD)
+	@mkdir -p $(BUILD)/elab
+	@for p in $(ELAB_PORTS); do \
+	  log=$(BUILD)/elab/elab_$$p.log; \
+	  echo "elab: yosys, $$p ports"; \
+	  ATQ_PORTS=$$p $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1 \
+	    || { grep -E 'ERROR|^atq_top/[^$$]' $$log | head -40; exit 1; }; \
+	  grep -q "^ATQ_ELAB_DONE atq_top N_PORTS=$$p" $$log || { echo "elab: $$log incomplete"; exit 1; }; \
+	  if grep -n 'Warning' $$log; then echo "elab: warnings in $$log"; exit 1; fi; \
+	done
 
 clean:
 	rm -rf $(BUILD)

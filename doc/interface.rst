@@ -431,13 +431,22 @@ The winner's counter is cleared and the loser's incremented, saturating at
 255. A cell's counter belongs to the cell while it waits in that queue. Until
 replication is built, every cell is a single.
 
+A cell whose header arrives in slot s can be sent in slot s+1 at the
+earliest. Offers are stable from phase 1 to phase 4, and the decision at phase
+4 uses the space of that cycle. A queue can send to both outputs in one slot.
+A place is freed after its last beat, its credit pulse follows at phase 0 of
+the next slot, and a second place freed in the same cycle pulses at phase 1.
+Distances order only two originals or two replicas, and role code 3 counts as
+a single. A cell offered for an output loses at most max(AGING, 1) decisions
+in which that output has space, while AGING is held.
+
 7.2 Sideband
 ------------
 
 Each element corrects the sideband at its inputs and forwards the corrected
 codeword. An uncorrectable sideband is forwarded unchanged and the element
 routes that cell on the header's destination. Corrections and uncorrectable
-words are counted in SB_COR and SB_UNC.
+words are counted in SB_COR and SB_UNC at the header beat.
 
 7.3 Outlet checks
 -----------------

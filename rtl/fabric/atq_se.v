@@ -8,65 +8,65 @@ module atq_se #(
     parameter STAGES = 4,
     parameter LAST   = 0
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire [`ATQ_PHASE_W-1:0]     slot_phase,
-    input  wire                        slot_start,
+    input wire                    clk,
+    input wire                    rst,
+    input wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input wire                    slot_start,
 
-    input  wire                        s0_valid,
-    input  wire [`ATQ_BEAT_W-1:0]      s0_data,
-    input  wire [`ATQ_SB_CODE_W-1:0]   s0_sb,
-    output wire                        s0_credit,
-    input  wire                        s1_valid,
-    input  wire [`ATQ_BEAT_W-1:0]      s1_data,
-    input  wire [`ATQ_SB_CODE_W-1:0]   s1_sb,
-    output wire                        s1_credit,
+    input  wire                      s0_valid,
+    input  wire [   `ATQ_BEAT_W-1:0] s0_data,
+    input  wire [`ATQ_SB_CODE_W-1:0] s0_sb,
+    output wire                      s0_credit,
+    input  wire                      s1_valid,
+    input  wire [   `ATQ_BEAT_W-1:0] s1_data,
+    input  wire [`ATQ_SB_CODE_W-1:0] s1_sb,
+    output wire                      s1_credit,
 
-    output wire                        m0_valid,
-    output wire [`ATQ_BEAT_W-1:0]      m0_data,
-    output wire [`ATQ_SB_CODE_W-1:0]   m0_sb,
-    input  wire                        m0_credit,
-    output wire                        m1_valid,
-    output wire [`ATQ_BEAT_W-1:0]      m1_data,
-    output wire [`ATQ_SB_CODE_W-1:0]   m1_sb,
-    input  wire                        m1_credit,
+    output wire                      m0_valid,
+    output wire [   `ATQ_BEAT_W-1:0] m0_data,
+    output wire [`ATQ_SB_CODE_W-1:0] m0_sb,
+    input  wire                      m0_credit,
+    output wire                      m1_valid,
+    output wire [   `ATQ_BEAT_W-1:0] m1_data,
+    output wire [`ATQ_SB_CODE_W-1:0] m1_sb,
+    input  wire                      m1_credit,
 
-    input  wire [`ATQ_AGE_W-1:0]       cfg_aging,
+    input wire [`ATQ_AGE_W-1:0] cfg_aging,
 
     // Offer k is queue k/2 for output k%2. Role and distance are sampled at
     // phase 4 with the decision: role 0 single, 1 original, 2 replica.
-    output wire [3:0]                  offer_valid,
-    output wire [4*2*`ATQ_PAIR_W-1:0]  offer_pair,
-    input  wire [4*2-1:0]              offer_role,
-    input  wire [4*`ATQ_LAG_W-1:0]     offer_dist,
+    output wire [                3:0] offer_valid,
+    output wire [4*2*`ATQ_PAIR_W-1:0] offer_pair,
+    input  wire [            4*2-1:0] offer_role,
+    input  wire [   4*`ATQ_LAG_W-1:0] offer_dist,
 
-    output wire [1:0]                  sb_cor,
-    output wire [1:0]                  sb_unc,
-    output wire                        empty
+    output wire [1:0] sb_cor,
+    output wire [1:0] sb_unc,
+    output wire       empty
 );
 
   localparam ROUTE_BIT = STAGES - 1 - STAGE;
-  localparam BEAT_W    = `ATQ_BEAT_W;
-  localparam SB_W      = `ATQ_SB_CODE_W;
-  localparam AGE_W     = `ATQ_AGE_W;
-  localparam LAG_W     = `ATQ_LAG_W;
-  localparam DEPTH     = `ATQ_SE_QUEUE_DEPTH;
-  localparam SPACE_W   = $clog2(DEPTH + 1);
+  localparam BEAT_W = `ATQ_BEAT_W;
+  localparam SB_W = `ATQ_SB_CODE_W;
+  localparam AGE_W = `ATQ_AGE_W;
+  localparam LAG_W = `ATQ_LAG_W;
+  localparam DEPTH = `ATQ_SE_QUEUE_DEPTH;
+  localparam SPACE_W = $clog2(DEPTH + 1);
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
-  wire slot_end = slot_phase == LAST_PHASE;
+  wire                     slot_end = slot_phase == LAST_PHASE;
 
   // --------------------------------------------------------------------------
   // Input queues
   // --------------------------------------------------------------------------
-  wire [1:0]              queue_offer_valid [0:1];
-  wire [2*AGE_W-1:0]      queue_offer_count [0:1];
-  wire [4*`ATQ_PAIR_W-1:0] queue_offer_pair [0:1];
-  wire [2*BEAT_W-1:0]     queue_data        [0:1];
-  wire [2*SB_W-1:0]       queue_sb          [0:1];
-  wire [1:0]              queue_busy;
-  wire [1:0]              queue_send        [0:1];
-  wire [1:0]              queue_lose        [0:1];
+  wire [              1:0] queue_offer_valid                   [0:1];
+  wire [      2*AGE_W-1:0] queue_offer_count                   [0:1];
+  wire [4*`ATQ_PAIR_W-1:0] queue_offer_pair                    [0:1];
+  wire [     2*BEAT_W-1:0] queue_data                          [0:1];
+  wire [       2*SB_W-1:0] queue_sb                            [0:1];
+  wire [              1:0] queue_busy;
+  wire [              1:0] queue_send                          [0:1];
+  wire [              1:0] queue_lose                          [0:1];
 
   atq_se_queue #(
       .ROUTE_BIT(ROUTE_BIT)
@@ -129,17 +129,17 @@ module atq_se #(
   // --------------------------------------------------------------------------
   // Output arbitration
   // --------------------------------------------------------------------------
-  reg [2*SPACE_W-1:0] space_reg;
-  reg [2*SPACE_W-1:0] space_next;
-  reg [1:0]           out_valid_reg;
-  reg [1:0]           out_valid_next;
-  reg [1:0]           out_queue_reg;
-  reg [1:0]           out_queue_next;
+  reg  [2*SPACE_W-1:0] space_reg;
+  reg  [2*SPACE_W-1:0] space_next;
+  reg  [          1:0] out_valid_reg;
+  reg  [          1:0] out_valid_next;
+  reg  [          1:0] out_queue_reg;
+  reg  [          1:0] out_queue_next;
 
-  wire [1:0] m_credit = {m1_credit, m0_credit};
-  wire [1:0] has_space;
-  wire [1:0] win       [0:1];
-  wire [1:0] lose      [0:1];
+  wire [          1:0] m_credit = {m1_credit, m0_credit};
+  wire [          1:0] has_space;
+  wire [          1:0] win                               [0:1];
+  wire [          1:0] lose                              [0:1];
 
   genvar out;
   generate
@@ -148,16 +148,18 @@ module atq_se #(
       assign has_space[out] = (LAST != 0) || (space_reg[out*SPACE_W+:SPACE_W] != {SPACE_W{1'b0}});
 
       atq_se_arb u_arb (
-          .clk        (clk),
-          .rst        (rst),
-          .decide     (slot_end && has_space[out]),
+          .clk(clk),
+          .rst(rst),
+          .decide(slot_end && has_space[out]),
           .offer_valid({queue_offer_valid[1][out], queue_offer_valid[0][out]}),
-          .offer_role ({offer_role[(2+out)*2+:2], offer_role[out*2+:2]}),
-          .offer_dist ({offer_dist[(2+out)*LAG_W+:LAG_W], offer_dist[out*LAG_W+:LAG_W]}),
-          .offer_count({queue_offer_count[1][out*AGE_W+:AGE_W], queue_offer_count[0][out*AGE_W+:AGE_W]}),
-          .cfg_aging  (cfg_aging),
-          .win        (win[out]),
-          .lose       (lose[out])
+          .offer_role({offer_role[(2+out)*2+:2], offer_role[out*2+:2]}),
+          .offer_dist({offer_dist[(2+out)*LAG_W+:LAG_W], offer_dist[out*LAG_W+:LAG_W]}),
+          .offer_count({
+            queue_offer_count[1][out*AGE_W+:AGE_W], queue_offer_count[0][out*AGE_W+:AGE_W]
+          }),
+          .cfg_aging(cfg_aging),
+          .win(win[out]),
+          .lose(lose[out])
       );
 
       assign queue_send[0][out] = win[out][0];
@@ -167,20 +169,20 @@ module atq_se #(
     end
   endgenerate
 
-  integer index;
+  integer out_index;
 
   always @* begin
     space_next     = space_reg;
     out_valid_next = out_valid_reg;
     out_queue_next = out_queue_reg;
-    for (index = 0; index < 2; index = index + 1) begin
+    for (out_index = 0; out_index < 2; out_index = out_index + 1) begin
       if (LAST == 0) begin
-        space_next[index*SPACE_W+:SPACE_W] = space_reg[index*SPACE_W+:SPACE_W] +
-            {{(SPACE_W - 1) {1'b0}}, m_credit[index]} - {{(SPACE_W - 1) {1'b0}}, |win[index]};
+        space_next[out_index*SPACE_W+:SPACE_W] = space_reg[out_index*SPACE_W+:SPACE_W] +
+            {{(SPACE_W - 1) {1'b0}}, m_credit[out_index]} - {{(SPACE_W - 1) {1'b0}}, |win[out_index]};
       end
       if (slot_end) begin
-        out_valid_next[index] = |win[index];
-        out_queue_next[index] = win[index][1];
+        out_valid_next[out_index] = |win[out_index];
+        out_queue_next[out_index] = win[out_index][1];
       end
     end
   end

@@ -7,30 +7,30 @@ module atq_se_arb (
     input  wire                    clk,
     input  wire                    rst,
     input  wire                    decide,
-    input  wire [1:0]              offer_valid,
-    input  wire [3:0]              offer_role,
+    input  wire [             1:0] offer_valid,
+    input  wire [             3:0] offer_role,
     input  wire [2*`ATQ_LAG_W-1:0] offer_dist,
     input  wire [2*`ATQ_AGE_W-1:0] offer_count,
-    input  wire [`ATQ_AGE_W-1:0]   cfg_aging,
-    output reg  [1:0]              win,
-    output reg  [1:0]              lose
+    input  wire [  `ATQ_AGE_W-1:0] cfg_aging,
+    output reg  [             1:0] win,
+    output reg  [             1:0] lose
 );
 
   localparam AGE_W = `ATQ_AGE_W;
   localparam LAG_W = `ATQ_LAG_W;
 
-  localparam [1:0] ROLE_SINGLE   = 2'd0;
+  localparam [1:0] ROLE_SINGLE = 2'd0;
   localparam [1:0] ROLE_ORIGINAL = 2'd1;
-  localparam [1:0] ROLE_REPLICA  = 2'd2;
+  localparam [1:0] ROLE_REPLICA = 2'd2;
 
-  localparam [1:0] RANK_REPLICA  = 2'd0;
+  localparam [1:0] RANK_REPLICA = 2'd0;
   localparam [1:0] RANK_ORIGINAL = 2'd1;
-  localparam [1:0] RANK_SINGLE   = 2'd2;
+  localparam [1:0] RANK_SINGLE = 2'd2;
 
-  wire [1:0]       role_0  = offer_role[1:0];
-  wire [1:0]       role_1  = offer_role[3:2];
-  wire [LAG_W-1:0] dist_0  = offer_dist[LAG_W-1:0];
-  wire [LAG_W-1:0] dist_1  = offer_dist[2*LAG_W-1:LAG_W];
+  wire [      1:0] role_0 = offer_role[1:0];
+  wire [      1:0] role_1 = offer_role[3:2];
+  wire [LAG_W-1:0] dist_0 = offer_dist[LAG_W-1:0];
+  wire [LAG_W-1:0] dist_1 = offer_dist[2*LAG_W-1:LAG_W];
   wire [AGE_W-1:0] count_0 = offer_count[AGE_W-1:0];
   wire [AGE_W-1:0] count_1 = offer_count[2*AGE_W-1:AGE_W];
 
@@ -93,8 +93,8 @@ module atq_se_arb (
     tie_winner_next = tie_winner_reg;
     if (decide) begin
       case (offer_valid)
-        2'b01: win = 2'b01;
-        2'b10: win = 2'b10;
+        2'b01:   win = 2'b01;
+        2'b10:   win = 2'b10;
         2'b11: begin
           win  = pick_1 ? 2'b10 : 2'b01;
           lose = pick_1 ? 2'b01 : 2'b10;

@@ -6,49 +6,53 @@
 module atq_se_queue #(
     parameter ROUTE_BIT = 0
 ) (
-    input  wire                          clk,
-    input  wire                          rst,
-    input  wire [`ATQ_PHASE_W-1:0]       slot_phase,
-    input  wire                          slot_start,
-    input  wire                          s_valid,
-    input  wire [`ATQ_BEAT_W-1:0]        s_data,
-    input  wire [`ATQ_SB_CODE_W-1:0]     s_sb,
-    output wire                          s_credit,
-    output wire                          sb_cor,
-    output wire                          sb_unc,
-    output wire [1:0]                    offer_valid,
-    output wire [2*`ATQ_AGE_W-1:0]       offer_count,
-    output wire [4*`ATQ_PAIR_W-1:0]      offer_pair,
-    input  wire [1:0]                    send,
-    input  wire [1:0]                    lose,
-    output wire [2*`ATQ_BEAT_W-1:0]      m_data,
-    output wire [2*`ATQ_SB_CODE_W-1:0]   m_sb,
-    output wire                          busy
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire [    `ATQ_PHASE_W-1:0] slot_phase,
+    input  wire                        slot_start,
+    input  wire                        s_valid,
+    input  wire [     `ATQ_BEAT_W-1:0] s_data,
+    input  wire [  `ATQ_SB_CODE_W-1:0] s_sb,
+    output wire                        s_credit,
+    output wire                        sb_cor,
+    output wire                        sb_unc,
+    output wire [                 1:0] offer_valid,
+    output wire [    2*`ATQ_AGE_W-1:0] offer_count,
+    output wire [   4*`ATQ_PAIR_W-1:0] offer_pair,
+    input  wire [                 1:0] send,
+    input  wire [                 1:0] lose,
+    output wire [   2*`ATQ_BEAT_W-1:0] m_data,
+    output wire [2*`ATQ_SB_CODE_W-1:0] m_sb,
+    output wire                        busy
 );
 
-  localparam PLACES       = `ATQ_SE_QUEUE_DEPTH;
-  localparam PLACE_W      = $clog2(PLACES);
-  localparam BEATS        = `ATQ_CELL_BEATS;
-  localparam BEAT_W       = `ATQ_BEAT_W;
-  localparam SB_W         = `ATQ_SB_CODE_W;
-  localparam AGE_W        = `ATQ_AGE_W;
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE  = `ATQ_SLOT_CYCLES - 1;
-  localparam [AGE_W-1:0]        AGE_MAX     = {AGE_W{1'b1}};
+  localparam PLACES = `ATQ_SE_QUEUE_DEPTH;
+  localparam PLACE_W = $clog2(PLACES);
+  localparam BEATS = `ATQ_CELL_BEATS;
+  localparam BEAT_W = `ATQ_BEAT_W;
+  localparam SB_W = `ATQ_SB_CODE_W;
+  localparam AGE_W = `ATQ_AGE_W;
+  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
-  integer place;
-  integer other;
-  integer output_index;
+  // Low bits of the ATQ_SB_SRC and ATQ_SB_PAIR fields
+  localparam SB_SRC_LSB = 4;
+  localparam SB_PAIR_LSB = 11;
 
-  wire header_beat = slot_start;
-  wire slot_end    = slot_phase == LAST_PHASE;
+  integer                      place;
+  integer                      other;
+  integer                      output_index;
+
+  wire                         header_beat = slot_start;
+  wire                         slot_end = slot_phase == LAST_PHASE;
 
   // --------------------------------------------------------------------------
   // Sideband correction
   // --------------------------------------------------------------------------
-  wire [`ATQ_SB_DATA_W-1:0] sb_fixed;
-  wire [SB_W-1:0]           sb_clean;
-  wire                      sb_corrected;
-  wire                      sb_uncorrectable;
+  wire    [`ATQ_SB_DATA_W-1:0] sb_fixed;
+  wire    [          SB_W-1:0] sb_clean;
+  wire                         sb_corrected;
+  wire                         sb_uncorrectable;
 
   atq_secded_dec #(
       .DATA_W(`ATQ_SB_DATA_W)
@@ -68,10 +72,10 @@ module atq_se_queue #(
 
   // An uncorrectable codeword travels on unchanged and the cell is steered by
   // the header destination, which the outlet check will still catch.
-  wire [SB_W-1:0] sb_store  = sb_uncorrectable ? s_sb : sb_clean;
-  wire [3:0]      dest      = sb_uncorrectable ? s_data[`ATQ_HDR_DEST] : sb_fixed[`ATQ_SB_DEST];
-  wire            route_in  = dest[ROUTE_BIT];
-  wire            arrival   = s_valid && header_beat;
+  wire [       SB_W-1:0] sb_store = sb_uncorrectable ? s_sb : sb_clean;
+  wire [`ATQ_PORT_W-1:0] dest = sb_uncorrectable ? s_data[`ATQ_HDR_DEST] : sb_fixed[`ATQ_SB_DEST];
+  wire                   route_in = dest[ROUTE_BIT];
+  wire                   arrival = s_valid && header_beat;
 
   assign sb_cor = arrival && sb_corrected;
   assign sb_unc = arrival && sb_uncorrectable;
@@ -79,34 +83,34 @@ module atq_se_queue #(
   // --------------------------------------------------------------------------
   // Place state
   // --------------------------------------------------------------------------
-  reg [PLACES-1:0]         valid_reg;
-  reg [PLACES-1:0]         valid_next;
-  reg [PLACES-1:0]         route_reg;
-  reg [PLACES-1:0]         route_next;
-  reg [PLACES*PLACES-1:0]  older_reg;
-  reg [PLACES*PLACES-1:0]  older_next;
-  reg [PLACES*AGE_W-1:0]   count_reg;
-  reg [PLACES*AGE_W-1:0]   count_next;
-  reg [PLACES*SB_W-1:0]    sb_reg;
-  reg [PLACES*SB_W-1:0]    sb_next;
-  reg                      write_active_reg;
-  reg                      write_active_next;
-  reg [PLACE_W-1:0]        write_place_reg;
-  reg [PLACE_W-1:0]        write_place_next;
-  reg [1:0]                send_valid_reg;
-  reg [1:0]                send_valid_next;
-  reg [2*PLACE_W-1:0]      send_place_reg;
-  reg [2*PLACE_W-1:0]      send_place_next;
-  reg                      credit_reg;
-  reg                      credit_next;
-  reg                      credit_owed_reg;
-  reg                      credit_owed_next;
+  reg [       PLACES-1:0] valid_reg;
+  reg [       PLACES-1:0] valid_next;
+  reg [       PLACES-1:0] route_reg;
+  reg [       PLACES-1:0] route_next;
+  reg [PLACES*PLACES-1:0] older_reg;
+  reg [PLACES*PLACES-1:0] older_next;
+  reg [ PLACES*AGE_W-1:0] count_reg;
+  reg [ PLACES*AGE_W-1:0] count_next;
+  reg [  PLACES*SB_W-1:0] sb_reg;
+  reg [  PLACES*SB_W-1:0] sb_next;
+  reg                     write_active_reg;
+  reg                     write_active_next;
+  reg [      PLACE_W-1:0] write_place_reg;
+  reg [      PLACE_W-1:0] write_place_next;
+  reg [              1:0] send_valid_reg;
+  reg [              1:0] send_valid_next;
+  reg [    2*PLACE_W-1:0] send_place_reg;
+  reg [    2*PLACE_W-1:0] send_place_next;
+  reg                     credit_reg;
+  reg                     credit_next;
+  reg                     credit_owed_reg;
+  reg                     credit_owed_next;
 
   // --------------------------------------------------------------------------
   // Free place for an arrival
   // --------------------------------------------------------------------------
-  reg [PLACE_W-1:0] free_place;
-  reg               free_found;
+  reg [      PLACE_W-1:0] free_place;
+  reg                     free_found;
 
   always @* begin
     free_place = {PLACE_W{1'b0}};
@@ -138,15 +142,15 @@ module atq_se_queue #(
     end
   end
 
-  wire [PLACES-1:0] release_place = slot_end ? sending : {PLACES{1'b0}};
+  wire [   PLACES-1:0] release_place = slot_end ? sending : {PLACES{1'b0}};
 
   // --------------------------------------------------------------------------
   // Oldest waiting cell per output
   // --------------------------------------------------------------------------
-  reg [2*PLACES-1:0]  candidate;
-  reg [1:0]           oldest_valid;
-  reg [2*PLACE_W-1:0] oldest_place;
-  reg                 has_older;
+  reg  [ 2*PLACES-1:0] candidate;
+  reg  [          1:0] oldest_valid;
+  reg  [2*PLACE_W-1:0] oldest_place;
+  reg                  has_older;
 
   always @* begin
     oldest_valid = 2'b00;
@@ -159,7 +163,8 @@ module atq_se_queue #(
       for (place = 0; place < PLACES; place = place + 1) begin
         has_older = 1'b0;
         for (other = 0; other < PLACES; other = other + 1) begin
-          if (candidate[output_index*PLACES+other] && older_reg[other*PLACES+place]) has_older = 1'b1;
+          if (candidate[output_index*PLACES+other] && older_reg[other*PLACES+place])
+            has_older = 1'b1;
         end
         if (candidate[output_index*PLACES+place] && !has_older) begin
           oldest_valid[output_index] = 1'b1;
@@ -173,7 +178,6 @@ module atq_se_queue #(
   // Next state
   // --------------------------------------------------------------------------
   reg [PLACE_W-1:0] offered;
-  reg [1:0]         released_count;
 
   always @* begin
     valid_next        = valid_reg & ~release_place;
@@ -189,10 +193,10 @@ module atq_se_queue #(
 
     // arrival
     if (allocate) begin
-      valid_next[free_place]                = 1'b1;
-      route_next[free_place]                = route_in;
-      count_next[free_place*AGE_W+:AGE_W]   = {AGE_W{1'b0}};
-      sb_next[free_place*SB_W+:SB_W]        = sb_store;
+      valid_next[free_place]              = 1'b1;
+      route_next[free_place]              = route_in;
+      count_next[free_place*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+      sb_next[free_place*SB_W+:SB_W]      = sb_store;
       for (other = 0; other < PLACES; other = other + 1) begin
         older_next[free_index*PLACES+other] = 1'b0;
         older_next[other*PLACES+free_index] = valid_reg[other];
@@ -221,10 +225,8 @@ module atq_se_queue #(
   // Two places can be released in one cycle, so the second credit pulse is
   // owed and sent one cycle later.
   always @* begin
-    released_count = {1'b0, release_place[0]} + {1'b0, release_place[1]} +
-        {1'b0, release_place[2]} + {1'b0, release_place[3]};
-    credit_next      = (released_count != 2'd0) || credit_owed_reg;
-    credit_owed_next = released_count == 2'd2;
+    credit_next      = (slot_end && |send_valid_reg) || credit_owed_reg;
+    credit_owed_next = slot_end && &send_valid_reg;
   end
 
   always @(posedge clk) begin
@@ -258,7 +260,7 @@ module atq_se_queue #(
   // --------------------------------------------------------------------------
   // Cell storage
   // --------------------------------------------------------------------------
-  reg [BEAT_W-1:0] beat_mem[0:PLACES*BEATS-1];
+  reg  [ BEAT_W-1:0] beat_mem                                                [0:PLACES*BEATS-1];
 
   wire [PLACE_W-1:0] beat_place = header_beat ? free_place : write_place_reg;
   wire               beat_write = header_beat ? allocate : write_active_reg;
@@ -277,13 +279,12 @@ module atq_se_queue #(
       wire [PLACE_W-1:0] read_place = send_place_reg[output_slot*PLACE_W+:PLACE_W];
       wire [PLACE_W-1:0] offer_at = oldest_place[output_slot*PLACE_W+:PLACE_W];
 
-      assign m_data[output_slot*BEAT_W+:BEAT_W]   = beat_mem[read_place*BEATS+slot_phase];
-      assign m_sb[output_slot*SB_W+:SB_W]         = sb_reg[read_place*SB_W+:SB_W];
+      assign m_data[output_slot*BEAT_W+:BEAT_W] = beat_mem[read_place*BEATS+slot_phase];
+      assign m_sb[output_slot*SB_W+:SB_W] = sb_reg[read_place*SB_W+:SB_W];
       assign offer_count[output_slot*AGE_W+:AGE_W] = count_reg[offer_at*AGE_W+:AGE_W];
-      wire [SB_W-1:0]    offer_code = sb_reg[offer_at*SB_W+:SB_W];
-
       assign offer_pair[output_slot*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W] = {
-        offer_code[`ATQ_SB_SRC], offer_code[`ATQ_SB_PAIR]
+        sb_reg[offer_at*SB_W+SB_SRC_LSB+:`ATQ_PORT_W],
+        sb_reg[offer_at*SB_W+SB_PAIR_LSB+:`ATQ_PAIR_W]
       };
     end
   endgenerate

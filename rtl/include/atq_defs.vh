@@ -80,6 +80,14 @@
 `define ATQ_SB_PAIRED       10
 `define ATQ_SB_PAIR         14:11
 `define ATQ_SB_PROT         15
+`define ATQ_SB_SRC_LSB      4
+`define ATQ_SB_PAIR_LSB     11
+
+// Twin roles seen by the switch elements
+`define ATQ_ROLE_W          2
+`define ATQ_ROLE_SINGLE     2'd0
+`define ATQ_ROLE_ORIGINAL   2'd1
+`define ATQ_ROLE_REPLICA    2'd2
 
 // ----------------------------------------------------------------------------
 // Buffers and credits

@@ -1,0 +1,3 @@
+dv/checkers/atq_se_chk.sv
+dv/checkers/atq_se_wait_chk.sv
+dv/checkers/atq_plane_chk.sv

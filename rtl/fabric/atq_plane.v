@@ -1,0 +1,157 @@
+// ============================================================================
+// atq_plane.v : baseline network of switch elements
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_plane #(
+    parameter N_PORTS = 16,
+    parameter PLANE   = 0
+) (
+    input wire                    clk,
+    input wire                    rst,
+    input wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input wire                    slot_start,
+
+    input  wire [               N_PORTS-1:0] s_valid,
+    input  wire [   N_PORTS*`ATQ_BEAT_W-1:0] s_data,
+    input  wire [N_PORTS*`ATQ_SB_CODE_W-1:0] s_sb,
+    output wire [               N_PORTS-1:0] s_credit,
+
+    output wire [               N_PORTS-1:0] m_valid,
+    output wire [   N_PORTS*`ATQ_BEAT_W-1:0] m_data,
+    output wire [N_PORTS*`ATQ_SB_CODE_W-1:0] m_sb,
+
+    input  wire [`ATQ_AGE_W-1:0] cfg_aging,
+    output wire                  plane_empty,
+    output reg  [           7:0] sb_cor_count,
+    output reg  [           7:0] sb_unc_count
+);
+
+  function integer log2;
+    input integer value;
+    integer remaining;
+    begin
+      log2      = 0;
+      remaining = value;
+      while (remaining > 1) begin
+        log2      = log2 + 1;
+        remaining = remaining >> 1;
+      end
+    end
+  endfunction
+
+  localparam STAGES = log2(N_PORTS);
+  localparam ELEMENTS = N_PORTS / 2;
+  localparam BEAT_W = `ATQ_BEAT_W;
+  localparam SB_W = `ATQ_SB_CODE_W;
+  localparam LINKS = (STAGES + 1) * N_PORTS;
+  localparam SE_COUNT = STAGES * ELEMENTS;
+
+  // --------------------------------------------------------------------------
+  // Inter-stage wiring
+  // --------------------------------------------------------------------------
+  // Links are numbered per boundary. Boundary 0 is the inlets and boundary
+  // STAGES the outlets. Element e of stage s takes links 2e and 2e+1 of
+  // boundary s. Stage s splits its boundary into blocks of 2^(STAGES-s) links.
+  // Output o of element e (block b = e >> h, index j = e mod 2^h, with
+  // h = STAGES-1-s) drives link (2b+o)*2^h + j of boundary s+1, so that a cell
+  // steered by destination bit h lands in the half of its block that holds
+  // its outlet. For N_PORTS = 8:
+  //
+  //   stage  h  output 0 of element e  output 1 of element e
+  //   0      2  link e                 link 4+e
+  //   1      1  link 4(e>>1) + e%2     link 4(e>>1) + 2 + e%2
+  //   2      0  outlet 2e              outlet 2e+1
+  wire [       LINKS-1:0] link_valid;
+  wire [LINKS*BEAT_W-1:0] link_data;
+  wire [  LINKS*SB_W-1:0] link_sb;
+  wire [       LINKS-1:0] link_credit;
+
+  wire [  SE_COUNT*2-1:0] se_sb_cor;
+  wire [  SE_COUNT*2-1:0] se_sb_unc;
+  wire [    SE_COUNT-1:0] se_empty;
+
+  assign link_valid[N_PORTS-1:0]              = s_valid;
+  assign link_data[N_PORTS*BEAT_W-1:0]        = s_data;
+  assign link_sb[N_PORTS*SB_W-1:0]            = s_sb;
+  assign s_credit                             = link_credit[N_PORTS-1:0];
+
+  assign m_valid                              = link_valid[STAGES*N_PORTS+:N_PORTS];
+  assign m_data                               = link_data[STAGES*N_PORTS*BEAT_W+:N_PORTS*BEAT_W];
+  assign m_sb                                 = link_sb[STAGES*N_PORTS*SB_W+:N_PORTS*SB_W];
+
+  // Outlets take no credit
+  assign link_credit[STAGES*N_PORTS+:N_PORTS] = {N_PORTS{1'b0}};
+
+  // --------------------------------------------------------------------------
+  // Elements
+  // --------------------------------------------------------------------------
+  genvar stage;
+  genvar element;
+  generate
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+      for (element = 0; element < ELEMENTS; element = element + 1) begin : g_element
+        localparam HALF_LOG = STAGES - 1 - stage;
+        localparam BLOCK = element >> HALF_LOG;
+        localparam INDEX = element % (1 << HALF_LOG);
+        localparam IN0 = stage * N_PORTS + 2 * element;
+        localparam IN1 = IN0 + 1;
+        localparam OUT0 = (stage + 1) * N_PORTS + (2 * BLOCK) * (1 << HALF_LOG) + INDEX;
+        localparam OUT1 = OUT0 + (1 << HALF_LOG);
+        localparam SE = stage * ELEMENTS + element;
+
+        atq_se #(
+            .STAGE (stage),
+            .STAGES(STAGES),
+            .LAST  (stage == STAGES - 1)
+        ) u_se (
+            .clk        (clk),
+            .rst        (rst),
+            .slot_phase (slot_phase),
+            .slot_start (slot_start),
+            .s0_valid   (link_valid[IN0]),
+            .s0_data    (link_data[IN0*BEAT_W+:BEAT_W]),
+            .s0_sb      (link_sb[IN0*SB_W+:SB_W]),
+            .s0_credit  (link_credit[IN0]),
+            .s1_valid   (link_valid[IN1]),
+            .s1_data    (link_data[IN1*BEAT_W+:BEAT_W]),
+            .s1_sb      (link_sb[IN1*SB_W+:SB_W]),
+            .s1_credit  (link_credit[IN1]),
+            .m0_valid   (link_valid[OUT0]),
+            .m0_data    (link_data[OUT0*BEAT_W+:BEAT_W]),
+            .m0_sb      (link_sb[OUT0*SB_W+:SB_W]),
+            .m0_credit  (link_credit[OUT0]),
+            .m1_valid   (link_valid[OUT1]),
+            .m1_data    (link_data[OUT1*BEAT_W+:BEAT_W]),
+            .m1_sb      (link_sb[OUT1*SB_W+:SB_W]),
+            .m1_credit  (link_credit[OUT1]),
+            .cfg_aging  (cfg_aging),
+            .offer_valid(),
+            .offer_pair (),
+            .offer_role ({4{2'd0}}),
+            .offer_dist ({4 * `ATQ_LAG_W{1'b0}}),
+            .sb_cor     (se_sb_cor[SE*2+:2]),
+            .sb_unc     (se_sb_unc[SE*2+:2]),
+            .empty      (se_empty[SE])
+        );
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Sideband event counts
+  // --------------------------------------------------------------------------
+  integer bit_index;
+
+  always @* begin
+    sb_cor_count = 8'd0;
+    sb_unc_count = 8'd0;
+    for (bit_index = 0; bit_index < SE_COUNT * 2; bit_index = bit_index + 1) begin
+      sb_cor_count = sb_cor_count + {7'd0, se_sb_cor[bit_index]};
+      sb_unc_count = sb_unc_count + {7'd0, se_sb_unc[bit_index]};
+    end
+  end
+
+  assign plane_empty = &se_empty;
+
+endmodule
