@@ -320,14 +320,19 @@ number of picks already made in this slot is below the number of planes in
 service, and the send-schedule entry of the target slot holds no cell that
 has not been sent.
 
-A VOQ (e, c) of ingress i is eligible when:
+A VOQ (e, c) of ingress i is a candidate when:
 
 - it holds an ungranted cell;
-- the table's count for e is below the table's cap;
 - the credit counter of (i, e) for its class group is at least 1 (protected
   for class 0, other for classes 1 to 3);
 - for c not 0, no packet of another class from i to e is in progress;
 - the allowance of (i, e) is above zero.
+
+A candidate is eligible when, in addition, the table's count for e is below
+the table's cap. The search depth limits only the match against the table, as
+in the scheduler paper. A window taken over VOQs that merely hold cells can
+deadlock, because its VOQs may all lack credit or allowance while the
+ingresses that have them never reach the table entry.
 
 A packet of classes 1 to 3 is in progress from its first granted cell until
 its last cell is granted. Class 0 has one VOQ per egress and needs no lock.
@@ -342,9 +347,27 @@ count then decrements. If it reaches zero, p moves to the next class,
 otherwise p stays on the chosen class.
 
 Inside class c the ingress keeps a VOQ pointer q_c (reset 0). The search
-window is the first d VOQs of class c that hold an ungranted cell, in the
-order q_c, q_c+1, ... (mod N), with d the search depth. The first eligible
-VOQ of the window is granted, and q_c moves to the egress after it.
+window is the first d candidates of class c, in the order q_c, q_c+1, ...
+(mod N), with d the search depth. The first eligible VOQ of the window is
+granted, and q_c moves to the egress after it.
+
+The following details are part of the rule:
+
+- Tables reset to count 0 and cap 2. The ring step and the first reserver's
+  clear take effect at phase 0, and the cap is set from the planes in service
+  in that cycle.
+- The picks already made in a slot are counted as grants.
+- A send-schedule entry holds a cell not yet sent when it holds more cells
+  than this slot's own grants. An entry taken by the data path in the pick
+  cycle still counts as holding cells in that cycle.
+- Credits, demand and eligibility use the counter values at the start of the
+  cycle. A return or a quota change in the same cycle counts from the next
+  cycle.
+- A class 0 grant leaves the in-progress lock unchanged. A search depth of 0
+  grants nothing.
+- Tau and the search depth must only change while SCHED_EN has been clear for
+  at least N slots, because counts already in the tables would otherwise move
+  to other target slots.
 
 A grant increments the table's count for e, takes one credit of (i, e) for the
 class group, decrements the allowance of (i, e), and sets or clears the

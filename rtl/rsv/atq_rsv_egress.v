@@ -50,23 +50,23 @@ module atq_rsv_egress #(
   reg [N_PORTS*CLASS_W-1:0]   lock_class_reg;
   reg [N_PORTS*CLASS_W-1:0]   lock_class_next;
 
-  integer                     ingress;
-  integer                     group;
-  integer                     class_idx;
-  integer                     counter;
-
   // --------------------------------------------------------------------------
   // Reload values
   // --------------------------------------------------------------------------
   reg [COUNTERS*CREDIT_W-1:0] credit_reset;
   reg [N_PORTS*ALLOW_W-1:0]   allowance_full;
+  reg [WEIGHT_W-1:0]          weight;
 
-  always @* begin
+  always @* begin : reload_values
+    integer ingress;
+    integer counter;
+
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
       credit_reset[counter*CREDIT_W+:CREDIT_W] = {1'b0, cfg_quota[counter*QUOTA_W+:QUOTA_W]};
     end
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      allowance_full[ingress*ALLOW_W+:ALLOW_W] = {cfg_in_weight[ingress*WEIGHT_W+:WEIGHT_W], 3'b000};
+      weight = cfg_in_weight[ingress*WEIGHT_W+:WEIGHT_W];
+      allowance_full[ingress*ALLOW_W+:ALLOW_W] = {weight, 3'b000};
     end
   end
 
@@ -81,7 +81,11 @@ module atq_rsv_egress #(
   reg                        group_of_class;
   reg [CREDIT_W-1:0]         credit_now;
 
-  always @* begin
+  always @* begin : eligibility_terms
+    integer ingress;
+    integer class_idx;
+    integer counter;
+
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
       credit_now          = credit_reg[counter*CREDIT_W+:CREDIT_W];
       credit_neg[counter] = credit_now[CREDIT_W-1];
@@ -121,7 +125,11 @@ module atq_rsv_egress #(
   reg [COUNTERS-1:0]  quota_apply;
   reg                 grant_group;
 
-  always @* begin
+  always @* begin : credit_update
+    integer ingress;
+    integer group;
+    integer counter;
+
     any_negative = |credit_neg;
     credit_next  = credit_reg;
     applied_next = applied_reg;
@@ -165,7 +173,9 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   wire allowance_reload = slot_start && !(|(demand & allowance_ok));
 
-  always @* begin
+  always @* begin : allowance_update
+    integer ingress;
+
     allowance_next   = allowance_reg;
     lock_active_next = lock_active_reg;
     lock_class_next  = lock_class_reg;

@@ -32,7 +32,6 @@ module atq_rsv_pick #(
   localparam WEIGHT_W  = 4;
   localparam CLASSES   = `ATQ_CLASSES;
   localparam CLASS_W   = `ATQ_CLASS_W;
-  localparam CLASS_VOQ = `ATQ_MAX_PORTS;
 
   // --------------------------------------------------------------------------
   // WRR and VOQ pointers
@@ -54,21 +53,23 @@ module atq_rsv_pick #(
   reg [WINDOW_W-1:0]       window_count;
   reg [RING_W-1:0]         first_offset;
   reg [RING_W-1:0]         position;
+  reg [`ATQ_VOQ_W-1:0]     voq_index;
   reg [CLASSES-1:0]        class_found;
   reg [CLASSES*RING_W-1:0] class_egress;
 
-  integer                  class_idx;
-  integer                  slot_idx;
+  always @* begin : window_search
+    integer class_idx;
+    integer slot_idx;
 
-  always @* begin
     class_found  = {CLASSES{1'b0}};
     class_egress = {CLASSES * RING_W{1'b0}};
 
     for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
       for (slot_idx = 0; slot_idx < N_PORTS; slot_idx = slot_idx + 1) begin
         position                = voq_ptr_reg[class_idx*RING_W+:RING_W] + slot_idx[RING_W-1:0];
-        ring_pending[slot_idx]  = voq_pending[class_idx*CLASS_VOQ+position];
-        ring_eligible[slot_idx] = voq_eligible[class_idx*CLASS_VOQ+position];
+        voq_index               = {class_idx[CLASS_W-1:0], {(`ATQ_PORT_W - RING_W) {1'b0}}, position};
+        ring_pending[slot_idx]  = voq_pending[voq_index];
+        ring_eligible[slot_idx] = voq_eligible[voq_index];
       end
 
       // Mask up to and including the first eligible VOQ
@@ -100,11 +101,13 @@ module atq_rsv_pick #(
   reg  [CLASSES*WEIGHT_W-1:0] counts_base;
   reg  [WEIGHT_W-1:0]         chosen_count;
   reg  [RING_W-1:0]           chosen_egress;
-  integer                     order_idx;
 
   wire                        any_found = |class_found;
 
-  always @* begin
+  always @* begin : class_choice
+    integer class_idx;
+    integer order_idx;
+
     for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
       class_ready[class_idx] = class_found[class_idx] &&
           (class_count_reg[class_idx*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
@@ -135,7 +138,7 @@ module atq_rsv_pick #(
   // --------------------------------------------------------------------------
   // Pointer and count update
   // --------------------------------------------------------------------------
-  always @* begin
+  always @* begin : pointer_update
     class_ptr_next   = class_ptr_reg;
     class_count_next = class_count_reg;
     voq_ptr_next     = voq_ptr_reg;

@@ -1,0 +1,52 @@
+// ============================================================================
+// atq_rsv_sched_chk.sv : send schedule ring invariants
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_rsv_sched_chk #(
+    parameter int N_PORTS = 16
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic [`ATQ_SLOT_W-1:0] slot_count,
+    input logic [`ATQ_SLOT_W-1:0] target_slot,
+    input logic [1:0]             target_fill,
+    input logic                   write_valid,
+    input logic [`ATQ_SLOT_W-1:0] read_slot_reg
+);
+
+  logic [`ATQ_SLOT_W-1:0] read_lag;
+  logic [`ATQ_SLOT_W-1:0] target_ahead;
+  assign read_lag     = slot_count - read_slot_reg;
+  assign target_ahead = target_slot - slot_count;
+
+  // The lap tag tells two laps apart, so the read pointer may fall at most
+  // 3N slots behind before a written entry could be read early.
+  a_read_lag :
+  assert property (@(posedge clk) disable iff (rst)
+      read_lag[`ATQ_SLOT_W-1] ? (read_lag == '1) : (int'(read_lag) < 3 * N_PORTS))
+  else $error("send schedule read pointer at slot %0d, %0d slots behind", read_slot_reg,
+              read_lag);
+
+  a_write_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+      write_valid |-> (target_ahead >= 1) && (int'(target_ahead) <= N_PORTS))
+  else $error("grant into slot %0d in slot %0d", target_slot, slot_count);
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (rst) write_valid |-> target_fill != 2'd2)
+  else $error("grant into a full send schedule entry for slot %0d", target_slot);
+
+endmodule
+
+bind atq_rsv_sched atq_rsv_sched_chk #(
+    .N_PORTS(N_PORTS)
+) u_atq_rsv_sched_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .slot_count   (slot_count),
+    .target_slot  (target_slot),
+    .target_fill  (target_fill),
+    .write_valid  (write_valid),
+    .read_slot_reg(read_slot_reg)
+);

@@ -1,0 +1,3 @@
+dv/checkers/atq_rsv_chk.sv
+dv/checkers/atq_rsv_egress_chk.sv
+dv/checkers/atq_rsv_sched_chk.sv
