@@ -41,6 +41,15 @@ module atq_secded_dec #(
   wire [DATA_W-1:0]  data_in   = code[DATA_W-1:0];
   wire [CHECK_W-1:0] check_in  = code[DATA_W+CHECK_W-1:DATA_W];
 
+  wire [8*DATA_W-1:0] position_table;
+  genvar table_index;
+  generate
+    for (table_index = 0; table_index < DATA_W; table_index = table_index + 1) begin : g_position
+      localparam integer POSITION = data_position(table_index);
+      assign position_table[table_index*8+:8] = POSITION[7:0];
+    end
+  endgenerate
+
   // --------------------------------------------------------------------------
   // Syndrome
   // --------------------------------------------------------------------------
@@ -54,7 +63,7 @@ module atq_secded_dec #(
     syndrome = check_in;
     for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin
       for (check_index = 0; check_index < CHECK_W; check_index = check_index + 1) begin
-        if (((data_position(bit_index) >> check_index) & 1) == 1) begin
+        if (position_table[bit_index*8+check_index]) begin
           syndrome[check_index] = syndrome[check_index] ^ data_in[bit_index];
         end
       end
@@ -66,15 +75,18 @@ module atq_secded_dec #(
   // --------------------------------------------------------------------------
   // Correction
   // --------------------------------------------------------------------------
+  integer fix_index;
+
   always @* begin
+    fix_index     = 0;
     data          = data_in;
     corrected     = 1'b0;
     uncorrectable = 1'b0;
     if (parity_error) begin
       if (syndrome_is_check || {{(32 - CHECK_W) {1'b0}}, syndrome} <= LAST_POS) begin
         corrected = 1'b1;
-        for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin
-          if ({{(32 - CHECK_W) {1'b0}}, syndrome} == data_position(bit_index)) data[bit_index] = ~data_in[bit_index];
+        for (fix_index = 0; fix_index < DATA_W; fix_index = fix_index + 1) begin
+          if ({{(32 - CHECK_W) {1'b0}}, syndrome} == {24'd0, position_table[fix_index*8+:8]}) data[fix_index] = ~data_in[fix_index];
         end
       end else begin
         uncorrectable = 1'b1;

@@ -35,6 +35,15 @@ module atq_secded_enc #(
     end
   endfunction
 
+  wire [8*DATA_W-1:0] position_table;
+  genvar table_index;
+  generate
+    for (table_index = 0; table_index < DATA_W; table_index = table_index + 1) begin : g_position
+      localparam integer POSITION = data_position(table_index);
+      assign position_table[table_index*8+:8] = POSITION[7:0];
+    end
+  endgenerate
+
   // --------------------------------------------------------------------------
   // Check bits and overall parity
   // --------------------------------------------------------------------------
@@ -47,7 +56,7 @@ module atq_secded_enc #(
     check = {CHECK_W{1'b0}};
     for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin
       for (check_index = 0; check_index < CHECK_W; check_index = check_index + 1) begin
-        if (((data_position(bit_index) >> check_index) & 1) == 1) begin
+        if (position_table[bit_index*8+check_index]) begin
           check[check_index] = check[check_index] ^ data[bit_index];
         end
       end

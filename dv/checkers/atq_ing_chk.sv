@@ -1,0 +1,283 @@
+// ============================================================================
+// atq_ing_chk.sv : ingress handshake, ownership and timing checker
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_ing_chk #(
+    parameter N_PORTS    = 16,
+    parameter CELL_DEPTH = 1024,
+    parameter ADDR_W     = 10
+) (
+    input logic                            clk,
+    input logic                            rst,
+    input logic                            s_axis_tvalid,
+    input logic                            s_axis_tready,
+    input logic [         `ATQ_BEAT_W-1:0] s_axis_tdata,
+    input logic [         `ATQ_KEEP_W-1:0] s_axis_tkeep,
+    input logic                            s_axis_tlast,
+    input logic [        `ATQ_TUSER_W-1:0] s_axis_tuser,
+    input logic [           `ATQ_VOQS-1:0] voq_pending,
+    input logic [           `ATQ_VOQS-1:0] voq_head_last,
+    input logic                            grant_valid,
+    input logic [          `ATQ_VOQ_W-1:0] grant_voq,
+    input logic                            fetch_valid,
+    input logic [          `ATQ_VOQ_W-1:0] fetch_voq,
+    input logic                            cell_valid,
+    input logic [           `ATQ_EV_W-1:0] ev,
+    input logic                            alloc_take,
+    input logic [              ADDR_W-1:0] alloc_addr,
+    input logic                            admit,
+    input logic                            pkt_valid,
+    input logic [          `ATQ_VOQ_W-1:0] pkt_voq,
+    input logic [          `ATQ_INDEX_W:0] pkt_cells,
+    input logic                            flush_cut,
+    input logic [          `ATQ_VOQ_W-1:0] flush_voq,
+    input logic [                ADDR_W:0] chain_cells,
+    input logic                            cell_free_valid,
+    input logic [              ADDR_W-1:0] cell_free_addr,
+    input logic                            freed_room,
+    input logic                            cell_write_valid,
+    input logic                            write_ready,
+    input logic                            seg_link_we,
+    input logic                            voq_link_we,
+    input logic                            free_link_we,
+    input logic [                ADDR_W:0] free_cells,
+    input logic                            ram_write,
+    input logic [              ADDR_W-1:0] ram_write_addr,
+    input logic                            ram_read,
+    input logic [              ADDR_W-1:0] ram_read_addr,
+    input logic [`ATQ_VOQS*(ADDR_W+1)-1:0] queued_flat,
+    input logic [`ATQ_VOQS*(ADDR_W+1)-1:0] ungranted_flat
+);
+
+  localparam COUNT_W = ADDR_W + 1;
+  localparam VOQS = `ATQ_VOQS;
+
+  // --------------------------------------------------------------------------
+  // Stream handshake
+  // --------------------------------------------------------------------------
+  a_ready_in_reset :
+  assert property (@(posedge clk) rst |-> !s_axis_tready);
+
+  a_stream_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_axis_tvalid && !s_axis_tready |=>
+      s_axis_tvalid && $stable(
+      s_axis_tdata
+  ) && $stable(
+      s_axis_tkeep
+  ) && $stable(
+      s_axis_tlast
+  ) && $stable(
+      s_axis_tuser
+  ));
+
+  // --------------------------------------------------------------------------
+  // Scheduler and fetch contracts
+  // --------------------------------------------------------------------------
+  a_grant_pending :
+  assert property (@(posedge clk) disable iff (rst) grant_valid |-> voq_pending[grant_voq]);
+
+  a_grant_spacing :
+  assert property (@(posedge clk) disable iff (rst) grant_valid |=> !grant_valid);
+
+  a_head_last_pending :
+  assert property (@(posedge clk) disable iff (rst) (voq_head_last & ~voq_pending) == '0);
+
+  a_fetch_spacing :
+  assert property (@(posedge clk) disable iff (rst) fetch_valid |=> !fetch_valid);
+
+  a_fetch_granted :
+  assert property (@(posedge clk) disable iff (rst)
+      fetch_valid |-> queued_flat[fetch_voq*COUNT_W+:COUNT_W] >
+                      ungranted_flat[fetch_voq*COUNT_W+:COUNT_W]);
+
+  a_answer_latency :
+  assert property (@(posedge clk) disable iff (rst) fetch_valid |-> ##4 cell_valid);
+
+  a_answer_requested :
+  assert property (@(posedge clk) disable iff (rst) cell_valid |-> $past(fetch_valid, 4));
+
+  // --------------------------------------------------------------------------
+  // Internal queues and ports
+  // --------------------------------------------------------------------------
+  a_write_queue_room :
+  assert property (@(posedge clk) disable iff (rst) cell_write_valid |-> write_ready);
+
+  a_freed_queue_room :
+  assert property (@(posedge clk) disable iff (rst) cell_free_valid |-> freed_room);
+
+  a_link_port_seg_voq :
+  assert property (@(posedge clk) disable iff (rst) !(seg_link_we && voq_link_we));
+
+  a_link_port_free :
+  assert property (@(posedge clk) disable iff (rst) free_link_we |-> !seg_link_we && !voq_link_we);
+
+  a_event_owner :
+  assert property (@(posedge clk) disable iff (rst) ev[30:15] == '0);
+
+  a_event_verdict :
+  assert property (@(posedge clk) disable iff (rst) ev[31] ? $onehot(ev[12:0]) : (ev[12:0] == '0));
+
+  a_event_ecc :
+  assert property (@(posedge clk) disable iff (rst) (ev[14:13] != 2'b00) |-> cell_valid);
+
+  // --------------------------------------------------------------------------
+  // No VOQ of a port beyond N_PORTS
+  // --------------------------------------------------------------------------
+  logic [VOQS-1:0] absent_voqs;
+  always_comb begin
+    for (int voq = 0; voq < VOQS; voq++) absent_voqs[voq] = (voq % `ATQ_MAX_PORTS) >= N_PORTS;
+  end
+
+  a_absent_voq :
+  assert property (@(posedge clk) disable iff (rst) (voq_pending & absent_voqs) == '0);
+
+  // --------------------------------------------------------------------------
+  // Cell ownership shadow
+  // --------------------------------------------------------------------------
+  // The shadow is a testbench model updated in order within the cycle, so it
+  // uses blocking assignments.
+  /* verilator lint_off BLKSEQ */
+  bit          owned       [CELL_DEPTH];
+  bit          written     [CELL_DEPTH];
+  int          owned_count;
+  int unsigned open_cells  [         $];
+  int unsigned staged      [         $];
+  int unsigned voq_cells   [      VOQS] [$];
+  int unsigned place;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (owned[index]) owned[index] = 1'b0;
+      foreach (written[index]) written[index] = 1'b0;
+      owned_count = 0;
+      open_cells.delete();
+      staged.delete();
+      foreach (voq_cells[index]) voq_cells[index].delete();
+    end else begin
+      // A fetch reads only a cell written since its allocation
+      if (ram_read) begin
+        a_read_after_write :
+        assert (written[ram_read_addr])
+        else $error("ing_chk: cell %0d read before its write", ram_read_addr);
+      end
+      if (ram_write) written[ram_write_addr] = 1'b1;
+
+      // Packet decided one cycle after tlast
+      if (pkt_valid) begin
+        a_staged_cells :
+        assert (staged.size() == int'(pkt_cells))
+        else
+          $error(
+              "ing_chk: descriptor holds %0d cells, %0d were allocated", pkt_cells, staged.size()
+          );
+        if (admit) begin
+          foreach (staged[index]) voq_cells[pkt_voq].push_back(staged[index]);
+        end else begin
+          foreach (staged[index]) begin
+            owned[staged[index]] = 1'b0;
+            owned_count--;
+          end
+        end
+        staged.delete();
+      end
+
+      // Flush removes the ungranted tail of one VOQ
+      if (flush_cut) begin
+        repeat (int'(chain_cells)) begin
+          place        = voq_cells[flush_voq].pop_back();
+          owned[place] = 1'b0;
+          owned_count--;
+        end
+      end
+
+      // Fetch frees the oldest cell of its VOQ
+      if (cell_free_valid) begin
+        a_fetch_nonempty :
+        assert (voq_cells[fetch_voq].size() != 0)
+        else $error("ing_chk: fetch from VOQ %0d with no queued cell", fetch_voq);
+        if (voq_cells[fetch_voq].size() != 0) begin
+          place = voq_cells[fetch_voq].pop_front();
+          a_fetch_order :
+          assert (place == int'(cell_free_addr))
+          else
+            $error(
+                "ing_chk: VOQ %0d frees cell %0d, oldest is %0d", fetch_voq, cell_free_addr, place
+            );
+          owned[place] = 1'b0;
+          owned_count--;
+        end
+      end
+
+      // Allocation takes a free place
+      if (alloc_take) begin
+        a_alloc_free :
+        assert (!owned[alloc_addr])
+        else $error("ing_chk: cell %0d allocated twice", alloc_addr);
+        owned[alloc_addr]   = 1'b1;
+        written[alloc_addr] = 1'b0;
+        owned_count++;
+        open_cells.push_back(int'(alloc_addr));
+      end
+
+      if (s_axis_tvalid && s_axis_tready && s_axis_tlast) begin
+        staged = open_cells;
+        open_cells.delete();
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  a_cells_conserved :
+  assert property (@(posedge clk) disable iff (rst) int'(free_cells) + owned_count == CELL_DEPTH);
+
+endmodule
+
+bind atq_ing atq_ing_chk #(
+    .N_PORTS   (N_PORTS),
+    .CELL_DEPTH(CELL_DEPTH),
+    .ADDR_W    (ADDR_W)
+) u_atq_ing_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .s_axis_tvalid   (s_axis_tvalid),
+    .s_axis_tready   (s_axis_tready),
+    .s_axis_tdata    (s_axis_tdata),
+    .s_axis_tkeep    (s_axis_tkeep),
+    .s_axis_tlast    (s_axis_tlast),
+    .s_axis_tuser    (s_axis_tuser),
+    .voq_pending     (voq_pending),
+    .voq_head_last   (voq_head_last),
+    .grant_valid     (grant_valid),
+    .grant_voq       (grant_voq),
+    .fetch_valid     (fetch_valid),
+    .fetch_voq       (fetch_voq),
+    .cell_valid      (cell_valid),
+    .ev              (ev),
+    .alloc_take      (alloc_take),
+    .alloc_addr      (alloc_addr),
+    .admit           (u_voq.admit),
+    .pkt_valid       (pkt_valid),
+    .pkt_voq         (pkt_voq),
+    .pkt_cells       (pkt_cells),
+    .flush_cut       (u_voq.flush_cut),
+    .flush_voq       (u_voq.flush_voq_reg),
+    .chain_cells     (chain_cells),
+    .cell_free_valid (cell_free_valid),
+    .cell_free_addr  (cell_free_addr),
+    .freed_room      (u_free.freed_s_ready),
+    .cell_write_valid(cell_write_valid),
+    .write_ready     (write_ready),
+    .seg_link_we     (seg_link_we),
+    .voq_link_we     (voq_link_we),
+    .free_link_we    (free_link_we),
+    .free_cells      (free_cells),
+    .ram_write       (u_buf.queue_drain),
+    .ram_write_addr  (u_buf.queue_data[`ATQ_PAYLOAD_W+:ADDR_W]),
+    .ram_read        (read_valid),
+    .ram_read_addr   (read_addr),
+    .queued_flat     (queued_flat),
+    .ungranted_flat  (ungranted_flat)
+);

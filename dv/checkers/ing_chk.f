@@ -1,0 +1,1 @@
+dv/checkers/atq_ing_chk.sv
