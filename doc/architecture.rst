@@ -264,7 +264,8 @@ D = 3 slots between the grant slot t and the send slot t + CRI + D.
      - 1
      - dc to ing
      - Fetch and free the oldest unsent cell of ``fetch_voq``. At most one
-       fetch per two cycles. The VOQ always holds a granted unsent cell.
+       fetch per two cycles, and at least two slots after the grant. The VOQ
+       always holds a granted unsent cell.
    * - ``fetch_voq``
      - 6
      - dc to ing
@@ -486,7 +487,7 @@ owner.
      - Packets dropped, per reason (``ATQ_DROP_*`` plus 4).
    * - 13, 14
      - atq_ing
-     - Ingress RAM corrected and uncorrectable words.
+     - Fetched cells with a corrected word, and with an uncorrectable word.
    * - 15
      - atq_dc
      - Sends that waited for a twin record.

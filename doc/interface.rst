@@ -287,9 +287,10 @@ packet is appended to its VOQ (egress, class) in arrival order.
 5.2 Ingress rate
 ----------------
 
-The ingress accepts one beat per cycle. It deasserts ``tready`` only when its
+The ingress accepts one beat per cycle. It deasserts ``tready`` when its
 buffer write path is full, which needs a sustained run of packets shorter
-than 64 bytes, and never for more than the cycles needed to drain it. No
+than 64 bytes, and for one to three cycles when a cell finds the buffer full
+while freed places are still being returned to the allocator. No
 packet is lost while ``tready`` is low.
 
 6 Reservation and credits
