@@ -1,0 +1,232 @@
+// ============================================================================
+// atq_rsq_chk.sv : resequencer order, buffer and verdict checks
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_rsq_chk #(
+    parameter int N_PORTS    = 16,
+    parameter int CELL_DEPTH = 1024,
+    parameter int SEQ_WINDOW = 64,
+    parameter int FLOWS      = N_PORTS * `ATQ_CLASSES,
+    parameter int FLOW_W     = $clog2(FLOWS)
+) (
+    input logic                       clk,
+    input logic                       rst,
+    input logic [`ATQ_PHASE_W-1:0]    slot_phase,
+    input logic                       s_p0_valid,
+    input logic                       s_p1_valid,
+    input logic                       chk_p0_valid,
+    input logic                       chk_p1_valid,
+    input logic                       rd_req,
+    input logic                       rd_valid,
+    input logic                       free_valid,
+    input logic [`ATQ_ADDR_W-1:0]     free_addr,
+    input logic                       rel_valid,
+    input logic                       gap_valid,
+    input logic                       rsq_credit_valid,
+    input logic                       rsq_credit_ready,
+    // internal state
+    input logic                       arr_good,
+    input logic [FLOW_W-1:0]          arr_flow,
+    input logic                       store,
+    input logic [`ATQ_ADDR_W-1:0]     store_addr,
+    input logic [$clog2(SEQ_WINDOW)-1:0] store_pos,
+    input logic                       alloc_ready,
+    input logic                       free_overflow,
+    input logic                       rel_go,
+    input logic [FLOW_W-1:0]          rel_flow,
+    input logic [`ATQ_SEQ_W-1:0]      rel_seq,
+    input logic                       rel_gap,
+    input logic                       rel_settle,
+    input logic                       case_settle,
+    input logic                       case_slide,
+    input logic                       credit_push,
+    input logic [2:0]                 credit_count,
+    input logic [FLOWS-1:0]           ready,
+    input logic [FLOWS-1:0]           candidate,
+    input logic [`ATQ_SEQ_W-1:0]      expected [FLOWS],
+    input logic [SEQ_WINDOW-1:0]      held [FLOWS],
+    input logic [`ATQ_SEQ_W-1:0]      lost [FLOWS]
+);
+
+  localparam int WIN_W = $clog2(SEQ_WINDOW);
+
+  // --------------------------------------------------------------------------
+  // Outlet verdicts
+  // --------------------------------------------------------------------------
+  a_verdict_p0 :
+  assert property (@(posedge clk) disable iff (rst)
+      s_p0_valid && slot_phase == 3'd4 |=> chk_p0_valid);
+
+  a_verdict_p1 :
+  assert property (@(posedge clk) disable iff (rst)
+      s_p1_valid && slot_phase == 3'd4 |=> chk_p1_valid);
+
+  a_verdict_has_cell_p0 :
+  assert property (@(posedge clk) disable iff (rst)
+      chk_p0_valid |-> $past(s_p0_valid && slot_phase == 3'd4));
+
+  a_verdict_has_cell_p1 :
+  assert property (@(posedge clk) disable iff (rst)
+      chk_p1_valid |-> $past(s_p1_valid && slot_phase == 3'd4));
+
+  a_verdict_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      chk_p0_valid || chk_p1_valid |-> slot_phase == 3'd0);
+
+  // --------------------------------------------------------------------------
+  // Buffer places
+  // --------------------------------------------------------------------------
+  logic [CELL_DEPTH-1:0] in_use;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_use <= '0;
+    end else begin
+      if (free_valid) in_use[free_addr] <= 1'b0;
+      if (store) in_use[store_addr] <= 1'b1;
+    end
+  end
+
+  a_write_needs_place :
+  assert property (@(posedge clk) disable iff (rst) store |-> alloc_ready);
+
+  a_write_free_place :
+  assert property (@(posedge clk) disable iff (rst) store |-> !in_use[store_addr]);
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (rst) free_valid |-> in_use[free_addr]);
+
+  a_free_ring_room :
+  assert property (@(posedge clk) disable iff (rst) !free_overflow);
+
+  a_write_phase :
+  assert property (@(posedge clk) disable iff (rst) store |-> slot_phase <= 3'd1);
+
+  a_read_spacing :
+  assert property (@(posedge clk) disable iff (rst) rd_req |=> !rd_req [* 3]);
+
+  a_read_answer :
+  assert property (@(posedge clk) disable iff (rst) rd_req |-> ##[1:4] rd_valid);
+
+  // --------------------------------------------------------------------------
+  // Flow tables
+  // --------------------------------------------------------------------------
+  a_hold_new_place :
+  assert property (@(posedge clk) disable iff (rst)
+      store && !case_slide && !case_settle |-> !held[arr_flow][store_pos]);
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_go |-> held[rel_flow][rel_seq[WIN_W-1:0]]);
+
+  a_release_not_arrival :
+  assert property (@(posedge clk) disable iff (rst) rel_go && arr_good |-> rel_flow != arr_flow);
+
+  a_settle_empty :
+  assert property (@(posedge clk) disable iff (rst) rel_settle |-> held[rel_flow] == '0);
+
+  a_gap_with_release :
+  assert property (@(posedge clk) disable iff (rst) gap_valid |-> rel_valid);
+
+  genvar flow;
+  generate
+    for (flow = 0; flow < FLOWS; flow++) begin : g_flow
+      a_ready_matches :
+      assert property (@(posedge clk) disable iff (rst)
+          ready[flow] == held[flow][expected[flow][WIN_W-1:0]]);
+
+      a_lost_room :
+      assert property (@(posedge clk) disable iff (rst) lost[flow] != '1);
+
+      // A flow with its expected cell held is served within two rounds
+      int unsigned waited;
+
+      always_ff @(posedge clk) begin
+        if (rst || !ready[flow] || (rel_go && rel_flow == flow)) waited <= 0;
+        else waited <= waited + 1;
+      end
+
+      a_ready_served :
+      assert property (@(posedge clk) disable iff (rst) waited < 2 * FLOWS);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Release order
+  // --------------------------------------------------------------------------
+  logic [`ATQ_SEQ_W-1:0] last_seq [FLOWS];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int index = 0; index < FLOWS; index++) last_seq[index] <= '1;
+    end else if (rel_go) begin
+      last_seq[rel_flow] <= rel_seq;
+    end
+  end
+
+  a_release_consecutive :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_go && !rel_gap |-> rel_seq == last_seq[rel_flow] + 1'b1);
+
+  logic [`ATQ_SEQ_W-1:0] rel_step;
+
+  assign rel_step = rel_seq - last_seq[rel_flow] - 1'b1;
+
+  a_release_forward :
+  assert property (@(posedge clk) disable iff (rst) rel_go |-> !rel_step[`ATQ_SEQ_W-1]);
+
+  // --------------------------------------------------------------------------
+  // Credit returns
+  // --------------------------------------------------------------------------
+  a_credit_room :
+  assert property (@(posedge clk) disable iff (rst) credit_push |-> credit_count != 3'd4);
+
+  a_credit_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      rsq_credit_valid && !rsq_credit_ready |=> rsq_credit_valid);
+
+endmodule
+
+bind atq_rsq atq_rsq_chk #(
+    .N_PORTS   (N_PORTS),
+    .CELL_DEPTH(CELL_DEPTH),
+    .SEQ_WINDOW(SEQ_WINDOW)
+) u_rsq_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .slot_phase      (slot_phase),
+    .s_p0_valid      (s_p0_valid),
+    .s_p1_valid      (s_p1_valid),
+    .chk_p0_valid    (chk_p0_valid),
+    .chk_p1_valid    (chk_p1_valid),
+    .rd_req          (rd_req),
+    .rd_valid        (rd_valid),
+    .free_valid      (free_valid),
+    .free_addr       (free_addr),
+    .rel_valid       (rel_valid),
+    .gap_valid       (gap_valid),
+    .rsq_credit_valid(rsq_credit_valid),
+    .rsq_credit_ready(rsq_credit_ready),
+    .arr_good        (arr_good),
+    .arr_flow        (arr_flow),
+    .store           (store),
+    .store_addr      (alloc_addr),
+    .store_pos       (store_pos),
+    .alloc_ready     (u_free.alloc_ready),
+    .free_overflow   (u_free.free_overflow),
+    .rel_go          (rel_go),
+    .rel_flow        (rel_flow),
+    .rel_seq         (rel_seq),
+    .rel_gap         (rel_gap),
+    .rel_settle      (rel_settle),
+    .case_settle     (case_settle),
+    .case_slide      (case_slide),
+    .credit_push     (credit_push),
+    .credit_count    (u_credit.count),
+    .ready           (ready_reg),
+    .candidate       (candidate),
+    .expected        (exp_reg),
+    .held            (held_reg),
+    .lost            (lost_reg)
+);

@@ -1,0 +1,1 @@
+dv/checkers/atq_rsq_chk.sv

@@ -1,0 +1,224 @@
+// ============================================================================
+// rsq_cases.svh : directed and random cases of the resequencer testbench
+// ============================================================================
+
+// In order on one plane
+task automatic case_in_order();
+  for (int seq = 0; seq < 12; seq++) send(0, 1, 1, seq);
+  finish_case("in_order");
+endtask
+
+// Both outlets in one cycle, plane 1 carrying the earlier cell, then the
+// same flow on both in order
+task automatic case_same_cycle();
+  send(0, 2, 2, 1);
+  send(1, 2, 2, 0);
+  send(0, 2, 2, 2);
+  send(1, 2, 2, 3);
+  send(0, 2, 2, 5);
+  send(1, 2, 2, 4);
+  finish_case("same_cycle");
+endtask
+
+// Thirty held cells drain one per cycle while another flow keeps arriving
+task automatic case_burst();
+  for (int seq = 1; seq <= 30; seq++) send(0, 3, 3, seq);
+  for (int seq = 0; seq < 30; seq++) send(1, 4, 1, seq);
+  send(1, 3, 3, 0);
+  for (int seq = 30; seq < 40; seq++) send(1, 4, 1, seq);
+  for (int seq = 31; seq < 36; seq++) send(0, 3, 3, seq);
+  finish_case("burst");
+endtask
+
+// A sole copy fails with its flow known from the sideband, later cells wait
+// for the gap
+task automatic case_loss_gap();
+  send(0, 5, 0, 0, V_CRC);
+  send(1, 5, 0, 1);
+  send(1, 5, 0, 2);
+  finish_case("loss_gap");
+endtask
+
+// Two lost cells within one gap age keep the flow armed for a second gap
+task automatic case_two_losses();
+  send(0, 6, 1, 0, V_CRC);
+  send(1, 6, 1, 1);
+  send(1, 6, 1, 2);
+  send(0, 6, 1, 3, V_SB);
+  send(1, 6, 1, 4);
+  finish_case("two_losses");
+endtask
+
+// The last cell of a packet is lost with nothing behind it. The expected
+// number stays, and the next packet arrives out of order after the timer
+// has run out, so no good cell may be dropped.
+task automatic case_gap_nothing_held();
+  for (int seq = 0; seq < 23; seq++) send(0, 7, 2, seq);
+  send(0, 7, 2, 23, V_CRC);
+  wait_idle(4000, 0);
+  wait_slots(GAP_AGE + GAP_SLACK + 5);
+  send(0, 7, 2, 25);
+  idle_slot[1] = 1;
+  send(1, 7, 2, 24);
+  wait_slots(4);
+  idle_slot[1] = 0;
+  for (int seq = 26; seq < 30; seq++) send(0, 7, 2, seq);
+  finish_case("gap_nothing_held");
+endtask
+
+// The sequence number wraps while a gap times out
+task automatic case_wrap_gap();
+  int flow = flow_of(8, 3);
+  for (int seq = 0; seq < 65534; seq += 2) begin
+    send(0, 8, 3, seq);
+    send(1, 8, 3, seq + 1);
+    while (plane_queue[0].size() > 2 || seq - freed[flow] > 60) @(posedge clk);
+  end
+  wait_idle(20000);
+  send(0, 8, 3, 65534, V_CRC);
+  send(1, 8, 3, 65535);
+  send(1, 8, 3, 0);
+  send(1, 8, 3, 1);
+  send(0, 8, 3, 2, V_CRC);
+  send(0, 8, 3, 3);
+  finish_case("wrap_gap");
+endtask
+
+// A cell skipped by a gap arrives afterwards and is late
+task automatic case_late();
+  send(0, 9, 1, 1, V_CRC);
+  send(1, 9, 1, 2);
+  wait_idle();
+  send(0, 9, 1, 0);
+  send(0, 9, 1, 3);
+  finish_case("late");
+endtask
+
+// A failure of unknown flow arms every flow. The failing flow gets its gap,
+// and another flow that only reorders is released without one.
+task automatic case_blind();
+  send(0, 10, 2, 0, V_BLIND);
+  send(1, 10, 2, 1);
+  send(0, 11, 1, 1);
+  idle_slot[1] = 1;
+  send(1, 11, 1, 0);
+  wait_slots(3);
+  idle_slot[1] = 0;
+  for (int seq = 2; seq < 6; seq++) send(0, 11, 1, seq);
+  finish_case("blind");
+endtask
+
+// A cell beyond the window with nothing held moves the window up to it
+task automatic case_slide();
+  send(0, 12, 0, 0, V_CRC);
+  wait_idle(4000, 0);
+  send(0, 12, 0, 70);
+  wait_slots(2);
+  for (int seq = 7; seq < 70; seq++) send(1, 12, 0, seq);
+  wait_idle();
+  for (int seq = 1; seq < 7; seq++) send(0, 12, 0, seq);
+  send(0, 12, 0, 71);
+  finish_case("slide");
+endtask
+
+// A cell beyond the window with cells held forces the gap at once
+task automatic case_flush();
+  send(0, 13, 3, 0, V_CRC);
+  send(1, 13, 3, 1);
+  send(1, 13, 3, 2);
+  send(1, 13, 3, 3);
+  wait_slots(6);
+  send(0, 13, 3, 70);
+  wait_slots(6);
+  send(0, 13, 3, 71);
+  send(0, 13, 3, 72);
+  wait_slots(4);
+  send(1, 13, 3, 4);
+  finish_case("flush");
+endtask
+
+// After a forced gap the next two cells arrive in one slot, the later one
+// on plane 0, and neither may be dropped
+task automatic case_flush_reorder();
+  send(0, 13, 2, 0, V_CRC);
+  send(1, 13, 2, 1);
+  send(1, 13, 2, 2);
+  send(1, 13, 2, 3);
+  wait_slots(6);
+  send(0, 13, 2, 70);
+  wait_slots(3);
+  send(0, 13, 2, 72);
+  send(1, 13, 2, 71);
+  finish_case("flush_reorder");
+endtask
+
+// Reset in mid-traffic, with a cell in the first cycle after it
+task automatic case_reset_mid();
+  for (int seq = 0; seq < 20; seq++) begin
+    send(0, 15, 2, seq + 1);
+    send(1, 15, 2, seq == 0 ? 0 : seq + 20);
+  end
+  wait_slots(7);
+  repeat (2) @(posedge clk);
+  do_reset(3, 1);
+  send(1, 14, 1, 1);
+  finish_case("reset_mid");
+endtask
+
+// Random traffic over both planes with rare losses
+task automatic case_random(int slots, int loss_per_mille);
+  int next_seq [FLOWS];
+  int sent     [FLOWS];
+  int flows_used = 24;
+  for (int f = 0; f < FLOWS; f++) begin
+    next_seq[f] = 0;
+    sent[f] = 0;
+  end
+  for (int slot = 0; slot < slots; slot++) begin
+    for (int p = 0; p < 2; p++) begin
+      if (plane_queue[p].size() < 3 && ($urandom % 10) != 0) begin
+        int flow = $urandom % flows_used;
+        int src = flow / `ATQ_CLASSES;
+        int cls = flow % `ATQ_CLASSES;
+        int verdict = V_GOOD;
+        if (sent[flow] - freed[flow] - failed[flow] < 24) begin
+          if (($urandom % 1000) < loss_per_mille) verdict = ($urandom % 2) ? V_CRC : V_SB;
+          send(p, src, cls, next_seq[flow], verdict);
+          next_seq[flow] = (next_seq[flow] + 1) & 16'hFFFF;
+          sent[flow]++;
+        end
+      end
+    end
+    wait_slots(1);
+  end
+  finish_case($sformatf("random_%0d", loss_per_mille), 20000);
+endtask
+
+task automatic run_cases();
+  case_in_order();
+  case_same_cycle();
+  case_burst();
+  do_reset(4);
+  case_loss_gap();
+  case_two_losses();
+  do_reset(4);
+  case_gap_nothing_held();
+  do_reset(4);
+  case_late();
+  do_reset(4);
+  case_slide();
+  do_reset(4);
+  case_flush();
+  do_reset(4);
+  case_flush_reorder();
+  do_reset(4);
+  case_blind();
+  do_reset(4);
+  case_reset_mid();
+  do_reset(4);
+  case_random(3000, 0);
+  do_reset(4);
+  case_random(6000, 8);
+  do_reset(4);
+  case_wrap_gap();
+endtask

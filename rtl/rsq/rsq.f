@@ -1,0 +1,3 @@
+rtl/rsq/atq_rsq_free.v
+rtl/rsq/atq_rsq_buf.v
+rtl/rsq/atq_rsq.v
