@@ -380,6 +380,7 @@ sideband when only the sideband decoded, and is unknown otherwise.
      - rsq to rasm
      - A gap was declared in flow (``gap_src``, ``gap_class``). The open
        packet of that flow is discarded before any later release of the flow.
+       It is asserted only together with ``rel_valid`` of the same flow.
    * - ``gap_src``, ``gap_class``
      - 4, 2
      - rsq to rasm
@@ -505,7 +506,9 @@ owner.
      - Packets discarded, readout CRC errors.
    * - 27, 28
      - atq_rsq
-     - Egress RAM corrected and uncorrectable words.
+     - Cells read from the egress RAM with a corrected word, and with an
+       uncorrectable word. Bit 22 also counts cells dropped beyond the
+       resequencing window.
    * - 29, 30
      - atq_pmon
      - Failed outlet checks of this egress on plane 0 and plane 1.

@@ -139,9 +139,12 @@ The findings are listed in the following table.
        quarantined, and the rule that a second copy not yet sent is not sent
        cancels the good-plane copy too.
      - high
-     - After a quarantine an unsent second copy is cancelled only if it was
-       bound for the quarantined plane or its first copy has passed the
-       outlet check. The rule is in the message model.
+     - After a quarantine an unsent second copy is cancelled only if its
+       first copy has passed the outlet check, or if it was bound for the
+       quarantined plane and its first copy has not failed. Otherwise it is
+       sent on the good plane. The message model showed that the simpler
+       rule (cancel when bound for the quarantined plane) still loses the
+       cell when the first copy fails on the good plane.
      - Message model (make model); top-level test when replication is built
      - not built
    * - DR-15

@@ -522,6 +522,25 @@ while it has lost cells not yet covered by a declared gap. Without a failed
 cell no timer runs, so a held cell waits for its predecessor however long
 the planes take.
 
+A flow counts its lost cells. A declared gap reduces the count by the number
+of sequence numbers it skips, saturating at zero, and the timer of an armed
+flow restarts whenever the expected number moves. A gap is declared between
+GAP_AGE slots and GAP_AGE slots plus 8N cycles after its timer starts,
+because the timers are visited one flow per cycle. GAP_AGE must exceed the
+largest difference in fabric delay between two cells of one flow, or a gap
+can skip a slow cell that later arrives late.
+
+A cell ahead of the expected number by SEQ_WINDOW or more does not fit the
+held window. With nothing held the window moves up to the cell (the expected
+number becomes the cell's number minus SEQ_WINDOW plus 1) and the next
+release carries a gap. With cells held a forced gap releases every held cell
+in order, the cell is dropped and counted in RSQ_LATE with its credit
+returned, and the flow then expects the number after it. One forced gap is
+handled at a time. A forced gap leaves the lost count unchanged.
+
+A failed cell whose identity names another egress, or a source of N or
+above, is treated as of unknown flow.
+
 8.2 Reassembly
 --------------
 
