@@ -318,8 +318,9 @@ Each ingress makes up to two picks per slot, pick A at phase 1 and pick B at
 phase 3. Pick B sees the table, credits, allowances and VOQ state left by pick
 A. A pick is made only when all of the following hold: SCHED_EN is set, the
 number of picks already made in this slot is below the number of planes in
-service, and the send-schedule entry of the target slot holds no cell that
-has not been sent.
+service, the send-schedule entry of the target slot holds no cell that has
+not been sent, and the oldest send-schedule entry that the data path has not
+taken became due fewer than N slots ago.
 
 A VOQ (e, c) of ingress i is a candidate when:
 

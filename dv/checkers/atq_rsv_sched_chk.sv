@@ -20,13 +20,13 @@ module atq_rsv_sched_chk #(
   assign read_lag     = slot_count - read_slot_reg;
   assign target_ahead = target_slot - slot_count;
 
-  // The lap tag tells two laps apart, so the read pointer may fall at most
-  // 3N slots behind before a written entry could be read early.
+  // The lap tag tells two laps apart, so no entry may be written while the
+  // read pointer is N slots or more behind.
   a_read_lag :
   assert property (@(posedge clk) disable iff (rst)
-      read_lag[`ATQ_SLOT_W-1] ? (read_lag == '1) : (int'(read_lag) < 3 * N_PORTS))
-  else $error("send schedule read pointer at slot %0d, %0d slots behind", read_slot_reg,
-              read_lag);
+      write_valid |-> read_lag[`ATQ_SLOT_W-1] || (int'(read_lag) < N_PORTS))
+  else $error("grant written with the send schedule read pointer at slot %0d, %0d slots behind",
+              read_slot_reg, read_lag);
 
   a_write_ahead :
   assert property (@(posedge clk) disable iff (rst)

@@ -262,13 +262,15 @@ module atq_rsv #(
   generate
     for (i = 0; i < N_PORTS; i = i + 1) begin : g_ingress
       wire [1:0]         target_fill;
+      wire               sched_behind;
       wire [PICKS_W-1:0] picks_made = picks_reg[i*PICKS_W+:PICKS_W];
 
       // An entry holding more cells than this slot's grants is left from a lap
       // that the data path has not sent yet.
       wire pick_en = cfg_sched_en && pick_phase &&
                      (picks_made < planes_up) &&
-                     (target_fill <= picks_made);
+                     (target_fill <= picks_made) &&
+                     !sched_behind;
 
       atq_rsv_pick #(
           .N_PORTS(N_PORTS)
@@ -292,6 +294,7 @@ module atq_rsv #(
           .slot_count (slot_count),
           .target_slot(target_slot[i*SLOT_W+:SLOT_W]),
           .target_fill(target_fill),
+          .behind     (sched_behind),
           .write_valid(grant_valid_w[i]),
           .write_voq  (grant_voq_w[i*VOQ_W+:VOQ_W]),
           .sched_valid(sched_valid[i]),

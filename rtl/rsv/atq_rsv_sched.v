@@ -11,6 +11,7 @@ module atq_rsv_sched #(
     input  wire [`ATQ_SLOT_W-1:0] slot_count,
     input  wire [`ATQ_SLOT_W-1:0] target_slot,
     output wire [1:0]            target_fill,
+    output wire                  behind,
     input  wire                  write_valid,
     input  wire [`ATQ_VOQ_W-1:0] write_voq,
     output wire                  sched_valid,
@@ -75,6 +76,10 @@ module atq_rsv_sched #(
   assign sched_voq_a = sched_valid ? voq_a_reg[read_index*VOQ_W+:VOQ_W] : {VOQ_W{1'b0}};
   assign sched_voq_b = sched_two ? voq_b_reg[read_index*VOQ_W+:VOQ_W] : {VOQ_W{1'b0}};
   assign target_fill = write_fill;
+
+  // Grants stop while the data path is N slots or more behind, so that a new
+  // entry can never alias an older lap that is still unread.
+  assign behind      = read_due && (read_lag >= N_PORTS);
 
   // --------------------------------------------------------------------------
   // Pop and append

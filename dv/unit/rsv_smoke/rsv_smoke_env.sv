@@ -456,7 +456,9 @@ module rsv_smoke_env #(
 
   // No pops until slot 11, so entries of earlier laps block the ring
   task automatic case_stale_entry();
-    int expected[] = '{2, 2, 2, 2, 2, 2, 2, 2, 0, 0, 0, 0, 2, 2};
+    // Grants stop once the oldest untaken entry (due at slot 1) is four slots
+    // old, and resume as the read pointer catches up after slot 11
+    int expected[] = '{2, 2, 2, 2, 2, 0, 0, 0, 0, 0, 0, 0, 1, 2};
     defaults();
     for (int e = 0; e < N_PORTS; e++) set_weight(e, 0, 15);
     pop_on = 1'b0;
@@ -468,8 +470,8 @@ module rsv_smoke_env #(
     pop_on = 1'b1;
     wait_cycle(14, 0);
     check_grants("stale entry", 0, expected);
-    if (pops_rec[0] != 18) begin
-      $display("ERROR N=%0d stale entry: %0d cells sent by slot 14, expected 18", N_PORTS,
+    if (pops_rec[0] != 11) begin
+      $display("ERROR N=%0d stale entry: %0d cells sent by slot 14, expected 11", N_PORTS,
                pops_rec[0]);
       errors++;
     end
