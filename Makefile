@@ -132,5 +132,13 @@ elab: | $(BUILD)
 	  if grep -n 'Warning' $$log; then echo "elab: warnings in $$log"; exit 1; fi; \
 	done
 
+# ----------------------------------------------------------------------------
+# SymbiYosys proofs at small sizes, one verdict line each
+# ----------------------------------------------------------------------------
+.PHONY: formal
+
+formal: | $(BUILD)
+	@$(MAKE) --no-print-directory -C formal OUT=$(abspath $(BUILD))/formal
+
 clean:
 	rm -rf $(BUILD)

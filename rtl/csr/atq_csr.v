@@ -7,175 +7,179 @@ module atq_csr #(
     parameter N_PORTS    = 16,
     parameter CELL_DEPTH = `ATQ_CELL_DEPTH
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst,
+    input wire clk,
+    input wire rst,
 
     // APB4 slave
-    input  wire                                      s_apb_psel,
-    input  wire                                      s_apb_penable,
-    input  wire                                      s_apb_pwrite,
-    input  wire [`ATQ_APB_ADDR_W-1:0]                s_apb_paddr,
-    input  wire [31:0]                               s_apb_pwdata,
-    input  wire [3:0]                                s_apb_pstrb,
-    input  wire [2:0]                                s_apb_pprot,
-    output wire                                      s_apb_pready,
-    output wire [31:0]                               s_apb_prdata,
-    output wire                                      s_apb_pslverr,
-    output wire                                      irq,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [`ATQ_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [               31:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    input  wire [                2:0] s_apb_pprot,
+    output wire                       s_apb_pready,
+    output wire [               31:0] s_apb_prdata,
+    output wire                       s_apb_pslverr,
+    output wire                       irq,
 
     // Events and status
-    input  wire [N_PORTS*`ATQ_EV_W-1:0]              ev,
-    input  wire [`ATQ_PLANES-1:0]                    planes_in_service,
-    input  wire [`ATQ_PLANES-1:0]                    plane_empty,
-    input  wire [`ATQ_PLANES*8-1:0]                  sb_cor_count,
-    input  wire [`ATQ_PLANES*8-1:0]                  sb_unc_count,
-    input  wire [`ATQ_PLANES-1:0]                    irq_plane_err,
-    input  wire [`ATQ_PLANES-1:0]                    irq_plane_drained,
-    input  wire [N_PORTS-1:0]                        inj_done,
-    input  wire [N_PORTS-1:0]                        in_flush_done,
-    input  wire [N_PORTS-1:0]                        quota_full,
+    input wire [N_PORTS*`ATQ_EV_W-1:0] ev,
+    input wire [      `ATQ_PLANES-1:0] planes_in_service,
+    input wire [      `ATQ_PLANES-1:0] plane_empty,
+    input wire [    `ATQ_PLANES*8-1:0] sb_cor_count,
+    input wire [    `ATQ_PLANES*8-1:0] sb_unc_count,
+    input wire [      `ATQ_PLANES-1:0] irq_plane_err,
+    input wire [      `ATQ_PLANES-1:0] irq_plane_drained,
+    input wire [          N_PORTS-1:0] inj_done,
+    input wire [          N_PORTS-1:0] in_flush_done,
+    input wire [          N_PORTS-1:0] quota_full,
 
     // Global configuration
-    output wire                                      cfg_sched_en,
-    output wire [3:0]                                cfg_tau,
-    output wire [4:0]                                cfg_depth,
-    output wire [15:0]                               cfg_class_wt,
-    output wire [`ATQ_PLANES-1:0]                    cfg_plane_enable,
-    output wire                                      plane_ctrl_write,
-    output wire [`ATQ_AGE_W-1:0]                     cfg_aging,
-    output wire [`ATQ_LAG_W-1:0]                     cfg_lag,
-    output wire [15:0]                               cfg_gap_age,
-    output wire                                      cfg_inj_enable,
-    output wire                                      cfg_inj_plane,
-    output wire [`ATQ_PORT_W-1:0]                    cfg_inj_ingress,
-    output wire                                      cfg_inj_all,
-    output wire [8:0]                                cfg_inj_bit,
-    output wire [N_PORTS-1:0]                        cfg_in_disable,
-    output wire [N_PORTS-1:0]                        cfg_out_disable,
-    output wire [N_PORTS-1:0]                        cfg_in_flush,
-    output wire [N_PORTS-1:0]                        cfg_out_flush,
-    output wire [15:0]                               cfg_pmon_window,
-    output wire [7:0]                                cfg_pmon_thresh,
+    output wire                   cfg_sched_en,
+    output wire [            3:0] cfg_tau,
+    output wire [            4:0] cfg_depth,
+    output wire [           15:0] cfg_class_wt,
+    output wire [`ATQ_PLANES-1:0] cfg_plane_enable,
+    output wire                   plane_ctrl_write,
+    output wire [ `ATQ_AGE_W-1:0] cfg_aging,
+    output wire [ `ATQ_LAG_W-1:0] cfg_lag,
+    output wire [           15:0] cfg_gap_age,
+    output wire                   cfg_inj_enable,
+    output wire                   cfg_inj_plane,
+    output wire [`ATQ_PORT_W-1:0] cfg_inj_ingress,
+    output wire                   cfg_inj_all,
+    output wire [            8:0] cfg_inj_bit,
+    output wire [    N_PORTS-1:0] cfg_in_disable,
+    output wire [    N_PORTS-1:0] cfg_out_disable,
+    output wire [    N_PORTS-1:0] cfg_in_flush,
+    output wire [    N_PORTS-1:0] cfg_out_flush,
+    output wire [           15:0] cfg_pmon_window,
+    output wire [            7:0] cfg_pmon_thresh,
 
     // Per-port configuration
-    output wire [N_PORTS*`ATQ_CREDIT_W-1:0]          cfg_voq_thresh,
-    output wire [N_PORTS*4*`ATQ_CREDIT_W-1:0]        cfg_class_thresh,
-    output wire [N_PORTS*32-1:0]                     cfg_prot_bucket,
-    output wire [N_PORTS*32-1:0]                     cfg_shaper,
-    output wire [N_PORTS*24-1:0]                     cfg_class_quantum,
-    output wire [N_PORTS*N_PORTS*4-1:0]              cfg_in_weight,
+    output wire [          N_PORTS*`ATQ_CREDIT_W-1:0] cfg_voq_thresh,
+    output wire [        N_PORTS*4*`ATQ_CREDIT_W-1:0] cfg_class_thresh,
+    output wire [                     N_PORTS*32-1:0] cfg_prot_bucket,
+    output wire [                     N_PORTS*32-1:0] cfg_shaper,
+    output wire [                     N_PORTS*24-1:0] cfg_class_quantum,
+    output wire [              N_PORTS*N_PORTS*4-1:0] cfg_in_weight,
     output wire [N_PORTS*N_PORTS*2*`ATQ_CREDIT_W-1:0] cfg_quota
 );
 
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam EVW       = `ATQ_EV_W;
-  localparam COUNTERS  = N_PORTS * EVW;
+  localparam EVW = `ATQ_EV_W;
+  localparam COUNTERS = N_PORTS * EVW;
   localparam CNT_IDX_W = $clog2(COUNTERS);
-  localparam SAT_W     = 32;
+  localparam SAT_W = 32;
 
-  localparam [4:0]  PORTS_5    = N_PORTS;
-  localparam [31:0] CONFIG     = {16'd0, `ATQ_VERSION, 3'd0, PORTS_5};
-  localparam [15:0] PORT_BASE  = `ATQ_PORT_BASE;
-  localparam [15:0] CNT_BASE   = `ATQ_CNT_BASE;
+  localparam integer PORTS = N_PORTS;
+  localparam integer PORT_IDX_W = $clog2(N_PORTS);
+  localparam [4:0] PORTS_5 = PORTS[4:0];
+  localparam [31:0] CONFIG = {16'd0, `ATQ_VERSION, 3'd0, PORTS_5};
+  localparam [15:0] PORT_BASE = `ATQ_PORT_BASE;
+  localparam [15:0] CNT_BASE = `ATQ_CNT_BASE;
 
   // --------------------------------------------------------------------------
   // APB transfer tracking
   // --------------------------------------------------------------------------
-  // A transfer is decoded in the cycle after PSEL is first seen and completes
-  // one cycle later, which also covers a setup phase that fell in reset.
-  reg                 setup_seen_reg;
-  reg                 setup_seen_next;
-  reg [31:0]          rd_data_reg;
-  reg [31:0]          rd_data_next;
-  reg                 error_reg;
-  reg                 error_next;
-  reg                 cnt_lo_reg;
-  reg                 cnt_lo_next;
-  reg [31:0]          cnt_hi_latch_reg;
-  reg [31:0]          cnt_hi_latch_next;
+  // A transfer is decoded in the first cycle that PSEL is seen and completes
+  // in the next one. PREADY is held low until then, so an access phase whose
+  // setup fell in reset is stretched by one cycle instead of completing blind.
+  reg                    setup_seen_reg;
+  reg                    setup_seen_next;
+  reg  [           31:0] rd_data_reg;
+  reg  [           31:0] rd_data_next;
+  reg                    error_reg;
+  reg                    error_next;
+  reg                    cnt_lo_reg;
+  reg                    cnt_lo_next;
+  reg  [           31:0] cnt_hi_latch_reg;
+  reg  [           31:0] cnt_hi_latch_next;
 
-  wire capture  = s_apb_psel && !setup_seen_reg;
-  wire complete = s_apb_psel && s_apb_penable && setup_seen_reg;
-  wire write_ok = complete && s_apb_pwrite && !error_reg;
+  wire                   capture = s_apb_psel && !setup_seen_reg;
+  wire                   complete = s_apb_psel && s_apb_penable && setup_seen_reg;
+  wire                   write_ok = complete && s_apb_pwrite && !error_reg;
 
   // --------------------------------------------------------------------------
   // Address decode
   // --------------------------------------------------------------------------
-  wire [15:0]           word_addr  = {s_apb_paddr[15:2], 2'b00};
-  wire [`ATQ_PORT_W-1:0] port_sel  = s_apb_paddr[11:8];
-  wire                  port_valid = ({1'b0, port_sel} < N_PORTS);
-  wire                  port_space = (s_apb_paddr[15:12] == PORT_BASE[15:12]) && port_valid;
-  wire                  cnt_space  = (s_apb_paddr[15:12] == CNT_BASE[15:12]) && port_valid;
-  wire                  cnt_high   = s_apb_paddr[2];
-  wire [CNT_IDX_W-1:0]  cnt_index  = {port_sel[$clog2(N_PORTS)-1:0], s_apb_paddr[7:3]};
-  wire                  strobe_ok  = &s_apb_pstrb;
+  wire [           15:0] word_addr = {s_apb_paddr[15:2], 2'b00};
+  wire [`ATQ_PORT_W-1:0] port_sel = s_apb_paddr[11:8];
+  wire                   port_valid = ({1'b0, port_sel} < PORTS_5);
+  wire                   port_space = (s_apb_paddr[15:12] == PORT_BASE[15:12]) && port_valid;
+  wire                   cnt_space = (s_apb_paddr[15:12] == CNT_BASE[15:12]) && port_valid;
+  wire                   cnt_high = s_apb_paddr[2];
+  wire [ PORT_IDX_W-1:0] port_index = port_sel[PORT_IDX_W-1:0];
+  wire [  CNT_IDX_W-1:0] cnt_index = {port_index, s_apb_paddr[7:3]};
+  wire                   strobe_ok = &s_apb_pstrb;
 
   // --------------------------------------------------------------------------
   // Global registers
   // --------------------------------------------------------------------------
   reg                    sched_en_reg;
   reg                    sched_en_next;
-  reg [3:0]              tau_reg;
-  reg [3:0]              tau_next;
-  reg [4:0]              depth_reg;
-  reg [4:0]              depth_next;
-  reg [15:0]             class_wt_reg;
-  reg [15:0]             class_wt_next;
-  reg [`ATQ_PLANES-1:0]  plane_enable_reg;
-  reg [`ATQ_PLANES-1:0]  plane_enable_next;
+  reg  [            3:0] tau_reg;
+  reg  [            3:0] tau_next;
+  reg  [            4:0] depth_reg;
+  reg  [            4:0] depth_next;
+  reg  [           15:0] class_wt_reg;
+  reg  [           15:0] class_wt_next;
+  reg  [`ATQ_PLANES-1:0] plane_enable_reg;
+  reg  [`ATQ_PLANES-1:0] plane_enable_next;
   reg                    plane_write_reg;
   reg                    plane_write_next;
-  reg [`ATQ_AGE_W-1:0]   aging_reg;
-  reg [`ATQ_AGE_W-1:0]   aging_next;
-  reg [`ATQ_LAG_W-1:0]   lag_reg;
-  reg [`ATQ_LAG_W-1:0]   lag_next;
-  reg [15:0]             gap_age_reg;
-  reg [15:0]             gap_age_next;
+  reg  [ `ATQ_AGE_W-1:0] aging_reg;
+  reg  [ `ATQ_AGE_W-1:0] aging_next;
+  reg  [ `ATQ_LAG_W-1:0] lag_reg;
+  reg  [ `ATQ_LAG_W-1:0] lag_next;
+  reg  [           15:0] gap_age_reg;
+  reg  [           15:0] gap_age_next;
   reg                    inj_enable_reg;
   reg                    inj_enable_next;
   reg                    inj_active_reg;
   reg                    inj_active_next;
   reg                    inj_plane_reg;
   reg                    inj_plane_next;
-  reg [`ATQ_PORT_W-1:0]  inj_ingress_reg;
-  reg [`ATQ_PORT_W-1:0]  inj_ingress_next;
+  reg  [`ATQ_PORT_W-1:0] inj_ingress_reg;
+  reg  [`ATQ_PORT_W-1:0] inj_ingress_next;
   reg                    inj_all_reg;
   reg                    inj_all_next;
-  reg [15:0]             inj_count_reg;
-  reg [15:0]             inj_count_next;
-  reg [8:0]              inj_bit_reg;
-  reg [8:0]              inj_bit_next;
-  reg [`ATQ_IRQ_W-1:0]   irq_status_reg;
-  reg [`ATQ_IRQ_W-1:0]   irq_status_next;
-  reg [`ATQ_IRQ_W-1:0]   irq_enable_reg;
-  reg [`ATQ_IRQ_W-1:0]   irq_enable_next;
+  reg  [           15:0] inj_count_reg;
+  reg  [           15:0] inj_count_next;
+  reg  [            8:0] inj_bit_reg;
+  reg  [            8:0] inj_bit_next;
+  reg  [ `ATQ_IRQ_W-1:0] irq_status_reg;
+  reg  [ `ATQ_IRQ_W-1:0] irq_status_next;
+  reg  [ `ATQ_IRQ_W-1:0] irq_enable_reg;
+  reg  [ `ATQ_IRQ_W-1:0] irq_enable_next;
   reg                    irq_reg;
   reg                    irq_next;
-  reg [N_PORTS-1:0]      in_disable_reg;
-  reg [N_PORTS-1:0]      in_disable_next;
-  reg [N_PORTS-1:0]      out_disable_reg;
-  reg [N_PORTS-1:0]      out_disable_next;
-  reg [N_PORTS-1:0]      in_flush_reg;
-  reg [N_PORTS-1:0]      in_flush_next;
-  reg [N_PORTS-1:0]      out_flush_reg;
-  reg [N_PORTS-1:0]      out_flush_next;
-  reg [15:0]             pmon_window_reg;
-  reg [15:0]             pmon_window_next;
-  reg [7:0]              pmon_thresh_reg;
-  reg [7:0]              pmon_thresh_next;
-  reg [SAT_W-1:0]        sb_cor_reg;
-  reg [SAT_W-1:0]        sb_cor_next;
-  reg [SAT_W-1:0]        sb_unc_reg;
-  reg [SAT_W-1:0]        sb_unc_next;
+  reg  [    N_PORTS-1:0] in_disable_reg;
+  reg  [    N_PORTS-1:0] in_disable_next;
+  reg  [    N_PORTS-1:0] out_disable_reg;
+  reg  [    N_PORTS-1:0] out_disable_next;
+  reg  [    N_PORTS-1:0] in_flush_reg;
+  reg  [    N_PORTS-1:0] in_flush_next;
+  reg  [    N_PORTS-1:0] out_flush_reg;
+  reg  [    N_PORTS-1:0] out_flush_next;
+  reg  [           15:0] pmon_window_reg;
+  reg  [           15:0] pmon_window_next;
+  reg  [            7:0] pmon_thresh_reg;
+  reg  [            7:0] pmon_thresh_next;
+  reg  [      SAT_W-1:0] sb_cor_reg;
+  reg  [      SAT_W-1:0] sb_cor_next;
+  reg  [      SAT_W-1:0] sb_unc_reg;
+  reg  [      SAT_W-1:0] sb_unc_next;
 
   // --------------------------------------------------------------------------
   // Per-port banks
   // --------------------------------------------------------------------------
-  wire [N_PORTS*32-1:0] port_rd_data;
-  wire [N_PORTS-1:0]    port_rd_hit;
-  wire [N_PORTS-1:0]    port_wr_reject;
+  wire [ N_PORTS*32-1:0] port_rd_data;
+  wire [    N_PORTS-1:0] port_rd_hit;
+  wire [    N_PORTS-1:0] port_wr_reject;
 
   genvar p;
   generate
@@ -187,7 +191,7 @@ module atq_csr #(
           .clk              (clk),
           .rst              (rst),
           .wr_en            (write_ok && port_space && (port_sel == p)),
-          .offset           (s_apb_paddr[7:0]),
+          .word             (s_apb_paddr[7:2]),
           .wdata            (s_apb_pwdata),
           .rd_data          (port_rd_data[p*32+:32]),
           .rd_hit           (port_rd_hit[p]),
@@ -203,9 +207,9 @@ module atq_csr #(
     end
   endgenerate
 
-  wire [31:0] sel_rd_data   = port_rd_data[port_sel*32+:32];
-  wire        sel_rd_hit    = port_rd_hit[port_sel];
-  wire        sel_wr_reject = port_wr_reject[port_sel];
+  wire [31:0] sel_rd_data = port_rd_data[port_index*32+:32];
+  wire        sel_rd_hit = port_rd_hit[port_index];
+  wire        sel_wr_reject = port_wr_reject[port_index];
 
   // --------------------------------------------------------------------------
   // Counters
@@ -260,12 +264,12 @@ module atq_csr #(
         `ATQ_REG_TAU: begin
           rd_word[3:0] = tau_reg;
           value_bad = sched_en_reg || s_apb_pwdata[0] || (s_apb_pwdata[3:0] == 4'd0) ||
-                      ({1'b0, s_apb_pwdata[3:0]} >= N_PORTS);
+                      ({1'b0, s_apb_pwdata[3:0]} >= PORTS_5);
         end
         `ATQ_REG_DEPTH: begin
           rd_word[4:0] = depth_reg;
           value_bad = sched_en_reg || (s_apb_pwdata[4:0] == 5'd0) ||
-                      ({1'b0, s_apb_pwdata[4:0]} > N_PORTS);
+                      ({1'b0, s_apb_pwdata[4:0]} > {1'b0, PORTS_5});
         end
         `ATQ_REG_CLASS_WT: begin
           rd_word[15:0] = class_wt_reg;
@@ -294,8 +298,9 @@ module atq_csr #(
           value_bad = (s_apb_pwdata[15:0] == 16'd0);
         end
         `ATQ_REG_INJ_CTRL: begin
-          rd_word = {inj_count_reg, 7'd0, inj_all_reg, inj_ingress_reg, 2'd0, inj_plane_reg,
-                     inj_enable_reg};
+          rd_word = {
+            inj_count_reg, 7'd0, inj_all_reg, inj_ingress_reg, 2'd0, inj_plane_reg, inj_enable_reg
+          };
         end
         `ATQ_REG_INJ_BIT: begin
           rd_word[8:0] = inj_bit_reg;
@@ -352,8 +357,7 @@ module atq_csr #(
       setup_seen_next = 1'b1;
       rd_data_next    = rd_word;
       cnt_lo_next     = cnt_space && !cnt_high;
-      error_next      = !mapped ||
-                        (s_apb_pwrite && (!writable || !strobe_ok || value_bad));
+      error_next      = !mapped || (s_apb_pwrite && (!writable || !strobe_ok || value_bad));
     end
 
     if (complete && cnt_lo_reg && !s_apb_pwrite) begin
@@ -368,37 +372,37 @@ module atq_csr #(
   // --------------------------------------------------------------------------
   // Write decode
   // --------------------------------------------------------------------------
-  wire global_write = write_ok && !port_space && !cnt_space;
+  wire                     global_write = write_ok && !port_space && !cnt_space;
 
-  wire wr_ctrl        = global_write && (word_addr == `ATQ_REG_CTRL);
-  wire wr_tau         = global_write && (word_addr == `ATQ_REG_TAU);
-  wire wr_depth       = global_write && (word_addr == `ATQ_REG_DEPTH);
-  wire wr_class_wt    = global_write && (word_addr == `ATQ_REG_CLASS_WT);
-  wire wr_plane_ctrl  = global_write && (word_addr == `ATQ_REG_PLANE_CTRL);
-  wire wr_aging       = global_write && (word_addr == `ATQ_REG_AGING);
-  wire wr_lag         = global_write && (word_addr == `ATQ_REG_LAG);
-  wire wr_gap_age     = global_write && (word_addr == `ATQ_REG_GAP_AGE);
-  wire wr_inj_ctrl    = global_write && (word_addr == `ATQ_REG_INJ_CTRL);
-  wire wr_inj_bit     = global_write && (word_addr == `ATQ_REG_INJ_BIT);
-  wire wr_irq_status  = global_write && (word_addr == `ATQ_REG_IRQ_STATUS);
-  wire wr_irq_enable  = global_write && (word_addr == `ATQ_REG_IRQ_ENABLE);
-  wire wr_in_disable  = global_write && (word_addr == `ATQ_REG_IN_DISABLE);
-  wire wr_out_disable = global_write && (word_addr == `ATQ_REG_OUT_DISABLE);
-  wire wr_in_flush    = global_write && (word_addr == `ATQ_REG_IN_FLUSH);
-  wire wr_out_flush   = global_write && (word_addr == `ATQ_REG_OUT_FLUSH);
-  wire wr_pmon_window = global_write && (word_addr == `ATQ_REG_PMON_WINDOW);
-  wire wr_pmon_thresh = global_write && (word_addr == `ATQ_REG_PMON_THRESH);
-  wire wr_sb_cor      = global_write && (word_addr == `ATQ_REG_SB_COR);
-  wire wr_sb_unc      = global_write && (word_addr == `ATQ_REG_SB_UNC);
+  wire                     wr_ctrl = global_write && (word_addr == `ATQ_REG_CTRL);
+  wire                     wr_tau = global_write && (word_addr == `ATQ_REG_TAU);
+  wire                     wr_depth = global_write && (word_addr == `ATQ_REG_DEPTH);
+  wire                     wr_class_wt = global_write && (word_addr == `ATQ_REG_CLASS_WT);
+  wire                     wr_plane_ctrl = global_write && (word_addr == `ATQ_REG_PLANE_CTRL);
+  wire                     wr_aging = global_write && (word_addr == `ATQ_REG_AGING);
+  wire                     wr_lag = global_write && (word_addr == `ATQ_REG_LAG);
+  wire                     wr_gap_age = global_write && (word_addr == `ATQ_REG_GAP_AGE);
+  wire                     wr_inj_ctrl = global_write && (word_addr == `ATQ_REG_INJ_CTRL);
+  wire                     wr_inj_bit = global_write && (word_addr == `ATQ_REG_INJ_BIT);
+  wire                     wr_irq_status = global_write && (word_addr == `ATQ_REG_IRQ_STATUS);
+  wire                     wr_irq_enable = global_write && (word_addr == `ATQ_REG_IRQ_ENABLE);
+  wire                     wr_in_disable = global_write && (word_addr == `ATQ_REG_IN_DISABLE);
+  wire                     wr_out_disable = global_write && (word_addr == `ATQ_REG_OUT_DISABLE);
+  wire                     wr_in_flush = global_write && (word_addr == `ATQ_REG_IN_FLUSH);
+  wire                     wr_out_flush = global_write && (word_addr == `ATQ_REG_OUT_FLUSH);
+  wire                     wr_pmon_window = global_write && (word_addr == `ATQ_REG_PMON_WINDOW);
+  wire                     wr_pmon_thresh = global_write && (word_addr == `ATQ_REG_PMON_THRESH);
+  wire                     wr_sb_cor = global_write && (word_addr == `ATQ_REG_SB_COR);
+  wire                     wr_sb_unc = global_write && (word_addr == `ATQ_REG_SB_UNC);
 
   // --------------------------------------------------------------------------
   // Event reduction
   // --------------------------------------------------------------------------
-  reg [`ATQ_IRQ_W-1:0] irq_set;
-  reg [4:0]            inj_decrement;
-  reg [SAT_W:0]        sb_cor_sum;
-  reg [SAT_W:0]        sb_unc_sum;
-  integer              k;
+  reg     [`ATQ_IRQ_W-1:0] irq_set;
+  reg     [           4:0] inj_decrement;
+  reg     [       SAT_W:0] sb_cor_sum;
+  reg     [       SAT_W:0] sb_unc_sum;
+  integer                  k;
 
   always @* begin
     irq_set = {`ATQ_IRQ_W{1'b0}};
@@ -406,8 +410,7 @@ module atq_csr #(
     irq_set[`ATQ_IRQ_PLANE1_ERR] = irq_plane_err[1];
     irq_set[`ATQ_IRQ_PLANE0_DRN] = irq_plane_drained[0];
     irq_set[`ATQ_IRQ_PLANE1_DRN] = irq_plane_drained[1];
-    irq_set[`ATQ_IRQ_FLUSH_DONE] = |(in_flush_reg & in_flush_done) |
-                                   |(out_flush_reg & quota_full);
+    irq_set[`ATQ_IRQ_FLUSH_DONE] = |(in_flush_reg & in_flush_done) | |(out_flush_reg & quota_full);
     inj_decrement = 5'd0;
     for (k = 0; k < N_PORTS; k = k + 1) begin
       if (ev[k*EVW+`ATQ_EV_ING_ECC_UNC]) irq_set[`ATQ_IRQ_ING_ECC] = 1'b1;
@@ -446,11 +449,11 @@ module atq_csr #(
     pmon_thresh_next  = wr_pmon_thresh ? s_apb_pwdata[7:0] : pmon_thresh_reg;
 
     // Injection control, a write wins over a decrement in the same cycle
-    inj_plane_next   = inj_plane_reg;
-    inj_ingress_next = inj_ingress_reg;
-    inj_all_next     = inj_all_reg;
-    inj_enable_next  = inj_enable_reg;
-    inj_count_next   = inj_count_reg;
+    inj_plane_next    = inj_plane_reg;
+    inj_ingress_next  = inj_ingress_reg;
+    inj_all_next      = inj_all_reg;
+    inj_enable_next   = inj_enable_reg;
+    inj_count_next    = inj_count_reg;
     if (wr_inj_ctrl) begin
       inj_enable_next  = s_apb_pwdata[0];
       inj_plane_next   = s_apb_pwdata[1];

@@ -4,16 +4,16 @@
 `include "atq_defs.vh"
 
 module atq_csr_cnt #(
-    parameter N_PORTS = 16,
+    parameter N_PORTS  = 16,
     parameter COUNTERS = N_PORTS * `ATQ_EV_W,
     parameter INDEX_W  = $clog2(COUNTERS)
 ) (
-    input  wire                          clk,
-    input  wire                          rst,
-    input  wire [N_PORTS*`ATQ_EV_W-1:0]  ev,
-    input  wire                          rd_req,
-    input  wire [INDEX_W-1:0]            rd_index,
-    output wire [63:0]                   rd_value
+    input  wire                         clk,
+    input  wire                         rst,
+    input  wire [N_PORTS*`ATQ_EV_W-1:0] ev,
+    input  wire                         rd_req,
+    input  wire [          INDEX_W-1:0] rd_index,
+    output wire [                 63:0] rd_value
 );
 
   // Every counter is a pre-counter in flops plus a 64-bit word in RAM. One
@@ -23,42 +23,43 @@ module atq_csr_cnt #(
   // once every 2 * COUNTERS cycles and its pre-counter never holds more than
   // 2 * COUNTERS events. An APB read returns the RAM word plus the flush in
   // flight plus the live pre-counter.
-  localparam PRE_W = $clog2(2 * COUNTERS + 1);
-  localparam [INDEX_W-1:0] LAST_INDEX = COUNTERS - 1;
+  localparam integer PRE_W = $clog2(2 * COUNTERS + 1);
+  localparam integer LAST = COUNTERS - 1;
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST[INDEX_W-1:0];
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg [COUNTERS*PRE_W-1:0] pre_reg;
-  reg [COUNTERS*PRE_W-1:0] pre_next;
-  reg [INDEX_W-1:0]        scan_reg;
-  reg [INDEX_W-1:0]        scan_next;
-  reg                      flush_valid_reg;
-  reg                      flush_valid_next;
-  reg [INDEX_W-1:0]        flush_index_reg;
-  reg [INDEX_W-1:0]        flush_index_next;
-  reg [PRE_W-1:0]          flush_count_reg;
-  reg [PRE_W-1:0]          flush_count_next;
-  reg                      init_done_reg;
-  reg                      init_done_next;
-  reg [INDEX_W-1:0]        rd_index_reg;
-  reg [INDEX_W-1:0]        rd_index_next;
-  reg                      rd_word_valid_reg;
-  reg                      rd_word_valid_next;
-  reg [PRE_W-1:0]          rd_bypass_reg;
-  reg [PRE_W-1:0]          rd_bypass_next;
+  reg     [COUNTERS*PRE_W-1:0] pre_reg;
+  reg     [COUNTERS*PRE_W-1:0] pre_next;
+  reg     [       INDEX_W-1:0] scan_reg;
+  reg     [       INDEX_W-1:0] scan_next;
+  reg                          flush_valid_reg;
+  reg                          flush_valid_next;
+  reg     [       INDEX_W-1:0] flush_index_reg;
+  reg     [       INDEX_W-1:0] flush_index_next;
+  reg     [         PRE_W-1:0] flush_count_reg;
+  reg     [         PRE_W-1:0] flush_count_next;
+  reg                          init_done_reg;
+  reg                          init_done_next;
+  reg     [       INDEX_W-1:0] rd_index_reg;
+  reg     [       INDEX_W-1:0] rd_index_next;
+  reg                          rd_word_valid_reg;
+  reg                          rd_word_valid_next;
+  reg     [         PRE_W-1:0] rd_bypass_reg;
+  reg     [         PRE_W-1:0] rd_bypass_next;
 
-  wire [63:0] ram_rdata;
-  wire        take = !rd_req;
+  wire    [              63:0] ram_rdata;
+  wire                         take = !rd_req;
 
   // --------------------------------------------------------------------------
   // Pre-counters
   // --------------------------------------------------------------------------
-  integer c;
+  integer                      c;
 
   always @* begin
     for (c = 0; c < COUNTERS; c = c + 1) begin
-      if (take && (scan_reg == c)) begin
+      if (take && (scan_reg == c[INDEX_W-1:0])) begin
         pre_next[c*PRE_W+:PRE_W] = {{(PRE_W - 1) {1'b0}}, ev[c]};
       end else begin
         pre_next[c*PRE_W+:PRE_W] = pre_reg[c*PRE_W+:PRE_W] + {{(PRE_W - 1) {1'b0}}, ev[c]};
@@ -92,7 +93,7 @@ module atq_csr_cnt #(
     end
 
     if (rd_req) begin
-      rd_index_next      = rd_index;
+      rd_index_next = rd_index;
       rd_word_valid_next = init_done_reg || (rd_index < written_limit);
       rd_bypass_next     = (flush_valid_reg && (flush_index_reg == rd_index)) ?
                            flush_count_reg : {PRE_W{1'b0}};
@@ -126,7 +127,7 @@ module atq_csr_cnt #(
   // --------------------------------------------------------------------------
   // Counter RAM
   // --------------------------------------------------------------------------
-  wire [63:0] flush_base  = init_done_reg ? ram_rdata : 64'd0;
+  wire [63:0] flush_base = init_done_reg ? ram_rdata : 64'd0;
   wire [63:0] flush_wdata = flush_base + {{(64 - PRE_W) {1'b0}}, flush_count_reg};
 
   atq_ram_2p #(

@@ -7,114 +7,144 @@ module atq_csr_port #(
     parameter N_PORTS    = 16,
     parameter CELL_DEPTH = `ATQ_CELL_DEPTH
 ) (
-    input  wire                             clk,
-    input  wire                             rst,
-    input  wire                             wr_en,
-    input  wire [7:0]                       offset,
-    input  wire [31:0]                      wdata,
-    output reg  [31:0]                      rd_data,
-    output reg                              rd_hit,
-    output reg                              wr_reject,
-    output wire [`ATQ_CREDIT_W-1:0]         cfg_voq_thresh,
-    output wire [4*`ATQ_CREDIT_W-1:0]       cfg_class_thresh,
-    output wire [31:0]                      cfg_prot_bucket,
-    output wire [31:0]                      cfg_shaper,
-    output wire [23:0]                      cfg_class_quantum,
-    output wire [N_PORTS*4-1:0]             cfg_in_weight,
+    input  wire                               clk,
+    input  wire                               rst,
+    input  wire                               wr_en,
+    input  wire [                        5:0] word,
+    input  wire [                       31:0] wdata,
+    output reg  [                       31:0] rd_data,
+    output reg                                rd_hit,
+    output reg                                wr_reject,
+    output wire [          `ATQ_CREDIT_W-1:0] cfg_voq_thresh,
+    output wire [        4*`ATQ_CREDIT_W-1:0] cfg_class_thresh,
+    output wire [                       31:0] cfg_prot_bucket,
+    output wire [                       31:0] cfg_shaper,
+    output wire [                       23:0] cfg_class_quantum,
+    output wire [              N_PORTS*4-1:0] cfg_in_weight,
     output wire [N_PORTS*2*`ATQ_CREDIT_W-1:0] cfg_quota
 );
 
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam CW          = `ATQ_CREDIT_W;
-  localparam QW          = 2 * CW;
-  localparam SUM_W       = CW + 6;
-  localparam SEQ_WINDOW  = CELL_DEPTH / N_PORTS;
-  localparam LO_PORTS    = (N_PORTS < 8) ? N_PORTS : 8;
+  localparam integer CW = `ATQ_CREDIT_W;
+  localparam integer QW = 2 * CW;
+  localparam integer SUM_W = CW + 6;
+  localparam integer PORTS = N_PORTS;
+  localparam integer SEQ_WINDOW = CELL_DEPTH / N_PORTS;
+  localparam integer MIN_PROT = `ATQ_MAX_PKT_CELLS + 1;
+  localparam integer MIN_OTHER = `ATQ_MAX_PKT_CELLS;
 
-  // The 4-port formal build has no quota rule of its own, so it takes the
-  // 8-port split of its smaller share.
-  localparam RST_PROT    = (N_PORTS == 16) ? (SEQ_WINDOW * 7) / 16 : (SEQ_WINDOW * 3) / 8;
-  localparam RST_OTHER   = SEQ_WINDOW - RST_PROT;
-  localparam MIN_PROT    = `ATQ_MAX_PKT_CELLS + 1;
-  localparam MIN_OTHER   = `ATQ_MAX_PKT_CELLS;
+  // Reset quotas are 28 and 36 for 16 ports and 48 and 80 for 8 ports. A
+  // 4-port formal build with a small CELL_DEPTH cannot meet the write limits
+  // and splits its share in half instead, below those limits.
+  localparam integer SPLIT_PROT = (N_PORTS == 16) ? (SEQ_WINDOW * 7) / 16 : (SEQ_WINDOW * 3) / 8;
+  localparam integer FIT_PROT = (SPLIT_PROT < MIN_PROT) ? MIN_PROT : SPLIT_PROT;
+  localparam integer RST_PROT   = (SEQ_WINDOW >= MIN_PROT + MIN_OTHER) ? FIT_PROT :
+                                  (SEQ_WINDOW + 1) / 2;
+  localparam integer RST_OTHER = SEQ_WINDOW - RST_PROT;
+  localparam integer RST_SUM = N_PORTS * SEQ_WINDOW;
 
-  localparam [11:0] RST_BUCKET_RATE  = 12'h280;
+  localparam [11:0] RST_BUCKET_RATE = 12'h280;
   localparam [15:0] RST_BUCKET_BURST = 16'h0C00;
-  localparam [11:0] RST_SHAPER_RATE  = 12'h500;
+  localparam [11:0] RST_SHAPER_RATE = 12'h500;
   localparam [15:0] RST_SHAPER_BURST = 16'h0C00;
-  localparam [23:0] RST_QUANTUM      = 24'h181818;
-  localparam [3:0]  RST_WEIGHT       = 4'h1;
+  localparam [23:0] RST_QUANTUM = 24'h181818;
+  localparam [3:0] RST_WEIGHT = 4'h1;
 
-  localparam [CW-1:0]    RST_PROT_W  = RST_PROT;
-  localparam [CW-1:0]    RST_OTHER_W = RST_OTHER;
-  localparam [SUM_W-1:0] RST_SUM     = N_PORTS * (RST_PROT + RST_OTHER);
-  localparam [SUM_W-1:0] SUM_LIMIT   = CELL_DEPTH;
-  localparam [CW-1:0]    QUOTA_MAX   = SEQ_WINDOW;
+  localparam [CW-1:0] RST_PROT_W = RST_PROT[CW-1:0];
+  localparam [CW-1:0] RST_OTHER_W = RST_OTHER[CW-1:0];
+  localparam [SUM_W-1:0] RST_SUM_W = RST_SUM[SUM_W-1:0];
+  localparam [SUM_W-1:0] SUM_LIMIT = RST_SUM[SUM_W-1:0];
+  localparam [CW-1:0] QUOTA_MAX = SEQ_WINDOW[CW-1:0];
+  localparam [CW-1:0] MIN_PROT_W = MIN_PROT[CW-1:0];
+  localparam [CW-1:0] MIN_OTHER_W = MIN_OTHER[CW-1:0];
+  localparam [4:0] PORTS_W = PORTS[4:0];
 
   // Word offsets inside the port block
-  localparam [5:0] W_VOQ_THRESH    = `ATQ_P_VOQ_THRESH >> 2;
-  localparam [5:0] W_CLASS_THRESH  = `ATQ_P_CLASS_THRESH >> 2;
-  localparam [5:0] W_PROT_BUCKET   = `ATQ_P_PROT_BUCKET >> 2;
-  localparam [5:0] W_SHAPER        = `ATQ_P_SHAPER >> 2;
-  localparam [5:0] W_CLASS_QUANTUM = `ATQ_P_CLASS_QUANTUM >> 2;
-  localparam [5:0] W_IN_WEIGHT_LO  = `ATQ_P_IN_WEIGHT_LO >> 2;
-  localparam [5:0] W_IN_WEIGHT_HI  = `ATQ_P_IN_WEIGHT_HI >> 2;
-  localparam [5:0] W_QUOTA         = `ATQ_P_QUOTA >> 2;
+  localparam [7:0] O_VOQ_THRESH = `ATQ_P_VOQ_THRESH;
+  localparam [7:0] O_CLASS_THRESH = `ATQ_P_CLASS_THRESH;
+  localparam [7:0] O_PROT_BUCKET = `ATQ_P_PROT_BUCKET;
+  localparam [7:0] O_SHAPER = `ATQ_P_SHAPER;
+  localparam [7:0] O_CLASS_QUANTUM = `ATQ_P_CLASS_QUANTUM;
+  localparam [7:0] O_IN_WEIGHT_LO = `ATQ_P_IN_WEIGHT_LO;
+  localparam [7:0] O_IN_WEIGHT_HI = `ATQ_P_IN_WEIGHT_HI;
+  localparam [7:0] O_QUOTA = `ATQ_P_QUOTA;
+  localparam [5:0] W_VOQ_THRESH = O_VOQ_THRESH[7:2];
+  localparam [5:0] W_CLASS_THRESH = O_CLASS_THRESH[7:2];
+  localparam [5:0] W_PROT_BUCKET = O_PROT_BUCKET[7:2];
+  localparam [5:0] W_SHAPER = O_SHAPER[7:2];
+  localparam [5:0] W_CLASS_QUANTUM = O_CLASS_QUANTUM[7:2];
+  localparam [5:0] W_IN_WEIGHT_LO = O_IN_WEIGHT_LO[7:2];
+  localparam [5:0] W_IN_WEIGHT_HI = O_IN_WEIGHT_HI[7:2];
+  localparam [5:0] W_QUOTA = O_QUOTA[7:2];
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  reg [CW-1:0]        voq_thresh_reg;
-  reg [CW-1:0]        voq_thresh_next;
-  reg [4*CW-1:0]      class_thresh_reg;
-  reg [4*CW-1:0]      class_thresh_next;
-  reg [11:0]          bucket_rate_reg;
-  reg [11:0]          bucket_rate_next;
-  reg [15:0]          bucket_burst_reg;
-  reg [15:0]          bucket_burst_next;
-  reg [11:0]          shaper_rate_reg;
-  reg [11:0]          shaper_rate_next;
-  reg [15:0]          shaper_burst_reg;
-  reg [15:0]          shaper_burst_next;
-  reg [23:0]          quantum_reg;
-  reg [23:0]          quantum_next;
+  reg [CW-1:0] voq_thresh_reg;
+  reg [CW-1:0] voq_thresh_next;
+  reg [4*CW-1:0] class_thresh_reg;
+  reg [4*CW-1:0] class_thresh_next;
+  reg [11:0] bucket_rate_reg;
+  reg [11:0] bucket_rate_next;
+  reg [15:0] bucket_burst_reg;
+  reg [15:0] bucket_burst_next;
+  reg [11:0] shaper_rate_reg;
+  reg [11:0] shaper_rate_next;
+  reg [15:0] shaper_burst_reg;
+  reg [15:0] shaper_burst_next;
+  reg [23:0] quantum_reg;
+  reg [23:0] quantum_next;
   reg [N_PORTS*4-1:0] weight_reg;
   reg [N_PORTS*4-1:0] weight_next;
   reg [N_PORTS*QW-1:0] quota_reg;
   reg [N_PORTS*QW-1:0] quota_next;
-  reg [SUM_W-1:0]     quota_sum_reg;
-  reg [SUM_W-1:0]     quota_sum_next;
+  reg [SUM_W-1:0] quota_sum_reg;
+  reg [SUM_W-1:0] quota_sum_next;
 
   // --------------------------------------------------------------------------
   // Offset decode
   // --------------------------------------------------------------------------
-  wire [5:0] word        = offset[7:2];
-  wire [3:0] quota_index = offset[5:2];
-  wire       quota_hit   = (word[5:4] == W_QUOTA[5:4]) && ({1'b0, quota_index} < N_PORTS);
+  wire [3:0] quota_index = word[3:0];
+  wire [1:0] class_index = word[1:0] - W_CLASS_THRESH[1:0];
+  wire quota_hit = (word[5:4] == W_QUOTA[5:4]) && ({1'b0, quota_index} < PORTS_W);
 
-  wire [CW-1:0] new_prot  = wdata[CW-1:0];
+  wire [CW-1:0] new_prot = wdata[CW-1:0];
   wire [CW-1:0] new_other = wdata[16+:CW];
 
-  reg  [QW-1:0]    old_quota;
-  reg  [SUM_W-1:0] new_sum;
-  reg  [63:0]      weight_wide;
-  reg  [63:0]      weight_written;
-  integer          i;
+  reg [QW-1:0] old_quota;
+  reg [SUM_W-1:0] new_sum;
+  reg [63:0] weight_wide;
+  reg [N_PORTS*4-1:0] weight_lo_written;
+  reg [N_PORTS*4-1:0] weight_hi_written;
+  reg weight_lo_zero;
+  reg weight_hi_zero;
+  integer i;
 
   always @* begin
     old_quota = {QW{1'b0}};
     for (i = 0; i < N_PORTS; i = i + 1) begin
-      if (quota_index == i) old_quota = quota_reg[i*QW+:QW];
+      if (quota_index == i[3:0]) old_quota = quota_reg[i*QW+:QW];
     end
-    new_sum = quota_sum_reg - old_quota[CW-1:0] - old_quota[CW+:CW] + new_prot + new_other;
+    new_sum = quota_sum_reg - {6'd0, old_quota[CW-1:0]} - {6'd0, old_quota[CW+:CW]} +
+              {6'd0, new_prot} + {6'd0, new_other};
 
     weight_wide = 64'd0;
     weight_wide[N_PORTS*4-1:0] = weight_reg;
-    weight_written = weight_wide;
-    if (word == W_IN_WEIGHT_LO) weight_written[31:0] = wdata;
-    if (word == W_IN_WEIGHT_HI) weight_written[63:32] = wdata;
+    weight_lo_written = weight_reg;
+    weight_hi_written = weight_reg;
+    weight_lo_zero = 1'b0;
+    weight_hi_zero = 1'b0;
+    for (i = 0; i < N_PORTS; i = i + 1) begin
+      if (i < 8) begin
+        weight_lo_written[i*4+:4] = wdata[(i%8)*4+:4];
+        if (wdata[(i%8)*4+:4] == 4'd0) weight_lo_zero = 1'b1;
+      end else begin
+        weight_hi_written[i*4+:4] = wdata[(i%8)*4+:4];
+        if (wdata[(i%8)*4+:4] == 4'd0) weight_hi_zero = 1'b1;
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -130,7 +160,7 @@ module atq_csr_port #(
         rd_data[CW-1:0] = voq_thresh_reg;
       end
       W_CLASS_THRESH, W_CLASS_THRESH + 6'd1, W_CLASS_THRESH + 6'd2, W_CLASS_THRESH + 6'd3: begin
-        rd_data[CW-1:0] = class_thresh_reg[(word-W_CLASS_THRESH)*CW+:CW];
+        rd_data[CW-1:0] = class_thresh_reg[class_index*CW+:CW];
       end
       W_PROT_BUCKET: begin
         rd_data = {bucket_burst_reg, 4'd0, bucket_rate_reg};
@@ -143,22 +173,18 @@ module atq_csr_port #(
         wr_reject = (wdata[7:0] == 8'd0) || (wdata[15:8] == 8'd0) || (wdata[23:16] == 8'd0);
       end
       W_IN_WEIGHT_LO: begin
-        rd_data = weight_wide[31:0];
-        for (i = 0; i < LO_PORTS; i = i + 1) begin
-          if (wdata[i*4+:4] == 4'd0) wr_reject = 1'b1;
-        end
+        rd_data   = weight_wide[31:0];
+        wr_reject = weight_lo_zero;
       end
       W_IN_WEIGHT_HI: begin
-        rd_data = weight_wide[63:32];
-        for (i = 8; i < N_PORTS; i = i + 1) begin
-          if (wdata[(i-8)*4+:4] == 4'd0) wr_reject = 1'b1;
-        end
+        rd_data   = weight_wide[63:32];
+        wr_reject = weight_hi_zero;
       end
       default: begin
         if (quota_hit) begin
           rd_data[CW-1:0] = old_quota[CW-1:0];
           rd_data[16+:CW] = old_quota[CW+:CW];
-          wr_reject = (new_prot < MIN_PROT) || (new_other < MIN_OTHER) ||
+          wr_reject = (new_prot < MIN_PROT_W) || (new_other < MIN_OTHER_W) ||
                       (new_prot > QUOTA_MAX) || (new_other > QUOTA_MAX) ||
                       (new_sum > SUM_LIMIT);
         end else begin
@@ -189,7 +215,7 @@ module atq_csr_port #(
           voq_thresh_next = wdata[CW-1:0];
         end
         W_CLASS_THRESH, W_CLASS_THRESH + 6'd1, W_CLASS_THRESH + 6'd2, W_CLASS_THRESH + 6'd3: begin
-          class_thresh_next[(word-W_CLASS_THRESH)*CW+:CW] = wdata[CW-1:0];
+          class_thresh_next[class_index*CW+:CW] = wdata[CW-1:0];
         end
         W_PROT_BUCKET: begin
           bucket_rate_next  = wdata[11:0];
@@ -202,8 +228,11 @@ module atq_csr_port #(
         W_CLASS_QUANTUM: begin
           quantum_next = wdata[23:0];
         end
-        W_IN_WEIGHT_LO, W_IN_WEIGHT_HI: begin
-          weight_next = weight_written[N_PORTS*4-1:0];
+        W_IN_WEIGHT_LO: begin
+          weight_next = weight_lo_written;
+        end
+        W_IN_WEIGHT_HI: begin
+          weight_next = weight_hi_written;
         end
         default: begin
           if (quota_hit) begin
@@ -226,7 +255,7 @@ module atq_csr_port #(
       quantum_reg      <= RST_QUANTUM;
       weight_reg       <= {N_PORTS{RST_WEIGHT}};
       quota_reg        <= {N_PORTS{RST_OTHER_W, RST_PROT_W}};
-      quota_sum_reg    <= RST_SUM;
+      quota_sum_reg    <= RST_SUM_W;
     end else begin
       voq_thresh_reg   <= voq_thresh_next;
       class_thresh_reg <= class_thresh_next;

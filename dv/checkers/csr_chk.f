@@ -1,0 +1,2 @@
+dv/checkers/atq_csr_chk.sv
+dv/checkers/atq_csr_cnt_chk.sv

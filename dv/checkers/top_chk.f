@@ -1,0 +1,1 @@
+dv/checkers/atq_top_chk.sv

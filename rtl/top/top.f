@@ -1,0 +1,1 @@
+rtl/top/atq_top.v
