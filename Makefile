@@ -17,7 +17,7 @@ RUNFLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS       := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint test elab unit units test-units test-top model clean
+.PHONY: all ci lint test elab unit test-units test-top measure formal model clean
 
 RESULTS     := $(BUILD)/results.txt
 

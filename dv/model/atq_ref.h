@@ -64,6 +64,10 @@ const char *ref_last_msg(void);
  * lost (-1 matches any ingress, egress or class). */
 void        ref_allow_loss(int ingress, int egress, int cls);
 
+/* Allow a number of future packets of one flow to go missing, each one
+ * counted in ref_lost_count. */
+void        ref_allow_flow_loss(int ingress, int egress, int cls, int packets);
+
 int         ref_pending_must(void);
 int         ref_pending_all(void);
 int         ref_flow_pending(int ingress, int egress, int cls);

@@ -1,0 +1,1104 @@
+/* ==========================================================================
+ * atq_ref.c : reference model of the switch
+ * ========================================================================== */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "atq_ref.h"
+
+/* ==========================================================================
+ * Packet flows
+ * ========================================================================== */
+
+#define REF_PKT_MUST  0
+#define REF_PKT_MAYBE 1
+
+/* A packet admitted for certain must be delivered. A packet whose admission
+ * falls in the uncertain band may be delivered or not. A lossy packet was
+ * pending when a test allowed losses on its flow. */
+typedef struct ref_pkt {
+  struct ref_pkt *next;
+  int             len;
+  unsigned int    hash;
+  long long       tag;
+  int             kind;
+  int             lossy;
+  int             cells;
+  int             outcomes;
+  int             cls;
+} ref_pkt_t;
+
+typedef struct {
+  ref_pkt_t *head;
+  ref_pkt_t *tail;
+  int        count;
+} ref_flow_t;
+
+typedef struct {
+  long long lo;
+  long long hi;
+  int       forced;
+} ref_range_t;
+
+static int         n_ports = 16;
+static ref_flow_t  flows[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+static char        last_msg[512];
+
+/* Configuration seen by admission */
+static int         voq_thresh[REF_MAX_PORTS];
+static int         class_thresh[REF_MAX_PORTS][REF_CLASSES];
+static int         quota_prot[REF_MAX_PORTS][REF_MAX_PORTS];
+static int         quota_other[REF_MAX_PORTS][REF_MAX_PORTS];
+
+/* Cells admitted for certain, cells admitted including uncertain packets,
+ * and cells whose last beat has left the egress, per VOQ. */
+static int         adm_lo[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+static int         adm_hi[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+static int         cells_out[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+
+/* Counter bookkeeping */
+static long long   rx_pkts[REF_MAX_PORTS];
+static long long   admit_lo[REF_MAX_PORTS][REF_CLASSES];
+static long long   admit_hi[REF_MAX_PORTS][REF_CLASSES];
+static long long   drop_lo[REF_MAX_PORTS][REF_REASONS];
+static long long   drop_hi[REF_MAX_PORTS][REF_REASONS];
+static long long   tx_pkts[REF_MAX_PORTS][REF_CLASSES];
+static long long   tx_cut[REF_MAX_PORTS][REF_CLASSES];
+static long long   tx_cells[REF_MAX_PORTS];
+static long long   tx_cut_cells[REF_MAX_PORTS];
+static long long   prot_cells_out[REF_MAX_PORTS];
+static ref_range_t forced[REF_MAX_PORTS][REF_COUNTERS];
+static int         loss_budget[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+
+static int         n_uncertain;
+static int         n_lost;
+static int         n_delivered;
+static int         n_admitted;
+static int         n_offered;
+
+/* ==========================================================================
+ * Helpers
+ * ========================================================================== */
+
+static int cells_of(int len) {
+  return (len + REF_CELL_BYTES - 1) / REF_CELL_BYTES;
+}
+
+static int valid_port(int port) {
+  return port >= 0 && port < n_ports;
+}
+
+static void flow_push(ref_flow_t *flow, ref_pkt_t *pkt) {
+  pkt->next = NULL;
+  if (flow->tail) {
+    flow->tail->next = pkt;
+  } else {
+    flow->head = pkt;
+  }
+  flow->tail = pkt;
+  flow->count++;
+}
+
+static void flow_clear(ref_flow_t *flow) {
+  ref_pkt_t *pkt = flow->head;
+  while (pkt) {
+    ref_pkt_t *next = pkt->next;
+    free(pkt);
+    pkt = next;
+  }
+  flow->head  = NULL;
+  flow->tail  = NULL;
+  flow->count = 0;
+}
+
+static int bits_set(int mask) {
+  int n = 0;
+  while (mask) {
+    n += mask & 1;
+    mask >>= 1;
+  }
+  return n;
+}
+
+/* Bounds on the cells queued in one VOQ. Queued cells are admitted cells not
+ * yet sent into a plane, and the send instant is internal. Every cell that
+ * has left the egress was sent, so admitted minus out is an upper bound.
+ * Sent cells that have not left hold a credit, so at most the group's quota
+ * of them exist, which gives the lower bound. Two cells of slack cover the
+ * pipeline between a beat on the wire and the internal decision. */
+static void voq_bounds(int i, int e, int c, int *lo, int *hi) {
+  int quota = (c == 0) ? quota_prot[i][e] : quota_other[i][e];
+  int upper = adm_hi[i][e][c] - cells_out[i][e][c];
+  int lower = adm_lo[i][e][c] - cells_out[i][e][c] - quota - 2;
+  *hi = upper < 0 ? 0 : upper;
+  *lo = lower < 0 ? 0 : lower;
+}
+
+/* Bounds on all queued cells of an ingress for one egress. Classes 1 to 3
+ * share one quota, so their sum has a tighter lower bound than the sum of
+ * their own bounds. */
+static void buffer_bounds(int i, int e, int *lo, int *hi) {
+  int plo;
+  int phi;
+  int vlo;
+  int vhi;
+  int c;
+  int other = -quota_other[i][e] - 2;
+
+  voq_bounds(i, e, 0, &plo, &phi);
+  *hi = phi;
+  for (c = 1; c < REF_CLASSES; c++) {
+    voq_bounds(i, e, c, &vlo, &vhi);
+    *hi += vhi;
+    other += adm_lo[i][e][c] - cells_out[i][e][c];
+  }
+  *lo = plo + (other < 0 ? 0 : other);
+}
+
+static void class_bounds(int i, int c, int *lo, int *hi) {
+  int e;
+  *lo = 0;
+  *hi = 0;
+  for (e = 0; e < n_ports; e++) {
+    int vlo;
+    int vhi;
+    voq_bounds(i, e, c, &vlo, &vhi);
+    *lo += vlo;
+    *hi += vhi;
+  }
+}
+
+/* Three-valued test of "queued + cells > limit" */
+static int exceeds(int lo, int hi, int cells, int limit) {
+  if (lo + cells > limit) {
+    return REF_YES;
+  }
+  if (hi + cells <= limit) {
+    return REF_NO;
+  }
+  return REF_UNKNOWN;
+}
+
+/* ==========================================================================
+ * Configuration and reset
+ * ========================================================================== */
+
+void ref_init(int ports) {
+  int i;
+  int e;
+  int c;
+
+  for (i = 0; i < REF_MAX_PORTS; i++) {
+    for (e = 0; e < REF_MAX_PORTS; e++) {
+      for (c = 0; c < REF_CLASSES; c++) {
+        flow_clear(&flows[i][e][c]);
+      }
+    }
+  }
+  n_ports = (ports > 0 && ports <= REF_MAX_PORTS) ? ports : REF_MAX_PORTS;
+
+  memset(adm_lo, 0, sizeof(adm_lo));
+  memset(adm_hi, 0, sizeof(adm_hi));
+  memset(cells_out, 0, sizeof(cells_out));
+  memset(rx_pkts, 0, sizeof(rx_pkts));
+  memset(admit_lo, 0, sizeof(admit_lo));
+  memset(admit_hi, 0, sizeof(admit_hi));
+  memset(drop_lo, 0, sizeof(drop_lo));
+  memset(drop_hi, 0, sizeof(drop_hi));
+  memset(tx_pkts, 0, sizeof(tx_pkts));
+  memset(tx_cut, 0, sizeof(tx_cut));
+  memset(tx_cells, 0, sizeof(tx_cells));
+  memset(tx_cut_cells, 0, sizeof(tx_cut_cells));
+  memset(prot_cells_out, 0, sizeof(prot_cells_out));
+  memset(forced, 0, sizeof(forced));
+  memset(loss_budget, 0, sizeof(loss_budget));
+  n_uncertain = 0;
+  n_lost      = 0;
+  n_delivered = 0;
+  n_admitted  = 0;
+  n_offered   = 0;
+
+  /* Register reset values */
+  for (i = 0; i < REF_MAX_PORTS; i++) {
+    voq_thresh[i] = 256;
+    for (c = 0; c < REF_CLASSES; c++) {
+      class_thresh[i][c] = 512;
+    }
+    for (e = 0; e < REF_MAX_PORTS; e++) {
+      quota_prot[i][e]  = (n_ports == 16) ? 28 : 48;
+      quota_other[i][e] = (n_ports == 16) ? 36 : 80;
+    }
+  }
+  last_msg[0] = 0;
+}
+
+void ref_set_voq_thresh(int ingress, int cells) {
+  if (valid_port(ingress)) {
+    voq_thresh[ingress] = cells;
+  }
+}
+
+void ref_set_class_thresh(int ingress, int cls, int cells) {
+  if (valid_port(ingress) && cls >= 0 && cls < REF_CLASSES) {
+    class_thresh[ingress][cls] = cells;
+  }
+}
+
+void ref_set_quota(int ingress, int egress, int prot, int other) {
+  if (valid_port(ingress) && valid_port(egress)) {
+    quota_prot[ingress][egress]  = prot;
+    quota_other[ingress][egress] = other;
+  }
+}
+
+/* ==========================================================================
+ * Admission
+ * ========================================================================== */
+
+/* Walk the reasons in order of precedence. A condition that certainly holds
+ * ends the walk, and one that may hold adds its reason to the outcomes.
+ * Threshold and buffer-full results are exact only where the bounds meet,
+ * which a test gets by keeping the switch far from filling or by holding
+ * the egress sink so that the queued cells are known. Packets inside the
+ * band are accepted either way and counted in ref_uncertain_count. */
+int ref_pkt_in(int ingress, int dest, int cls, int len, int keep_bad,
+               int in_dis, int out_dis, int flush, int hash, long long tag) {
+  int outcomes = 0;
+  int done     = 0;
+  int cells    = cells_of(len);
+  int conds[REF_REASONS];
+  int order[REF_REASONS] = {6, 5, 4, 3, 7, 8, 2, 1, 0};
+  int k;
+  int lo;
+  int hi;
+
+  if (!valid_port(ingress) || cls < 0 || cls >= REF_CLASSES) {
+    snprintf(last_msg, sizeof(last_msg), "bad packet attributes");
+    return 0;
+  }
+  n_offered++;
+  rx_pkts[ingress]++;
+
+  for (k = 0; k < REF_REASONS; k++) {
+    conds[k] = REF_NO;
+  }
+  conds[6] = in_dis;
+  conds[5] = (dest >= n_ports) ? REF_YES : REF_NO;
+  conds[4] = keep_bad ? REF_YES : REF_NO;
+  conds[3] = (len > REF_MAX_PKT_BYTES) ? REF_YES : REF_NO;
+  if (conds[5] == REF_NO) {
+    conds[7] = out_dis;
+    conds[8] = flush;
+    if (cells <= REF_BUFFER_CELLS) {
+      int e;
+      int blo = 0;
+      int bhi = 0;
+      for (e = 0; e < n_ports; e++) {
+        buffer_bounds(ingress, e, &lo, &hi);
+        blo += lo;
+        bhi += hi;
+      }
+      conds[2] = exceeds(blo, bhi, cells, REF_BUFFER_CELLS);
+      class_bounds(ingress, cls, &lo, &hi);
+      conds[1] = exceeds(lo, hi, cells, class_thresh[ingress][cls]);
+      voq_bounds(ingress, dest, cls, &lo, &hi);
+      conds[0] = exceeds(lo, hi, cells, voq_thresh[ingress]);
+    }
+  }
+
+  for (k = 0; k < REF_REASONS && !done; k++) {
+    int r = order[k];
+    if (conds[r] == REF_YES) {
+      outcomes |= 1 << r;
+      done = 1;
+    } else if (conds[r] == REF_UNKNOWN) {
+      outcomes |= 1 << r;
+    }
+  }
+  if (!done) {
+    outcomes |= REF_ADMIT;
+  }
+
+  /* Drop counts */
+  if (!(outcomes & REF_ADMIT)) {
+    for (k = 0; k < REF_REASONS; k++) {
+      if (outcomes & (1 << k)) {
+        drop_hi[ingress][k]++;
+        if (bits_set(outcomes) == 1) {
+          drop_lo[ingress][k]++;
+        }
+      }
+    }
+    if (bits_set(outcomes) > 1) {
+      n_uncertain++;
+    }
+    return outcomes;
+  }
+
+  /* Admitted for certain, or possibly */
+  {
+    ref_pkt_t *pkt = (ref_pkt_t *)calloc(1, sizeof(ref_pkt_t));
+    pkt->len      = len;
+    pkt->hash     = (unsigned int)hash;
+    pkt->tag      = tag;
+    pkt->cells    = cells;
+    pkt->outcomes = outcomes;
+    pkt->cls      = cls;
+    pkt->kind     = (outcomes == REF_ADMIT) ? REF_PKT_MUST : REF_PKT_MAYBE;
+    flow_push(&flows[ingress][dest][cls], pkt);
+    adm_hi[ingress][dest][cls] += cells;
+    admit_hi[ingress][cls]++;
+    if (pkt->kind == REF_PKT_MUST) {
+      adm_lo[ingress][dest][cls] += cells;
+      admit_lo[ingress][cls]++;
+      n_admitted++;
+    } else {
+      n_uncertain++;
+      for (k = 0; k < REF_REASONS; k++) {
+        if (outcomes & (1 << k)) {
+          drop_hi[ingress][k]++;
+        }
+      }
+    }
+  }
+  return outcomes;
+}
+
+/* ==========================================================================
+ * Delivery
+ * ========================================================================== */
+
+void ref_cell_out(int egress, int src, int cls) {
+  if (valid_port(egress) && valid_port(src) && cls >= 0 && cls < 4) {
+    cells_out[src][egress][cls]++;
+    if (cls == 0) {
+      prot_cells_out[egress]++;
+    }
+  }
+}
+
+/* An uncertain packet that arrives was admitted */
+static void settle_delivered(int i, int e, ref_pkt_t *pkt) {
+  int k;
+  if (pkt->kind != REF_PKT_MAYBE) {
+    return;
+  }
+  adm_lo[i][e][pkt->cls] += pkt->cells;
+  admit_lo[i][pkt->cls]++;
+  for (k = 0; k < REF_REASONS; k++) {
+    if (pkt->outcomes & (1 << k)) {
+      drop_hi[i][k]--;
+    }
+  }
+  n_admitted++;
+  pkt->kind = REF_PKT_MUST;
+}
+
+/* A packet that will not arrive. An uncertain one on a flow without loss
+ * was dropped at admission. A lossy one may have been either, so its
+ * admission stays a range. */
+static void settle_missing(int i, int e, ref_pkt_t *pkt) {
+  int k;
+  adm_hi[i][e][pkt->cls] -= pkt->cells;
+  if (pkt->kind == REF_PKT_MUST) {
+    adm_lo[i][e][pkt->cls] -= pkt->cells;
+    n_lost++;
+  } else if (!pkt->lossy) {
+    admit_hi[i][pkt->cls]--;
+    if (bits_set(pkt->outcomes & ~REF_ADMIT) == 1) {
+      for (k = 0; k < REF_REASONS; k++) {
+        if (pkt->outcomes & (1 << k)) {
+          drop_lo[i][k]++;
+        }
+      }
+    }
+  }
+}
+
+int ref_pkt_out(int egress, int src, int cls, int len, int hash, int err,
+                long long *tag) {
+  ref_flow_t *flow;
+  ref_pkt_t  *pkt;
+  int         skips      = 0;
+  int         must_skips = 0;
+
+  *tag = -1;
+  if (!valid_port(egress) || !valid_port(src) || cls < 0 || cls > 3) {
+    snprintf(last_msg, sizeof(last_msg),
+             "egress %d: packet with tuser src %d class %d", egress, src, cls);
+    return REF_OUT_BAD_FLOW;
+  }
+  flow = &flows[src][egress][cls];
+
+  /* Find the packet, passing only packets that may be missing */
+  for (pkt = flow->head; pkt; pkt = pkt->next) {
+    if (pkt->len == len && pkt->hash == (unsigned int)hash) {
+      break;
+    }
+    if (err && pkt->lossy && len < pkt->len) {
+      break;
+    }
+    if (pkt->kind == REF_PKT_MUST && !pkt->lossy &&
+        must_skips >= loss_budget[src][egress][cls]) {
+      ref_pkt_t *later;
+      ref_pkt_t *before = pkt;
+      snprintf(last_msg, sizeof(last_msg),
+               "flow %d->%d class %d: got %d bytes hash %08x, expected %d "
+               "bytes hash %08x tag %lld after %d skipped",
+               src, egress, cls, len, (unsigned int)hash, pkt->len, pkt->hash,
+               pkt->tag, skips);
+
+      /* Take the packet out if it is further on, so one fault is reported
+       * once, and leave the packets it passed pending */
+      for (later = pkt->next; later; before = later, later = later->next) {
+        if (later->len == len && later->hash == (unsigned int)hash) {
+          before->next = later->next;
+          if (flow->tail == later) {
+            flow->tail = before;
+          }
+          flow->count--;
+          *tag = later->tag;
+          settle_delivered(src, egress, later);
+          n_delivered++;
+          free(later);
+          break;
+        }
+      }
+      return REF_OUT_SKIPPED;
+    }
+    if (pkt->kind == REF_PKT_MUST && !pkt->lossy) {
+      must_skips++;
+    }
+    skips++;
+  }
+  if (!pkt) {
+    snprintf(last_msg, sizeof(last_msg),
+             "flow %d->%d class %d: unexpected %d bytes hash %08x, %d "
+             "pending",
+             src, egress, cls, len, (unsigned int)hash, flow->count);
+    return REF_OUT_UNEXPECTED;
+  }
+
+  /* Remove the skipped packets and the match */
+  while (flow->head != pkt) {
+    ref_pkt_t *gone = flow->head;
+    flow->head = gone->next;
+    flow->count--;
+    if (gone->kind == REF_PKT_MUST && !gone->lossy) {
+      loss_budget[src][egress][cls]--;
+    }
+    settle_missing(src, egress, gone);
+    free(gone);
+  }
+  flow->head = pkt->next;
+  if (!flow->head) {
+    flow->tail = NULL;
+  }
+  flow->count--;
+  *tag = pkt->tag;
+
+  /* A packet cut short by a flush carries the error bit */
+  if (err && (pkt->len != len || pkt->hash != (unsigned int)hash)) {
+    tx_cut[egress][cls]++;
+    tx_cut_cells[egress] += cells_of(len);
+    settle_missing(src, egress, pkt);
+    free(pkt);
+    snprintf(last_msg, sizeof(last_msg), "cut packet");
+    return REF_OUT_OK;
+  }
+
+  settle_delivered(src, egress, pkt);
+  tx_pkts[egress][cls]++;
+  tx_cells[egress] += pkt->cells;
+  n_delivered++;
+  free(pkt);
+  if (err) {
+    snprintf(last_msg, sizeof(last_msg),
+             "flow %d->%d class %d: error bit on a good packet of %d bytes",
+             src, egress, cls, len);
+    return REF_OUT_ERR_BIT;
+  }
+  last_msg[0] = 0;
+  return REF_OUT_OK;
+}
+
+const char *ref_last_msg(void) {
+  return last_msg;
+}
+
+void ref_allow_flow_loss(int ingress, int egress, int cls, int packets) {
+  if (valid_port(ingress) && valid_port(egress) && cls >= 0 && cls < 4) {
+    loss_budget[ingress][egress][cls] += packets;
+  }
+}
+
+void ref_allow_loss(int ingress, int egress, int cls) {
+  int i;
+  int e;
+  int c;
+  for (i = 0; i < n_ports; i++) {
+    for (e = 0; e < n_ports; e++) {
+      for (c = 0; c < REF_CLASSES; c++) {
+        ref_pkt_t *pkt;
+        if ((ingress >= 0 && i != ingress) || (egress >= 0 && e != egress) ||
+            (cls >= 0 && c != cls)) {
+          continue;
+        }
+        for (pkt = flows[i][e][c].head; pkt; pkt = pkt->next) {
+          pkt->lossy = 1;
+        }
+      }
+    }
+  }
+}
+
+/* ==========================================================================
+ * Queries
+ * ========================================================================== */
+
+int ref_pending_must(void) {
+  int i;
+  int e;
+  int c;
+  int n = 0;
+  for (i = 0; i < n_ports; i++) {
+    for (e = 0; e < n_ports; e++) {
+      for (c = 0; c < REF_CLASSES; c++) {
+        ref_pkt_t *pkt;
+        for (pkt = flows[i][e][c].head; pkt; pkt = pkt->next) {
+          n += (pkt->kind == REF_PKT_MUST && !pkt->lossy);
+        }
+      }
+    }
+  }
+  return n;
+}
+
+int ref_pending_all(void) {
+  int i;
+  int e;
+  int c;
+  int n = 0;
+  for (i = 0; i < n_ports; i++) {
+    for (e = 0; e < n_ports; e++) {
+      for (c = 0; c < REF_CLASSES; c++) {
+        n += flows[i][e][c].count;
+      }
+    }
+  }
+  return n;
+}
+
+int ref_flow_pending(int ingress, int egress, int cls) {
+  if (!valid_port(ingress) || !valid_port(egress) || cls < 0 || cls > 3) {
+    return 0;
+  }
+  return flows[ingress][egress][cls].count;
+}
+
+int ref_uncertain_count(void) {
+  return n_uncertain;
+}
+
+int ref_lost_count(void) {
+  return n_lost;
+}
+
+int ref_delivered_count(void) {
+  return n_delivered;
+}
+
+int ref_admitted_count(void) {
+  return n_admitted;
+}
+
+int ref_offered_count(void) {
+  return n_offered;
+}
+
+/* ==========================================================================
+ * Counters
+ * ========================================================================== */
+
+void ref_finalize(void) {
+  int i;
+  int e;
+  int c;
+  for (i = 0; i < n_ports; i++) {
+    for (e = 0; e < n_ports; e++) {
+      for (c = 0; c < REF_CLASSES; c++) {
+        ref_flow_t *flow = &flows[i][e][c];
+        while (flow->head) {
+          ref_pkt_t *pkt = flow->head;
+          flow->head = pkt->next;
+          settle_missing(i, e, pkt);
+          free(pkt);
+        }
+        flow->tail  = NULL;
+        flow->count = 0;
+      }
+    }
+  }
+}
+
+static ref_range_t counter_range(int port, int index) {
+  ref_range_t r;
+  long long   big = 0x7fffffffffffffffLL;
+  int         c;
+
+  r.lo     = 0;
+  r.hi     = 0;
+  r.forced = 0;
+  if (!valid_port(port) || index < 0 || index >= REF_COUNTERS) {
+    return r;
+  }
+  if (forced[port][index].forced) {
+    return forced[port][index];
+  }
+  if (index < 4) {
+    r.lo = admit_lo[port][index];
+    r.hi = admit_hi[port][index];
+  } else if (index < 13) {
+    r.lo = drop_lo[port][index - 4];
+    r.hi = drop_hi[port][index - 4];
+  } else if (index == 15) {
+    r.hi = big;
+  } else if (index >= 16 && index < 20) {
+    c    = index - 16;
+    r.lo = tx_pkts[port][c];
+    r.hi = tx_pkts[port][c] + tx_cut[port][c];
+  } else if (index == 20) {
+    r.lo = tx_cells[port];
+    r.hi = tx_cells[port] + tx_cut_cells[port];
+  } else if (index == 24) {
+    r.hi = prot_cells_out[port];
+  } else if (index == 31) {
+    r.lo = rx_pkts[port];
+    r.hi = rx_pkts[port];
+  }
+  return r;
+}
+
+long long ref_counter_lo(int port, int index) {
+  return counter_range(port, index).lo;
+}
+
+long long ref_counter_hi(int port, int index) {
+  return counter_range(port, index).hi;
+}
+
+void ref_counter_allow(int port, int index, long long lo, long long hi) {
+  int p;
+  if (index < 0 || index >= REF_COUNTERS) {
+    return;
+  }
+  for (p = 0; p < REF_MAX_PORTS; p++) {
+    if (port < 0 || p == port) {
+      forced[p][index].lo     = lo;
+      forced[p][index].hi     = hi;
+      forced[p][index].forced = 1;
+    }
+  }
+}
+
+/* ==========================================================================
+ * CRC-32 and SECDED
+ * ========================================================================== */
+
+unsigned int ref_crc32_byte(unsigned int crc, int byte) {
+  int k;
+  crc ^= (unsigned int)(byte & 0xff);
+  for (k = 0; k < 8; k++) {
+    crc = (crc & 1u) ? (crc >> 1) ^ 0xEDB88320u : (crc >> 1);
+  }
+  return crc;
+}
+
+/* Data bit d sits at the (d+1)-th Hamming position that is not a power of
+ * two, counting from 3. */
+int ref_secded_check(unsigned long long data, int width) {
+  int checks = (width <= 16) ? 5 : 7;
+  int check  = 0;
+  int parity = 0;
+  int pos    = 3;
+  int d;
+  int j;
+
+  for (d = 0; d < width; d++) {
+    while ((pos & (pos - 1)) == 0) {
+      pos++;
+    }
+    if ((data >> d) & 1ULL) {
+      check ^= pos;
+      parity ^= 1;
+    }
+    pos++;
+  }
+  check &= (1 << checks) - 1;
+  for (j = 0; j < checks; j++) {
+    parity ^= (check >> j) & 1;
+  }
+  return (parity << checks) | check;
+}
+
+/* ==========================================================================
+ * Reservation scheduler
+ * ========================================================================== */
+
+typedef struct {
+  int       n;
+  int       tau;
+  int       depth;
+  int       planes;
+  int       sched_en;
+  int       started;
+  int       class_wt[REF_CLASSES];
+  int       count[REF_MAX_PORTS][REF_MAX_PORTS];
+  int       cap[REF_MAX_PORTS];
+  int       table_id[REF_MAX_PORTS];
+  int       picks[REF_MAX_PORTS];
+  long long pending[REF_MAX_PORTS];
+  long long head_last[REF_MAX_PORTS];
+  int       credit[REF_MAX_PORTS][REF_MAX_PORTS][2];
+  int       quota_applied[REF_MAX_PORTS][REF_MAX_PORTS][2];
+  int       quota_target[REF_MAX_PORTS][REF_MAX_PORTS][2];
+  int       allowance[REF_MAX_PORTS][REF_MAX_PORTS];
+  int       weight[REF_MAX_PORTS][REF_MAX_PORTS];
+  int       lock[REF_MAX_PORTS][REF_MAX_PORTS];
+  int       cls_ptr[REF_MAX_PORTS];
+  int       cls_cnt[REF_MAX_PORTS][REF_CLASSES];
+  int       voq_ptr[REF_MAX_PORTS][REF_CLASSES];
+} ref_rsv_t;
+
+static ref_rsv_t rsv;
+
+#define RSV_PROT  1
+#define RSV_OTHER 0
+
+static int rsv_voq_bit(long long mask, int e, int c) {
+  return (int)((mask >> ((c << 4) | e)) & 1LL);
+}
+
+void ref_rsv_init(int ports, int tau, int depth, int class_wt, int planes) {
+  int i;
+  int e;
+  int c;
+  int g;
+
+  memset(&rsv, 0, sizeof(rsv));
+  rsv.n        = (ports > 0 && ports <= REF_MAX_PORTS) ? ports : REF_MAX_PORTS;
+  rsv.tau      = tau;
+  rsv.depth    = depth;
+  rsv.planes   = planes;
+  rsv.sched_en = 1;
+  for (c = 0; c < REF_CLASSES; c++) {
+    rsv.class_wt[c] = (class_wt >> (4 * c)) & 0xf;
+  }
+  for (i = 0; i < rsv.n; i++) {
+    rsv.cap[i]      = planes;
+    rsv.table_id[i] = i;
+    for (c = 0; c < REF_CLASSES; c++) {
+      rsv.cls_cnt[i][c] = rsv.class_wt[c];
+    }
+    for (e = 0; e < rsv.n; e++) {
+      int quota[2];
+      quota[RSV_PROT]  = (rsv.n == 16) ? 28 : (rsv.n == 8) ? 48 : 128;
+      quota[RSV_OTHER] = (rsv.n == 16) ? 36 : (rsv.n == 8) ? 80 : 128;
+      for (g = 0; g < 2; g++) {
+        rsv.credit[i][e][g]        = quota[g];
+        rsv.quota_applied[i][e][g] = quota[g];
+        rsv.quota_target[i][e][g]  = quota[g];
+      }
+      rsv.weight[e][i]    = 1;
+      rsv.allowance[i][e] = 8;
+    }
+  }
+}
+
+void ref_rsv_set_sched_en(int enable) {
+  rsv.sched_en = enable;
+}
+
+void ref_rsv_set_planes(int planes) {
+  rsv.planes = planes;
+}
+
+void ref_rsv_set_weight(int egress, int ingress, int weight) {
+  rsv.weight[egress][ingress] = weight;
+}
+
+/* A decrease is applied at once, an increase waits in quota_target */
+void ref_rsv_set_quota(int ingress, int egress, int prot, int other) {
+  int value[2];
+  int g;
+  value[RSV_PROT]  = prot;
+  value[RSV_OTHER] = other;
+  for (g = 0; g < 2; g++) {
+    rsv.quota_target[ingress][egress][g] = value[g];
+    if (value[g] <= rsv.quota_applied[ingress][egress][g]) {
+      rsv.credit[ingress][egress][g] +=
+          value[g] - rsv.quota_applied[ingress][egress][g];
+      rsv.quota_applied[ingress][egress][g] = value[g];
+    }
+  }
+}
+
+void ref_rsv_voq(int ingress, long long pending, long long head_last) {
+  rsv.pending[ingress]   = pending;
+  rsv.head_last[ingress] = head_last;
+}
+
+int ref_rsv_cri(int ingress, int slot) {
+  return (ingress + rsv.tau * (slot % rsv.n)) % rsv.n;
+}
+
+int ref_rsv_target(int ingress, int slot) {
+  return slot + ref_rsv_cri(ingress, slot) + 3;
+}
+
+static int rsv_has_credit(int i, int e, int c) {
+  return rsv.credit[i][e][c == 0 ? RSV_PROT : RSV_OTHER] >= 1;
+}
+
+static int rsv_lock_free(int i, int e, int c) {
+  return c == 0 || rsv.lock[i][e] == 0 || rsv.lock[i][e] == c;
+}
+
+static int rsv_demand(int i, int e) {
+  int c;
+  for (c = 0; c < REF_CLASSES; c++) {
+    if (rsv_voq_bit(rsv.pending[i], e, c) && rsv_has_credit(i, e, c) &&
+        rsv_lock_free(i, e, c)) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+void ref_rsv_slot(int slot) {
+  int count[REF_MAX_PORTS][REF_MAX_PORTS];
+  int cap[REF_MAX_PORTS];
+  int id[REF_MAX_PORTS];
+  int i;
+  int e;
+  int n = rsv.n;
+
+  /* Ring step */
+  if (rsv.started) {
+    memcpy(count, rsv.count, sizeof(count));
+    memcpy(cap, rsv.cap, sizeof(cap));
+    memcpy(id, rsv.table_id, sizeof(id));
+    for (i = 0; i < n; i++) {
+      int from = (i + 1 + rsv.tau) % n;
+      memcpy(rsv.count[i], count[from], sizeof(rsv.count[i]));
+      rsv.cap[i]      = cap[from];
+      rsv.table_id[i] = id[from];
+    }
+  }
+  rsv.started = 1;
+
+  /* First reserver clears */
+  for (i = 0; i < n; i++) {
+    rsv.picks[i] = 0;
+    if (ref_rsv_cri(i, slot) == n - 1) {
+      memset(rsv.count[i], 0, sizeof(rsv.count[i]));
+      rsv.cap[i] = rsv.planes;
+    }
+  }
+
+  /* Allowance reload */
+  for (e = 0; e < n; e++) {
+    int active = 0;
+    for (i = 0; i < n; i++) {
+      if (rsv_demand(i, e) && rsv.allowance[i][e] > 0) {
+        active = 1;
+      }
+    }
+    if (!active) {
+      for (i = 0; i < n; i++) {
+        rsv.allowance[i][e] = 8 * rsv.weight[e][i];
+      }
+    }
+  }
+}
+
+int ref_rsv_pick(int ingress, int entry_blocked) {
+  int i = ingress;
+  int n = rsv.n;
+  int cand[REF_CLASSES];
+  int chosen = -1;
+  int c;
+  int k;
+
+  if (!rsv.sched_en || rsv.picks[i] >= rsv.planes || entry_blocked) {
+    return -1;
+  }
+
+  /* Search window of each class */
+  for (c = 0; c < REF_CLASSES; c++) {
+    int seen = 0;
+    cand[c]  = -1;
+    for (k = 0; k < n && seen < rsv.depth && cand[c] < 0; k++) {
+      int e = (rsv.voq_ptr[i][c] + k) % n;
+      /* The window counts candidates: pending, with credit, lock and
+         allowance. Only the table match is limited by the depth. */
+      if (!rsv_voq_bit(rsv.pending[i], e, c) || !rsv_has_credit(i, e, c) ||
+          !rsv_lock_free(i, e, c) || rsv.allowance[i][e] <= 0) {
+        continue;
+      }
+      seen++;
+      if (rsv.count[i][e] < rsv.cap[i]) {
+        cand[c] = e;
+      }
+    }
+  }
+
+  /* Weighted round robin over classes */
+  for (k = 0; k < REF_CLASSES && chosen < 0; k++) {
+    c = (rsv.cls_ptr[i] + k) % REF_CLASSES;
+    if (cand[c] >= 0 && rsv.cls_cnt[i][c] > 0) {
+      chosen = c;
+    }
+  }
+  if (chosen < 0) {
+    for (k = 0; k < REF_CLASSES && chosen < 0; k++) {
+      c = (rsv.cls_ptr[i] + k) % REF_CLASSES;
+      if (cand[c] >= 0) {
+        chosen = c;
+      }
+    }
+    if (chosen < 0) {
+      return -1;
+    }
+    for (c = 0; c < REF_CLASSES; c++) {
+      rsv.cls_cnt[i][c] = rsv.class_wt[c];
+    }
+  }
+  rsv.cls_cnt[i][chosen]--;
+  rsv.cls_ptr[i] = (rsv.cls_cnt[i][chosen] == 0) ? (chosen + 1) % REF_CLASSES
+                                                 : chosen;
+
+  /* Grant */
+  {
+    int e = cand[chosen];
+    rsv.count[i][e]++;
+    rsv.credit[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER]--;
+    rsv.allowance[i][e]--;
+    if (chosen != 0) {
+      rsv.lock[i][e] = rsv_voq_bit(rsv.head_last[i], e, chosen) ? 0 : chosen;
+    }
+    rsv.voq_ptr[i][chosen] = (e + 1) % n;
+    rsv.picks[i]++;
+    return (chosen << 4) | e;
+  }
+}
+
+void ref_rsv_credit(int ingress, int egress, int prot, int count) {
+  rsv.credit[ingress][egress][prot ? RSV_PROT : RSV_OTHER] += count;
+}
+
+void ref_rsv_tick(void) {
+  int i;
+  int e;
+  int g;
+  for (e = 0; e < rsv.n; e++) {
+    int negative = 0;
+    for (i = 0; i < rsv.n; i++) {
+      for (g = 0; g < 2; g++) {
+        negative |= rsv.credit[i][e][g] < 0;
+      }
+    }
+    if (negative) {
+      continue;
+    }
+    for (i = 0; i < rsv.n; i++) {
+      for (g = 0; g < 2; g++) {
+        int delta =
+            rsv.quota_target[i][e][g] - rsv.quota_applied[i][e][g];
+        if (delta > 0) {
+          rsv.credit[i][e][g] += delta;
+          rsv.quota_applied[i][e][g] = rsv.quota_target[i][e][g];
+        }
+      }
+    }
+  }
+}
+
+int ref_rsv_count(int ingress, int egress) {
+  return rsv.count[ingress][egress];
+}
+
+int ref_rsv_cap(int ingress) {
+  return rsv.cap[ingress];
+}
+
+int ref_rsv_table_id(int ingress) {
+  return rsv.table_id[ingress];
+}
+
+int ref_rsv_credits(int ingress, int egress, int prot) {
+  return rsv.credit[ingress][egress][prot ? RSV_PROT : RSV_OTHER];
+}
+
+int ref_rsv_allowance(int ingress, int egress) {
+  return rsv.allowance[ingress][egress];
+}
+
+int ref_rsv_lock(int ingress, int egress) {
+  return rsv.lock[ingress][egress];
+}
+
+int ref_rsv_class_ptr(int ingress) {
+  return rsv.cls_ptr[ingress];
+}
+
+/* ==========================================================================
+ * Switch-element contention
+ * ========================================================================== */
+
+int ref_se_decide(int valid0, int role0, int dist0, int count0, int valid1,
+                  int role1, int dist1, int count1, int aging,
+                  int tie_winner) {
+  int aged0 = count0 >= aging;
+  int aged1 = count1 >= aging;
+
+  if (!valid0 && !valid1) {
+    return -1;
+  }
+  if (!valid1) {
+    return 0;
+  }
+  if (!valid0) {
+    return 1;
+  }
+
+  /* Aging */
+  if (aged0 && aged1) {
+    return (tie_winner & 1) + 2;
+  }
+  if (aged0 != aged1) {
+    return aged0 ? 0 : 1;
+  }
+
+  /* Role, then distance */
+  if (role0 != role1) {
+    return role0 < role1 ? 0 : 1;
+  }
+  if (role0 != REF_ROLE_SINGLE && dist0 != dist1) {
+    return dist0 > dist1 ? 0 : 1;
+  }
+
+  /* Contention counters, then the tie state */
+  if (count0 != count1) {
+    return count0 > count1 ? 0 : 1;
+  }
+  return (tie_winner & 1) + 2;
+}
+
+int ref_se_count_next(int count, int won) {
+  if (won) {
+    return 0;
+  }
+  return count >= REF_SE_COUNT_MAX ? REF_SE_COUNT_MAX : count + 1;
+}

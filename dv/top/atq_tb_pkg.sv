@@ -1,0 +1,174 @@
+// ============================================================================
+// atq_tb_pkg.sv : top-level scoreboard hooks and shared test state
+// ============================================================================
+`timescale 1ns / 1ps
+package atq_tb_pkg;
+
+  import atq_ref_pkg::*;
+  import atq_bfm_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Shared state
+  // --------------------------------------------------------------------------
+  int          n_ports = 16;
+  int          errors;
+  int          max_errors = 20;
+
+  // Register state as seen by a packet: REF_NO, REF_YES or REF_UNKNOWN
+  int          in_dis_state[16];
+  int          out_dis_state[16];
+  int          in_flush_state[16];
+  int          out_flush_state[16];
+
+  // Offered and delivered packets and bytes, per ingress and egress
+  longint      offered_pkts[16][16];
+  longint      offered_bytes[16][16];
+  longint      delivered_pkts[16][16];
+  longint      delivered_bytes[16][16];
+  longint      window_bytes[16][16];
+  bit          window_open;
+
+  // Latency samples in cycles, protected class only
+  int          cell_latency[$];
+  int          pkt_latency[$];
+  bit          measure_latency;
+
+  atq_axis_pkt in_flight[int];
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0t] ERROR %s", $time, msg);
+    if (errors >= max_errors) begin
+      $display("TEST FAILED after %0d errors", errors);
+      $fatal(1);
+    end
+  endfunction
+
+  function automatic int merge_state(int a, int b);
+    if (a == REF_YES || b == REF_YES) return REF_YES;
+    if (a == REF_UNKNOWN || b == REF_UNKNOWN) return REF_UNKNOWN;
+    return REF_NO;
+  endfunction
+
+  function automatic void clear_stats();
+    for (int i = 0; i < 16; i++) begin
+      for (int e = 0; e < 16; e++) begin
+        offered_pkts[i][e]    = 0;
+        offered_bytes[i][e]   = 0;
+        delivered_pkts[i][e]  = 0;
+        delivered_bytes[i][e] = 0;
+        window_bytes[i][e]    = 0;
+      end
+      in_dis_state[i]    = REF_NO;
+      out_dis_state[i]   = REF_NO;
+      in_flush_state[i]  = REF_NO;
+      out_flush_state[i] = REF_NO;
+    end
+    cell_latency.delete();
+    pkt_latency.delete();
+    in_flight.delete();
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Ingress: every packet goes to the model at its tlast
+  // --------------------------------------------------------------------------
+  class tb_src extends atq_axis_src;
+
+    bit          defer;
+    atq_axis_pkt deferred[$];
+
+    function new(virtual atq_axis_if bus, int index);
+      super.new(bus, index);
+    endfunction
+
+    function void offer(atq_axis_pkt pkt, int flush);
+      int dest = pkt.dest();
+      int keep_bad = int'(pkt.keep_fault != atq_axis_pkt::KEEP_GOOD);
+      int out_dis = (dest < n_ports) ? out_dis_state[dest] : REF_NO;
+
+      pkt.outcome = ref_pkt_in(port, dest, pkt.cls(), pkt.len(), keep_bad, in_dis_state[port],
+                               out_dis, flush, int'(pkt.hash()), longint'(pkt.id));
+      if (dest < n_ports) begin
+        offered_pkts[port][dest]++;
+        offered_bytes[port][dest] += longint'(pkt.len());
+      end
+      if ((pkt.outcome & REF_ADMIT) != 0) in_flight[pkt.id] = pkt;
+    endfunction
+
+    function int flush_state(atq_axis_pkt pkt);
+      int dest = pkt.dest();
+      return merge_state(in_flush_state[port], (dest < n_ports) ? out_flush_state[dest] : REF_NO);
+    endfunction
+
+    virtual function void pkt_done(atq_axis_pkt pkt);
+      if (defer) deferred.push_back(pkt);
+      else offer(pkt, flush_state(pkt));
+    endfunction
+
+    // Hand deferred packets to the model once their flush state is known
+    function void release_deferred(int flush);
+      while (deferred.size() > 0) offer(deferred.pop_front(), flush);
+      defer = 1'b0;
+    endfunction
+
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Egress: every cell and packet is checked against the model
+  // --------------------------------------------------------------------------
+  class tb_sink extends atq_axis_sink;
+
+    function new(virtual atq_axis_if bus, int index, int ports);
+      super.new(bus, index, ports);
+    endfunction
+
+    virtual function void cell_done(int src, int cls);
+      ref_cell_out(port, src, cls);
+    endfunction
+
+    virtual function void pkt_done(atq_axis_rx pkt);
+      longint      tag;
+      int          status;
+      atq_axis_pkt sent;
+
+      status = ref_pkt_out(port, pkt.src, pkt.cls, pkt.data.size(), int'(pkt.hash()),
+                           int'(pkt.err), tag);
+      if (status != REF_OUT_OK) begin
+        fail($sformatf("egress %0d: %s", port, ref_last_msg()));
+        return;
+      end
+      if (pkt.src < n_ports) begin
+        delivered_pkts[pkt.src][port]++;
+        delivered_bytes[pkt.src][port] += longint'(pkt.data.size());
+        if (window_open) window_bytes[pkt.src][port] += longint'(pkt.data.size());
+      end
+      if (tag < 0 || !in_flight.exists(int'(tag))) return;
+
+      // Latency, from the first beat in to the first beat out
+      sent = in_flight[int'(tag)];
+      if (measure_latency && pkt.cls == 0 && !pkt.err) begin
+        pkt_latency.push_back(int'(pkt.beat_time[0] - sent.beat_time[0]));
+        for (int b = 0; b < pkt.beat_time.size(); b += 4)
+          cell_latency.push_back(int'(pkt.beat_time[b] - sent.beat_time[b]));
+      end
+      in_flight.delete(int'(tag));
+    endfunction
+
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Statistics
+  // --------------------------------------------------------------------------
+  function automatic int percentile(ref int samples[$], input real fraction);
+    int sorted[$];
+    int index;
+    if (samples.size() == 0) return -1;
+    sorted = samples;
+    sorted.sort();
+    index = int'($ceil(fraction * sorted.size())) - 1;
+    if (index < 0) index = 0;
+    if (index >= sorted.size()) index = sorted.size() - 1;
+    return sorted[index];
+  endfunction
+
+endpackage
