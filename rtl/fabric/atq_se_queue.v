@@ -42,6 +42,9 @@ module atq_se_queue #(
   integer                      place;
   integer                      other;
   integer                      output_index;
+  integer                      sending_output;
+  integer                      arrival_other;
+  integer                      departure_output;
 
   wire                         header_beat = slot_start;
   wire                         slot_end = slot_phase == LAST_PHASE;
@@ -135,9 +138,9 @@ module atq_se_queue #(
 
   always @* begin
     sending = {PLACES{1'b0}};
-    for (output_index = 0; output_index < 2; output_index = output_index + 1) begin
-      if (send_valid_reg[output_index]) begin
-        sending[send_place_reg[output_index*PLACE_W+:PLACE_W]] = 1'b1;
+    for (sending_output = 0; sending_output < 2; sending_output = sending_output + 1) begin
+      if (send_valid_reg[sending_output]) begin
+        sending[send_place_reg[sending_output*PLACE_W+:PLACE_W]] = 1'b1;
       end
     end
   end
@@ -180,6 +183,8 @@ module atq_se_queue #(
   reg [PLACE_W-1:0] offered;
 
   always @* begin
+    arrival_other     = 0;
+    departure_output  = 0;
     valid_next        = valid_reg & ~release_place;
     route_next        = route_reg;
     older_next        = older_reg;
@@ -197,9 +202,9 @@ module atq_se_queue #(
       route_next[free_place]              = route_in;
       count_next[free_place*AGE_W+:AGE_W] = {AGE_W{1'b0}};
       sb_next[free_place*SB_W+:SB_W]      = sb_store;
-      for (other = 0; other < PLACES; other = other + 1) begin
-        older_next[free_index*PLACES+other] = 1'b0;
-        older_next[other*PLACES+free_index] = valid_reg[other];
+      for (arrival_other = 0; arrival_other < PLACES; arrival_other = arrival_other + 1) begin
+        older_next[free_index*PLACES+arrival_other] = 1'b0;
+        older_next[arrival_other*PLACES+free_index] = valid_reg[arrival_other];
       end
       write_active_next = 1'b1;
       write_place_next  = free_place;
@@ -209,11 +214,11 @@ module atq_se_queue #(
 
     // contention counters and departures
     if (slot_end) begin
-      for (output_index = 0; output_index < 2; output_index = output_index + 1) begin
-        offered = oldest_place[output_index*PLACE_W+:PLACE_W];
-        if (send[output_index]) begin
+      for (departure_output = 0; departure_output < 2; departure_output = departure_output + 1) begin
+        offered = oldest_place[departure_output*PLACE_W+:PLACE_W];
+        if (send[departure_output]) begin
           count_next[offered*AGE_W+:AGE_W] = {AGE_W{1'b0}};
-        end else if (lose[output_index] && count_reg[offered*AGE_W+:AGE_W] != AGE_MAX) begin
+        end else if (lose[departure_output] && count_reg[offered*AGE_W+:AGE_W] != AGE_MAX) begin
           count_next[offered*AGE_W+:AGE_W] = count_reg[offered*AGE_W+:AGE_W] + 1'b1;
         end
       end

@@ -65,7 +65,8 @@ module atq_ing_seg #(
   localparam LEN_W = `ATQ_LEN_W;
   localparam BEATS_W = 7;
   localparam [BEATS_W-1:0] MAX_BEATS = 7'd96;
-  localparam [PORT_W:0] PORTS = N_PORTS[PORT_W:0];
+  localparam integer PORTS_INT = N_PORTS;
+  localparam [PORT_W:0] PORTS = PORTS_INT[PORT_W:0];
 
   // --------------------------------------------------------------------------
   // Packet state

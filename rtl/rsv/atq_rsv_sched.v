@@ -79,7 +79,7 @@ module atq_rsv_sched #(
 
   // Grants stop while the data path is N slots or more behind, so that a new
   // entry can never alias an older lap that is still unread.
-  assign behind      = read_due && (read_lag >= N_PORTS);
+  assign behind      = read_due && ({16'd0, read_lag} >= N_PORTS);
 
   // --------------------------------------------------------------------------
   // Pop and append
