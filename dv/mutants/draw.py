@@ -90,9 +90,12 @@ def main():
     root = pathlib.Path(".")
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else [
+        "# Deliberate test bugs (mutants). Each row is applied to a copy of the RTL by run.sh, "
+        "never to the product.",
         "id\tfile\tline\tkind\told\tnew\ttest"]
-    taken = {(r.split("\t")[1], r.split("\t")[2]) for r in existing[1:]}
-    next_id = len(existing)
+    rows_in = [r for r in existing if r and not r.startswith("#")][1:]
+    taken = {(r.split("\t")[1], r.split("\t")[2]) for r in rows_in}
+    next_id = len(rows_in) + 1
 
     pool = [r for r in candidates(root) if (r[0], str(r[1])) not in taken]
     keyed = {f"{r[0]}:{r[1]}": r for r in pool}

@@ -12,7 +12,7 @@ mkdir -p "$work"
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(tail -n +2 "$table" | cut -f1)
+  mapfile -t ids < <(grep -v "^#" "$table" | tail -n +2 | cut -f1)
 fi
 
 for id in "${ids[@]}"; do
