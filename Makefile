@@ -49,7 +49,7 @@ test-units: | $(BUILD)
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
-unit:
+unit: | $(BUILD)
 	@test -n "$(NAME)" || { echo "usage: make unit NAME=<name>"; exit 2; }
 	$(VERILATOR) $(VFLAGS) -f dv/unit/$(NAME)/files.f \
 	  --top-module tb_$(NAME) -Mdir $(BUILD)/unit_$(NAME) -o sim > $(BUILD)/unit_$(NAME).build.log 2>&1 \

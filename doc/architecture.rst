@@ -520,7 +520,11 @@ owner.
 -------------------------------
 
 ``atq_csr`` drives every configuration field as a register output, named
-``cfg_<field>``. Per-port fields are flat vectors (2.2). Field widths and reset
+``cfg_<field>``. Per-port fields are flat vectors (2.2). The quotas are packed
+as ``cfg_quota[(e*N+i)*22 +: 22]`` = {OTHER, PROT} for egress e and ingress
+i, and the egress weights as ``cfg_in_weight[(e*N+i)*4 +: 4]``. The counters
+keep an 11-bit pre-counter per counter in ``atq_csr`` and flush one per cycle
+into a two-port RAM of 64-bit words. Field widths and reset
 values are those of the register map in the interface specification.
 
 3.11 atq_rasm to atq_egs (per egress)

@@ -153,7 +153,7 @@ short by an egress flush.
 The APB slave completes every access. ``pready`` is low while reset is
 asserted and during the initialization after it. Otherwise a transfer
 completes in its access phase with ``pready`` high, so an access takes two
-cycles. PSLVERR is raised, and the write has no effect, for an unmapped
+cycles. ``pready`` is high only in the access phase. PSLVERR is raised, and the write has no effect, for an unmapped
 address, a write to a read-only register, a write with a strobe low, and a
 rejected value as listed in section 9.
 
@@ -424,6 +424,8 @@ slot of the actual send.
 
 7.1 Switch elements
 -------------------
+
+Stage s of P routes on destination bit P-1-s, and a 0 goes to output 0.
 
 Each plane is a baseline network of log2(N) stages of N/2 elements. Outlet e
 of a plane receives every cell for egress e. Each element has two input
@@ -798,13 +800,18 @@ Port k has a block of registers at 0x1000 + 0x100k, for k below N.
        below 25, OTHER below 24, either above ``SEQ_WINDOW`` (1024/N), or
        the new sum over the ingresses of this egress above 1024.
 
+A zero written to AGING, LAG, GAP_AGE, PMON_WINDOW or PMON_THRESH is
+rejected. A write to SB_COR or SB_UNC clears the count but keeps the
+increments of that cycle. COUNT of INJ_CTRL drops by the number of cells
+corrupted in a cycle, so with ALL set it can pass zero within that cycle.
+
 9.2 Counters
 ------------
 
 Counter j of port k is a 64-bit value at 0x8000 + 0x100k + 8j, low word
 first. Reading the low word returns it and latches the high word, which the
-next read of the high word returns. Counters are read-only and wrap modulo
-2^64. The counter indices are the ``ATQ_EV_*`` values of ``atq_defs.vh`` and
+next read of the high word returns. One high-word latch is shared by every
+counter. Counters are read-only and wrap modulo 2^64. The counter indices are the ``ATQ_EV_*`` values of ``atq_defs.vh`` and
 are listed in the microarchitecture document, section 3.9.
 
 9.3 Interrupts
