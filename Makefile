@@ -17,13 +17,20 @@ RUNFLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNITS       := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint test elab unit test-units test-top measure formal model clean
+.PHONY: all ci lint test elab unit test-units test-top test-top8 test-top16 measure formal model clean
 
 RESULTS     := $(BUILD)/results.txt
 
 all: lint test elab
 
-ci: lint test elab
+# The checks of continuous integration run side by side, and the verdict
+# lines of every test are counted once at the end.
+ci: | $(BUILD)
+	@rm -f $(RESULTS)
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j5 lint elab test-units test-top8 test-top16 || status=1; \
+	dv/scripts/summary.sh $(RESULTS) || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Self-checking tests, unit then top level, one verdict line each
@@ -74,34 +81,40 @@ MEASURE_SEEDS  ?= 1
 TOP_RESULTS    := $(BUILD)/top_results.txt
 TOP_VFLAGS     := $(VFLAGS) -f dv/top/files.f --top-module tb_top -o sim
 
-# $(1) port counts, $(2) tests, $(3) seeds. Every run is recorded as
-# top<N>/<test> and a failed build fails every test of that build.
+# $(1) port counts, $(2) tests, $(3) seeds, $(4) result file. Every run is
+# recorded as top<N>/<test> and a failed build fails every test of that build.
 define top_run
-	@rm -f $(TOP_RESULTS)
+	@rm -f $(4)
 	@for p in $(1); do \
 	  mkdir -p $(BUILD)/top$$p; \
 	  echo "building tb_top with $$p ports"; \
 	  if $(VERILATOR) $(TOP_VFLAGS) -DATQ_TB_PORTS=$$p -Mdir $(BUILD)/top$$p \
 	       > $(BUILD)/top$$p/build.log 2>&1; then \
 	    for t in $(2); do for s in $(3); do \
-	      dv/scripts/run_test.sh $(TOP_RESULTS) top$$p/$$t $(BUILD)/top$$p/$$t.$$s.log \
+	      dv/scripts/run_test.sh $(4) top$$p/$$t $(BUILD)/top$$p/$$t.$$s.log \
 	        $(BUILD)/top$$p/sim +verilator+rand+reset+2 +verilator+seed+$$s \
 	        +test=$$t +seed=$$s || true; \
 	    done; done; \
 	  else \
 	    tail -20 $(BUILD)/top$$p/build.log; \
-	    for t in $(2); do echo "FAIL top$$p/$$t (build)"; echo "FAIL top$$p/$$t" >> $(TOP_RESULTS); done; \
+	    for t in $(2); do echo "FAIL top$$p/$$t (build)"; echo "FAIL top$$p/$$t" >> $(4); done; \
 	  fi; \
 	done
-	@cat $(TOP_RESULTS) >> $(RESULTS)
-	@dv/scripts/summary.sh $(TOP_RESULTS)
+	@cat $(4) >> $(RESULTS)
+	@dv/scripts/summary.sh $(4)
 endef
 
 test-top: | $(BUILD)
-	$(call top_run,$(TOP_PORTS),$(TOP_TESTS),$(TOP_SEEDS))
+	$(call top_run,$(TOP_PORTS),$(TOP_TESTS),$(TOP_SEEDS),$(TOP_RESULTS))
+
+test-top8: | $(BUILD)
+	$(call top_run,8,$(TOP_TESTS),$(TOP_SEEDS),$(BUILD)/top8_results.txt)
+
+test-top16: | $(BUILD)
+	$(call top_run,16,$(TOP_TESTS),$(TOP_SEEDS),$(BUILD)/top16_results.txt)
 
 measure: | $(BUILD)
-	$(call top_run,$(MEASURE_PORTS),$(MEASURE_TESTS),$(MEASURE_SEEDS))
+	$(call top_run,$(MEASURE_PORTS),$(MEASURE_TESTS),$(MEASURE_SEEDS),$(BUILD)/measure_results.txt)
 
 # ----------------------------------------------------------------------------
 # Lint and elaboration of the shipped builds
