@@ -35,9 +35,8 @@ The findings are listed in the following table.
      - high
      - An offer whose contention counter reaches the aging limit wins
        whatever its role (interface specification 7.1).
-     - atq_se unit test of the aging rule against the reference model;
-       wait-bound assertion in the switch-element checker
-     - see 3
+     - atq_se unit testbench against the contention model; wait bound proved at 4 ports (make formal)
+     - passes
    * - DR-02
      - Cell n of a flow is delayed in one plane past the gap age while n+1
        is held. n+1 is released with a gap, the packet is discarded and n is
@@ -45,8 +44,8 @@ The findings are listed in the following table.
      - high
      - A gap timer is armed only by the discard of a cell that was the only
        copy of its sequence number (8.1).
-     - Top-level test with one egress held far past the gap age and no error
-     - see 3
+     - Top-level test gap_hold: GAP_AGE of one slot, an egress sink held, loaded fabric
+     - passes (8 ports)
    * - DR-03
      - Eight pair identifiers per ingress committed at reservation are too
        few, and identifiers of pairs later sent single or discarded leak.
@@ -70,63 +69,61 @@ The findings are listed in the following table.
      - high
      - Separate protected and other credit counters, one unprotected packet
        in progress per (ingress, egress), quotas of at least M + 1 and M.
-     - Top-level test of a shaped egress with a class-2 backlog and
-       protected traffic
-     - see 3
+     - Top-level test shaped: egress shaped to a fifth of line rate with a class-2 backlog and protected traffic
+     - passes (8 ports)
    * - DR-06
      - Packets of 16 bytes or less arrive at one cell per beat, five cells per
        slot into a RAM with room for three.
      - medium
      - The ingress deasserts ``tready`` when its write path is full.
-     - atq_ing unit test of minimum-size packets at line rate
-     - see 3
+     - atq_ing unit testbench, minimum-size packets at line rate
+     - passes
    * - DR-07
      - A 2x2 element with FIFO input queues saturates at 0.75 per input,
        close to the 0.64 load of the throughput target.
      - medium
      - Each input queue offers its oldest cell for each output.
-     - Throughput measurement at 85 percent load on the 16-port build
-     - see 3
+     - Measurement m_load85 on the 16-port build
+     - short run only: 100 percent delivered
    * - DR-08
      - The last cells of two packets of one (ingress, egress) fail their
        outlet check. Nothing is held, the open contexts keep their credits,
        and the flows deadlock.
      - high
      - A sole-copy discard arms the gap timer even with nothing held.
-     - Top-level test that corrupts the last cell of an unprotected packet
-     - see 3
+     - Top-level test crc; atq_rsq unit cases of a loss with nothing held
+     - passes
    * - DR-09
      - A flipped pair identifier in an unchecked sideband releases the wrong
        pair, and a flipped destination misroutes a cell.
      - high
      - SECDED on the sideband, corrected at every element input, and a
        sideband that disagrees with the header fails the outlet check.
-     - Sideband flip test inside a plane
-     - not run
+     - Plane and switch-element testbenches flip one and two sideband bits inside the plane
+     - passes at plane level; no top-level run
    * - DR-10
      - A quota write with credits outstanding reloads the counters and
        overfills the egress buffer.
      - high
      - A quota write changes the live counter by the difference, and a
        negative counter grants nothing.
-     - atq_rsv unit test of quota changes with credits outstanding
-     - see 3
+     - atq_rsv smoke test of a quota cut; atq_rsv model testbench episode with a decrease under load
+     - smoke passes; model testbench fails (known issue)
    * - DR-11
      - Both planes reach the error threshold in one slot and both are
        quarantined.
      - medium
      - Quarantine is decided in a fixed order, plane 0 first.
-     - Errors injected on both planes in the same slot
-     - not run
+     - atq_pmon smoke test with both planes crossing the threshold in one window
+     - passes at unit level
    * - DR-12
      - Tables already in the ring hold two cells for an egress after a
        quarantine.
      - low
      - The cap is the number of planes in service when the table was
        cleared.
-     - Cap assertion in the atq_rsv checker, plane taken out of service in
-       mid-traffic
-     - see 3
+     - Cap assertions in the atq_rsv checkers, cap proved at 4 ports; top-level test plane
+     - passes
    * - DR-13
      - An egress flush waits for the packet on the wire, which never ends
        while the sink holds ``tready`` low.
@@ -145,25 +142,24 @@ The findings are listed in the following table.
        sent on the good plane. The message model showed that the simpler
        rule (cancel when bound for the quarantined plane) still loses the
        cell when the first copy fails on the good plane.
-     - Message model (make model); top-level test when replication is built
-     - not built
+     - Message model (make model); top-level test once replication is built
+     - model passes; not built
    * - DR-15
      - With tau even the first reserver always has the parity of N-1. With
        one plane and a hot egress the even ingresses never get a grant.
      - high
      - A weighted allowance per (ingress, egress), renewed when no ingress
        with demand has any left (6.3).
-     - Hot-spot measurement and a hot-egress test with one plane out of
-       service
-     - see 3
+     - atq_rsv model testbench with one plane and a hot egress; measurement m_hotspot
+     - every ingress granted in the unit run; measurement not run
    * - DR-16
      - Two cells of one flow are lost within one gap age. After the first gap
        the flow waits for the second forever and blocks its credits.
      - high
      - A flow counts its lost cells and stays armed while any are not
        covered by a declared gap.
-     - Message and pipeline models; atq_rsq unit test
-     - see 3
+     - Message and pipeline models; atq_rsq unit case two_losses
+     - passes
    * - DR-17
      - Quotas moved between ingresses under load: a decrease waits on a
        negative counter while an increase is used at once, and 1,032 cells
@@ -172,8 +168,8 @@ The findings are listed in the following table.
      - An increase is held until no counter of that egress is negative, and
        a write that makes the quotas of an egress sum above 1,024 is
        rejected.
-     - atq_rsv unit test of the quota move
-     - see 3
+     - atq_rsv smoke test of a held increase; atq_rsv model testbench quota-move episode
+     - smoke passes; model testbench fails (known issue)
    * - DR-18
      - After a gap with nothing held, the next packet's cells arrive out of
        order, the expected number jumps to the later one and the earlier
@@ -181,8 +177,8 @@ The findings are listed in the following table.
      - high
      - With nothing held at expiry the expected number stays, and the timer
        restarts when a cell ahead of it is held.
-     - Message and pipeline models; atq_rsq unit test
-     - see 3
+     - Message and pipeline models; atq_rsq unit cases
+     - passes
    * - DR-19
      - A cell whose sideband is uncorrectable is discarded and its credit,
        owned by an unknown flow, leaks until an egress flush never ends.
@@ -190,11 +186,11 @@ The findings are listed in the following table.
      - Identity is taken from the header when its CRC passes. A cell with
        neither a good CRC nor a decodable sideband still leaks its credit,
        which is a known issue.
-     - Sideband double-flip test
+     - None yet
      - open
 
 3 Status
 ========
 
-The status of each test named above is kept in the verification plan and
-the known-issues list of the README.
+The status column gives the result of the last run of each named test. The
+known failures are listed in the README.

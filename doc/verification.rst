@@ -19,8 +19,9 @@ FIFO and invariant assertions and are compiled into every simulation.
 The hardest units have testbenches of their own: the common library, the
 ingress (``atq_ing``), the resequencer (``atq_rsq``), and the scheduler
 (``atq_rsv``) and switch element (``atq_se``), whose testbenches compare the
-reservation tables and the contention decisions with the C model cycle by
-cycle.
+grants, the send schedule and the contention decisions with the C model
+cycle by cycle. The other units carry smoke testbenches written during their
+design, with expected values worked out in the testbench.
 
 2 Make targets
 ==============
@@ -125,10 +126,51 @@ The measured values and any miss are listed in the README.
    * - One plane quarantined by injected CRC errors at 70 percent load
      - no protected packet lost, duplicated or misordered
 
-5 Not yet verified
+5 Test list and status
+======================
+
+The tests of ``make test`` and their state at the last run are listed in the
+following table. The top-level tests run on the 8-port and 16-port builds
+with seed 1.
+
+.. list-table:: Tests in CI
+   :header-rows: 1
+
+   * - Test
+     - Level
+     - State
+   * - common
+     - SECDED, CRC-32 and FIFO against testbench references
+     - passes
+   * - ing
+     - ingress admission, drop reasons, line rate, fetches, reset
+     - passes
+   * - rsq
+     - resequencing, gaps, window, wrap, 14 directed cases
+     - passes
+   * - se
+     - switch element against ``ref_se_decide`` each slot
+     - passes
+   * - rsv
+     - scheduler against the ``ref_rsv_*`` tables each pick
+     - fails (known issue)
+   * - rsv_smoke, dc_smoke, pmon_smoke, plane_smoke, egress_smoke
+     - designer smoke tests with testbench-side expectations
+     - pass
+   * - smoke, regs, counters, reset, crc, plane, gap_hold, shaped, uniform,
+       hotspot
+     - top level against the C model (``dv/top/tests.txt``)
+     - pass on 8 ports; 16-port results in the README
+   * - drops
+     - top-level admission drops
+     - fails (known issue)
+
+6 Not yet verified
 ==================
 
 Replication, twin records, elimination and egress flush are not built, so
 their tests, the failover target and the corner cases on twins are not run.
-Coverage collection, the SymbiYosys proofs at 4 ports and the mutation runs
-are listed in the README with their status.
+The cover points of section 3 are not collected yet, because coverage is not
+run. The mutation table ``dv/mutants/mutants.tsv`` is drawn and committed but
+has not been run. The SymbiYosys proofs of ``make formal`` pass (section 4 of
+the README) and are not in CI.
