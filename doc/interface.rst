@@ -502,6 +502,19 @@ write clears the quarantine and the error count of every plane whose enable
 bit it sets, and that plane is back in service from the next slot. Status bit
 2 or 3 is set when a plane out of service becomes empty.
 
+7.5 Replication rules for the protected class
+---------------------------------------------
+
+Replication is not built in this release, and protected cells cross one
+plane as single cells. The following rules are fixed for it. A protected
+cell is sent as an original and a replica on the two planes, granted in
+different tables of its ingress, and takes two credits while both planes are
+in service. After a quarantine, an unsent second copy is cancelled only if
+its first copy has passed the outlet check, or if it was bound for the
+quarantined plane and its first copy has not failed. Otherwise it is sent on
+the good plane. A failed copy counts as a sole-copy discard, and arms its
+flow, unless its twin has passed, is in flight, or is still to be sent.
+
 8 Egress
 ========
 
