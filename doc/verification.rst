@@ -170,6 +170,10 @@ with seed 1.
 
 Replication, twin records, elimination and egress flush are not built, so
 their tests, the failover target and the corner cases on twins are not run.
+When replication is built, the planned top-level cases include a protected
+cell whose first copy fails on a plane that is then quarantined, with its
+second copy due on the good plane (design review DR-14), and a send with a
+sideband made uncorrectable inside a plane (DR-09, DR-19).
 The cover points of section 3 are not collected yet, because coverage is not
 run. The mutation table ``dv/mutants/mutants.tsv`` is drawn and committed but
 has not been run. The SymbiYosys proofs of ``make formal`` pass (section 4 of
