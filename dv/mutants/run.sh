@@ -6,7 +6,7 @@
 set -u
 table=dv/mutants/mutants.tsv
 work=build/mutants
-results=$work/results.tsv
+results=${MUTANT_RESULTS:-$work/results.tsv}
 mkdir -p "$work"
 : > "$results"
 

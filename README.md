@@ -94,7 +94,8 @@ depth 20. `make model` passes (962,112 and 1,276,928 states).
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
-| Coverage is not collected, and the mutation table has not been run in CI | both follow once the top-level runs fit the CI time |
+| Coverage is not collected | it follows once the top-level runs fit the CI time |
+| Mutation runs are not in CI | `dv/mutants/run.sh` was run once on the 26 rows whose test is a unit testbench: 23 killed, M16 (ingress flush wait counter) and M18 (gap flag after a forced gap settles) survive with no test yet, and M28 is waived as equivalent (`a > b ? a - b : 0` and `a >= b ? a - b : 0` agree when `a == b`; not proved with eqy). The 4 rows on `atq_csr` (M02, M03, M07, M13) need a top-level build and were not run |
 | The formal plane properties are bounded (depth 20) | unbounded runs did not finish in 10 minutes |
 | The pipeline Murphi model takes close to 5 minutes on 8 threads | it exceeds the limit on 2 cores |
 | No static timing has been run | the scheduler pick path and the resequencer release path are the deepest logic |
