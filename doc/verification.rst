@@ -160,10 +160,10 @@ with seed 1.
    * - smoke, regs, counters, reset, crc, plane, gap_hold, shaped, uniform,
        hotspot
      - top level against the C model (``dv/top/tests.txt``)
-     - pass on 8 ports; 16-port results in the README
+     - pass on 8 ports; on 16 ports every test but reset passes
    * - drops
      - top-level admission drops
-     - fails (known issue)
+     - fails on both builds (known issue)
 
 6 Not yet verified
 ==================

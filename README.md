@@ -86,6 +86,8 @@ depth 20. `make model` passes (962,112 and 1,276,928 states).
 | Replication, twin records, elimination and second-copy failover are not built | protected cells cross one plane as single cells, so the failover target and the twin corner cases cannot be tested |
 | Egress flush is not built | OUT_FLUSH only drops arriving packets at admission and completes when every credit of that egress has returned; no cell in the switch is discarded |
 | Ingress flush is partial | a VOQ whose oldest ungranted cell is inside a packet keeps the packets queued behind it |
+| `top8/drops` and `top16/drops` fail | threshold and buffer-full drops are not produced with certainty under held sinks (`dv/top/known_failures.txt`) |
+| `top16/reset` fails | two ingresses make no transfer in the first cycle after reset on the 16-port build, cause not yet found |
 | `unit_rsv` fails | design and model disagree after quota writes, and a checker fires after a mid-run reset (`dv/top/known_failures.txt`) |
 | A cell with neither a good CRC nor a decodable sideband leaks its credit | its flow cannot be known (design review DR-19) |
 | Top-level simulation is slow | the CI set is short and runs on seed 1 only; the full measurement runs and second seeds have not been run |
