@@ -90,7 +90,7 @@ depth 20. `make model` passes (962,112 and 1,276,928 states).
 | `top16/reset` fails | two ingresses make no transfer in the first cycle after reset on the 16-port build, cause not yet found |
 | `unit_rsv` fails | design and model disagree after quota writes, and a checker fires after a mid-run reset (`dv/top/known_failures.txt`) |
 | A cell with neither a good CRC nor a decodable sideband leaks its credit | its flow cannot be known (design review DR-19) |
-| Top-level simulation is slow | the CI set is short and runs on seed 1 only; the full measurement runs and second seeds have not been run |
+| Building tb_top is slow | about 10 minutes for 8 ports and 27 for 16 on 8 busy cores, dominated by one C++ file, so CI runs every top-level test on seed 1 only; full measurement runs and second seeds have not been run |
 | Hot-spot measurement not run | see above |
 | Protected latency is close to its target | 317 cycles against 320 in a short run; replication is expected to change it |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
