@@ -203,6 +203,10 @@ taken as zero. Byte k of beat b is ``data[8k+7:8k]`` and is cell byte
      - rsv to ing
      - The granted VOQ. It always has ``voq_pending`` set.
 
+A class 0 grant carries ``grant_pair`` (1 bit), set for a pair grant. The
+ingress keeps the flag with the cell and returns it on ``cell_pair``. Replica
+picks are not signalled to the ingress.
+
 ``voq_pending`` and ``voq_head_last`` reflect a grant seen at cycle c from
 cycle c+2 on, so the second pick of a slot and the first pick of the next see
 the VOQ after the previous grant. An admission may set ``voq_pending`` at any
@@ -270,6 +274,17 @@ D = 3 slots between the grant slot t and the send slot t + CRI + D.
      - 6
      - dc to ing
      - VOQ to fetch from.
+   * - ``fetch_mode``
+     - 1
+     - dc to ing
+     - 0 (``ATQ_FETCH_NEW``): the oldest unsent cell. It is freed unless it
+       carries the pair flag, in which case it is kept for its second copy.
+       1 (``ATQ_FETCH_KEPT``): the oldest kept cell of the VOQ, which is
+       then freed. Its answer may be ignored, for a cancelled second copy.
+   * - ``cell_pair``
+     - 1
+     - ing to dc
+     - The cell was granted by a pair grant.
    * - ``cell_valid``
      - 1
      - ing to dc
@@ -515,6 +530,25 @@ owner.
    * - 31
      - atq_ing
      - Packets received, whether admitted or dropped.
+   * - 32
+     - atq_twin
+     - Copies dropped for lag, at the source ingress.
+   * - 33
+     - atq_dc
+     - Second copies cancelled.
+   * - 34
+     - atq_ing
+     - Cells discarded by an ingress or egress flush at this ingress.
+   * - 35
+     - atq_dc
+     - Granted cells discarded at the send slot by an egress flush.
+   * - 36
+     - atq_rsq
+     - Cells discarded by an egress flush at this egress, on arrival or held.
+   * - 37
+     - atq_rasm
+     - Cells discarded by an egress flush in the reassembly contexts and
+       packet queues of this egress.
 
 3.10 Configuration from atq_csr
 -------------------------------
@@ -524,7 +558,8 @@ owner.
 as ``cfg_quota[(e*N+i)*22 +: 22]`` = {OTHER, PROT} for egress e and ingress
 i, and the egress weights as ``cfg_in_weight[(e*N+i)*4 +: 4]``. The counters
 keep an 11-bit pre-counter per counter in ``atq_csr`` and flush one per cycle
-into a two-port RAM of 64-bit words. Field widths and reset
+into a two-port RAM of 64-bit words. Counter j of port k is word
+``k*64 + j`` of that RAM, for j below ``ATQ_EV_W`` (40). Field widths and reset
 values are those of the register map in the interface specification.
 
 3.11 atq_rasm to atq_egs (per egress)
@@ -570,4 +605,220 @@ that packet's beats from the egress RAM into ``atq_egs``.
        source and class.
 
 The event vectors of ``atq_rasm`` and ``atq_egs`` are ORed in ``atq_top``.
+
+3.12 atq_dc and atq_twin (per ingress)
+--------------------------------------
+
+``atq_twin`` holds 16 records per ingress. ``atq_dc`` reserves a record when
+it builds the header of a first copy, reports each copy as it enters a
+plane, and asks for the state of the first copy before it sends the second.
+
+.. list-table:: Record requests
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``tw_free_valid``, ``tw_free_pair``
+     - 1, 4
+     - twin to dc
+     - A record is free, and the lowest free index.
+   * - ``tw_take_valid``
+     - 1
+     - dc to twin
+     - Reserve record ``tw_free_pair`` for a first copy. Only while
+       ``tw_free_valid`` is set. The record is busy from the next cycle.
+   * - ``tw_take_dest``, ``tw_take_seq``
+     - 4, 16
+     - dc to twin
+     - Egress and sequence number of the cell, with ``tw_take_valid``.
+   * - ``tw_sent_valid``
+     - 1
+     - dc to twin
+     - A copy of record ``tw_sent_pair`` enters plane ``tw_sent_plane``, in
+       the cycle of its header beat (phase 0). Its position becomes 0.
+   * - ``tw_sent_pair``, ``tw_sent_plane``, ``tw_sent_second``
+     - 4, 1, 1
+     - dc to twin
+     - Record, plane, and whether this is the second copy.
+   * - ``tw_cancel_valid``, ``tw_cancel_pair``
+     - 1, 4
+     - dc to twin
+     - The second copy of the record is cancelled. ``atq_twin`` returns its
+       credit.
+   * - ``tw_query_pair``
+     - 4
+     - dc to twin
+     - Record whose first copy is asked about.
+   * - ``tw_query_passed``, ``tw_query_failed``
+     - 1, 1
+     - twin to dc
+     - The first copy of ``tw_query_pair`` has passed its outlet check, or
+       has failed it. Combinational, from the record state of this cycle.
+
+Two copies of one ingress never enter the planes in the same cycle on the
+same plane, and the first and second copy of one record are never reported
+in one cycle.
+
+3.13 Planes and atq_twin (per plane)
+------------------------------------
+
+Each switch element offers up to four cells (offer k is queue k/2 for output
+k%2). For every paired offer ``atq_twin`` returns the role, the distance and
+the lag-drop mark. Element E of a plane is element ``E mod N/2`` of stage
+``E div N/2``, and the plane's vectors hold four offers and two outputs per
+element in that order.
+
+.. list-table:: Offer lookups, moves and drops
+   :header-rows: 1
+
+   * - Signal
+     - Width per element
+     - Direction
+     - Meaning
+   * - ``tw_offer_paired``
+     - 4
+     - plane to twin
+     - Offer k is valid and paired. Stable from phase 1 to phase 4.
+   * - ``tw_offer_id``
+     - 4 x 8
+     - plane to twin
+     - Source ingress (7:4) and pair index (3:0) of offer k, from the
+       corrected sideband.
+   * - ``tw_offer_role``
+     - 4 x 2
+     - twin to plane
+     - Role of offer k (``ATQ_ROLE_*``), valid at phase 4.
+   * - ``tw_offer_dist``
+     - 4 x 3
+     - twin to plane
+     - Distance of offer k to its twin in stages, valid at phase 4.
+   * - ``tw_offer_lag``
+     - 4
+     - twin to plane
+     - Offer k is to be dropped for lag, valid at phase 4.
+   * - ``tw_move_valid``, ``tw_move_id``
+     - 2, 2 x 8
+     - plane to twin
+     - A paired cell leaves through output o in this slot. Valid at phase 0
+       of the slot in which it is sent. Its position becomes the element's
+       stage plus one, except at the last stage, which reports no move.
+   * - ``tw_drop_valid``, ``tw_drop_id``
+     - 4, 4 x 8
+     - plane to twin
+     - Offer k was dropped for lag at the end of the last slot. Valid at
+       phase 0.
+
+An unpaired offer, or a paired offer whose record is not busy or whose copy
+is not in this plane, gets role ``ATQ_ROLE_SINGLE``, distance 0 and no lag
+mark. The lookups may be spread over phases 1 to 3 and registered, because
+moves and outlet verdicts update the records at phase 0, and each element
+reads only the records of the ingresses that can reach it.
+
+3.14 atq_twin to atq_rsq (per outlet)
+-------------------------------------
+
+``atq_twin`` takes the outlet verdicts of ``atq_pmon`` (3.5) at phase 0 and
+answers each one at phase 1 on the outlet's own signals. ``atq_rsq`` acts on
+a verdict together with this answer.
+
+.. list-table:: Outlet tags, per outlet link
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``tw_out_valid``
+     - 1
+     - twin to rsq
+     - Answer to the verdict of the previous cycle on this outlet.
+   * - ``tw_out_elim``
+     - 1
+     - twin to rsq
+     - The good copy is to be eliminated (its twin passed first, passes on
+       plane 0 in the same cycle, or the copy is stale).
+   * - ``tw_out_sole``
+     - 1
+     - twin to rsq
+     - A failed cell is a sole-copy discard and arms its gap timer. Always
+       set for an unpaired cell and for a cell of unknown identity.
+
+3.15 Credit returns of atq_twin (per ingress)
+---------------------------------------------
+
+``atq_twin`` returns one protected credit per cycle per ingress on
+``tw_credit_valid`` and ``tw_credit_dest`` (4 bits), with ``tw_credit_lag``
+set for a lag drop and clear for a cancelled second copy. ``atq_rsv`` adds
+it to the protected counter of (ingress, ``tw_credit_dest``) in the next
+cycle and has no ready. The lag-drop events of counter 32 are pulsed on the
+ingress's event vector in the cycle of the drop.
+
+3.16 Egress flush control
+-------------------------
+
+``atq_flush`` runs the egress flushes. It counts, per egress, the cells
+granted and not yet out of the planes, and sequences each flush with the
+signals in the following table.
+
+.. list-table:: Flush signals
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Direction
+     - Meaning
+   * - ``flush_req``
+     - N
+     - csr to flush
+     - OUT_FLUSH bits written to one. A bit already running is ignored.
+   * - ``flush_active``
+     - N
+     - flush to all
+     - Egress e is being flushed, from the cycle after the request until
+       the cycle of ``flush_restore``.
+   * - ``flush_restore``
+     - N
+     - flush to rsv, dc, rsq
+     - One-cycle pulse: set the credit counters of e to their quotas (rsv),
+       clear the sequence numbers of flows to e (dc), clear the flow state
+       of e (rsq).
+   * - ``flush_done``
+     - N
+     - flush to csr
+     - One cycle after ``flush_restore``. Clears the OUT_FLUSH bit and sets
+       status bit 8.
+   * - ``pick_valid``, ``pick_dest``
+     - N, 4N
+     - rsv to flush
+     - Every table grant of an ingress in this cycle, replica picks
+       included, and its egress.
+   * - ``void_valid``, ``void_dest``
+     - N, 4N
+     - dc to flush
+     - A send-schedule cell of an ingress was discarded by a flush at its
+       send slot, and its egress. A cancelled second copy is not reported
+       here, because its credit return from ``atq_twin`` counts it.
+   * - ``replica_owed``
+     - N
+     - rsv to flush
+     - Some ingress has a replica count above zero for egress e.
+   * - ``ing_flush_busy``
+     - N
+     - ing to flush
+     - The ingress still holds ungranted cells for an egress with
+       ``flush_active`` set.
+   * - ``egr_flush_idle``
+     - N
+     - egress to flush
+     - Egress e holds no cell in its resequencer, buffer, contexts or
+       packet queues, has no credit return pending, and is not sending.
+
+The count of egress e rises with every pick for e and falls with every cell
+that leaves outlet e of either plane (``chk_valid``), every credit return
+of ``atq_twin`` for e (lag drops and cancelled copies) and every void for e.
+The flush of e restores when the count is zero, no replica is owed for e, no
+ingress is busy and the egress is idle, all in one cycle at least one whole
+slot after ``flush_active`` rose.
 

@@ -376,6 +376,23 @@ class group, decrements the allowance of (i, e), and sets or clears the
 in-progress lock of (i, e). The granted VOQ's cell is appended to the
 send-schedule entry of the target slot.
 
+A class 0 grant made while two planes are in service is a pair grant. Its
+VOQ is a candidate only with at least two protected credits, it takes two,
+and it adds one to the replica count R of (i, e). The cell is then sent as an
+original and a replica (7.5). A class 0 grant made with one plane in service
+takes one credit and its cell is sent single.
+
+Pick A of every slot is a replica pick when some egress e has R(i, e) above
+zero and the table's count for e below its cap. The first such egress in the
+order r_i, r_i+1, ... (mod N) is chosen, with r_i the replica pointer of
+ingress i (reset 0), which then moves to the egress after it. A replica pick
+increments the table's count for e, decrements R(i, e) and appends VOQ (e, 0)
+to the send-schedule entry. It takes no credit and leaves the allowance, the
+lock, the class counts and pointers and the VOQ state unchanged. When no
+egress qualifies, pick A is an ordinary pick. Replica picks obey every
+condition of a pick above except SCHED_EN, so that a cell already granted
+always receives its second grant.
+
 6.3 Allowances
 --------------
 
@@ -392,9 +409,17 @@ always an ingress of the parity of N-1.
 -----------
 
 Each ingress holds two counters per egress, protected and other, reset to the
-quotas. A grant takes one credit. The egress returns a credit when a cell
-leaves its buffer on the wire or is discarded there. A cell never enters a
-plane without a credit, so the egress never back-pressures a plane.
+quotas. A grant takes one credit, and a pair grant two. Every send-schedule
+entry therefore stands for one credit. The egress returns a credit when a
+cell leaves its buffer on the wire or is discarded there. ``atq_twin``
+returns the credit of a copy dropped for lag and of a second copy that is not
+sent. A cell never enters a plane without a credit, so the egress never
+back-pressures a plane.
+
+While an egress flush of e is in progress (8.4), no VOQ of egress e is a
+candidate and every return for e is ignored. Replica picks for e go on, so
+that every half-sent cell reaches its send slot. When the flush restores the
+credits, every counter of e is set to its applied quota.
 
 A quota write changes the live counter by the new quota minus the applied
 quota. A decrease is applied at once and may make the counter negative, and a
@@ -411,6 +436,18 @@ after reset, +1 per cell, modulo 2^16) and its timestamp. A cell goes to the
 plane in service whose first-stage queue holds fewer cells, plane 0 on a tie.
 If no plane in service has space, the send waits and every later send of that
 ingress waits behind it.
+
+A send of VOQ (e, 0) takes, in this order: the second copy of the oldest
+protected cell of e whose first copy has been sent and whose second copy has
+not been sent or cancelled; otherwise the oldest unsent cell of the VOQ. A
+cell granted by a pair grant is sent first as the original, on the plane in
+service whose first-stage queue holds fewer cells, with a free twin record of
+the ingress. When no record is free the send waits and counts once in
+TWIN_WAIT. The second copy carries the same header, so the same sequence
+number, timestamp, pair identifier and CRC, and goes to the other plane
+unless section 7.5 cancels it or moves it. A protected cell granted
+single is sent with ``paired`` clear and takes no record. Which schedule
+entry serves which copy is free, because every entry stands for one credit.
 
 A cell whose schedule entry is taken in slot s leaves at phase 0 of slot s+2
 at the earliest. The send is planned at phase 4 of the slot before, from the
@@ -455,8 +492,19 @@ feeds has space (outlets always have space).
        Reset: input 0 wins the first.
 
 The winner's counter is cleared and the loser's incremented, saturating at
-255. A cell's counter belongs to the cell while it waits in that queue. Until
-replication is built, every cell is a single.
+255. A cell's counter belongs to the cell while it waits in that queue.
+
+The role and the distances of a paired offer come from its twin record
+(7.5). A copy is the original while it leads its twin, the replica while it
+lags, and a single once its twin is lost. A copy's distance is the absolute
+difference between its own position and its twin's.
+
+A paired offer whose twin has passed its outlet check, and whose distance to
+it is at least LAG, is dropped at the end of the slot instead of being
+offered, whether or not its output has space. It takes no part in the
+decision, its counter and the other offer's are left unchanged, and its place
+is freed as after a departure. The drop counts in LAG_DROP of the cell's
+source ingress, and ``atq_twin`` returns its credit.
 
 A cell whose header arrives in slot s can be sent in slot s+1 at the
 earliest. Offers are stable from phase 1 to phase 4, and the decision at phase
@@ -505,15 +553,49 @@ bit it sets, and that plane is back in service from the next slot. Status bit
 7.5 Replication rules for the protected class
 ---------------------------------------------
 
-Replication is not built in this release, and protected cells cross one
-plane as single cells. The following rules are fixed for it. A protected
-cell is sent as an original and a replica on the two planes, granted in
-different tables of its ingress, and takes two credits while both planes are
-in service. After a quarantine, an unsent second copy is cancelled only if
-its first copy has passed the outlet check, or if it was bound for the
-quarantined plane and its first copy has not failed. Otherwise it is sent on
-the good plane. A failed copy counts as a sole-copy discard, and arms its
-flow, unless its twin has passed, is in flight, or is still to be sent.
+A cell granted by a pair grant is sent twice, as two copies with the same
+header, on the two planes. The first copy sent takes a twin record of its
+ingress, whose index is the pair identifier of the header and sideband. Each
+ingress has 16 records. The record holds, for each copy, its plane and its
+position: -1 before it is sent, s while it waits in a queue of stage s
+(including the link into that queue), and P once it has passed its outlet
+check. A copy that leaves stage P-1 keeps position P-1 until its outlet
+verdict. A copy can also be failed (outlet check failed), dropped (lag),
+or cancelled (not sent). A copy is accounted for once it has passed, failed,
+been dropped or been cancelled.
+
+The first copy starts as the original. The roles swap when the replica's
+position passes the original's, so the copy in front is the original. When
+one copy fails, is dropped or is cancelled, the other becomes a single. Every
+move of a copy and every outlet verdict updates the record in the slot in
+which it happens, and the decisions at the end of that slot see it.
+
+At the outlet a good copy is eliminated when its twin has already passed the
+outlet check, or passes it in the same cycle on plane 0, and the copy on
+plane 1 is then the one eliminated. An eliminated copy is discarded with its
+credit returned and counts in RSQ_ELIM. A good copy whose record has been
+released, or whose record now holds another sequence number, is stale and is
+eliminated the same way. A failed copy whose twin has passed, is in flight or
+is still to be sent arms no gap timer, because the twin will deliver the
+cell. A failed copy whose twin is failed, dropped or cancelled is a sole-copy
+discard.
+
+At the send slot of a second copy, the copy is cancelled when its first copy
+has already passed the outlet check. With one plane in service it is also
+cancelled when it was bound for the plane out of service and its first copy
+has not failed. Otherwise it is sent, on the plane in service when its own
+plane is out of service. A cancelled copy counts in TWIN_CANCEL of the
+ingress and ``atq_twin`` returns its credit. A cell granted by a pair grant
+and first sent while one plane is in service is sent as a paired original on
+that plane, and its second copy then follows the same rule.
+
+A record is released when both copies are accounted for and any credit that
+``atq_twin`` owes for them has been returned. A copy lost with no identity
+(7.3) is never accounted for, so a record whose two copies have both been
+sent or cancelled is also released at the second tick of a record timer that
+ticks every GAP_AGE slots after that, that is between GAP_AGE and 2 GAP_AGE
+slots later. GAP_AGE must therefore also exceed the largest fabric delay of
+one cell.
 
 8 Egress
 ========
@@ -525,10 +607,13 @@ The egress keeps, for every flow (src, class), the next expected sequence
 number, 0 after reset. A good cell with the expected number is released with
 every held cell that continues the sequence. A cell ahead of the expected
 number (by 1 to 2^15-1, modulo 2^16) is held. A cell behind it is late,
-dropped, counted in RSQ_LATE and its credit returned. When both outlets of an
+dropped, counted in RSQ_LATE and its credit returned. A copy that section
+7.5 eliminates is discarded before these rules apply, so a late cell is
+always one that was not eliminated. When both outlets of an
 egress deliver a cell in one cycle, plane 0's is handled first.
 
-A failed cell whose flow is known arms that flow's gap timer. A failed cell
+A failed cell whose flow is known arms that flow's gap timer, unless it is a
+paired copy whose twin can still deliver the cell (7.5). A failed cell
 with unknown flow arms every flow of every egress. An armed flow declares a
 gap after GAP_AGE slots: the expected number moves to the lowest held cell,
 which is released with every cell that continues from it, and the open packet
@@ -601,10 +686,35 @@ on the port.
 ---------------------
 
 A disabled egress finishes its current packet and then holds its queues.
-An egress flush discards every cell for the egress, cuts a packet on the
-wire short with ``tlast`` and the error bit on its next beat, and completes
-when every ingress holds its full quota for that egress. The flow state of the
-egress is then cleared at both ends.
+
+An ingress flush discards every queued packet of the ingress that has no
+granted cell. A packet that is partly granted is kept and granted to its end,
+and the packets behind it are discarded. Discarded cells count in FLUSH_ING
+of the ingress. The flush completes, and its IN_FLUSH bit clears, when no
+queued packet without a granted cell remains from before the flush.
+
+An egress flush of e discards every cell for e in the switch. Packets for e
+are dropped at admission with reason 8. Every ingress discards its queued
+cells for e that have no grant, and the cells already granted are discarded
+at their send slot instead of being sent. The egress discards the cells for
+e that arrive from the planes, the cells in its buffer and its reassembly
+contexts. At the send slot of a protected cell of e whose first copy has
+been sent, its second copy is cancelled (7.5). A fetch of a new cell of e
+frees it even when it carries the pair flag. A packet on the wire is cut short: its next beat carries ``tlast``
+and the error bit. Every discarded cell counts once, in the flush counter of
+the unit that discards it: FLUSH_ING or FLUSH_DC of the ingress, FLUSH_RSQ or
+FLUSH_RASM of egress e.
+Credit returns for e are ignored while the flush runs.
+
+The flush completes in three steps. It waits until no cell for e remains in
+any send schedule, either plane or the egress, counted by cells granted for e
+less cells that left an outlet of e, were dropped for lag, were cancelled or
+were discarded at the send slot, and until no replica pick for e is owed.
+It then sets every credit counter of e to its quota and clears the sequence
+state of every flow to e at both ends (sequence numbers, expected numbers,
+lost counts and gap timers). Its OUT_FLUSH bit clears and status bit 8 is set
+in the next cycle. Completion does not wait for credits, so a credit lost
+with a cell of no identity (7.3) is recovered by a flush of its egress.
 
 9 Registers
 ===========
@@ -753,6 +863,13 @@ one to set. Reset values marked N-dependent are given for N = 16 and N = 8.
      - RO, write clears
      - 0
      - Uncorrectable sideband words seen in the planes, saturating.
+   * - 0x0060
+     - UNID_STAT
+     - W1C
+     - 0
+     - One bit per egress. Set when a cell failed its outlet check at that
+       egress with neither a good CRC nor a decodable sideband, so that a
+       credit of that egress may be lost. An egress flush recovers it.
 
 Port k has a block of registers at 0x1000 + 0x100k, for k below N.
 
@@ -821,8 +938,8 @@ corrupted in a cycle, so with ALL set it can pass zero within that cycle.
 9.2 Counters
 ------------
 
-Counter j of port k is a 64-bit value at 0x8000 + 0x100k + 8j, low word
-first. Reading the low word returns it and latches the high word, which the
+Counter j of port k is a 64-bit value at 0x8000 + 0x200k + 8j, low word
+first, for j from 0 to 39. Reading the low word returns it and latches the high word, which the
 next read of the high word returns. One high-word latch is shared by every
 counter. Counters are read-only and wrap modulo 2^64. The counter indices are the ``ATQ_EV_*`` values of ``atq_defs.vh`` and
 are listed in the microarchitecture document, section 3.9.
@@ -849,3 +966,5 @@ are listed in the microarchitecture document, section 3.9.
      - A readout CRC check failed at any egress.
    * - 8
      - An ingress or egress flush completed.
+   * - 9
+     - A cell with no identity failed its outlet check (UNID_STAT).

@@ -89,6 +89,15 @@
 `define ATQ_ROLE_ORIGINAL   2'd1
 `define ATQ_ROLE_REPLICA    2'd2
 
+// Twin record copy position: -1 unsent, stage index, P passed the outlet
+`define ATQ_POS_W           4
+`define ATQ_TW_ID_W         8
+
+// Ingress fetch modes
+`define ATQ_FETCH_MODE_W    1
+`define ATQ_FETCH_NEW       1'b0
+`define ATQ_FETCH_KEPT      1'b1
+
 // ----------------------------------------------------------------------------
 // Buffers and credits
 // ----------------------------------------------------------------------------
@@ -121,7 +130,7 @@
 // ----------------------------------------------------------------------------
 // Per-port event counters, index into the counter block
 // ----------------------------------------------------------------------------
-`define ATQ_EV_W            32
+`define ATQ_EV_W            40
 `define ATQ_EV_ADMIT_C0     0
 `define ATQ_EV_DROP_BASE    4
 `define ATQ_EV_ING_ECC_COR  13
@@ -140,6 +149,12 @@
 `define ATQ_EV_OUT_ERR_P0   29
 `define ATQ_EV_OUT_ERR_P1   30
 `define ATQ_EV_RX_PKT       31
+`define ATQ_EV_LAG_DROP     32
+`define ATQ_EV_TWIN_CANCEL  33
+`define ATQ_EV_ING_FLUSH    34
+`define ATQ_EV_DC_FLUSH     35
+`define ATQ_EV_RSQ_FLUSH    36
+`define ATQ_EV_RASM_FLUSH   37
 
 // ----------------------------------------------------------------------------
 // Register map, byte addresses on APB
@@ -168,6 +183,7 @@
 `define ATQ_REG_PMON_THRESH 16'h0054
 `define ATQ_REG_SB_COR      16'h0058
 `define ATQ_REG_SB_UNC      16'h005C
+`define ATQ_REG_UNID_STAT   16'h0060
 
 // Per-port block: base + port * stride
 `define ATQ_PORT_BASE       16'h1000
@@ -183,7 +199,8 @@
 
 // Counter block: base + port * stride + index * 8, low word then high word
 `define ATQ_CNT_BASE        16'h8000
-`define ATQ_CNT_STRIDE      16'h0100
+`define ATQ_CNT_STRIDE      16'h0200
+`define ATQ_CNT_PER_PORT    64
 
 // ----------------------------------------------------------------------------
 // Register reset values
@@ -211,6 +228,7 @@
 `define ATQ_IRQ_GAP         6
 `define ATQ_IRQ_READ_CRC    7
 `define ATQ_IRQ_FLUSH_DONE  8
-`define ATQ_IRQ_W           9
+`define ATQ_IRQ_UNID        9
+`define ATQ_IRQ_W           10
 
 `endif
