@@ -9,7 +9,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. They worked concrete
 cases through the plan step by step, recomputed its budgets, and reported
 only faults they could show with a failing case. A second review of the plan
-added cases DR-14 to DR-19. Each fault, its fix and the test or run that
+added cases DR-14 to DR-19. Cases DR-20 and DR-21 were found by working
+the replication and egress flush rules through step by step while they were
+specified, and have not had an independent review. Each fault, its fix and the test or run that
 covers it are listed below. The status column says whether that test runs
 today.
 
@@ -187,6 +189,27 @@ The findings are listed in the following table.
        neither a good CRC nor a decodable sideband still leaks its credit,
        which is a known issue.
      - None yet
+     - open
+
+   * - DR-20
+     - Sixteen protected cells of one ingress are half sent, each holding a
+       twin record, and their second copies sit in the send schedule behind
+       a first copy that waits for a record. No record is ever released.
+     - high
+     - A pair grant is made only while the ingress has at most 12
+       outstanding pair sends, so a waiting first copy leaves at least one
+       record with both copies in the planes (interface 6.2).
+     - Top-level test twin_exhaust; scheduler checker on the count
+     - open
+
+   * - DR-21
+     - During an egress flush a pair cell is fetched new and discarded, and
+       the send slot of its replica pick then fetches a VOQ that holds no
+       granted cell.
+     - medium
+     - The ingress owes a void send slot for that egress and the replica's
+       slot uses it without a fetch (interface 8.4).
+     - Top-level test out_flush with protected traffic
      - open
 
 3 Status

@@ -393,6 +393,15 @@ egress qualifies, pick A is an ordinary pick. Replica picks obey every
 condition of a pick above except SCHED_EN, so that a cell already granted
 always receives its second grant.
 
+Each ingress counts its outstanding pair sends: two for every pair grant,
+less one for every cell of a pair grant or replica pick that ``atq_dc``
+takes from the send schedule. A class 0 VOQ is a candidate for a pair grant
+only while this count is at most 12. The limit keeps at most 15 protected
+cells half sent when a first copy waits for a twin record, so at least one
+of the 16 records belongs to a pair with both copies in the planes and will
+be released. Without it, a first copy waiting for a record could block the
+send slots of the second copies that hold every record.
+
 6.3 Allowances
 --------------
 
@@ -700,7 +709,9 @@ at their send slot instead of being sent. The egress discards the cells for
 e that arrive from the planes, the cells in its buffer and its reassembly
 contexts. At the send slot of a protected cell of e whose first copy has
 been sent, its second copy is cancelled (7.5). A fetch of a new cell of e
-frees it even when it carries the pair flag. A packet on the wire is cut short: its next beat carries ``tlast``
+frees it even when it carries the pair flag, and the ingress then owes one
+void send slot for e. A later class 0 send slot of e that finds no half-sent
+cell uses an owed void slot, without a fetch, before it fetches a new cell. A packet on the wire is cut short: its next beat carries ``tlast``
 and the error bit. Every discarded cell counts once, in the flush counter of
 the unit that discards it: FLUSH_ING or FLUSH_DC of the ingress, FLUSH_RSQ or
 FLUSH_RASM of egress e.
