@@ -155,3 +155,14 @@ formal: | $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Mutation runs: deliberate test bugs applied to copies, never to the product
+# ----------------------------------------------------------------------------
+MUTANT_TESTS ?= ^unit_
+MUTANT_JOBS  ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+
+.PHONY: mutants
+mutants: | $(BUILD)
+	@MUTANT_TESTS='$(MUTANT_TESTS)' MUTANT_JOBS=$(MUTANT_JOBS) \
+	  MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh

@@ -3,21 +3,21 @@
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
 # usage: dv/mutants/run.sh [mutant id ...]   (default: every row of the table)
+# MUTANT_JOBS runs that many mutants side by side, MUTANT_TESTS keeps only
+# the rows whose test matches the given extended regular expression.
 set -u
 table=dv/mutants/mutants.tsv
-work=build/mutants
+waived=dv/mutants/waived.tsv
+work=${MUTANT_WORK:-build/mutants}
 results=${MUTANT_RESULTS:-$work/results.tsv}
-mkdir -p "$work"
-: > "$results"
+jobs=${MUTANT_JOBS:-1}
+select=${MUTANT_TESTS:-.}
 
-ids=("$@")
-if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(grep -v "^#" "$table" | tail -n +2 | cut -f1)
-fi
-
-for id in "${ids[@]}"; do
+# One mutant, one verdict line
+if [ "${1:-}" = "--one" ]; then
+  id=$2
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  [ -n "$row" ] || { echo "$id: no such row"; echo -e "$id\tmissing" >> "$results"; continue; }
+  [ -n "$row" ] || { echo -e "$id\tmissing\t-"; exit 0; }
   file=$(cut -f2 <<< "$row")
   line=$(cut -f3 <<< "$row")
   old=$(cut -f5 <<< "$row")
@@ -27,45 +27,56 @@ for id in "${ids[@]}"; do
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv Makefile "$copy"/
-
-  # Apply to the copy only, and only if the line still reads as drawn
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if lines[line - 1].strip() != old:
-    sys.exit(1)
-indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
-lines[line - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
-    echo "$id: line gone"
-    echo -e "$id\tline gone\t$test" >> "$results"
-    continue
+  if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
+    echo -e "$id\tline gone\t$test"
+    rm -rf "$copy"
+    exit 0
   fi
 
   case "$test" in
-    unit_*) target=(unit NAME="${test#unit_}" BUILD=build) ;;
-    top8_*) target=(test-top TOP_PORTS=8 TOP_TESTS="${test#top8_}" BUILD=build) ;;
-    *) echo "$id: unknown test $test"; echo -e "$id\tunknown test\t$test" >> "$results"; continue ;;
+    unit_*) target=(unit NAME="${test#unit_}" BUILD=build JOBS=2) ;;
+    top8_*) target=(test-top TOP_PORTS=8 TOP_TESTS="${test#top8_}" BUILD=build JOBS=2) ;;
+    *) echo -e "$id\tunknown test\t$test"; rm -rf "$copy"; exit 0 ;;
   esac
 
-  ( cd "$copy" && timeout 1200 make --no-print-directory "${target[@]}" ) > "$copy.log" 2>&1
+  ( cd "$copy" && timeout 1800 make --no-print-directory "${target[@]}" ) > "$copy.log" 2>&1
   status=$?
-  if grep -q "%Error" "$copy.log" && ! grep -q "TEST PASSED\|TEST FAILED\|Assertion failed\|\$fatal" "$copy.log"; then
-    verdict="build error"
-  elif [ $status -eq 124 ]; then
+  if [ $status -eq 124 ]; then
     verdict="timeout"
-  elif [ $status -ne 0 ]; then
+  elif grep -q "%Error" "$copy.log" && ! grep -q "TEST PASSED\|TEST FAILED\|Assertion failed\|\$fatal\|Verilog \$stop\|watchdog" "$copy.log"; then
+    verdict="build error"
+  elif [ $status -ne 0 ] || grep -q "TEST FAILED\|^FAIL top8" "$copy.log"; then
     verdict="killed"
   else
     verdict="survived"
   fi
-  echo "$id: $verdict ($test)"
-  echo -e "$id\t$verdict\t$test" >> "$results"
+  echo -e "$id\t$verdict\t$test"
   rm -rf "$copy"
-done
+  exit 0
+fi
 
-echo "killed $(grep -c $'\tkilled' "$results"), survived $(grep -c $'\tsurvived' "$results"), other $(grep -vc $'\tkilled\|\tsurvived' "$results")"
-! grep -q $'\tsurvived\|\ttimeout\|\tmissing\|\tunknown' "$results"
+mkdir -p "$work"
+: > "$results"
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  mapfile -t ids < <(grep -v "^#" "$table" | tail -n +2 | awk -F'\t' -v re="$select" '$7 ~ re {print $1}')
+fi
+printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} "$0" --one {} | tee -a "$results"
+
+# A survivor listed in waived.tsv is reported as waived, never as killed
+killed=$(grep -c $'\tkilled' "$results")
+survived=0
+waived_count=0
+while IFS=$'\t' read -r id verdict test; do
+  [ "$verdict" = "survived" ] || continue
+  if [ -f "$waived" ] && grep -q "^$id"$'\t' "$waived"; then
+    waived_count=$((waived_count + 1))
+    echo "waived: $id, $(grep "^$id"$'\t' "$waived" | cut -f2)"
+  else
+    survived=$((survived + 1))
+    echo "survived: $id ($test)"
+  fi
+done < "$results"
+other=$(grep -vc $'\tkilled\|\tsurvived' "$results")
+echo "mutants: killed $killed, survived $survived, waived $waived_count, other $other"
+[ "$survived" -eq 0 ] && ! grep -q $'\ttimeout\|\tmissing\|\tunknown' "$results"
