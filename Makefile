@@ -155,3 +155,45 @@ formal: | $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
+
+# ============================================================================
+# Synthesis and pre-placement timing, IHP SG13G2 (outside CI)
+# ============================================================================
+# A run is named <top>_<ports>. Each one runs the OpenROAD flow through
+# synthesis and the first floorplan step in its own build folder, at most
+# SYNTH_JOBS side by side on SYNTH_CORES cores each.
+SYNTH_UNITS ?= atq_ing atq_rsv atq_dc atq_plane atq_pmon atq_rsq atq_rasm atq_egs atq_csr
+SYNTH_RUNS  ?= $(addsuffix _16,$(SYNTH_UNITS)) atq_top_8
+SYNTH_JOBS  ?= 3
+SYNTH_CORES ?= 2
+SYNTH_BUILD := $(abspath $(BUILD))/synth
+FLOW_HOME   ?= /opt/orfs/flow
+
+.PHONY: synth synth-report
+
+synth:
+	@mkdir -p $(SYNTH_BUILD)
+	@rm -f $(addprefix $(SYNTH_BUILD)/,$(addsuffix /done,$(SYNTH_RUNS)))
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) \
+	  $(addprefix $(SYNTH_BUILD)/,$(addsuffix /done,$(SYNTH_RUNS))) || status=1; \
+	syn/report.sh $(SYNTH_BUILD) $(SYNTH_RUNS) || status=1; \
+	exit $$status
+
+synth-report:
+	@syn/report.sh $(SYNTH_BUILD) $(SYNTH_RUNS)
+
+# $* is the run name, its last word the port count
+$(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl
+	@rm -rf $(SYNTH_BUILD)/$* && mkdir -p $(SYNTH_BUILD)/$*
+	@echo "synth: $* started"
+	@cd $(SYNTH_BUILD)/$* && /usr/bin/time -f '%e s %M KB %U %S' -o time.txt \
+	  $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    ATQ_RUN=$* ATQ_TOP=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*) \
+	    ATQ_PORTS=$(lastword $(subst _, ,$*)) NUM_CORES=$(SYNTH_CORES) \
+	    2_1_floorplan run RUN_SCRIPT=$(abspath syn/timing.tcl) \
+	    RUN_LOG_NAME_STEM=atq_timing > flow.log 2>&1 \
+	  || { echo "synth: $* failed, $(SYNTH_BUILD)/$*/flow.log"; tail -5 flow.log; exit 1; }
+	@echo "synth: $* done in $$(cat $(SYNTH_BUILD)/$*/time.txt)"
+	@touch $@

@@ -1,0 +1,55 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for every synthesis run
+# ============================================================================
+# ATQ_RUN names the run, ATQ_TOP its top module and ATQ_PORTS its port count.
+ATQ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM        = ihp-sg13g2
+export DESIGN_NAME     = $(ATQ_TOP)
+export DESIGN_NICKNAME = $(ATQ_RUN)
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+ATQ_FILE_LISTS := $(addprefix $(ATQ_ROOT)/,$(shell sed -n 's/^-f //p' $(ATQ_ROOT)/rtl/atq.f))
+
+export VERILOG_FILES        = $(addprefix $(ATQ_ROOT)/,$(shell cat $(ATQ_FILE_LISTS)))
+export VERILOG_INCLUDE_DIRS = $(ATQ_ROOT)/rtl/include
+export VERILOG_DEFINES      = -D ATQ_SRAM_MACROS
+export VERILOG_TOP_PARAMS   = N_PORTS $(ATQ_PORTS)
+export SDC_FILE             = $(ATQ_ROOT)/syn/atq.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# The SECDED position function is unrolled once per call, which exceeds the
+# default unroll limit of read_slang.
+export SYNTH_SLANG_ARGS   = --unroll-limit=1000000
+
+# ----------------------------------------------------------------------------
+# SRAM macros, every geometry that the RAM wrappers can choose
+# ----------------------------------------------------------------------------
+ATQ_SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+ATQ_MACROS   := $(foreach depth,256 512 1024,$(foreach width,16 32 64,RM_IHPSG13_1P_$(depth)x$(width)_c2_bm_bist)) \
+                $(foreach depth,256 512 1024,$(foreach width,16 32,RM_IHPSG13_2P_$(depth)x$(width)_c2_bm_bist))
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(ATQ_MACROS),$(ATQ_SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(ATQ_MACROS),$(ATQ_SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(ATQ_MACROS),$(ATQ_SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(ATQ_MACROS),$(ATQ_SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(ATQ_MACROS),$(ATQ_SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# ----------------------------------------------------------------------------
+# Corners, floorplan and timing
+# ----------------------------------------------------------------------------
+export CORNERS            = slow fast
+export CORE_UTILIZATION   = 40
+export HOLD_SLACK_MARGIN  = 0.2
+
+# The floorplan step removes the buffers of ABC instead of running
+# repair_timing. Unbuffered high-fanout nets leave repair_timing with moves
+# that cannot help, and it did not finish on atq_pmon in 15 minutes.
+export REMOVE_ABC_BUFFERS = 1

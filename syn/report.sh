@@ -1,0 +1,74 @@
+#!/bin/bash
+# ============================================================================
+# report.sh : one line of synthesis figures per run
+# ============================================================================
+# usage: syn/report.sh [-p] <build folder> <run>...
+# -p also lists the failing paths of the buffered estimate of each run.
+paths=0
+if [ "$1" = "-p" ]; then
+  paths=1
+  shift
+fi
+build=$1
+shift
+
+# Slack of the first endpoint after a "==== <section>" title
+slack() {
+  awk -v section="$2" '
+    $0 == "==== " section { found = 1; next }
+    found && /\((VIOLATED|MET)\)/ { print $(NF - 1); exit }
+  ' "$1"
+}
+
+# Start, end, logic depth (buffers left out) and slack of each failing path
+failing_paths() {
+  awk '
+    /^==== buffered/ { found = 1 }
+    !found { next }
+    /^Startpoint:/ { start = $2; depth = 0 }
+    /^Endpoint:/ { end = $2 }
+    /^ +[0-9]+ +[-0-9.]+ +[-0-9.]+ [v^] .*\((sg13g2|RM_IHPSG13)/ {
+      if ($0 !~ /sg13g2_buf_/) depth++
+    }
+    /slack \(VIOLATED\)/ { printf "  %-9s %5d  %s -> %s\n", $1, depth, start, end }
+  ' "$1"
+}
+
+printf "%-14s %8s %8s %7s %12s %9s %9s %7s %7s %7s\n" \
+  run cells flops macros area_um2 wns_fp_ns wns_est_ns wall_s cpu_s peak_gb
+status=0
+for run in "$@"; do
+  reports=$build/$run/reports/ihp-sg13g2/$run/base
+  stat=$reports/synth_stat.txt
+  timing=$reports/atq_timing.rpt
+  if [ ! -s "$stat" ] || [ ! -s "$timing" ]; then
+    echo "$run: report missing in $reports"
+    status=1
+    continue
+  fi
+
+  cells=$(awk '$NF == "cells" { print $1; exit }' "$stat")
+  flops=$(awk '$NF ~ /^sg13g2_s?df/ { sum += $1 } END { print sum + 0 }' "$stat")
+  macros=$(awk '$NF ~ /^RM_IHPSG13/ { sum += $1 } END { print sum + 0 }' "$stat")
+  area=$(awk -F': ' '/Chip area for module/ { printf "%.0f", $2; exit }' "$stat")
+  wns_fp=$(slack "$timing" floorplan)
+  wns_est=$(slack "$timing" buffered)
+  read -r seconds kilobytes cpu < <(awk '{ print $1, $3, ($5 == "" ? "n/a" : $5 + $6) }' \
+    "$build/$run/time.txt" 2>/dev/null)
+
+  number='^-?[0-9]+(\.[0-9]+)?$'
+  for value in "$cells" "$area" "$wns_fp" "$wns_est" "$seconds" "$kilobytes"; do
+    if ! [[ $value =~ $number ]]; then
+      echo "$run: unparsed report in $build/$run"
+      status=1
+      continue 2
+    fi
+  done
+
+  printf "%-14s %8d %8d %7d %12d %9.2f %9.2f %7.0f %7s %7.1f\n" "$run" "$cells" "$flops" \
+    "$macros" "$area" "$wns_fp" "$wns_est" "$seconds" "$cpu" "$(echo "$kilobytes / 1048576" | bc -l)"
+  if [ $paths = 1 ]; then
+    failing_paths "$timing"
+  fi
+done
+exit $status

@@ -1,0 +1,55 @@
+# ============================================================================
+# timing.tcl : slow-corner setup report after the floorplan step
+# ============================================================================
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+
+set report $::env(REPORTS_DIR)/atq_timing.rpt
+
+proc report_slow { report title } {
+  set file [open $report a]
+  puts $file "\n==== $title"
+  close $file
+  report_checks -path_delay max -scenes slow -group_path_count 1 \
+    -format end >> $report
+  report_checks -path_delay max -scenes slow -group_path_count 20 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack \
+    -fields {fanout} -format full -digits 3 >> $report
+}
+
+# ----------------------------------------------------------------------------
+# Netlist as the floorplan step leaves it
+# ----------------------------------------------------------------------------
+close [open $report w]
+report_slow $report "floorplan"
+
+# ----------------------------------------------------------------------------
+# Estimate with buffered nets and ideal wires
+# ----------------------------------------------------------------------------
+# Before placement every net keeps its synthesized fanout, so a slot phase
+# decode or the reset port driving thousands of pins hides the logic depth.
+# Every cell is put at the core centre, which makes wires ideal, and the
+# ports and nets are then buffered as the placement step would buffer them.
+# Nothing is written back to the database.
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set centre_x [expr {([$core xMin] + [$core xMax]) / 2}]
+set centre_y [expr {([$core yMin] + [$core yMax]) / 2}]
+foreach inst [$block getInsts] {
+  $inst setLocation $centre_x $centre_y
+  $inst setPlacementStatus PLACED
+}
+
+# The reset net is left out, because the port buffer that buffer_ports puts
+# on it is not repaired here. Placement builds its tree.
+set reset_net [get_nets -quiet rst]
+if {[llength $reset_net] > 0} {
+  set_false_path -through $reset_net
+}
+
+buffer_ports
+estimate_parasitics -placement
+repair_design
+estimate_parasitics -placement
+
+report_slow $report "buffered"
