@@ -129,7 +129,7 @@ module atq_ram_sp #(
   // --------------------------------------------------------------------------
   // Behavioural model
   // --------------------------------------------------------------------------
-  reg [WIDTH-1:0] memory    [0:DEPTH-1];
+  reg [WIDTH-1:0] memory [0:DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
 
   always @(posedge clk) begin
