@@ -22,11 +22,19 @@ module atq_csr_chk #(
     input wire                      inj_active,
     input wire [15:0]               inj_count,
     input wire                      cnt_lo,
-    input wire [63:0]               cnt_value
+    input wire [63:0]               cnt_value,
+    input wire [N_PORTS-1:0]        out_flush,
+    input wire [N_PORTS-1:0]        flush_req,
+    input wire [N_PORTS-1:0]        flush_done,
+    input wire [N_PORTS-1:0]        unid_stat,
+    input wire [N_PORTS-1:0]        unid_fail,
+    input wire                      wr_unid_stat
 );
 
-  localparam COUNTERS = N_PORTS * `ATQ_EV_W;
+  localparam COUNTERS = N_PORTS * `ATQ_CNT_PER_PORT;
   localparam INDEX_W  = $clog2(COUNTERS);
+  localparam J_W      = $clog2(`ATQ_CNT_PER_PORT);
+  localparam PORT_LSB = $clog2(`ATQ_CNT_STRIDE);
 
   wire access   = psel && penable;
   wire complete = access && pready;
@@ -69,7 +77,7 @@ module atq_csr_chk #(
   reg [63:0]        last_value [0:COUNTERS-1];
   reg [63:0]        step;
   reg               step_valid;
-  wire [INDEX_W-1:0] index = {paddr[8+:$clog2(N_PORTS)], paddr[7:3]};
+  wire [INDEX_W-1:0] index = {paddr[PORT_LSB+:$clog2(N_PORTS)], paddr[3+:J_W]};
   integer           i;
 
   always @(posedge clk) begin
@@ -85,6 +93,32 @@ module atq_csr_chk #(
 
   a_counter_monotonic: assert property (@(posedge clk) disable iff (rst)
     step_valid |-> !step[63]);
+
+  // --------------------------------------------------------------------------
+  // Egress flush bits and cells of no identity
+  // --------------------------------------------------------------------------
+  for (genvar e = 0; e < N_PORTS; e++) begin : g_egress
+    a_out_flush_clears_on_done: assert property (@(posedge clk) disable iff (rst)
+      $fell(out_flush[e]) |-> $past(flush_done[e]));
+
+    a_out_flush_set_on_request: assert property (@(posedge clk) disable iff (rst)
+      flush_req[e] |=> out_flush[e]);
+
+    a_done_only_while_flushing: assert property (@(posedge clk) disable iff (rst)
+      flush_done[e] |-> out_flush[e]);
+
+    a_unid_set_wins: assert property (@(posedge clk) disable iff (rst)
+      unid_fail[e] |=> unid_stat[e]);
+
+    a_unid_clears_on_write: assert property (@(posedge clk) disable iff (rst)
+      $fell(unid_stat[e]) |-> $past(wr_unid_stat && pwdata[e]));
+  end
+
+  a_unid_raises_status: assert property (@(posedge clk) disable iff (rst)
+    (|unid_fail) |=> irq_status[`ATQ_IRQ_UNID]);
+
+  a_flush_done_raises_status: assert property (@(posedge clk) disable iff (rst)
+    (|flush_done) |=> irq_status[`ATQ_IRQ_FLUSH_DONE]);
 
 endmodule
 
@@ -107,5 +141,11 @@ bind atq_csr atq_csr_chk #(
     .inj_active(inj_active_reg),
     .inj_count (inj_count_reg),
     .cnt_lo    (cnt_lo_reg),
-    .cnt_value (cnt_value)
+    .cnt_value (cnt_value),
+    .out_flush (out_flush_reg),
+    .flush_req (flush_req),
+    .flush_done(flush_done),
+    .unid_stat (unid_stat_reg),
+    .unid_fail (unid_fail),
+    .wr_unid_stat(wr_unid_stat)
 );

@@ -14,6 +14,9 @@ module atq_pmon_chk #(
     input logic [      N_PORTS-1:0] s_p0_valid,
     input logic [      N_PORTS-1:0] s_p1_valid,
     input logic [    2*N_PORTS-1:0] chk_valid,
+    input logic [    2*N_PORTS-1:0] chk_crc_ok,
+    input logic [    2*N_PORTS-1:0] chk_sb_unc,
+    input logic [      N_PORTS-1:0] unid_fail,
 
     input logic [  `ATQ_PLANES-1:0] cfg_plane_enable,
     input logic [  `ATQ_PLANES-1:0] planes_in_service,
@@ -46,6 +49,21 @@ module atq_pmon_chk #(
     a_every_cell_judged :
     assert property (@(posedge clk) disable iff (rst)
         outlet_valid[link] && slot_phase == LAST_PHASE |=> chk_valid[link]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Cells of no identity
+  // --------------------------------------------------------------------------
+  for (genvar port = 0; port < N_PORTS; port++) begin : g_unid
+    a_unid_from_verdicts :
+    assert property (@(posedge clk) disable iff (rst)
+        unid_fail[port] == ((chk_valid[port] && !chk_crc_ok[port] && chk_sb_unc[port]) ||
+                            (chk_valid[N_PORTS+port] && !chk_crc_ok[N_PORTS+port] &&
+                             chk_sb_unc[N_PORTS+port])));
+
+    a_unid_one_cycle :
+    assert property (@(posedge clk) disable iff (rst)
+        unid_fail[port] |-> slot_start ##1 !unid_fail[port]);
   end
 
   // --------------------------------------------------------------------------
@@ -85,6 +103,9 @@ bind atq_pmon atq_pmon_chk #(
     .s_p0_valid       (s_p0_valid),
     .s_p1_valid       (s_p1_valid),
     .chk_valid        (chk_valid),
+    .chk_crc_ok       (chk_crc_ok),
+    .chk_sb_unc       (chk_sb_unc),
+    .unid_fail        (unid_fail),
     .cfg_plane_enable (cfg_plane_enable),
     .planes_in_service(planes_in_service),
     .plane_quarantined(plane_quarantined),

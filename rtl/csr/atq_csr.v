@@ -33,7 +33,12 @@ module atq_csr #(
     input wire [      `ATQ_PLANES-1:0] irq_plane_drained,
     input wire [          N_PORTS-1:0] inj_done,
     input wire [          N_PORTS-1:0] in_flush_done,
-    input wire [          N_PORTS-1:0] quota_full,
+    input wire [      `ATQ_PLANES-1:0] plane_quarantined,
+    input wire [          N_PORTS-1:0] unid_fail,
+
+    // Egress flush
+    output wire [N_PORTS-1:0] flush_req,
+    input  wire [N_PORTS-1:0] flush_done,
 
     // Global configuration
     output wire                   cfg_sched_en,
@@ -53,7 +58,6 @@ module atq_csr #(
     output wire [    N_PORTS-1:0] cfg_in_disable,
     output wire [    N_PORTS-1:0] cfg_out_disable,
     output wire [    N_PORTS-1:0] cfg_in_flush,
-    output wire [    N_PORTS-1:0] cfg_out_flush,
     output wire [           15:0] cfg_pmon_window,
     output wire [            7:0] cfg_pmon_thresh,
 
@@ -71,8 +75,8 @@ module atq_csr #(
   // Constants
   // --------------------------------------------------------------------------
   localparam EVW = `ATQ_EV_W;
-  localparam COUNTERS = N_PORTS * EVW;
-  localparam CNT_IDX_W = $clog2(COUNTERS);
+  localparam CNT_IDX_W = $clog2(N_PORTS * `ATQ_CNT_PER_PORT);
+  localparam CNT_J_W = $clog2(`ATQ_CNT_PER_PORT);
   localparam SAT_W = 32;
 
   localparam integer PORTS = N_PORTS;
@@ -81,6 +85,10 @@ module atq_csr #(
   localparam [31:0] CONFIG = {16'd0, `ATQ_VERSION, 3'd0, PORTS_5};
   localparam [15:0] PORT_BASE = `ATQ_PORT_BASE;
   localparam [15:0] CNT_BASE = `ATQ_CNT_BASE;
+  localparam [15:0] CNT_STRIDE = `ATQ_CNT_STRIDE;
+  localparam integer CNT_PORT_LSB = $clog2(CNT_STRIDE);
+  localparam integer CNT_SPACE_LSB = CNT_PORT_LSB + `ATQ_PORT_W;
+  localparam [CNT_J_W-1:0] CNT_USED = EVW;
 
   // --------------------------------------------------------------------------
   // APB transfer tracking
@@ -110,10 +118,14 @@ module atq_csr #(
   wire [`ATQ_PORT_W-1:0] port_sel = s_apb_paddr[11:8];
   wire                   port_valid = ({1'b0, port_sel} < PORTS_5);
   wire                   port_space = (s_apb_paddr[15:12] == PORT_BASE[15:12]) && port_valid;
-  wire                   cnt_space = (s_apb_paddr[15:12] == CNT_BASE[15:12]) && port_valid;
+  wire [`ATQ_PORT_W-1:0] cnt_port_sel = s_apb_paddr[CNT_PORT_LSB+:`ATQ_PORT_W];
+  wire [    CNT_J_W-1:0] cnt_j = s_apb_paddr[3+:CNT_J_W];
+  wire                   cnt_block = (s_apb_paddr[15:CNT_SPACE_LSB] == CNT_BASE[15:CNT_SPACE_LSB]);
+  wire                   cnt_space = cnt_block && ({1'b0, cnt_port_sel} < PORTS_5);
+  wire                   cnt_used = cnt_j < CNT_USED;
   wire                   cnt_high = s_apb_paddr[2];
   wire [ PORT_IDX_W-1:0] port_index = port_sel[PORT_IDX_W-1:0];
-  wire [  CNT_IDX_W-1:0] cnt_index = {port_index, s_apb_paddr[7:3]};
+  wire [  CNT_IDX_W-1:0] cnt_index = {cnt_port_sel[PORT_IDX_W-1:0], cnt_j};
   wire                   strobe_ok = &s_apb_pstrb;
 
   // --------------------------------------------------------------------------
@@ -173,6 +185,8 @@ module atq_csr #(
   reg  [      SAT_W-1:0] sb_cor_next;
   reg  [      SAT_W-1:0] sb_unc_reg;
   reg  [      SAT_W-1:0] sb_unc_next;
+  reg  [    N_PORTS-1:0] unid_stat_reg;
+  reg  [    N_PORTS-1:0] unid_stat_next;
 
   // --------------------------------------------------------------------------
   // Per-port banks
@@ -222,7 +236,7 @@ module atq_csr #(
       .clk     (clk),
       .rst     (rst),
       .ev      (ev),
-      .rd_req  (capture && cnt_space && !cnt_high && !s_apb_pwrite && !rst),
+      .rd_req  (capture && cnt_space && cnt_used && !cnt_high && !s_apb_pwrite && !rst),
       .rd_index(cnt_index),
       .rd_value(cnt_value)
   );
@@ -247,6 +261,7 @@ module atq_csr #(
       value_bad = sel_wr_reject;
     end else if (cnt_space) begin
       rd_word  = cnt_hi_latch_reg;
+      mapped   = cnt_used;
       writable = 1'b0;
     end else begin
       case (word_addr)
@@ -283,6 +298,7 @@ module atq_csr #(
         `ATQ_REG_PLANE_STAT: begin
           rd_word[1:0] = planes_in_service;
           rd_word[5:4] = plane_empty;
+          rd_word[9:8] = plane_quarantined;
           writable = 1'b0;
         end
         `ATQ_REG_AGING: begin
@@ -337,6 +353,9 @@ module atq_csr #(
         `ATQ_REG_SB_UNC: begin
           rd_word = sb_unc_reg;
         end
+        `ATQ_REG_UNID_STAT: begin
+          rd_word[N_PORTS-1:0] = unid_stat_reg;
+        end
         default: begin
           mapped = 1'b0;
         end
@@ -356,7 +375,7 @@ module atq_csr #(
     end else if (capture) begin
       setup_seen_next = 1'b1;
       rd_data_next    = rd_word;
-      cnt_lo_next     = cnt_space && !cnt_high;
+      cnt_lo_next     = cnt_space && cnt_used && !cnt_high;
       error_next      = !mapped || (s_apb_pwrite && (!writable || !strobe_ok || value_bad));
     end
 
@@ -394,6 +413,7 @@ module atq_csr #(
   wire                     wr_pmon_thresh = global_write && (word_addr == `ATQ_REG_PMON_THRESH);
   wire                     wr_sb_cor = global_write && (word_addr == `ATQ_REG_SB_COR);
   wire                     wr_sb_unc = global_write && (word_addr == `ATQ_REG_SB_UNC);
+  wire                     wr_unid_stat = global_write && (word_addr == `ATQ_REG_UNID_STAT);
 
   // --------------------------------------------------------------------------
   // Event reduction
@@ -410,7 +430,8 @@ module atq_csr #(
     irq_set[`ATQ_IRQ_PLANE1_ERR] = irq_plane_err[1];
     irq_set[`ATQ_IRQ_PLANE0_DRN] = irq_plane_drained[0];
     irq_set[`ATQ_IRQ_PLANE1_DRN] = irq_plane_drained[1];
-    irq_set[`ATQ_IRQ_FLUSH_DONE] = |(in_flush_reg & in_flush_done) | |(out_flush_reg & quota_full);
+    irq_set[`ATQ_IRQ_FLUSH_DONE] = |(in_flush_reg & in_flush_done) | |(out_flush_reg & flush_done);
+    irq_set[`ATQ_IRQ_UNID] = |unid_fail;
     inj_decrement = 5'd0;
     for (k = 0; k < N_PORTS; k = k + 1) begin
       if (ev[k*EVW+`ATQ_EV_ING_ECC_UNC]) irq_set[`ATQ_IRQ_ING_ECC] = 1'b1;
@@ -470,8 +491,12 @@ module atq_csr #(
     // Flush bits, a new request wins over a completion
     in_flush_next  = (in_flush_reg & ~in_flush_done) |
                      (wr_in_flush ? s_apb_pwdata[N_PORTS-1:0] : {N_PORTS{1'b0}});
-    out_flush_next = (out_flush_reg & ~quota_full) |
-                     (wr_out_flush ? s_apb_pwdata[N_PORTS-1:0] : {N_PORTS{1'b0}});
+    out_flush_next = (out_flush_reg & ~flush_done) | flush_req;
+
+    // Cells of no identity, a hardware set wins over a clear
+    unid_stat_next = (unid_stat_reg &
+                      ~(wr_unid_stat ? s_apb_pwdata[N_PORTS-1:0] : {N_PORTS{1'b0}})) |
+                     unid_fail;
 
     // Interrupts, a hardware set wins over a clear
     irq_status_next = (irq_status_reg &
@@ -521,6 +546,7 @@ module atq_csr #(
       pmon_thresh_reg  <= `ATQ_RST_PMON_THRESH;
       sb_cor_reg       <= {SAT_W{1'b0}};
       sb_unc_reg       <= {SAT_W{1'b0}};
+      unid_stat_reg    <= {N_PORTS{1'b0}};
     end else begin
       setup_seen_reg   <= setup_seen_next;
       rd_data_reg      <= rd_data_next;
@@ -554,6 +580,7 @@ module atq_csr #(
       pmon_thresh_reg  <= pmon_thresh_next;
       sb_cor_reg       <= sb_cor_next;
       sb_unc_reg       <= sb_unc_next;
+      unid_stat_reg    <= unid_stat_next;
     end
   end
 
@@ -578,7 +605,7 @@ module atq_csr #(
   assign cfg_in_disable   = in_disable_reg;
   assign cfg_out_disable  = out_disable_reg;
   assign cfg_in_flush     = in_flush_reg;
-  assign cfg_out_flush    = out_flush_reg;
+  assign flush_req        = wr_out_flush ? s_apb_pwdata[N_PORTS-1:0] : {N_PORTS{1'b0}};
   assign cfg_pmon_window  = pmon_window_reg;
   assign cfg_pmon_thresh  = pmon_thresh_reg;
 

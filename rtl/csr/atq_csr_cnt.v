@@ -6,7 +6,7 @@
 module atq_csr_cnt #(
     parameter N_PORTS  = 16,
     parameter COUNTERS = N_PORTS * `ATQ_EV_W,
-    parameter INDEX_W  = $clog2(COUNTERS)
+    parameter INDEX_W  = $clog2(N_PORTS * `ATQ_CNT_PER_PORT)
 ) (
     input  wire                         clk,
     input  wire                         rst,
@@ -21,11 +21,23 @@ module atq_csr_cnt #(
   // order, skipped only in a cycle that starts an APB counter read. Such a
   // read starts at most every other cycle, so a counter is flushed at least
   // once every 2 * COUNTERS cycles and its pre-counter never holds more than
-  // 2 * COUNTERS events. An APB read returns the RAM word plus the flush in
-  // flight plus the live pre-counter.
+  // 2 * COUNTERS events (1,280 with 16 ports, within 11 bits). An APB read
+  // returns the RAM word plus the flush in flight plus the live pre-counter.
+  //
+  // Counter j of port k is RAM word k * 64 + j. The scan visits only the
+  // words below ATQ_EV_W of each port, because a walk over all 64 would
+  // double the flush period past what 11 bits hold.
+  localparam integer EVW = `ATQ_EV_W;
+  localparam integer J_W = $clog2(`ATQ_CNT_PER_PORT);
+  localparam integer PORT_W = INDEX_W - J_W;
   localparam integer PRE_W = $clog2(2 * COUNTERS + 1);
-  localparam integer LAST = COUNTERS - 1;
-  localparam [INDEX_W-1:0] LAST_INDEX = LAST[INDEX_W-1:0];
+  localparam integer FLAT_W = $clog2(COUNTERS);
+  localparam integer LAST_PORT = N_PORTS - 1;
+  localparam integer LAST_J = EVW - 1;
+  localparam [PORT_W-1:0] LAST_PORT_INDEX = LAST_PORT[PORT_W-1:0];
+  localparam [J_W-1:0] LAST_J_INDEX = LAST_J[J_W-1:0];
+  localparam [INDEX_W-1:0] LAST_INDEX = {LAST_PORT_INDEX, LAST_J_INDEX};
+  localparam [FLAT_W-1:0] EVW_FLAT = EVW[FLAT_W-1:0];
 
   // --------------------------------------------------------------------------
   // State
@@ -34,6 +46,8 @@ module atq_csr_cnt #(
   reg     [COUNTERS*PRE_W-1:0] pre_next;
   reg     [       INDEX_W-1:0] scan_reg;
   reg     [       INDEX_W-1:0] scan_next;
+  reg     [        FLAT_W-1:0] scan_flat_reg;
+  reg     [        FLAT_W-1:0] scan_flat_next;
   reg                          flush_valid_reg;
   reg                          flush_valid_next;
   reg     [       INDEX_W-1:0] flush_index_reg;
@@ -59,7 +73,7 @@ module atq_csr_cnt #(
 
   always @* begin
     for (c = 0; c < COUNTERS; c = c + 1) begin
-      if (take && (scan_reg == c[INDEX_W-1:0])) begin
+      if (take && (scan_flat_reg == c[FLAT_W-1:0])) begin
         pre_next[c*PRE_W+:PRE_W] = {{(PRE_W - 1) {1'b0}}, ev[c]};
       end else begin
         pre_next[c*PRE_W+:PRE_W] = pre_reg[c*PRE_W+:PRE_W] + {{(PRE_W - 1) {1'b0}}, ev[c]};
@@ -76,16 +90,28 @@ module atq_csr_cnt #(
 
   always @* begin
     scan_next          = scan_reg;
+    scan_flat_next     = scan_flat_reg;
     flush_valid_next   = take;
     flush_index_next   = scan_reg;
-    flush_count_next   = pre_reg[scan_reg*PRE_W+:PRE_W];
+    flush_count_next   = pre_reg[scan_flat_reg*PRE_W+:PRE_W];
     init_done_next     = init_done_reg;
     rd_index_next      = rd_index_reg;
     rd_word_valid_next = rd_word_valid_reg;
     rd_bypass_next     = rd_bypass_reg;
 
+    // Scan order is ascending in RAM words, so the first-pass limit below
+    // holds in RAM word numbers
     if (take) begin
-      scan_next = scan_reg + 1'b1;
+      if (scan_reg == LAST_INDEX) begin
+        scan_next      = {INDEX_W{1'b0}};
+        scan_flat_next = {FLAT_W{1'b0}};
+      end else if (scan_reg[J_W-1:0] == LAST_J_INDEX) begin
+        scan_next      = {scan_reg[INDEX_W-1:J_W] + 1'b1, {J_W{1'b0}}};
+        scan_flat_next = scan_flat_reg + 1'b1;
+      end else begin
+        scan_next      = scan_reg + 1'b1;
+        scan_flat_next = scan_flat_reg + 1'b1;
+      end
     end
 
     if (flush_valid_reg && (flush_index_reg == LAST_INDEX)) begin
@@ -104,6 +130,7 @@ module atq_csr_cnt #(
     if (rst) begin
       pre_reg           <= {(COUNTERS * PRE_W) {1'b0}};
       scan_reg          <= {INDEX_W{1'b0}};
+      scan_flat_reg     <= {FLAT_W{1'b0}};
       flush_valid_reg   <= 1'b0;
       flush_index_reg   <= {INDEX_W{1'b0}};
       flush_count_reg   <= {PRE_W{1'b0}};
@@ -114,6 +141,7 @@ module atq_csr_cnt #(
     end else begin
       pre_reg           <= pre_next;
       scan_reg          <= scan_next;
+      scan_flat_reg     <= scan_flat_next;
       flush_valid_reg   <= flush_valid_next;
       flush_index_reg   <= flush_index_next;
       flush_count_reg   <= flush_count_next;
@@ -131,7 +159,7 @@ module atq_csr_cnt #(
   wire [63:0] flush_wdata = flush_base + {{(64 - PRE_W) {1'b0}}, flush_count_reg};
 
   atq_ram_2p #(
-      .DEPTH(COUNTERS),
+      .DEPTH(N_PORTS * `ATQ_CNT_PER_PORT),
       .WIDTH(64)
   ) u_ram (
       .clk  (clk),
@@ -147,7 +175,10 @@ module atq_csr_cnt #(
   // Read value
   // --------------------------------------------------------------------------
   wire [63:0] rd_base = rd_word_valid_reg ? ram_rdata : 64'd0;
-  wire [PRE_W-1:0] rd_live = pre_reg[rd_index_reg*PRE_W+:PRE_W];
+  wire [ PORT_W-1:0] rd_port = rd_index_reg[INDEX_W-1:J_W];
+  wire [FLAT_W-1:0] rd_flat = {{(FLAT_W - PORT_W) {1'b0}}, rd_port} * EVW_FLAT +
+                              {{(FLAT_W - J_W) {1'b0}}, rd_index_reg[J_W-1:0]};
+  wire [ PRE_W-1:0] rd_live = pre_reg[rd_flat*PRE_W+:PRE_W];
 
   assign rd_value = rd_base + {{(64 - PRE_W) {1'b0}}, rd_bypass_reg} +
                     {{(64 - PRE_W) {1'b0}}, rd_live};

@@ -35,6 +35,7 @@ module atq_pmon #(
     output wire [             `ATQ_PLANES-1:0] plane_quarantined,
     output wire [             `ATQ_PLANES-1:0] irq_plane_err,
     output wire [             `ATQ_PLANES-1:0] irq_plane_drained,
+    output wire [                 N_PORTS-1:0] unid_fail,
 
     output wire [       N_PORTS*`ATQ_EV_W-1:0] ev
 );
@@ -82,6 +83,7 @@ module atq_pmon #(
   endgenerate
 
   wire [LINKS-1:0] link_fail = chk_valid & ~(chk_crc_ok & chk_sb_ok);
+  wire [LINKS-1:0] link_unid = chk_valid & ~chk_crc_ok & chk_sb_unc;
 
   // Slot count comes with the slot bus and is not needed here
   wire unused_slot_count = &{1'b0, slot_count};
@@ -220,8 +222,12 @@ module atq_pmon #(
 
   generate
     for (port = 0; port < N_PORTS; port = port + 1) begin : g_event
-      assign ev[port*`ATQ_EV_W+:`ATQ_EV_W] =
-          {1'b0, link_fail[N_PORTS+port], link_fail[port], {(`ATQ_EV_W - 3) {1'b0}}};
+      wire [`ATQ_EV_W-1:0] port_ev;
+
+      assign port_ev = ({{(`ATQ_EV_W - 1) {1'b0}}, link_fail[port]} << `ATQ_EV_OUT_ERR_P0) |
+                       ({{(`ATQ_EV_W - 1) {1'b0}}, link_fail[N_PORTS+port]} << `ATQ_EV_OUT_ERR_P1);
+      assign ev[port*`ATQ_EV_W+:`ATQ_EV_W] = port_ev;
+      assign unid_fail[port] = link_unid[port] | link_unid[N_PORTS+port];
     end
   endgenerate
 

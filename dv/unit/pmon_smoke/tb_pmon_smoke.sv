@@ -6,6 +6,7 @@
 module tb_pmon_smoke;
 
   localparam N_PORTS  = 16;
+  localparam EVW      = `ATQ_EV_W;
   localparam LINKS    = 2 * N_PORTS;
   localparam WATCHDOG = 20000;
 
@@ -48,7 +49,8 @@ module tb_pmon_smoke;
   logic [1:0]           plane_quarantined;
   logic [1:0]           irq_plane_err;
   logic [1:0]           irq_plane_drained;
-  logic [N_PORTS*32-1:0] ev;
+  logic [N_PORTS-1:0]   unid_fail;
+  logic [N_PORTS*EVW-1:0] ev;
 
   atq_pmon #(
       .N_PORTS(N_PORTS)
@@ -78,6 +80,7 @@ module tb_pmon_smoke;
       .plane_quarantined(plane_quarantined),
       .irq_plane_err    (irq_plane_err),
       .irq_plane_drained(irq_plane_drained),
+      .unid_fail        (unid_fail),
       .ev               (ev)
   );
 
@@ -111,7 +114,8 @@ module tb_pmon_smoke;
   // Cell generator
   // --------------------------------------------------------------------------
   // Fault kinds: 0 none, 1 payload bit, 2 one sideband bit, 3 two sideband
-  // bits, 4 sideband field that disagrees with the header.
+  // bits, 4 sideband field that disagrees with the header, 5 payload bit and
+  // two sideband bits (a cell of no identity).
   typedef struct {
     logic        valid;
     int          fault;
@@ -130,6 +134,7 @@ module tb_pmon_smoke;
   int           failures_seen[2];
   int           irq_err_count[2];
   int           irq_drained_count[2];
+  int           unid_seen;
 
   task automatic fail(input string message);
     errors++;
@@ -165,15 +170,15 @@ module tb_pmon_smoke;
       sb_data[flip] = ~sb_data[flip];
     end
     code = secded16(sb_data);
-    if (fault == 1) begin
+    if (fault == 1 || fault == 5) begin
       flip = 128 + int'($urandom % 512);
       bits[flip] = ~bits[flip];
     end
-    if (fault == 2 || fault == 3) begin
+    if (fault == 2 || fault == 3 || fault == 5) begin
       flip = int'($urandom % 22);
       code[flip] = ~code[flip];
     end
-    if (fault == 3) begin
+    if (fault == 3 || fault == 5) begin
       flip = (flip + 1 + int'($urandom % 21)) % 22;
       code[flip] = ~code[flip];
     end
@@ -199,7 +204,7 @@ module tb_pmon_smoke;
           automatic int fault = 0;
           pending[link].valid = 1'b0;
           if (int'($urandom % 100) < load_percent) begin
-            if (int'($urandom % 100) < fault_percent[plane]) fault = 1 + int'($urandom % 4);
+            if (int'($urandom % 100) < fault_percent[plane]) fault = 1 + int'($urandom % 5);
             else if ($urandom % 8 == 0) fault = 2;
             build_cell(link, fault);
           end
@@ -223,6 +228,7 @@ module tb_pmon_smoke;
       failures_seen     = '{0, 0};
       irq_err_count     = '{0, 0};
       irq_drained_count = '{0, 0};
+      unid_seen         = 0;
     end else begin
       for (int plane = 0; plane < 2; plane++) begin
         if (irq_plane_err[plane]) irq_err_count[plane]++;
@@ -230,11 +236,12 @@ module tb_pmon_smoke;
       end
       for (int link = 0; link < LINKS; link++) begin
         automatic int  plane = link / N_PORTS;
-        automatic bit  want_crc = judged[link].fault != 1;
-        automatic bit  want_unc = judged[link].fault == 3;
-        automatic bit  want_sb = judged[link].fault != 3 && judged[link].fault != 4;
+        automatic int  fault = judged[link].fault;
+        automatic bit  want_crc = fault != 1 && fault != 5;
+        automatic bit  want_unc = fault == 3 || fault == 5;
+        automatic bit  want_sb = fault != 3 && fault != 4 && fault != 5;
         automatic bit  want_fail = !(want_crc && want_sb);
-        automatic bit  event_bit = ev[(link % N_PORTS)*32 + 29 + plane];
+        automatic bit  event_bit = ev[(link % N_PORTS)*EVW + `ATQ_EV_OUT_ERR_P0 + plane];
         if (slot_start && judged[link].valid) begin
           if (!chk_valid[link]) fail($sformatf("link %0d no verdict", link));
           if (chk_crc_ok[link] != want_crc) fail($sformatf("link %0d crc_ok %0d", link, chk_crc_ok[link]));
@@ -249,7 +256,16 @@ module tb_pmon_smoke;
         end
       end
       for (int port = 0; port < N_PORTS; port++) begin
-        if ((ev[port*32+:32] & ~32'h6000_0000) != '0) fail("event bit outside 29 and 30");
+        automatic bit want_unid = 1'b0;
+        for (int plane = 0; plane < 2; plane++) begin
+          automatic int link = plane * N_PORTS + port;
+          if (slot_start && judged[link].valid && judged[link].fault == 5) want_unid = 1'b1;
+        end
+        if (unid_fail[port] != want_unid)
+          fail($sformatf("egress %0d unid_fail %0d expected %0d", port, unid_fail[port], want_unid));
+        if (want_unid) unid_seen++;
+        if ((ev[port*EVW+:EVW] & ~(EVW'(3) << `ATQ_EV_OUT_ERR_P0)) != '0)
+          fail("event bit outside 29 and 30");
       end
     end
   end
@@ -338,9 +354,11 @@ module tb_pmon_smoke;
     expect_service(2'b11, 2'b00, "below threshold");
     if (irq_err_count[0] != 2 || irq_err_count[1] != 2) fail("interrupt below threshold");
     if (failures_seen[0] == 0 || failures_seen[1] == 0) fail("no failures seen");
+    if (unid_seen == 0) fail("no cell of unknown identity seen");
 
     // Reset in mid-traffic with plane 1 quarantined
-    $display("failures plane 0 %0d plane 1 %0d", failures_seen[0], failures_seen[1]);
+    $display("failures plane 0 %0d plane 1 %0d, unid %0d", failures_seen[0], failures_seen[1],
+             unid_seen);
     wait_slots(25);
     cfg_pmon_thresh <= 8'd3;
     fault_percent = '{0, 100};
