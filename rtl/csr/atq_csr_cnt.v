@@ -175,10 +175,10 @@ module atq_csr_cnt #(
   // Read value
   // --------------------------------------------------------------------------
   wire [63:0] rd_base = rd_word_valid_reg ? ram_rdata : 64'd0;
-  wire [ PORT_W-1:0] rd_port = rd_index_reg[INDEX_W-1:J_W];
+  wire [PORT_W-1:0] rd_port = rd_index_reg[INDEX_W-1:J_W];
   wire [FLAT_W-1:0] rd_flat = {{(FLAT_W - PORT_W) {1'b0}}, rd_port} * EVW_FLAT +
                               {{(FLAT_W - J_W) {1'b0}}, rd_index_reg[J_W-1:0]};
-  wire [ PRE_W-1:0] rd_live = pre_reg[rd_flat*PRE_W+:PRE_W];
+  wire [PRE_W-1:0] rd_live = pre_reg[rd_flat*PRE_W+:PRE_W];
 
   assign rd_value = rd_base + {{(64 - PRE_W) {1'b0}}, rd_bypass_reg} +
                     {{(64 - PRE_W) {1'b0}}, rd_live};

@@ -6,18 +6,18 @@
 module atq_pmon #(
     parameter N_PORTS = 16
 ) (
-    input  wire                                clk,
-    input  wire                                rst,
-    input  wire [            `ATQ_PHASE_W-1:0] slot_phase,
-    input  wire                                slot_start,
-    input  wire [             `ATQ_SLOT_W-1:0] slot_count,
+    input wire                    clk,
+    input wire                    rst,
+    input wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input wire                    slot_start,
+    input wire [ `ATQ_SLOT_W-1:0] slot_count,
 
-    input  wire [                 N_PORTS-1:0] s_p0_valid,
-    input  wire [     N_PORTS*`ATQ_BEAT_W-1:0] s_p0_data,
-    input  wire [  N_PORTS*`ATQ_SB_CODE_W-1:0] s_p0_sb,
-    input  wire [                 N_PORTS-1:0] s_p1_valid,
-    input  wire [     N_PORTS*`ATQ_BEAT_W-1:0] s_p1_data,
-    input  wire [  N_PORTS*`ATQ_SB_CODE_W-1:0] s_p1_sb,
+    input wire [               N_PORTS-1:0] s_p0_valid,
+    input wire [   N_PORTS*`ATQ_BEAT_W-1:0] s_p0_data,
+    input wire [N_PORTS*`ATQ_SB_CODE_W-1:0] s_p0_sb,
+    input wire [               N_PORTS-1:0] s_p1_valid,
+    input wire [   N_PORTS*`ATQ_BEAT_W-1:0] s_p1_data,
+    input wire [N_PORTS*`ATQ_SB_CODE_W-1:0] s_p1_sb,
 
     output wire [               2*N_PORTS-1:0] chk_valid,
     output wire [               2*N_PORTS-1:0] chk_crc_ok,
@@ -25,44 +25,44 @@ module atq_pmon #(
     output wire [2*N_PORTS*`ATQ_SB_DATA_W-1:0] chk_sb_id,
     output wire [               2*N_PORTS-1:0] chk_sb_unc,
 
-    input  wire [             `ATQ_PLANES-1:0] plane_empty,
-    input  wire [             `ATQ_PLANES-1:0] cfg_plane_enable,
-    input  wire                                plane_ctrl_write,
-    input  wire [                        15:0] cfg_pmon_window,
-    input  wire [                         7:0] cfg_pmon_thresh,
+    input wire [`ATQ_PLANES-1:0] plane_empty,
+    input wire [`ATQ_PLANES-1:0] cfg_plane_enable,
+    input wire                   plane_ctrl_write,
+    input wire [           15:0] cfg_pmon_window,
+    input wire [            7:0] cfg_pmon_thresh,
 
-    output wire [             `ATQ_PLANES-1:0] planes_in_service,
-    output wire [             `ATQ_PLANES-1:0] plane_quarantined,
-    output wire [             `ATQ_PLANES-1:0] irq_plane_err,
-    output wire [             `ATQ_PLANES-1:0] irq_plane_drained,
-    output wire [                 N_PORTS-1:0] unid_fail,
+    output wire [`ATQ_PLANES-1:0] planes_in_service,
+    output wire [`ATQ_PLANES-1:0] plane_quarantined,
+    output wire [`ATQ_PLANES-1:0] irq_plane_err,
+    output wire [`ATQ_PLANES-1:0] irq_plane_drained,
+    output wire [    N_PORTS-1:0] unid_fail,
 
-    output wire [       N_PORTS*`ATQ_EV_W-1:0] ev
+    output wire [N_PORTS*`ATQ_EV_W-1:0] ev
 );
 
   // --------------------------------------------------------------------------
   // Parameters
   // --------------------------------------------------------------------------
-  localparam PLANES   = `ATQ_PLANES;
-  localparam LINKS    = PLANES * N_PORTS;
-  localparam FAIL_W   = $clog2(N_PORTS + 1);
-  localparam ERR_W    = 8;
+  localparam PLANES = `ATQ_PLANES;
+  localparam LINKS = PLANES * N_PORTS;
+  localparam FAIL_W = $clog2(N_PORTS + 1);
+  localparam ERR_W = 8;
   localparam WINDOW_W = 16;
 
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
-  localparam [     ERR_W-1:0] ERR_MAX    = {ERR_W{1'b1}};
+  localparam [ERR_W-1:0] ERR_MAX = {ERR_W{1'b1}};
 
   genvar link;
   genvar port;
-  integer plane_index;
-  integer port_index;
+  integer                            plane_index;
+  integer                            port_index;
 
   // --------------------------------------------------------------------------
   // Outlet checkers
   // --------------------------------------------------------------------------
-  wire [      LINKS-1:0] link_valid = {s_p1_valid, s_p0_valid};
-  wire [LINKS*`ATQ_BEAT_W-1:0] link_data = {s_p1_data, s_p0_data};
-  wire [LINKS*`ATQ_SB_CODE_W-1:0] link_sb = {s_p1_sb, s_p0_sb};
+  wire    [               LINKS-1:0] link_valid = {s_p1_valid, s_p0_valid};
+  wire    [   LINKS*`ATQ_BEAT_W-1:0] link_data = {s_p1_data, s_p0_data};
+  wire    [LINKS*`ATQ_SB_CODE_W-1:0] link_sb = {s_p1_sb, s_p0_sb};
 
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_link
@@ -82,33 +82,33 @@ module atq_pmon #(
     end
   endgenerate
 
-  wire [LINKS-1:0] link_fail = chk_valid & ~(chk_crc_ok & chk_sb_ok);
-  wire [LINKS-1:0] link_unid = chk_valid & ~chk_crc_ok & chk_sb_unc;
+  wire [        LINKS-1:0] link_fail = chk_valid & ~(chk_crc_ok & chk_sb_ok);
+  wire [        LINKS-1:0] link_unid = chk_valid & ~chk_crc_ok & chk_sb_unc;
 
   // Slot count comes with the slot bus and is not needed here
-  wire unused_slot_count = &{1'b0, slot_count};
+  wire                     unused_slot_count = &{1'b0, slot_count};
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  reg  [   PLANES*FAIL_W-1:0] fail_count_reg;
-  reg  [   PLANES*FAIL_W-1:0] fail_count_next;
-  reg  [    PLANES*ERR_W-1:0] error_count_reg;
-  reg  [    PLANES*ERR_W-1:0] error_count_next;
-  reg  [          PLANES-1:0] reached_reg;
-  reg  [          PLANES-1:0] reached_next;
-  reg  [        WINDOW_W-1:0] window_slot_reg;
-  reg  [        WINDOW_W-1:0] window_slot_next;
-  reg  [          PLANES-1:0] quarantined_reg;
-  reg  [          PLANES-1:0] quarantined_next;
-  reg  [          PLANES-1:0] in_service_reg;
-  reg  [          PLANES-1:0] in_service_next;
-  reg                         readmit_pending_reg;
-  reg  [          PLANES-1:0] irq_err_reg;
-  reg  [          PLANES-1:0] drained_reg;
-  reg  [          PLANES-1:0] drained_next;
-  reg  [          PLANES-1:0] irq_drained_reg;
-  reg  [          PLANES-1:0] irq_drained_next;
+  reg  [PLANES*FAIL_W-1:0] fail_count_reg;
+  reg  [PLANES*FAIL_W-1:0] fail_count_next;
+  reg  [ PLANES*ERR_W-1:0] error_count_reg;
+  reg  [ PLANES*ERR_W-1:0] error_count_next;
+  reg  [       PLANES-1:0] reached_reg;
+  reg  [       PLANES-1:0] reached_next;
+  reg  [     WINDOW_W-1:0] window_slot_reg;
+  reg  [     WINDOW_W-1:0] window_slot_next;
+  reg  [       PLANES-1:0] quarantined_reg;
+  reg  [       PLANES-1:0] quarantined_next;
+  reg  [       PLANES-1:0] in_service_reg;
+  reg  [       PLANES-1:0] in_service_next;
+  reg                      readmit_pending_reg;
+  reg  [       PLANES-1:0] irq_err_reg;
+  reg  [       PLANES-1:0] drained_reg;
+  reg  [       PLANES-1:0] drained_next;
+  reg  [       PLANES-1:0] irq_drained_reg;
+  reg  [       PLANES-1:0] irq_drained_next;
 
   // --------------------------------------------------------------------------
   // Failures per plane
@@ -127,9 +127,9 @@ module atq_pmon #(
   // Error windows
   // --------------------------------------------------------------------------
   // A window of zero slots behaves as one slot.
-  wire                  window_end  = ({1'b0, window_slot_reg} + 1'b1) >= {1'b0, cfg_pmon_window};
+  wire                  window_end = ({1'b0, window_slot_reg} + 1'b1) >= {1'b0, cfg_pmon_window};
   wire                  window_roll = slot_start && window_end;
-  wire [    PLANES-1:0] readmit     = readmit_pending_reg ? cfg_plane_enable : {PLANES{1'b0}};
+  wire [    PLANES-1:0] readmit = readmit_pending_reg ? cfg_plane_enable : {PLANES{1'b0}};
   reg  [    PLANES-1:0] crossing;
   reg  [ERR_W+FAIL_W:0] error_sum;
 
@@ -145,8 +145,9 @@ module atq_pmon #(
       error_sum = {{(FAIL_W + 1) {1'b0}}, error_count_reg[plane_index*ERR_W+:ERR_W]}
           + {{(ERR_W + 1) {1'b0}}, fail_count_reg[plane_index*FAIL_W+:FAIL_W]};
       if (window_roll || readmit[plane_index]) begin
-        error_count_next[plane_index*ERR_W+:ERR_W] =
-            {{(ERR_W - FAIL_W) {1'b0}}, fail_count_reg[plane_index*FAIL_W+:FAIL_W]};
+        error_count_next[plane_index*ERR_W+:ERR_W] = {
+          {(ERR_W - FAIL_W) {1'b0}}, fail_count_reg[plane_index*FAIL_W+:FAIL_W]
+        };
         reached_next[plane_index] = 1'b0;
       end else begin
         error_count_next[plane_index*ERR_W+:ERR_W] =
@@ -170,7 +171,7 @@ module atq_pmon #(
     service_after_0  = cfg_plane_enable & ~quarantined_next;
     if (crossing[0] && service_after_0[1]) quarantined_next[0] = 1'b1;
 
-    service_after_0  = cfg_plane_enable & ~quarantined_next;
+    service_after_0 = cfg_plane_enable & ~quarantined_next;
     if (crossing[1] && service_after_0[0]) quarantined_next[1] = 1'b1;
 
     // A write that re-admits one plane and disables the other leaves the mask

@@ -4,13 +4,13 @@
 `include "atq_defs.vh"
 
 module atq_pmon_link (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire [  `ATQ_PHASE_W-1:0] slot_phase,
+    input wire                    clk,
+    input wire                    rst,
+    input wire [`ATQ_PHASE_W-1:0] slot_phase,
 
-    input  wire                      s_valid,
-    input  wire [   `ATQ_BEAT_W-1:0] s_data,
-    input  wire [`ATQ_SB_CODE_W-1:0] s_sb,
+    input wire                      s_valid,
+    input wire [   `ATQ_BEAT_W-1:0] s_data,
+    input wire [`ATQ_SB_CODE_W-1:0] s_sb,
 
     output wire                      chk_valid,
     output wire                      chk_crc_ok,
@@ -20,35 +20,35 @@ module atq_pmon_link (
 );
 
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
-  localparam [  `ATQ_CRC_W-1:0] CRC_INIT   = 32'hFFFFFFFF;
+  localparam [`ATQ_CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  reg                      active_reg;
-  reg                      active_next;
-  reg [    `ATQ_CRC_W-1:0] crc_reg;
-  reg [    `ATQ_CRC_W-1:0] crc_next;
-  reg [    `ATQ_CRC_W-1:0] header_crc_reg;
-  reg [    `ATQ_CRC_W-1:0] header_crc_next;
-  reg                      sb_ok_reg;
-  reg                      sb_ok_next;
-  reg                      sb_unc_reg;
-  reg                      sb_unc_next;
+  reg active_reg;
+  reg active_next;
+  reg [`ATQ_CRC_W-1:0] crc_reg;
+  reg [`ATQ_CRC_W-1:0] crc_next;
+  reg [`ATQ_CRC_W-1:0] header_crc_reg;
+  reg [`ATQ_CRC_W-1:0] header_crc_next;
+  reg sb_ok_reg;
+  reg sb_ok_next;
+  reg sb_unc_reg;
+  reg sb_unc_next;
   reg [`ATQ_SB_DATA_W-1:0] sb_id_reg;
   reg [`ATQ_SB_DATA_W-1:0] sb_id_next;
-  reg                      done_reg;
-  reg                      done_next;
-  reg                      crc_ok_reg;
-  reg                      crc_ok_next;
+  reg done_reg;
+  reg done_next;
+  reg crc_ok_reg;
+  reg crc_ok_next;
 
   // --------------------------------------------------------------------------
   // CRC over the beat
   // --------------------------------------------------------------------------
-  wire                   header_beat = s_valid && (slot_phase == {`ATQ_PHASE_W{1'b0}});
+  wire header_beat = s_valid && (slot_phase == {`ATQ_PHASE_W{1'b0}});
   wire [`ATQ_BEAT_W-1:0] crc_data = header_beat ? {{`ATQ_CRC_W{1'b0}}, s_data[`ATQ_BEAT_W-`ATQ_CRC_W-1:0]} : s_data;
-  wire [ `ATQ_CRC_W-1:0] crc_start = header_beat ? CRC_INIT : crc_reg;
-  wire [ `ATQ_CRC_W-1:0] crc_step;
+  wire [`ATQ_CRC_W-1:0] crc_start = header_beat ? CRC_INIT : crc_reg;
+  wire [`ATQ_CRC_W-1:0] crc_step;
 
   atq_crc32_step u_crc (
       .crc_in (crc_start),
