@@ -16,8 +16,3 @@ lint_off -rule PINCONNECTEMPTY
 // Every unit takes N_PORTS and its own index so that instance lists stay
 // uniform across units, whether or not a unit uses them
 lint_off -rule UNUSEDPARAM
-
-// The lag distance and the quarantine flags are consumed by the twin tracker,
-// which is not part of this build
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/atq_top.v" -match "*'cfg_lag'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/atq_top.v" -match "*'plane_quarantined'*"

@@ -34,6 +34,7 @@
 #define ATQ_REG_PMON_THRESH     0x0054u
 #define ATQ_REG_SB_COR          0x0058u
 #define ATQ_REG_SB_UNC          0x005Cu
+#define ATQ_REG_UNID_STAT       0x0060u
 
 /* ----------------------------------------------------------------------------
  * Per-port registers
@@ -60,7 +61,7 @@
  */
 /* Read the low word first, it latches the high word for the next read. */
 #define ATQ_CNT_BASE            0x8000u
-#define ATQ_CNT_STRIDE          0x0100u
+#define ATQ_CNT_STRIDE          0x0200u
 #define ATQ_CNT_LO(port, index) (ATQ_CNT_BASE + (port) * ATQ_CNT_STRIDE + 8u * (index))
 #define ATQ_CNT_HI(port, index) (ATQ_CNT_LO(port, index) + 4u)
 
@@ -85,7 +86,13 @@
 #define ATQ_EV_OUT_ERR_P0       29u
 #define ATQ_EV_OUT_ERR_P1       30u
 #define ATQ_EV_RX_PKT           31u
-#define ATQ_EV_COUNT            32u
+#define ATQ_EV_LAG_DROP         32u
+#define ATQ_EV_TWIN_CANCEL      33u
+#define ATQ_EV_ING_FLUSH        34u
+#define ATQ_EV_DC_FLUSH         35u
+#define ATQ_EV_RSQ_FLUSH        36u
+#define ATQ_EV_RASM_FLUSH       37u
+#define ATQ_EV_COUNT            40u
 
 /* Drop reasons, added to ATQ_EV_DROP_BASE */
 #define ATQ_DROP_VOQ            0u
@@ -120,6 +127,8 @@
 #define ATQ_PLANE_STAT_SERVICE_MASK  0x00000003u
 #define ATQ_PLANE_STAT_EMPTY_SHIFT   4u
 #define ATQ_PLANE_STAT_EMPTY_MASK    0x00000030u
+#define ATQ_PLANE_STAT_QUAR_SHIFT    8u
+#define ATQ_PLANE_STAT_QUAR_MASK     0x00000300u
 
 #define ATQ_AGING_MASK               0x000000FFu
 #define ATQ_LAG_MASK                 0x00000007u
@@ -143,7 +152,8 @@
 #define ATQ_IRQ_GAP                  (1u << 6)
 #define ATQ_IRQ_READ_CRC             (1u << 7)
 #define ATQ_IRQ_FLUSH_DONE           (1u << 8)
-#define ATQ_IRQ_ALL                  0x000001FFu
+#define ATQ_IRQ_UNID                 (1u << 9)
+#define ATQ_IRQ_ALL                  0x000003FFu
 
 #define ATQ_PMON_WINDOW_MASK         0x0000FFFFu
 #define ATQ_PMON_THRESH_MASK         0x000000FFu

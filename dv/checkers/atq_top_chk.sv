@@ -17,18 +17,24 @@ module atq_top_chk #(
     input wire [N_PORTS*`ATQ_EV_W-1:0]    pmon_ev,
     input wire [N_PORTS*`ATQ_EV_W-1:0]    rsq_ev,
     input wire [N_PORTS*`ATQ_EV_W-1:0]    rasm_ev,
-    input wire [N_PORTS*`ATQ_EV_W-1:0]    egs_ev
+    input wire [N_PORTS*`ATQ_EV_W-1:0]    egs_ev,
+    input wire [N_PORTS*`ATQ_EV_W-1:0]    twin_ev,
+    input wire [N_PORTS-1:0]              flush_active,
+    input wire [N_PORTS-1:0]              flush_restore,
+    input wire [N_PORTS-1:0]              out_flush
 );
 
   // --------------------------------------------------------------------------
   // Counter bit owners
   // --------------------------------------------------------------------------
-  localparam [31:0] ING_BITS  = 32'h8000_7FFF;
-  localparam [31:0] DC_BITS   = 32'h0000_8000;
-  localparam [31:0] EGS_BITS  = 32'h001F_0000;
-  localparam [31:0] RSQ_BITS  = 32'h19E0_0000;
-  localparam [31:0] RASM_BITS = 32'h0600_0000;
-  localparam [31:0] PMON_BITS = 32'h6000_0000;
+  localparam EVW = `ATQ_EV_W;
+  localparam [EVW-1:0] ING_BITS  = 40'h04_8000_7FFF;
+  localparam [EVW-1:0] DC_BITS   = 40'h0A_0000_8000;
+  localparam [EVW-1:0] EGS_BITS  = 40'h00_001F_0000;
+  localparam [EVW-1:0] RSQ_BITS  = 40'h10_19E0_0000;
+  localparam [EVW-1:0] RASM_BITS = 40'h20_0600_0000;
+  localparam [EVW-1:0] PMON_BITS = 40'h00_6000_0000;
+  localparam [EVW-1:0] TWIN_BITS = 40'h01_0000_0000;
 
   reg foreign_bit;
   integer p;
@@ -36,12 +42,13 @@ module atq_top_chk #(
   always @* begin
     foreign_bit = 1'b0;
     for (p = 0; p < N_PORTS; p = p + 1) begin
-      if (|(ing_ev[p*32+:32] & ~ING_BITS)) foreign_bit = 1'b1;
-      if (|(dc_ev[p*32+:32] & ~DC_BITS)) foreign_bit = 1'b1;
-      if (|(egs_ev[p*32+:32] & ~EGS_BITS)) foreign_bit = 1'b1;
-      if (|(rsq_ev[p*32+:32] & ~RSQ_BITS)) foreign_bit = 1'b1;
-      if (|(rasm_ev[p*32+:32] & ~RASM_BITS)) foreign_bit = 1'b1;
-      if (|(pmon_ev[p*32+:32] & ~PMON_BITS)) foreign_bit = 1'b1;
+      if (|(ing_ev[p*EVW+:EVW] & ~ING_BITS)) foreign_bit = 1'b1;
+      if (|(dc_ev[p*EVW+:EVW] & ~DC_BITS)) foreign_bit = 1'b1;
+      if (|(egs_ev[p*EVW+:EVW] & ~EGS_BITS)) foreign_bit = 1'b1;
+      if (|(rsq_ev[p*EVW+:EVW] & ~RSQ_BITS)) foreign_bit = 1'b1;
+      if (|(rasm_ev[p*EVW+:EVW] & ~RASM_BITS)) foreign_bit = 1'b1;
+      if (|(pmon_ev[p*EVW+:EVW] & ~PMON_BITS)) foreign_bit = 1'b1;
+      if (|(twin_ev[p*EVW+:EVW] & ~TWIN_BITS)) foreign_bit = 1'b1;
     end
   end
 
@@ -60,6 +67,17 @@ module atq_top_chk #(
 
   a_irq_known: assert property (@(posedge clk) disable iff (rst) !$isunknown(irq));
 
+  // --------------------------------------------------------------------------
+  // Egress flush against its register bit
+  // --------------------------------------------------------------------------
+  // OUT_FLUSH is set in the cycle that flush_active rises and clears one
+  // cycle after flush_active falls, with flush_done.
+  a_active_within_out_flush: assert property (@(posedge clk) disable iff (rst)
+    (flush_active & ~out_flush) == '0);
+
+  a_restore_while_active: assert property (@(posedge clk) disable iff (rst)
+    (flush_restore & ~flush_active) == '0);
+
 endmodule
 
 bind atq_top atq_top_chk #(
@@ -76,5 +94,9 @@ bind atq_top atq_top_chk #(
     .pmon_ev      (pmon_ev),
     .rsq_ev       (rsq_ev),
     .rasm_ev      (rasm_ev),
-    .egs_ev       (egs_ev)
+    .egs_ev       (egs_ev),
+    .twin_ev      (twin_ev),
+    .flush_active (flush_active),
+    .flush_restore(flush_restore),
+    .out_flush    (u_csr.out_flush_reg)
 );

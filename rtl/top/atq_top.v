@@ -54,6 +54,12 @@ module atq_top #(
   localparam VW = `ATQ_VOQ_W;
   localparam CW = `ATQ_CREDIT_W;
   localparam PW = `ATQ_PORT_W;
+  localparam PAIR_W = `ATQ_PAIR_W;
+  localparam STAGES = $clog2(N_PORTS);
+  localparam ELEMS = N_PORTS / 2 * STAGES;
+  localparam OFFERS = 4 * ELEMS;
+  localparam OUTS = 2 * ELEMS;
+  localparam ID_W = `ATQ_TW_ID_W;
 
   // --------------------------------------------------------------------------
   // Reset and slot timing
@@ -80,110 +86,173 @@ module atq_top #(
   // --------------------------------------------------------------------------
   // Configuration and status
   // --------------------------------------------------------------------------
-  wire                        cfg_sched_en;
-  wire [                 3:0] cfg_tau;
-  wire [                 4:0] cfg_depth;
-  wire [                15:0] cfg_class_wt;
-  wire [     `ATQ_PLANES-1:0] cfg_plane_enable;
-  wire                        plane_ctrl_write;
-  wire [      `ATQ_AGE_W-1:0] cfg_aging;
-  wire [      `ATQ_LAG_W-1:0] cfg_lag;
-  wire [                15:0] cfg_gap_age;
-  wire                        cfg_inj_enable;
-  wire                        cfg_inj_plane;
-  wire [              PW-1:0] cfg_inj_ingress;
-  wire                        cfg_inj_all;
-  wire [                 8:0] cfg_inj_bit;
-  wire [               N-1:0] cfg_in_disable;
-  wire [               N-1:0] cfg_out_disable;
-  wire [               N-1:0] cfg_in_flush;
-  wire [               N-1:0] cfg_out_flush;
-  wire [                15:0] cfg_pmon_window;
-  wire [                 7:0] cfg_pmon_thresh;
-  wire [            N*CW-1:0] cfg_voq_thresh;
-  wire [          N*4*CW-1:0] cfg_class_thresh;
-  wire [            N*32-1:0] cfg_prot_bucket;
-  wire [            N*32-1:0] cfg_shaper;
-  wire [            N*24-1:0] cfg_class_quantum;
-  wire [           N*N*4-1:0] cfg_in_weight;
-  wire [        N*N*2*CW-1:0] cfg_quota;
+  wire                          cfg_sched_en;
+  wire [                   3:0] cfg_tau;
+  wire [                   4:0] cfg_depth;
+  wire [                  15:0] cfg_class_wt;
+  wire [       `ATQ_PLANES-1:0] cfg_plane_enable;
+  wire                          plane_ctrl_write;
+  wire [        `ATQ_AGE_W-1:0] cfg_aging;
+  wire [        `ATQ_LAG_W-1:0] cfg_lag;
+  wire [                  15:0] cfg_gap_age;
+  wire                          cfg_inj_enable;
+  wire                          cfg_inj_plane;
+  wire [                PW-1:0] cfg_inj_ingress;
+  wire                          cfg_inj_all;
+  wire [                   8:0] cfg_inj_bit;
+  wire [                 N-1:0] cfg_in_disable;
+  wire [                 N-1:0] cfg_out_disable;
+  wire [                 N-1:0] cfg_in_flush;
+  wire [                  15:0] cfg_pmon_window;
+  wire [                   7:0] cfg_pmon_thresh;
+  wire [              N*CW-1:0] cfg_voq_thresh;
+  wire [            N*4*CW-1:0] cfg_class_thresh;
+  wire [              N*32-1:0] cfg_prot_bucket;
+  wire [              N*32-1:0] cfg_shaper;
+  wire [              N*24-1:0] cfg_class_quantum;
+  wire [             N*N*4-1:0] cfg_in_weight;
+  wire [          N*N*2*CW-1:0] cfg_quota;
 
-  wire [     `ATQ_PLANES-1:0] planes_in_service;
-  wire [     `ATQ_PLANES-1:0] plane_quarantined;
-  wire [     `ATQ_PLANES-1:0] plane_empty;
-  wire [   `ATQ_PLANES*8-1:0] sb_cor_count;
-  wire [   `ATQ_PLANES*8-1:0] sb_unc_count;
-  wire [     `ATQ_PLANES-1:0] irq_plane_err;
-  wire [     `ATQ_PLANES-1:0] irq_plane_drained;
-  wire [               N-1:0] inj_done;
-  wire [               N-1:0] in_flush_done;
-  wire [               N-1:0] quota_full;
+  wire [       `ATQ_PLANES-1:0] planes_in_service;
+  wire [       `ATQ_PLANES-1:0] plane_quarantined;
+  wire [       `ATQ_PLANES-1:0] plane_empty;
+  wire [     `ATQ_PLANES*8-1:0] sb_cor_count;
+  wire [     `ATQ_PLANES*8-1:0] sb_unc_count;
+  wire [       `ATQ_PLANES-1:0] irq_plane_err;
+  wire [       `ATQ_PLANES-1:0] irq_plane_drained;
+  wire [                 N-1:0] inj_done;
+  wire [                 N-1:0] in_flush_done;
+  wire [                 N-1:0] unid_fail;
 
   // --------------------------------------------------------------------------
   // Ingress to scheduler and data path
   // --------------------------------------------------------------------------
-  wire [     N*`ATQ_VOQS-1:0] voq_pending;
-  wire [     N*`ATQ_VOQS-1:0] voq_head_last;
-  wire [               N-1:0] grant_valid;
-  wire [            N*VW-1:0] grant_voq;
-  wire [               N-1:0] sched_valid;
-  wire [               N-1:0] sched_two;
-  wire [            N*VW-1:0] sched_voq_a;
-  wire [            N*VW-1:0] sched_voq_b;
-  wire [               N-1:0] sched_pop;
-  wire [               N-1:0] fetch_valid;
-  wire [            N*VW-1:0] fetch_voq;
-  wire [               N-1:0] cell_valid;
-  wire [N*`ATQ_PAYLOAD_W-1:0] cell_payload;
-  wire [               N-1:0] cell_first;
-  wire [               N-1:0] cell_last;
-  wire [  N*`ATQ_INDEX_W-1:0] cell_index;
-  wire [  N*`ATQ_BYTES_W-1:0] cell_bytes;
-  wire [    N*`ATQ_LEN_W-1:0] cell_pkt_len;
-  wire [               N-1:0] cell_error;
+  wire [       N*`ATQ_VOQS-1:0] voq_pending;
+  wire [       N*`ATQ_VOQS-1:0] voq_head_last;
+  wire [                 N-1:0] grant_valid;
+  wire [              N*VW-1:0] grant_voq;
+  wire [                 N-1:0] grant_pair;
+  wire [                 N-1:0] sched_valid;
+  wire [                 N-1:0] sched_two;
+  wire [              N*VW-1:0] sched_voq_a;
+  wire [              N*VW-1:0] sched_voq_b;
+  wire [                 N-1:0] sched_pop;
+  wire [                 N-1:0] fetch_valid;
+  wire [              N*VW-1:0] fetch_voq;
+  wire [                 N-1:0] fetch_mode;
+  wire [                 N-1:0] cell_pair;
+  wire [                 N-1:0] cell_valid;
+  wire [  N*`ATQ_PAYLOAD_W-1:0] cell_payload;
+  wire [                 N-1:0] cell_first;
+  wire [                 N-1:0] cell_last;
+  wire [    N*`ATQ_INDEX_W-1:0] cell_index;
+  wire [    N*`ATQ_BYTES_W-1:0] cell_bytes;
+  wire [      N*`ATQ_LEN_W-1:0] cell_pkt_len;
+  wire [                 N-1:0] cell_error;
+
+  // --------------------------------------------------------------------------
+  // Twin records, per ingress
+  // --------------------------------------------------------------------------
+  wire [                 N-1:0] tw_free_valid;
+  wire [          N*PAIR_W-1:0] tw_free_pair;
+  wire [                 N-1:0] tw_take_valid;
+  wire [              N*PW-1:0] tw_take_dest;
+  wire [      N*`ATQ_SEQ_W-1:0] tw_take_seq;
+  wire [                 N-1:0] tw_sent_valid;
+  wire [          N*PAIR_W-1:0] tw_sent_pair;
+  wire [                 N-1:0] tw_sent_plane;
+  wire [                 N-1:0] tw_sent_second;
+  wire [                 N-1:0] tw_cancel_valid;
+  wire [          N*PAIR_W-1:0] tw_cancel_pair;
+  wire [          N*PAIR_W-1:0] tw_query_pair;
+  wire [                 N-1:0] tw_query_passed;
+  wire [                 N-1:0] tw_query_failed;
+  wire [                 N-1:0] tw_credit_valid;
+  wire [              N*PW-1:0] tw_credit_dest;
+
+  // Offer lookups, moves and drops of each plane
+  wire [            OFFERS-1:0] p0_tw_offer_paired;
+  wire [       OFFERS*ID_W-1:0] p0_tw_offer_id;
+  wire [OFFERS*`ATQ_ROLE_W-1:0] p0_tw_offer_role;
+  wire [          OFFERS*3-1:0] p0_tw_offer_dist;
+  wire [            OFFERS-1:0] p0_tw_offer_lag;
+  wire [              OUTS-1:0] p0_tw_move_valid;
+  wire [         OUTS*ID_W-1:0] p0_tw_move_id;
+  wire [            OFFERS-1:0] p0_tw_drop_valid;
+  wire [       OFFERS*ID_W-1:0] p0_tw_drop_id;
+  wire [            OFFERS-1:0] p1_tw_offer_paired;
+  wire [       OFFERS*ID_W-1:0] p1_tw_offer_id;
+  wire [OFFERS*`ATQ_ROLE_W-1:0] p1_tw_offer_role;
+  wire [          OFFERS*3-1:0] p1_tw_offer_dist;
+  wire [            OFFERS-1:0] p1_tw_offer_lag;
+  wire [              OUTS-1:0] p1_tw_move_valid;
+  wire [         OUTS*ID_W-1:0] p1_tw_move_id;
+  wire [            OFFERS-1:0] p1_tw_drop_valid;
+  wire [       OFFERS*ID_W-1:0] p1_tw_drop_id;
+
+  // Outlet tags, plane 0 links in the low half
+  wire [               2*N-1:0] tw_out_valid;
+  wire [               2*N-1:0] tw_out_elim;
+  wire [               2*N-1:0] tw_out_sole;
+
+  // --------------------------------------------------------------------------
+  // Egress flush
+  // --------------------------------------------------------------------------
+  wire [                 N-1:0] flush_req;
+  wire [                 N-1:0] flush_active;
+  wire [                 N-1:0] flush_restore;
+  wire [                 N-1:0] flush_done;
+  wire [                 N-1:0] pick_valid;
+  wire [              N*PW-1:0] pick_dest;
+  wire [                 N-1:0] replica_owed;
+  wire [                 N-1:0] void_valid;
+  wire [              N*PW-1:0] void_dest;
+  wire [                 N-1:0] ing_flush_busy;
+  wire [                 N-1:0] egr_flush_idle;
 
   // --------------------------------------------------------------------------
   // Plane inlets and outlets
   // --------------------------------------------------------------------------
-  wire [               N-1:0] in_p0_valid;
-  wire [            N*BW-1:0] in_p0_data;
-  wire [           N*SBW-1:0] in_p0_sb;
-  wire [               N-1:0] in_p0_credit;
-  wire [               N-1:0] in_p1_valid;
-  wire [            N*BW-1:0] in_p1_data;
-  wire [           N*SBW-1:0] in_p1_sb;
-  wire [               N-1:0] in_p1_credit;
-  wire [               N-1:0] out_p0_valid;
-  wire [            N*BW-1:0] out_p0_data;
-  wire [           N*SBW-1:0] out_p0_sb;
-  wire [               N-1:0] out_p1_valid;
-  wire [            N*BW-1:0] out_p1_data;
-  wire [           N*SBW-1:0] out_p1_sb;
+  wire [                 N-1:0] in_p0_valid;
+  wire [              N*BW-1:0] in_p0_data;
+  wire [             N*SBW-1:0] in_p0_sb;
+  wire [                 N-1:0] in_p0_credit;
+  wire [                 N-1:0] in_p1_valid;
+  wire [              N*BW-1:0] in_p1_data;
+  wire [             N*SBW-1:0] in_p1_sb;
+  wire [                 N-1:0] in_p1_credit;
+  wire [                 N-1:0] out_p0_valid;
+  wire [              N*BW-1:0] out_p0_data;
+  wire [             N*SBW-1:0] out_p0_sb;
+  wire [                 N-1:0] out_p1_valid;
+  wire [              N*BW-1:0] out_p1_data;
+  wire [             N*SBW-1:0] out_p1_sb;
 
   // Outlet verdicts, plane 0 links in the low half
-  wire [             2*N-1:0] chk_valid;
-  wire [             2*N-1:0] chk_crc_ok;
-  wire [             2*N-1:0] chk_sb_ok;
-  wire [         2*N*SBD-1:0] chk_sb_id;
-  wire [             2*N-1:0] chk_sb_unc;
+  wire [               2*N-1:0] chk_valid;
+  wire [               2*N-1:0] chk_crc_ok;
+  wire [               2*N-1:0] chk_sb_ok;
+  wire [           2*N*SBD-1:0] chk_sb_id;
+  wire [               2*N-1:0] chk_sb_unc;
 
   // --------------------------------------------------------------------------
   // Egress credit return and events
   // --------------------------------------------------------------------------
-  wire [               N-1:0] credit_valid;
-  wire [            N*PW-1:0] credit_src;
-  wire [               N-1:0] credit_prot;
-  wire [            N*CW-1:0] credit_count;
-  wire [               N-1:0] gap_arm_all_out;
-  wire                        gap_arm_all = |gap_arm_all_out;
+  wire [                 N-1:0] credit_valid;
+  wire [              N*PW-1:0] credit_src;
+  wire [                 N-1:0] credit_prot;
+  wire [              N*CW-1:0] credit_count;
+  wire [                 N-1:0] gap_arm_all_out;
+  wire                          gap_arm_all = |gap_arm_all_out;
 
-  wire [           N*EVW-1:0] ing_ev;
-  wire [           N*EVW-1:0] dc_ev;
-  wire [           N*EVW-1:0] pmon_ev;
-  wire [           N*EVW-1:0] rsq_ev;
-  wire [           N*EVW-1:0] rasm_ev;
-  wire [           N*EVW-1:0] egs_ev;
-  wire [           N*EVW-1:0] ev = ing_ev | dc_ev | pmon_ev | rsq_ev | rasm_ev | egs_ev;
+  wire [             N*EVW-1:0] ing_ev;
+  wire [             N*EVW-1:0] dc_ev;
+  wire [             N*EVW-1:0] pmon_ev;
+  wire [             N*EVW-1:0] rsq_ev;
+  wire [             N*EVW-1:0] rasm_ev;
+  wire [             N*EVW-1:0] egs_ev;
+  wire [             N*EVW-1:0] twin_ev;
+  wire [             N*EVW-1:0] ev = ing_ev | dc_ev | pmon_ev | rsq_ev | rasm_ev | egs_ev | twin_ev;
 
   // --------------------------------------------------------------------------
   // Scheduler
@@ -200,6 +269,10 @@ module atq_top #(
       .voq_head_last    (voq_head_last),
       .grant_valid      (grant_valid),
       .grant_voq        (grant_voq),
+      .grant_pair       (grant_pair),
+      .pick_valid       (pick_valid),
+      .pick_dest        (pick_dest),
+      .replica_owed     (replica_owed),
       .sched_valid      (sched_valid),
       .sched_two        (sched_two),
       .sched_voq_a      (sched_voq_a),
@@ -209,14 +282,17 @@ module atq_top #(
       .credit_src       (credit_src),
       .credit_prot      (credit_prot),
       .credit_count     (credit_count),
+      .tw_credit_valid  (tw_credit_valid),
+      .tw_credit_dest   (tw_credit_dest),
+      .flush_active     (flush_active),
+      .flush_restore    (flush_restore),
       .planes_in_service(planes_in_service),
       .cfg_sched_en     (cfg_sched_en),
       .cfg_tau          (cfg_tau),
       .cfg_depth        (cfg_depth),
       .cfg_class_wt     (cfg_class_wt),
       .cfg_in_weight    (cfg_in_weight),
-      .cfg_quota        (cfg_quota),
-      .quota_full       (quota_full)
+      .cfg_quota        (cfg_quota)
   );
 
   // --------------------------------------------------------------------------
@@ -241,8 +317,11 @@ module atq_top #(
           .voq_head_last   (voq_head_last[port*`ATQ_VOQS+:`ATQ_VOQS]),
           .grant_valid     (grant_valid[port]),
           .grant_voq       (grant_voq[port*VW+:VW]),
+          .grant_pair      (grant_pair[port]),
           .fetch_valid     (fetch_valid[port]),
           .fetch_voq       (fetch_voq[port*VW+:VW]),
+          .fetch_mode      (fetch_mode[port]),
+          .cell_pair       (cell_pair[port]),
           .cell_valid      (cell_valid[port]),
           .cell_payload    (cell_payload[port*`ATQ_PAYLOAD_W+:`ATQ_PAYLOAD_W]),
           .cell_first      (cell_first[port]),
@@ -256,8 +335,9 @@ module atq_top #(
           .cfg_voq_thresh  (cfg_voq_thresh[port*CW+:CW]),
           .cfg_class_thresh(cfg_class_thresh[port*4*CW+:4*CW]),
           .cfg_in_flush    (cfg_in_flush[port]),
-          .cfg_out_flush   (cfg_out_flush),
+          .cfg_out_flush   (flush_active),
           .in_flush_done   (in_flush_done[port]),
+          .ing_flush_busy  (ing_flush_busy[port]),
           .ev              (ing_ev[port*EVW+:EVW])
       );
 
@@ -277,6 +357,8 @@ module atq_top #(
           .sched_pop        (sched_pop[port]),
           .fetch_valid      (fetch_valid[port]),
           .fetch_voq        (fetch_voq[port*VW+:VW]),
+          .fetch_mode       (fetch_mode[port]),
+          .cell_pair        (cell_pair[port]),
           .cell_valid       (cell_valid[port]),
           .cell_payload     (cell_payload[port*`ATQ_PAYLOAD_W+:`ATQ_PAYLOAD_W]),
           .cell_first       (cell_first[port]),
@@ -293,6 +375,24 @@ module atq_top #(
           .m_p1_data        (in_p1_data[port*BW+:BW]),
           .m_p1_sb          (in_p1_sb[port*SBW+:SBW]),
           .m_p1_credit      (in_p1_credit[port]),
+          .tw_free_valid    (tw_free_valid[port]),
+          .tw_free_pair     (tw_free_pair[port*PAIR_W+:PAIR_W]),
+          .tw_take_valid    (tw_take_valid[port]),
+          .tw_take_dest     (tw_take_dest[port*PW+:PW]),
+          .tw_take_seq      (tw_take_seq[port*`ATQ_SEQ_W+:`ATQ_SEQ_W]),
+          .tw_sent_valid    (tw_sent_valid[port]),
+          .tw_sent_pair     (tw_sent_pair[port*PAIR_W+:PAIR_W]),
+          .tw_sent_plane    (tw_sent_plane[port]),
+          .tw_sent_second   (tw_sent_second[port]),
+          .tw_cancel_valid  (tw_cancel_valid[port]),
+          .tw_cancel_pair   (tw_cancel_pair[port*PAIR_W+:PAIR_W]),
+          .tw_query_pair    (tw_query_pair[port*PAIR_W+:PAIR_W]),
+          .tw_query_passed  (tw_query_passed[port]),
+          .tw_query_failed  (tw_query_failed[port]),
+          .void_valid       (void_valid[port]),
+          .void_dest        (void_dest[port*PW+:PW]),
+          .flush_active     (flush_active),
+          .flush_restore    (flush_restore),
           .planes_in_service(planes_in_service),
           .cfg_inj_enable   (cfg_inj_enable),
           .cfg_inj_plane    (cfg_inj_plane),
@@ -312,42 +412,60 @@ module atq_top #(
       .N_PORTS(N_PORTS),
       .PLANE  (0)
   ) u_plane0 (
-      .clk         (clk),
-      .rst         (rst),
-      .slot_phase  (slot_phase),
-      .slot_start  (slot_start),
-      .s_valid     (in_p0_valid),
-      .s_data      (in_p0_data),
-      .s_sb        (in_p0_sb),
-      .s_credit    (in_p0_credit),
-      .m_valid     (out_p0_valid),
-      .m_data      (out_p0_data),
-      .m_sb        (out_p0_sb),
-      .cfg_aging   (cfg_aging),
-      .plane_empty (plane_empty[0]),
-      .sb_cor_count(sb_cor_count[0+:8]),
-      .sb_unc_count(sb_unc_count[0+:8])
+      .clk            (clk),
+      .rst            (rst),
+      .slot_phase     (slot_phase),
+      .slot_start     (slot_start),
+      .s_valid        (in_p0_valid),
+      .s_data         (in_p0_data),
+      .s_sb           (in_p0_sb),
+      .s_credit       (in_p0_credit),
+      .m_valid        (out_p0_valid),
+      .m_data         (out_p0_data),
+      .m_sb           (out_p0_sb),
+      .tw_offer_paired(p0_tw_offer_paired),
+      .tw_offer_id    (p0_tw_offer_id),
+      .tw_offer_role  (p0_tw_offer_role),
+      .tw_offer_dist  (p0_tw_offer_dist),
+      .tw_offer_lag   (p0_tw_offer_lag),
+      .tw_move_valid  (p0_tw_move_valid),
+      .tw_move_id     (p0_tw_move_id),
+      .tw_drop_valid  (p0_tw_drop_valid),
+      .tw_drop_id     (p0_tw_drop_id),
+      .cfg_aging      (cfg_aging),
+      .plane_empty    (plane_empty[0]),
+      .sb_cor_count   (sb_cor_count[0+:8]),
+      .sb_unc_count   (sb_unc_count[0+:8])
   );
 
   atq_plane #(
       .N_PORTS(N_PORTS),
       .PLANE  (1)
   ) u_plane1 (
-      .clk         (clk),
-      .rst         (rst),
-      .slot_phase  (slot_phase),
-      .slot_start  (slot_start),
-      .s_valid     (in_p1_valid),
-      .s_data      (in_p1_data),
-      .s_sb        (in_p1_sb),
-      .s_credit    (in_p1_credit),
-      .m_valid     (out_p1_valid),
-      .m_data      (out_p1_data),
-      .m_sb        (out_p1_sb),
-      .cfg_aging   (cfg_aging),
-      .plane_empty (plane_empty[1]),
-      .sb_cor_count(sb_cor_count[8+:8]),
-      .sb_unc_count(sb_unc_count[8+:8])
+      .clk            (clk),
+      .rst            (rst),
+      .slot_phase     (slot_phase),
+      .slot_start     (slot_start),
+      .s_valid        (in_p1_valid),
+      .s_data         (in_p1_data),
+      .s_sb           (in_p1_sb),
+      .s_credit       (in_p1_credit),
+      .m_valid        (out_p1_valid),
+      .m_data         (out_p1_data),
+      .m_sb           (out_p1_sb),
+      .tw_offer_paired(p1_tw_offer_paired),
+      .tw_offer_id    (p1_tw_offer_id),
+      .tw_offer_role  (p1_tw_offer_role),
+      .tw_offer_dist  (p1_tw_offer_dist),
+      .tw_offer_lag   (p1_tw_offer_lag),
+      .tw_move_valid  (p1_tw_move_valid),
+      .tw_move_id     (p1_tw_move_id),
+      .tw_drop_valid  (p1_tw_drop_valid),
+      .tw_drop_id     (p1_tw_drop_id),
+      .cfg_aging      (cfg_aging),
+      .plane_empty    (plane_empty[1]),
+      .sb_cor_count   (sb_cor_count[8+:8]),
+      .sb_unc_count   (sb_unc_count[8+:8])
   );
 
   // --------------------------------------------------------------------------
@@ -381,7 +499,95 @@ module atq_top #(
       .plane_quarantined(plane_quarantined),
       .irq_plane_err    (irq_plane_err),
       .irq_plane_drained(irq_plane_drained),
+      .unid_fail        (unid_fail),
       .ev               (pmon_ev)
+  );
+
+  // --------------------------------------------------------------------------
+  // Twin records
+  // --------------------------------------------------------------------------
+  atq_twin #(
+      .N_PORTS(N_PORTS)
+  ) u_twin (
+      .clk               (clk),
+      .rst               (rst),
+      .slot_phase        (slot_phase),
+      .slot_start        (slot_start),
+      .cfg_lag           (cfg_lag),
+      .cfg_gap_age       (cfg_gap_age),
+      .tw_free_valid     (tw_free_valid),
+      .tw_free_pair      (tw_free_pair),
+      .tw_take_valid     (tw_take_valid),
+      .tw_take_dest      (tw_take_dest),
+      .tw_take_seq       (tw_take_seq),
+      .tw_sent_valid     (tw_sent_valid),
+      .tw_sent_pair      (tw_sent_pair),
+      .tw_sent_plane     (tw_sent_plane),
+      .tw_sent_second    (tw_sent_second),
+      .tw_cancel_valid   (tw_cancel_valid),
+      .tw_cancel_pair    (tw_cancel_pair),
+      .tw_query_pair     (tw_query_pair),
+      .tw_query_passed   (tw_query_passed),
+      .tw_query_failed   (tw_query_failed),
+      .p0_tw_offer_paired(p0_tw_offer_paired),
+      .p0_tw_offer_id    (p0_tw_offer_id),
+      .p0_tw_offer_role  (p0_tw_offer_role),
+      .p0_tw_offer_dist  (p0_tw_offer_dist),
+      .p0_tw_offer_lag   (p0_tw_offer_lag),
+      .p0_tw_move_valid  (p0_tw_move_valid),
+      .p0_tw_move_id     (p0_tw_move_id),
+      .p0_tw_drop_valid  (p0_tw_drop_valid),
+      .p0_tw_drop_id     (p0_tw_drop_id),
+      .p1_tw_offer_paired(p1_tw_offer_paired),
+      .p1_tw_offer_id    (p1_tw_offer_id),
+      .p1_tw_offer_role  (p1_tw_offer_role),
+      .p1_tw_offer_dist  (p1_tw_offer_dist),
+      .p1_tw_offer_lag   (p1_tw_offer_lag),
+      .p1_tw_move_valid  (p1_tw_move_valid),
+      .p1_tw_move_id     (p1_tw_move_id),
+      .p1_tw_drop_valid  (p1_tw_drop_valid),
+      .p1_tw_drop_id     (p1_tw_drop_id),
+      .chk_valid         (chk_valid),
+      .chk_crc_ok        (chk_crc_ok),
+      .chk_sb_ok         (chk_sb_ok),
+      .chk_sb_id         (chk_sb_id),
+      .chk_sb_unc        (chk_sb_unc),
+      .s_p0_valid        (out_p0_valid),
+      .s_p0_data         (out_p0_data),
+      .s_p1_valid        (out_p1_valid),
+      .s_p1_data         (out_p1_data),
+      .tw_out_valid      (tw_out_valid),
+      .tw_out_elim       (tw_out_elim),
+      .tw_out_sole       (tw_out_sole),
+      .tw_credit_valid   (tw_credit_valid),
+      .tw_credit_dest    (tw_credit_dest),
+      .tw_credit_lag     (),
+      .ev                (twin_ev)
+  );
+
+  // --------------------------------------------------------------------------
+  // Egress flush control
+  // --------------------------------------------------------------------------
+  atq_flush #(
+      .N_PORTS(N_PORTS)
+  ) u_flush (
+      .clk            (clk),
+      .rst            (rst),
+      .slot_start     (slot_start),
+      .flush_req      (flush_req),
+      .flush_active   (flush_active),
+      .flush_restore  (flush_restore),
+      .flush_done     (flush_done),
+      .pick_valid     (pick_valid),
+      .pick_dest      (pick_dest),
+      .void_valid     (void_valid),
+      .void_dest      (void_dest),
+      .tw_credit_valid(tw_credit_valid),
+      .tw_credit_dest (tw_credit_dest),
+      .chk_valid      (chk_valid),
+      .replica_owed   (replica_owed),
+      .ing_flush_busy (ing_flush_busy),
+      .egr_flush_idle (egr_flush_idle)
   );
 
   // --------------------------------------------------------------------------
@@ -464,6 +670,14 @@ module atq_top #(
           .chk_p1_sb_ok    (chk_sb_ok[LINK1]),
           .chk_p1_sb_id    (chk_sb_id[LINK1*SBD+:SBD]),
           .chk_p1_sb_unc   (chk_sb_unc[LINK1]),
+          .tw_p0_out_valid (tw_out_valid[LINK0]),
+          .tw_p0_out_elim  (tw_out_elim[LINK0]),
+          .tw_p0_out_sole  (tw_out_sole[LINK0]),
+          .tw_p1_out_valid (tw_out_valid[LINK1]),
+          .tw_p1_out_elim  (tw_out_elim[LINK1]),
+          .tw_p1_out_sole  (tw_out_sole[LINK1]),
+          .flush_active    (flush_active[port]),
+          .flush_restore   (flush_restore[port]),
           .gap_arm_all_in  (gap_arm_all),
           .gap_arm_all_out (gap_arm_all_out[port]),
           .rel_valid       (rel_valid),
@@ -524,6 +738,7 @@ module atq_top #(
           .rasm_credit_src  (rasm_credit_src),
           .rasm_credit_prot (rasm_credit_prot),
           .rasm_credit_count(rasm_credit_count),
+          .flush_active     (flush_active[port]),
           .ctx_pkt          (ctx_pkt),
           .ctx_head_valid   (ctx_head_valid),
           .ctx_head_len     (ctx_head_len),
@@ -549,6 +764,8 @@ module atq_top #(
           .rst              (rst),
           .slot_start       (slot_start),
           .cfg_out_disable  (cfg_out_disable[port]),
+          .flush_active     (flush_active[port]),
+          .egr_flush_idle   (egr_flush_idle[port]),
           .cfg_prot_bucket  (cfg_prot_bucket[port*32+:32]),
           .cfg_shaper       (cfg_shaper[port*32+:32]),
           .cfg_class_quantum(cfg_class_quantum[port*24+:24]),
@@ -622,7 +839,10 @@ module atq_top #(
       .irq_plane_drained(irq_plane_drained),
       .inj_done         (inj_done),
       .in_flush_done    (in_flush_done),
-      .quota_full       (quota_full),
+      .plane_quarantined(plane_quarantined),
+      .unid_fail        (unid_fail),
+      .flush_req        (flush_req),
+      .flush_done       (flush_done),
       .cfg_sched_en     (cfg_sched_en),
       .cfg_tau          (cfg_tau),
       .cfg_depth        (cfg_depth),
@@ -640,7 +860,6 @@ module atq_top #(
       .cfg_in_disable   (cfg_in_disable),
       .cfg_out_disable  (cfg_out_disable),
       .cfg_in_flush     (cfg_in_flush),
-      .cfg_out_flush    (cfg_out_flush),
       .cfg_pmon_window  (cfg_pmon_window),
       .cfg_pmon_thresh  (cfg_pmon_thresh),
       .cfg_voq_thresh   (cfg_voq_thresh),
