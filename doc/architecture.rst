@@ -822,3 +822,9 @@ The flush of e restores when the count is zero, no replica is owed for e, no
 ingress is busy and the egress is idle, all in one cycle at least one whole
 slot after ``flush_active`` rose.
 
+The count takes up to N picks, N voids, N credit returns and two outlet
+cells of one egress in a cycle. It is updated two cycles after its events,
+so a restore also requires that no event for e was seen in its own cycle or
+the cycle before. A flush therefore restores up to two cycles after its last
+event, and several egresses can flush at the same time.
+

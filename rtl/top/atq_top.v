@@ -168,6 +168,7 @@ module atq_top #(
   wire [                 N-1:0] tw_query_passed;
   wire [                 N-1:0] tw_query_failed;
   wire [                 N-1:0] tw_credit_valid;
+  wire [                 N-1:0] tw_credit_lag;
   wire [              N*PW-1:0] tw_credit_dest;
 
   // Offer lookups, moves and drops of each plane
@@ -284,6 +285,7 @@ module atq_top #(
       .credit_count     (credit_count),
       .tw_credit_valid  (tw_credit_valid),
       .tw_credit_dest   (tw_credit_dest),
+      .tw_credit_lag    (tw_credit_lag),
       .flush_active     (flush_active),
       .flush_restore    (flush_restore),
       .planes_in_service(planes_in_service),
@@ -292,7 +294,8 @@ module atq_top #(
       .cfg_depth        (cfg_depth),
       .cfg_class_wt     (cfg_class_wt),
       .cfg_in_weight    (cfg_in_weight),
-      .cfg_quota        (cfg_quota)
+      .cfg_quota        (cfg_quota),
+      .quota_full       ()
   );
 
   // --------------------------------------------------------------------------
@@ -561,7 +564,7 @@ module atq_top #(
       .tw_out_sole       (tw_out_sole),
       .tw_credit_valid   (tw_credit_valid),
       .tw_credit_dest    (tw_credit_dest),
-      .tw_credit_lag     (),
+      .tw_credit_lag     (tw_credit_lag),
       .ev                (twin_ev)
   );
 
@@ -639,6 +642,8 @@ module atq_top #(
       wire                       beat_err;
       wire [             PW-1:0] beat_src;
       wire [   `ATQ_CLASS_W-1:0] beat_class;
+      wire                       rsq_idle;
+      wire                       rasm_idle;
 
       localparam LINK0 = port;
       localparam LINK1 = N_PORTS + port;
@@ -705,6 +710,7 @@ module atq_top #(
           .rsq_credit_prot (rsq_credit_prot),
           .rsq_credit_count(rsq_credit_count),
           .cfg_gap_age     (cfg_gap_age),
+          .rsq_idle        (rsq_idle),
           .ev              (rsq_ev[port*EVW+:EVW])
       );
 
@@ -739,6 +745,7 @@ module atq_top #(
           .rasm_credit_prot (rasm_credit_prot),
           .rasm_credit_count(rasm_credit_count),
           .flush_active     (flush_active[port]),
+          .rasm_idle        (rasm_idle),
           .ctx_pkt          (ctx_pkt),
           .ctx_head_valid   (ctx_head_valid),
           .ctx_head_len     (ctx_head_len),
@@ -765,6 +772,8 @@ module atq_top #(
           .slot_start       (slot_start),
           .cfg_out_disable  (cfg_out_disable[port]),
           .flush_active     (flush_active[port]),
+          .rsq_idle         (rsq_idle),
+          .rasm_idle        (rasm_idle),
           .egr_flush_idle   (egr_flush_idle[port]),
           .cfg_prot_bucket  (cfg_prot_bucket[port*32+:32]),
           .cfg_shaper       (cfg_shaper[port*32+:32]),
