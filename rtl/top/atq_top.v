@@ -565,7 +565,8 @@ module atq_top #(
       .tw_credit_valid   (tw_credit_valid),
       .tw_credit_dest    (tw_credit_dest),
       .tw_credit_lag     (tw_credit_lag),
-      .ev                (twin_ev)
+      .ev                (twin_ev),
+      .tw_busy           ()
   );
 
   // --------------------------------------------------------------------------
