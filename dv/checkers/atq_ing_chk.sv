@@ -6,7 +6,8 @@
 module atq_ing_chk #(
     parameter N_PORTS    = 16,
     parameter CELL_DEPTH = 1024,
-    parameter ADDR_W     = 10
+    parameter ADDR_W     = 10,
+    parameter KEPT_CELLS = 24
 ) (
     input logic                            clk,
     input logic                            rst,
@@ -20,8 +21,17 @@ module atq_ing_chk #(
     input logic [           `ATQ_VOQS-1:0] voq_head_last,
     input logic                            grant_valid,
     input logic [          `ATQ_VOQ_W-1:0] grant_voq,
+    input logic                            grant_pair,
     input logic                            fetch_valid,
     input logic [          `ATQ_VOQ_W-1:0] fetch_voq,
+    input logic                            fetch_mode,
+    input logic                            fetch_flush,
+    input logic                            keep_now,
+    input logic                            kept_hit,
+    input logic [          KEPT_CELLS-1:0] kept_valid,
+    input logic                            cell_pair,
+    input logic [             N_PORTS-1:0] cfg_out_flush,
+    input logic                            ing_flush_busy,
     input logic                            cell_valid,
     input logic [           `ATQ_EV_W-1:0] ev,
     input logic                            alloc_take,
@@ -89,8 +99,27 @@ module atq_ing_chk #(
 
   a_fetch_granted :
   assert property (@(posedge clk) disable iff (rst)
-      fetch_valid |-> queued_flat[fetch_voq*COUNT_W+:COUNT_W] >
+      fetch_valid && fetch_mode == `ATQ_FETCH_NEW |-> queued_flat[fetch_voq*COUNT_W+:COUNT_W] >
                       ungranted_flat[fetch_voq*COUNT_W+:COUNT_W]);
+
+  a_fetch_kept_found :
+  assert property (@(posedge clk) disable iff (rst)
+      fetch_valid && fetch_mode == `ATQ_FETCH_KEPT |=> kept_hit);
+
+  a_kept_protected :
+  assert property (@(posedge clk) disable iff (rst)
+      fetch_valid && fetch_mode == `ATQ_FETCH_KEPT |-> fetch_voq[`ATQ_VOQ_W-1:`ATQ_PORT_W] == 0);
+
+  a_kept_room :
+  assert property (@(posedge clk) disable iff (rst) keep_now |-> !(&kept_valid));
+
+  a_kept_answer_paired :
+  assert property (@(posedge clk) disable iff (rst)
+      fetch_valid && fetch_mode == `ATQ_FETCH_KEPT |-> ##4 cell_pair);
+
+  a_pair_protected :
+  assert property (@(posedge clk) disable iff (rst)
+      grant_valid && grant_pair |-> grant_voq[`ATQ_VOQ_W-1:`ATQ_PORT_W] == 0);
 
   a_answer_latency :
   assert property (@(posedge clk) disable iff (rst) fetch_valid |-> ##4 cell_valid);
@@ -114,7 +143,8 @@ module atq_ing_chk #(
   assert property (@(posedge clk) disable iff (rst) free_link_we |-> !seg_link_we && !voq_link_we);
 
   a_event_owner :
-  assert property (@(posedge clk) disable iff (rst) ev[30:15] == '0);
+  assert property (@(posedge clk) disable iff (rst)
+      ev[30:15] == '0 && ev[33:32] == '0 && ev[`ATQ_EV_W-1:35] == '0);
 
   a_event_verdict :
   assert property (@(posedge clk) disable iff (rst) ev[31] ? $onehot(ev[12:0]) : (ev[12:0] == '0));
@@ -134,6 +164,28 @@ module atq_ing_chk #(
   assert property (@(posedge clk) disable iff (rst) (voq_pending & absent_voqs) == '0);
 
   // --------------------------------------------------------------------------
+  // Egress flush
+  // --------------------------------------------------------------------------
+  logic [N_PORTS-1:0] ungranted_egress;
+  logic [   VOQS-1:0] flushed_voqs;
+  always_comb begin
+    ungranted_egress = '0;
+    for (int voq = 0; voq < VOQS; voq++) begin
+      flushed_voqs[voq] = ((voq % `ATQ_MAX_PORTS) < N_PORTS) && cfg_out_flush[voq%`ATQ_MAX_PORTS];
+      if ((voq % `ATQ_MAX_PORTS) < N_PORTS && ungranted_flat[voq*COUNT_W+:COUNT_W] != 0)
+        ungranted_egress[voq%`ATQ_MAX_PORTS] = 1'b1;
+    end
+  end
+
+  a_flushed_hidden :
+  assert property (@(posedge clk) disable iff (rst) (voq_pending & flushed_voqs) == '0);
+
+  a_flush_busy_level :
+  assert property (@(posedge clk) disable iff (rst) ##1 ing_flush_busy == $past(
+      |(ungranted_egress & cfg_out_flush)
+  ));
+
+  // --------------------------------------------------------------------------
   // Cell ownership shadow
   // --------------------------------------------------------------------------
   // The shadow is a testbench model updated in order within the cycle, so it
@@ -145,7 +197,16 @@ module atq_ing_chk #(
   int unsigned open_cells  [         $];
   int unsigned staged      [         $];
   int unsigned voq_cells   [      VOQS] [$];
+  int unsigned kept_cells  [      VOQS] [$];
+  int          granted     [      VOQS];
+  bit          pair_flag   [CELL_DEPTH];
   int unsigned place;
+  bit          pend_valid;
+  bit          pend_new;
+  bit          pend_flag;
+  bit          pend_flush;
+  int unsigned pend_voq;
+  int unsigned pend_place;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -155,6 +216,9 @@ module atq_ing_chk #(
       open_cells.delete();
       staged.delete();
       foreach (voq_cells[index]) voq_cells[index].delete();
+      foreach (kept_cells[index]) kept_cells[index].delete();
+      foreach (granted[index]) granted[index] = 0;
+      pend_valid = 1'b0;
     end else begin
       // A fetch reads only a cell written since its allocation
       if (ram_read) begin
@@ -192,22 +256,72 @@ module atq_ing_chk #(
         end
       end
 
-      // Fetch frees the oldest cell of its VOQ
-      if (cell_free_valid) begin
-        a_fetch_nonempty :
-        assert (voq_cells[fetch_voq].size() != 0)
-        else $error("ing_chk: fetch from VOQ %0d with no queued cell", fetch_voq);
-        if (voq_cells[fetch_voq].size() != 0) begin
-          place = voq_cells[fetch_voq].pop_front();
-          a_fetch_order :
-          assert (place == int'(cell_free_addr))
+      // A fetch decided in the last cycle frees its cell exactly once or keeps it
+      if (pend_valid) begin
+        a_keep_rule :
+        assert (keep_now == (pend_new && pend_flag && !pend_flush))
+        else
+          $error(
+              "ing_chk: VOQ %0d cell %0d kept %b, flag %b",
+              pend_voq,
+              pend_place,
+              keep_now,
+              pend_flag
+          );
+        if (keep_now) begin
+          kept_cells[pend_voq].push_back(pend_place);
+          a_keep_no_free :
+          assert (!cell_free_valid)
+          else $error("ing_chk: kept cell %0d freed", pend_place);
+        end else begin
+          a_fetch_free :
+          assert (cell_free_valid && int'(cell_free_addr) == pend_place)
           else
             $error(
-                "ing_chk: VOQ %0d frees cell %0d, oldest is %0d", fetch_voq, cell_free_addr, place
+                "ing_chk: VOQ %0d frees cell %0d valid %b, expected %0d",
+                pend_voq,
+                cell_free_addr,
+                cell_free_valid,
+                pend_place
             );
-          owned[place] = 1'b0;
+          owned[pend_place] = 1'b0;
           owned_count--;
         end
+      end else begin
+        a_free_only_after_fetch :
+        assert (!cell_free_valid)
+        else $error("ing_chk: cell %0d freed with no fetch", cell_free_addr);
+      end
+      pend_valid = 1'b0;
+
+      // New fetch takes the oldest unsent cell, kept fetch the oldest kept cell
+      if (fetch_valid) begin
+        pend_valid = 1'b1;
+        pend_voq   = fetch_voq;
+        pend_new   = fetch_mode == `ATQ_FETCH_NEW;
+        pend_flush = fetch_flush;
+        if (pend_new) begin
+          a_fetch_nonempty :
+          assert (voq_cells[fetch_voq].size() != 0 && granted[fetch_voq] != 0)
+          else $error("ing_chk: fetch from VOQ %0d with no granted cell", fetch_voq);
+          if (voq_cells[fetch_voq].size() != 0) begin
+            pend_place = voq_cells[fetch_voq].pop_front();
+            pend_flag  = pair_flag[pend_place];
+            granted[fetch_voq]--;
+          end
+        end else begin
+          a_kept_nonempty :
+          assert (kept_cells[fetch_voq].size() != 0)
+          else $error("ing_chk: kept fetch from VOQ %0d with no kept cell", fetch_voq);
+          if (kept_cells[fetch_voq].size() != 0) pend_place = kept_cells[fetch_voq].pop_front();
+          pend_flag = 1'b1;
+        end
+      end
+
+      // Grant marks the oldest ungranted cell with its pair flag
+      if (grant_valid && granted[grant_voq] < voq_cells[grant_voq].size()) begin
+        pair_flag[voq_cells[grant_voq][granted[grant_voq]]] = grant_pair;
+        granted[grant_voq]++;
       end
 
       // Allocation takes a free place
@@ -238,7 +352,8 @@ endmodule
 bind atq_ing atq_ing_chk #(
     .N_PORTS   (N_PORTS),
     .CELL_DEPTH(CELL_DEPTH),
-    .ADDR_W    (ADDR_W)
+    .ADDR_W    (ADDR_W),
+    .KEPT_CELLS(KEPT_CELLS)
 ) u_atq_ing_chk (
     .clk             (clk),
     .rst             (rst),
@@ -252,8 +367,17 @@ bind atq_ing atq_ing_chk #(
     .voq_head_last   (voq_head_last),
     .grant_valid     (grant_valid),
     .grant_voq       (grant_voq),
+    .grant_pair      (grant_pair),
     .fetch_valid     (fetch_valid),
     .fetch_voq       (fetch_voq),
+    .fetch_mode      (fetch_mode),
+    .fetch_flush     (fetch_flush),
+    .keep_now        (keep_now),
+    .kept_hit        (kept_hit),
+    .kept_valid      (kept_valid),
+    .cell_pair       (cell_pair),
+    .cfg_out_flush   (cfg_out_flush),
+    .ing_flush_busy  (ing_flush_busy),
     .cell_valid      (cell_valid),
     .ev              (ev),
     .alloc_take      (alloc_take),

@@ -5,7 +5,8 @@
 
 module atq_ing #(
     parameter N_PORTS    = 16,
-    parameter CELL_DEPTH = 1024
+    parameter CELL_DEPTH = 1024,
+    parameter KEPT_CELLS = 24
 ) (
     input wire clk,
     input wire rst,
@@ -23,18 +24,21 @@ module atq_ing #(
     output wire [ `ATQ_VOQS-1:0] voq_head_last,
     input  wire                  grant_valid,
     input  wire [`ATQ_VOQ_W-1:0] grant_voq,
+    input  wire                  grant_pair,
 
     // Cell fetch
-    input  wire                      fetch_valid,
-    input  wire [    `ATQ_VOQ_W-1:0] fetch_voq,
-    output wire                      cell_valid,
-    output wire [`ATQ_PAYLOAD_W-1:0] cell_payload,
-    output wire                      cell_first,
-    output wire                      cell_last,
-    output wire [  `ATQ_INDEX_W-1:0] cell_index,
-    output wire [  `ATQ_BYTES_W-1:0] cell_bytes,
-    output wire [    `ATQ_LEN_W-1:0] cell_pkt_len,
-    output wire                      cell_error,
+    input  wire                         fetch_valid,
+    input  wire [       `ATQ_VOQ_W-1:0] fetch_voq,
+    input  wire [`ATQ_FETCH_MODE_W-1:0] fetch_mode,
+    output wire                         cell_pair,
+    output wire                         cell_valid,
+    output wire [   `ATQ_PAYLOAD_W-1:0] cell_payload,
+    output wire                         cell_first,
+    output wire                         cell_last,
+    output wire [     `ATQ_INDEX_W-1:0] cell_index,
+    output wire [     `ATQ_BYTES_W-1:0] cell_bytes,
+    output wire [       `ATQ_LEN_W-1:0] cell_pkt_len,
+    output wire                         cell_error,
 
     // Configuration
     input  wire                    cfg_in_disable,
@@ -44,6 +48,7 @@ module atq_ing #(
     input  wire                    cfg_in_flush,
     input  wire [     N_PORTS-1:0] cfg_out_flush,
     output wire                    in_flush_done,
+    output wire                    ing_flush_busy,
 
     // Counter events
     output wire [`ATQ_EV_W-1:0] ev
@@ -68,72 +73,86 @@ module atq_ing #(
   localparam ADDR_W = log2_ceil(CELL_DEPTH);
   localparam LINK_W = ADDR_W + `ATQ_LEN_W;
   localparam COUNT_W = ADDR_W + 1;
+  localparam KEPT_W = log2_ceil(KEPT_CELLS + 1);
 
   // --------------------------------------------------------------------------
   // Interconnect
   // --------------------------------------------------------------------------
-  wire                         alloc_valid;
-  wire [           ADDR_W-1:0] alloc_addr;
-  wire                         alloc_wait;
-  wire                         alloc_take;
-  wire                         write_ready;
-  wire                         cell_free_room;
-  wire                         cell_write_valid;
-  wire [           ADDR_W-1:0] cell_write_addr;
-  wire [   `ATQ_PAYLOAD_W-1:0] cell_write_data;
+  wire                             alloc_valid;
+  wire [               ADDR_W-1:0] alloc_addr;
+  wire                             alloc_wait;
+  wire                             alloc_take;
+  wire                             write_ready;
+  wire                             cell_free_room;
+  wire                             cell_write_valid;
+  wire [               ADDR_W-1:0] cell_write_addr;
+  wire [       `ATQ_PAYLOAD_W-1:0] cell_write_data;
 
-  wire                         pkt_valid;
-  wire [       `ATQ_VOQ_W-1:0] pkt_voq;
-  wire [       `ATQ_INDEX_W:0] pkt_cells;
-  wire [       `ATQ_LEN_W-1:0] pkt_len;
-  wire [           ADDR_W-1:0] pkt_head;
-  wire [           ADDR_W-1:0] pkt_tail;
-  wire                         pkt_drop;
-  wire [      `ATQ_DROP_W-1:0] pkt_reason;
+  wire                             pkt_valid;
+  wire [           `ATQ_VOQ_W-1:0] pkt_voq;
+  wire [           `ATQ_INDEX_W:0] pkt_cells;
+  wire [           `ATQ_LEN_W-1:0] pkt_len;
+  wire [               ADDR_W-1:0] pkt_head;
+  wire [               ADDR_W-1:0] pkt_tail;
+  wire                             pkt_drop;
+  wire [          `ATQ_DROP_W-1:0] pkt_reason;
 
-  wire                         flush_busy;
-  wire                         read_valid;
-  wire [           ADDR_W-1:0] read_addr;
-  wire                         read_first;
-  wire                         read_last;
-  wire [     `ATQ_INDEX_W-1:0] read_index;
-  wire [     `ATQ_BYTES_W-1:0] read_bytes;
-  wire [       `ATQ_LEN_W-1:0] read_len;
+  wire                             flush_busy;
+  wire                             fetch_new;
+  wire                             fetch_flush;
+  wire [               ADDR_W-1:0] fetch_addr;
+  wire [         `ATQ_INDEX_W-1:0] fetch_index;
+  wire [           `ATQ_LEN_W-1:0] fetch_len;
+  wire [               ADDR_W-1:0] grant_addr;
+  wire [`ATQ_MAX_PORTS*KEPT_W-1:0] kept_voq_flat;
+  wire [                 ADDR_W:0] kept_class;
+  wire                             kept_hit;
+  wire                             keep_now;
+  wire [           KEPT_CELLS-1:0] kept_valid;
+  wire                             read_pair;
+  wire                             read_valid;
+  wire [               ADDR_W-1:0] read_addr;
+  wire                             read_first;
+  wire                             read_last;
+  wire [         `ATQ_INDEX_W-1:0] read_index;
+  wire [         `ATQ_BYTES_W-1:0] read_bytes;
+  wire [           `ATQ_LEN_W-1:0] read_len;
 
-  wire                         chain_valid;
-  wire [           ADDR_W-1:0] chain_head;
-  wire [           ADDR_W-1:0] chain_tail;
-  wire [             ADDR_W:0] chain_cells;
-  wire                         cell_free_valid;
-  wire [           ADDR_W-1:0] cell_free_addr;
-  wire [             ADDR_W:0] free_cells;
-  wire [`ATQ_VOQS*COUNT_W-1:0] queued_flat;
-  wire [`ATQ_VOQS*COUNT_W-1:0] ungranted_flat;
+  wire                             chain_valid;
+  wire [               ADDR_W-1:0] chain_head;
+  wire [               ADDR_W-1:0] chain_tail;
+  wire [                 ADDR_W:0] chain_cells;
+  wire                             cell_free_valid;
+  wire [               ADDR_W-1:0] cell_free_addr;
+  wire [                 ADDR_W:0] free_cells;
+  wire [    `ATQ_VOQS*COUNT_W-1:0] queued_flat;
+  wire [    `ATQ_VOQS*COUNT_W-1:0] ungranted_flat;
 
-  wire                         seg_link_we;
-  wire [           ADDR_W-1:0] seg_link_addr;
-  wire [           ADDR_W-1:0] seg_link_next;
-  wire                         voq_link_we;
-  wire [           ADDR_W-1:0] voq_link_addr;
-  wire [           LINK_W-1:0] voq_link_wdata;
-  wire                         free_link_we;
-  wire [           ADDR_W-1:0] free_link_addr;
-  wire [           LINK_W-1:0] free_link_wdata;
-  wire                         grant_ren;
-  wire [           ADDR_W-1:0] grant_raddr;
-  wire [           LINK_W-1:0] grant_rdata;
-  wire                         fetch_ren;
-  wire [           ADDR_W-1:0] fetch_raddr;
-  wire [           LINK_W-1:0] fetch_rdata;
-  wire                         free_ren;
-  wire [           ADDR_W-1:0] free_raddr;
-  wire [           LINK_W-1:0] free_rdata;
+  wire                             seg_link_we;
+  wire [               ADDR_W-1:0] seg_link_addr;
+  wire [               ADDR_W-1:0] seg_link_next;
+  wire                             voq_link_we;
+  wire [               ADDR_W-1:0] voq_link_addr;
+  wire [               LINK_W-1:0] voq_link_wdata;
+  wire                             free_link_we;
+  wire [               ADDR_W-1:0] free_link_addr;
+  wire [               LINK_W-1:0] free_link_wdata;
+  wire                             grant_ren;
+  wire [               ADDR_W-1:0] grant_raddr;
+  wire [               LINK_W-1:0] grant_rdata;
+  wire                             fetch_ren;
+  wire [               ADDR_W-1:0] fetch_raddr;
+  wire [               LINK_W-1:0] fetch_rdata;
+  wire                             free_ren;
+  wire [               ADDR_W-1:0] free_raddr;
+  wire [               LINK_W-1:0] free_rdata;
 
-  wire [     `ATQ_CLASSES-1:0] ev_admit;
-  wire [                  8:0] ev_drop;
-  wire                         ev_rx;
-  wire                         ev_corrected;
-  wire                         ev_uncorrectable;
+  wire [         `ATQ_CLASSES-1:0] ev_admit;
+  wire [                      8:0] ev_drop;
+  wire                             ev_rx;
+  wire                             ev_flush;
+  wire                             ev_corrected;
+  wire                             ev_uncorrectable;
 
   // --------------------------------------------------------------------------
   // Segmentation
@@ -211,8 +230,10 @@ module atq_ing #(
   // VOQs and admission
   // --------------------------------------------------------------------------
   atq_ing_voq #(
-      .ADDR_W(ADDR_W),
-      .LINK_W(LINK_W)
+      .N_PORTS(N_PORTS),
+      .ADDR_W (ADDR_W),
+      .LINK_W (LINK_W),
+      .KEPT_W (KEPT_W)
   ) u_voq (
       .clk             (clk),
       .rst             (rst),
@@ -227,27 +248,26 @@ module atq_ing #(
       .cfg_voq_thresh  (cfg_voq_thresh),
       .cfg_class_thresh(cfg_class_thresh),
       .cfg_in_flush    (cfg_in_flush),
+      .cfg_out_flush   (cfg_out_flush),
       .flush_busy      (flush_busy),
       .in_flush_done   (in_flush_done),
+      .ing_flush_busy  (ing_flush_busy),
+      .kept_voq_flat   (kept_voq_flat),
+      .kept_class      (kept_class),
       .voq_pending     (voq_pending),
       .voq_head_last   (voq_head_last),
       .grant_valid     (grant_valid),
       .grant_voq       (grant_voq),
-      .fetch_valid     (fetch_valid),
+      .fetch_valid     (fetch_new),
       .fetch_voq       (fetch_voq),
-      .read_valid      (read_valid),
-      .read_addr       (read_addr),
-      .read_first      (read_first),
-      .read_last       (read_last),
-      .read_index      (read_index),
-      .read_bytes      (read_bytes),
-      .read_len        (read_len),
+      .fetch_addr      (fetch_addr),
+      .fetch_index     (fetch_index),
+      .fetch_len       (fetch_len),
+      .grant_addr      (grant_addr),
       .chain_valid     (chain_valid),
       .chain_head      (chain_head),
       .chain_tail      (chain_tail),
       .chain_cells     (chain_cells),
-      .cell_free_valid (cell_free_valid),
-      .cell_free_addr  (cell_free_addr),
       .seg_link_we     (seg_link_we),
       .link_we         (voq_link_we),
       .link_addr       (voq_link_addr),
@@ -261,8 +281,53 @@ module atq_ing #(
       .ev_admit        (ev_admit),
       .ev_drop         (ev_drop),
       .ev_rx           (ev_rx),
+      .ev_flush        (ev_flush),
       .queued_flat     (queued_flat),
       .ungranted_flat  (ungranted_flat)
+  );
+
+  // --------------------------------------------------------------------------
+  // Pair flags and kept cells
+  // --------------------------------------------------------------------------
+  // A new fetch of a flushed egress releases its cell whatever its pair flag.
+  wire [`ATQ_MAX_PORTS-1:0] out_flush_wide = {{(`ATQ_MAX_PORTS - N_PORTS) {1'b0}}, cfg_out_flush};
+
+  assign fetch_new   = fetch_valid && (fetch_mode == `ATQ_FETCH_NEW);
+  assign fetch_flush = out_flush_wide[fetch_voq[`ATQ_PORT_W-1:0]];
+
+  atq_ing_kept #(
+      .CELL_DEPTH(CELL_DEPTH),
+      .ADDR_W    (ADDR_W),
+      .KEPT_CELLS(KEPT_CELLS),
+      .KEPT_W    (KEPT_W)
+  ) u_kept (
+      .clk            (clk),
+      .rst            (rst),
+      .grant_valid    (grant_valid),
+      .grant_pair     (grant_pair),
+      .grant_addr     (grant_addr),
+      .fetch_valid    (fetch_valid),
+      .fetch_mode     (fetch_mode),
+      .fetch_voq      (fetch_voq),
+      .fetch_flush    (fetch_flush),
+      .head_addr      (fetch_addr),
+      .head_index     (fetch_index),
+      .head_len       (fetch_len),
+      .read_valid     (read_valid),
+      .read_addr      (read_addr),
+      .read_first     (read_first),
+      .read_last      (read_last),
+      .read_index     (read_index),
+      .read_bytes     (read_bytes),
+      .read_len       (read_len),
+      .read_pair      (read_pair),
+      .cell_free_valid(cell_free_valid),
+      .cell_free_addr (cell_free_addr),
+      .kept_voq_flat  (kept_voq_flat),
+      .kept_class     (kept_class),
+      .kept_hit       (kept_hit),
+      .keep_now       (keep_now),
+      .kept_valid     (kept_valid)
   );
 
   // --------------------------------------------------------------------------
@@ -335,7 +400,9 @@ module atq_ing #(
       .read_index      (read_index),
       .read_bytes      (read_bytes),
       .read_len        (read_len),
+      .read_pair       (read_pair),
       .cell_valid      (cell_valid),
+      .cell_pair       (cell_pair),
       .cell_payload    (cell_payload),
       .cell_first      (cell_first),
       .cell_last       (cell_last),
@@ -351,8 +418,10 @@ module atq_ing #(
   // Counter events
   // --------------------------------------------------------------------------
   // Observed by the bound checker only
-  wire unused_state = &{1'b0, free_cells, queued_flat, ungranted_flat};
+  wire unused_state = &{1'b0, free_cells, queued_flat, ungranted_flat, kept_hit, keep_now, kept_valid};
 
-  assign ev = {ev_rx, 16'd0, ev_uncorrectable, ev_corrected, ev_drop, ev_admit};
+  assign ev = {
+    5'd0, ev_flush, 2'd0, ev_rx, 16'd0, ev_uncorrectable, ev_corrected, ev_drop, ev_admit
+  };
 
 endmodule

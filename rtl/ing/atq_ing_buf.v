@@ -24,6 +24,7 @@ module atq_ing_buf #(
     input wire [`ATQ_INDEX_W-1:0] read_index,
     input wire [`ATQ_BYTES_W-1:0] read_bytes,
     input wire [  `ATQ_LEN_W-1:0] read_len,
+    input wire                    read_pair,
 
     // Fetch answer
     output wire                      cell_valid,
@@ -34,6 +35,7 @@ module atq_ing_buf #(
     output wire [  `ATQ_BYTES_W-1:0] cell_bytes,
     output wire [    `ATQ_LEN_W-1:0] cell_pkt_len,
     output wire                      cell_error,
+    output wire                      cell_pair,
 
     // Events
     output wire ev_corrected,
@@ -44,7 +46,7 @@ module atq_ing_buf #(
   localparam DATA_W = `ATQ_RAM_DATA_W;
   localparam CODE_W = `ATQ_RAM_CODE_W;
   localparam ENTRY_W = ADDR_W + `ATQ_PAYLOAD_W;
-  localparam META_W = 2 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W;
+  localparam META_W = 3 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W;
   localparam WQ_DEPTH = 3;
   localparam WQ_CNT_W = 2;
 
@@ -149,7 +151,7 @@ module atq_ing_buf #(
 
   // Data stages are qualified by the valid stages
   always @(posedge clk) begin
-    ram_meta_reg <= {read_first, read_last, read_index, read_bytes, read_len};
+    ram_meta_reg <= {read_pair, read_first, read_last, read_index, read_bytes, read_len};
     dec_meta_reg <= ram_meta_reg;
     dec_data_reg <= decoded;
     dec_cor_reg  <= |word_corrected;
@@ -160,7 +162,7 @@ module atq_ing_buf #(
 
   assign cell_valid = out_valid_reg;
   assign cell_payload = out_data_reg;
-  assign {cell_first, cell_last, cell_index, cell_bytes, cell_pkt_len} = out_meta_reg;
+  assign {cell_pair, cell_first, cell_last, cell_index, cell_bytes, cell_pkt_len} = out_meta_reg;
   assign cell_error = out_unc_reg;
   assign ev_corrected = out_valid_reg && out_cor_reg;
   assign ev_uncorrectable = out_valid_reg && out_unc_reg;

@@ -4,8 +4,10 @@
 `include "atq_defs.vh"
 
 module atq_ing_voq #(
-    parameter ADDR_W = 10,
-    parameter LINK_W = 21
+    parameter N_PORTS = 16,
+    parameter ADDR_W  = 10,
+    parameter LINK_W  = 21,
+    parameter KEPT_W  = 5
 ) (
     input wire clk,
     input wire rst,
@@ -24,8 +26,14 @@ module atq_ing_voq #(
     input  wire [  `ATQ_LEN_W-1:0] cfg_voq_thresh,
     input  wire [4*`ATQ_LEN_W-1:0] cfg_class_thresh,
     input  wire                    cfg_in_flush,
+    input  wire [     N_PORTS-1:0] cfg_out_flush,
     output wire                    flush_busy,
     output wire                    in_flush_done,
+    output wire                    ing_flush_busy,
+
+    // Kept cells, counted as queued until freed
+    input wire [`ATQ_MAX_PORTS*KEPT_W-1:0] kept_voq_flat,
+    input wire [                 ADDR_W:0] kept_class,
 
     // Scheduler
     output wire [ `ATQ_VOQS-1:0] voq_pending,
@@ -33,26 +41,19 @@ module atq_ing_voq #(
     input  wire                  grant_valid,
     input  wire [`ATQ_VOQ_W-1:0] grant_voq,
 
-    // Fetch
-    input wire                  fetch_valid,
-    input wire [`ATQ_VOQ_W-1:0] fetch_voq,
-
-    // Buffer read request, the cycle after the fetch
-    output wire                    read_valid,
-    output wire [      ADDR_W-1:0] read_addr,
-    output wire                    read_first,
-    output wire                    read_last,
-    output wire [`ATQ_INDEX_W-1:0] read_index,
-    output wire [`ATQ_BYTES_W-1:0] read_bytes,
-    output wire [  `ATQ_LEN_W-1:0] read_len,
+    // New fetch and its head cell
+    input  wire                    fetch_valid,
+    input  wire [  `ATQ_VOQ_W-1:0] fetch_voq,
+    output wire [      ADDR_W-1:0] fetch_addr,
+    output wire [`ATQ_INDEX_W-1:0] fetch_index,
+    output wire [  `ATQ_LEN_W-1:0] fetch_len,
+    output wire [      ADDR_W-1:0] grant_addr,
 
     // Free list
     output wire              chain_valid,
     output wire [ADDR_W-1:0] chain_head,
     output wire [ADDR_W-1:0] chain_tail,
     output wire [  ADDR_W:0] chain_cells,
-    output wire              cell_free_valid,
-    output wire [ADDR_W-1:0] cell_free_addr,
 
     // Link RAM
     input  wire              seg_link_we,
@@ -70,6 +71,7 @@ module atq_ing_voq #(
     output wire [`ATQ_CLASSES-1:0] ev_admit,
     output wire [             8:0] ev_drop,
     output wire                    ev_rx,
+    output wire                    ev_flush,
 
     // Queue state, for the checker
     output wire [`ATQ_VOQS*(ADDR_W+1)-1:0] queued_flat,
@@ -87,18 +89,16 @@ module atq_ing_voq #(
   localparam COUNT_W = ADDR_W + 1;
   localparam LEN_W = `ATQ_LEN_W;
   localparam INDEX_W = `ATQ_INDEX_W;
-  localparam BYTES_W = `ATQ_BYTES_W;
   localparam CELLS_W = `ATQ_INDEX_W + 1;
   localparam DROPS = 9;
   localparam SUM_W = ((COUNT_W > LEN_W) ? COUNT_W : LEN_W) + 1;
   localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
-  localparam [VOQ_W-1:0] LAST_VOQ = {VOQ_W{1'b1}};
+  localparam PORTS = `ATQ_MAX_PORTS;
 
-  // Flush states
-  localparam [1:0] FL_IDLE = 2'd0;
-  localparam [1:0] FL_SCAN = 2'd1;
-  localparam [1:0] FL_HIDE = 2'd2;
-  localparam [1:0] FL_ACT = 2'd3;
+  // Cut states
+  localparam [1:0] CUT_IDLE = 2'd0;
+  localparam [1:0] CUT_HIDE = 2'd1;
+  localparam [1:0] CUT_ACT = 2'd2;
   localparam [1:0] HIDE_CYCLES = 2'd3;
 
   // --------------------------------------------------------------------------
@@ -145,25 +145,23 @@ module atq_ing_voq #(
   reg [VOQ_W-1:0] fetch_wait_voq_reg;
   reg fetch_wait_last_reg;
 
-  // Read request
-  reg read_valid_reg;
-  reg [ADDR_W-1:0] read_addr_reg;
-  reg read_first_reg;
-  reg read_last_reg;
-  reg [INDEX_W-1:0] read_index_reg;
-  reg [BYTES_W-1:0] read_bytes_reg;
-  reg [LEN_W-1:0] read_len_reg;
-
   // Flush
-  reg [1:0] flush_state_reg;
-  reg [1:0] flush_state_next;
+  reg [1:0] cut_state_reg;
+  reg [1:0] cut_state_next;
   reg [VOQ_W-1:0] flush_voq_reg;
   reg [VOQ_W-1:0] flush_voq_next;
   reg [1:0] flush_wait_reg;
   reg [1:0] flush_wait_next;
   reg flush_level_reg;
+  reg in_flush_reg;
+  reg in_flush_next;
+  reg [VOQS-1:0] in_pend_reg;
+  reg [VOQS-1:0] in_pend_next;
   reg flush_done_reg;
   reg flush_done_next;
+  reg [COUNT_W-1:0] flush_cells_reg;
+  reg [COUNT_W-1:0] flush_cells_next;
+  reg ing_flush_busy_reg;
 
   // Events
   reg [CLASSES-1:0] ev_admit_reg;
@@ -177,8 +175,13 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   wire [CLASS_W-1:0] pkt_class = pkt_voq[VOQ_W-1:PORT_W];
   wire [COUNT_W-1:0] cells_wide = {{(COUNT_W - CELLS_W) {1'b0}}, pkt_cells};
-  wire [COUNT_W-1:0] voq_sel = queued_reg[pkt_voq*COUNT_W+:COUNT_W];
-  wire [COUNT_W-1:0] class_sel = class_reg[pkt_class*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] listed_sel = queued_reg[pkt_voq*COUNT_W+:COUNT_W];
+  wire pkt_prot = pkt_class == `ATQ_PROT_CLASS;
+  wire [KEPT_W-1:0] kept_sel = pkt_prot ? kept_voq_flat[pkt_voq[PORT_W-1:0]*KEPT_W+:KEPT_W] :
+                                          {KEPT_W{1'b0}};
+  wire [COUNT_W-1:0] voq_sel = listed_sel + {{(COUNT_W - KEPT_W) {1'b0}}, kept_sel};
+  wire [COUNT_W-1:0] class_sel = class_reg[pkt_class*COUNT_W+:COUNT_W] +
+                                 (pkt_prot ? kept_class : {COUNT_W{1'b0}});
   wire [SUM_W-1:0]   voq_sum      = {{(SUM_W - COUNT_W) {1'b0}}, voq_sel} +
                                     {{(SUM_W - COUNT_W) {1'b0}}, cells_wide};
   wire [SUM_W-1:0]   class_sum    = {{(SUM_W - COUNT_W) {1'b0}}, class_sel} +
@@ -197,7 +200,7 @@ module atq_ing_voq #(
   end
 
   // Splice onto the VOQ tail, which is read only while cells are queued
-  assign link_we    = admit && (voq_sel != {COUNT_W{1'b0}});
+  assign link_we    = admit && (listed_sel != {COUNT_W{1'b0}});
   assign link_addr  = tail_reg[pkt_voq*ADDR_W+:ADDR_W];
   assign link_wdata = {pkt_len, pkt_head};
 
@@ -212,91 +215,118 @@ module atq_ing_voq #(
 
   assign grant_ren   = grant_valid && grant_more;
   assign grant_raddr = cursor_reg[grant_voq*ADDR_W+:ADDR_W];
+  assign grant_addr  = grant_raddr;
 
   // --------------------------------------------------------------------------
   // Fetch side
   // --------------------------------------------------------------------------
   wire [COUNT_W-1:0] fetch_queued = queued_reg[fetch_voq*COUNT_W+:COUNT_W];
   wire fetch_more = fetch_queued > ONE;
-  wire [ADDR_W-1:0] fetch_addr = head_reg[fetch_voq*ADDR_W+:ADDR_W];
-  wire [LEN_W-1:0] fetch_len = length_reg[fetch_voq*LEN_W+:LEN_W];
-  wire [INDEX_W-1:0] fetch_index = index_reg[fetch_voq*INDEX_W+:INDEX_W];
   wire [INDEX_W-1:0] fetch_cells = cells_of(fetch_len);
   wire fetch_last = fetch_index == fetch_cells - 1'b1;
-  wire [BYTES_W-1:0] fetch_bytes  = (fetch_last && (fetch_len[5:0] != 6'd0)) ?
-                                    {1'b0, fetch_len[5:0]} : 7'd64;
 
-  assign fetch_ren       = fetch_valid && fetch_more;
-  assign fetch_raddr     = fetch_addr;
-  assign cell_free_valid = fetch_valid;
-  assign cell_free_addr  = fetch_addr;
+  assign fetch_addr  = head_reg[fetch_voq*ADDR_W+:ADDR_W];
+  assign fetch_len   = length_reg[fetch_voq*LEN_W+:LEN_W];
+  assign fetch_index = index_reg[fetch_voq*INDEX_W+:INDEX_W];
+  assign fetch_ren   = fetch_valid && fetch_more;
+  assign fetch_raddr = fetch_addr;
 
   // --------------------------------------------------------------------------
-  // Flush of queued packets
+  // Flush of queued cells
   // --------------------------------------------------------------------------
-  // A VOQ is hidden from the scheduler for a few cycles before its
-  // unstarted packets are cut off, so that no grant can be in flight for it.
+  // An egress flush cuts every ungranted cell of its VOQs. An ingress flush
+  // cuts a VOQ once its cursor is at a packet start, so a packet already in
+  // progress is granted to its end first. A VOQ is hidden from the scheduler
+  // for a few cycles before its cut, so that no grant can be in flight.
+  wire [PORTS-1:0] out_flush_wide = {{(PORTS - N_PORTS) {1'b0}}, cfg_out_flush};
+  wire [ VOQS-1:0] has_ungranted;
+  wire [ VOQS-1:0] out_flush_voq;
+
+  genvar flag_voq;
+  generate
+    for (flag_voq = 0; flag_voq < VOQS; flag_voq = flag_voq + 1) begin : g_flush_flags
+      assign has_ungranted[flag_voq] = ungranted_reg[flag_voq*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
+      assign out_flush_voq[flag_voq] = out_flush_wide[flag_voq%PORTS];
+    end
+  endgenerate
+
+  wire [VOQS-1:0] in_hold = in_pend_reg & start_reg;
+  wire [VOQS-1:0] cut_want = has_ungranted & (out_flush_voq | in_hold);
+
+  // Lowest VOQ that wants a cut
+  reg [VOQ_W-1:0] cut_pick;
+  integer pick_voq;
+  always @* begin
+    cut_pick = {VOQ_W{1'b0}};
+    for (pick_voq = VOQS - 1; pick_voq >= 0; pick_voq = pick_voq - 1) begin
+      if (cut_want[pick_voq]) cut_pick = pick_voq[VOQ_W-1:0];
+    end
+  end
+
   wire [COUNT_W-1:0] flush_ungranted = ungranted_reg[flush_voq_reg*COUNT_W+:COUNT_W];
-  wire flush_start = start_reg[flush_voq_reg];
   wire [CLASS_W-1:0] flush_class = flush_voq_reg[VOQ_W-1:PORT_W];
   wire               flush_blocked   = pkt_valid || seg_link_we ||
                                        (grant_valid && (grant_voq == flush_voq_reg)) ||
                                        (grant_wait_reg && (grant_wait_voq_reg == flush_voq_reg));
-  wire               flush_cut       = (flush_state_reg == FL_ACT) && !flush_blocked &&
-                                       (flush_ungranted != {COUNT_W{1'b0}}) && flush_start;
-  wire flush_hiding = (flush_state_reg == FL_HIDE) || (flush_state_reg == FL_ACT);
+  wire flush_cut = (cut_state_reg == CUT_ACT) && !flush_blocked && cut_want[flush_voq_reg];
+  wire flush_hiding = cut_state_reg != CUT_IDLE;
+  wire in_flush_start = cfg_in_flush && !flush_level_reg && !in_flush_reg;
 
   always @* begin
-    flush_state_next = flush_state_reg;
-    flush_voq_next   = flush_voq_reg;
-    flush_wait_next  = flush_wait_reg;
-    flush_done_next  = 1'b0;
-    case (flush_state_reg)
-      FL_IDLE: begin
-        if (cfg_in_flush && !flush_level_reg) begin
-          flush_state_next = FL_SCAN;
-          flush_voq_next   = {VOQ_W{1'b0}};
+    cut_state_next  = cut_state_reg;
+    flush_voq_next  = flush_voq_reg;
+    flush_wait_next = flush_wait_reg;
+    case (cut_state_reg)
+      CUT_IDLE: begin
+        if (cut_want != {VOQS{1'b0}}) begin
+          cut_state_next  = CUT_HIDE;
+          flush_voq_next  = cut_pick;
+          flush_wait_next = HIDE_CYCLES;
         end
       end
-      FL_SCAN: begin
-        if (flush_ungranted != {COUNT_W{1'b0}}) begin
-          flush_state_next = FL_HIDE;
-          flush_wait_next  = HIDE_CYCLES;
-        end else if (flush_voq_reg == LAST_VOQ) begin
-          flush_state_next = FL_IDLE;
-          flush_done_next  = 1'b1;
-        end else begin
-          flush_voq_next = flush_voq_reg + 1'b1;
-        end
-      end
-      FL_HIDE: begin
+      CUT_HIDE: begin
         flush_wait_next = flush_wait_reg - 1'b1;
-        if (flush_wait_reg == 2'd1) flush_state_next = FL_ACT;
+        if (flush_wait_reg == 2'd1) cut_state_next = CUT_ACT;
       end
       default: begin
-        if (!flush_blocked) begin
-          if (flush_voq_reg == LAST_VOQ) begin
-            flush_state_next = FL_IDLE;
-            flush_done_next  = 1'b1;
-          end else begin
-            flush_state_next = FL_SCAN;
-            flush_voq_next   = flush_voq_reg + 1'b1;
-          end
-        end
+        if (!flush_blocked || !cut_want[flush_voq_reg]) cut_state_next = CUT_IDLE;
       end
     endcase
   end
 
-  assign flush_busy    = flush_state_reg != FL_IDLE;
-  assign in_flush_done = flush_done_reg;
+  // Ingress flush: every VOQ is pending until it holds no ungranted cell
+  always @* begin
+    in_flush_next   = in_flush_reg;
+    in_pend_next    = in_pend_reg & has_ungranted;
+    flush_done_next = 1'b0;
+    if (pkt_valid) in_pend_next[pkt_voq] = in_pend_reg[pkt_voq];
+    if (in_flush_start) begin
+      in_flush_next = 1'b1;
+      in_pend_next  = {VOQS{1'b1}};
+    end else if (in_flush_reg && (in_pend_reg == {VOQS{1'b0}})) begin
+      in_flush_next   = 1'b0;
+      flush_done_next = 1'b1;
+    end
+  end
+
+  // One flush event per discarded cell
+  always @* begin
+    flush_cells_next = flush_cells_reg;
+    if (flush_cells_reg != {COUNT_W{1'b0}}) flush_cells_next = flush_cells_reg - 1'b1;
+    if (flush_cut) flush_cells_next = flush_cells_next + flush_ungranted;
+  end
+
+  assign flush_busy     = in_flush_reg;
+  assign in_flush_done  = flush_done_reg;
+  assign ing_flush_busy = ing_flush_busy_reg;
 
   // --------------------------------------------------------------------------
   // Free list releases
   // --------------------------------------------------------------------------
-  assign chain_valid   = (reject && (pkt_cells != {CELLS_W{1'b0}})) || flush_cut;
-  assign chain_head    = flush_cut ? cursor_reg[flush_voq_reg*ADDR_W+:ADDR_W] : pkt_head;
-  assign chain_tail    = flush_cut ? tail_reg[flush_voq_reg*ADDR_W+:ADDR_W] : pkt_tail;
-  assign chain_cells   = flush_cut ? flush_ungranted : cells_wide;
+  assign chain_valid    = (reject && (pkt_cells != {CELLS_W{1'b0}})) || flush_cut;
+  assign chain_head     = flush_cut ? cursor_reg[flush_voq_reg*ADDR_W+:ADDR_W] : pkt_head;
+  assign chain_tail     = flush_cut ? tail_reg[flush_voq_reg*ADDR_W+:ADDR_W] : pkt_tail;
+  assign chain_cells    = flush_cut ? flush_ungranted : cells_wide;
 
   // --------------------------------------------------------------------------
   // Per-VOQ next state
@@ -405,41 +435,47 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      queued_reg      <= {(VOQS * COUNT_W) {1'b0}};
-      ungranted_reg   <= {(VOQS * COUNT_W) {1'b0}};
-      left_reg        <= {(VOQS * INDEX_W) {1'b0}};
-      start_reg       <= {VOQS{1'b0}};
-      index_reg       <= {(VOQS * INDEX_W) {1'b0}};
-      class_reg       <= {(CLASSES * COUNT_W) {1'b0}};
-      grant_wait_reg  <= 1'b0;
-      fetch_wait_reg  <= 1'b0;
-      read_valid_reg  <= 1'b0;
-      flush_state_reg <= FL_IDLE;
-      flush_voq_reg   <= {VOQ_W{1'b0}};
-      flush_wait_reg  <= 2'd0;
-      flush_level_reg <= 1'b0;
-      flush_done_reg  <= 1'b0;
-      ev_admit_reg    <= {CLASSES{1'b0}};
-      ev_drop_reg     <= {DROPS{1'b0}};
-      ev_rx_reg       <= 1'b0;
+      queued_reg         <= {(VOQS * COUNT_W) {1'b0}};
+      ungranted_reg      <= {(VOQS * COUNT_W) {1'b0}};
+      left_reg           <= {(VOQS * INDEX_W) {1'b0}};
+      start_reg          <= {VOQS{1'b0}};
+      index_reg          <= {(VOQS * INDEX_W) {1'b0}};
+      class_reg          <= {(CLASSES * COUNT_W) {1'b0}};
+      grant_wait_reg     <= 1'b0;
+      fetch_wait_reg     <= 1'b0;
+      cut_state_reg      <= CUT_IDLE;
+      flush_voq_reg      <= {VOQ_W{1'b0}};
+      flush_wait_reg     <= 2'd0;
+      flush_level_reg    <= 1'b0;
+      in_flush_reg       <= 1'b0;
+      in_pend_reg        <= {VOQS{1'b0}};
+      flush_done_reg     <= 1'b0;
+      flush_cells_reg    <= {COUNT_W{1'b0}};
+      ing_flush_busy_reg <= 1'b0;
+      ev_admit_reg       <= {CLASSES{1'b0}};
+      ev_drop_reg        <= {DROPS{1'b0}};
+      ev_rx_reg          <= 1'b0;
     end else begin
-      queued_reg      <= queued_next;
-      ungranted_reg   <= ungranted_next;
-      left_reg        <= left_next;
-      start_reg       <= start_next;
-      index_reg       <= index_next;
-      class_reg       <= class_next;
-      grant_wait_reg  <= grant_ren;
-      fetch_wait_reg  <= fetch_ren;
-      read_valid_reg  <= fetch_valid;
-      flush_state_reg <= flush_state_next;
-      flush_voq_reg   <= flush_voq_next;
-      flush_wait_reg  <= flush_wait_next;
-      flush_level_reg <= cfg_in_flush;
-      flush_done_reg  <= flush_done_next;
-      ev_admit_reg    <= ev_admit_next;
-      ev_drop_reg     <= ev_drop_next;
-      ev_rx_reg       <= pkt_valid;
+      queued_reg         <= queued_next;
+      ungranted_reg      <= ungranted_next;
+      left_reg           <= left_next;
+      start_reg          <= start_next;
+      index_reg          <= index_next;
+      class_reg          <= class_next;
+      grant_wait_reg     <= grant_ren;
+      fetch_wait_reg     <= fetch_ren;
+      cut_state_reg      <= cut_state_next;
+      flush_voq_reg      <= flush_voq_next;
+      flush_wait_reg     <= flush_wait_next;
+      flush_level_reg    <= cfg_in_flush;
+      in_flush_reg       <= in_flush_next;
+      in_pend_reg        <= in_pend_next;
+      flush_done_reg     <= flush_done_next;
+      flush_cells_reg    <= flush_cells_next;
+      ing_flush_busy_reg <= |(has_ungranted & out_flush_voq);
+      ev_admit_reg       <= ev_admit_next;
+      ev_drop_reg        <= ev_drop_next;
+      ev_rx_reg          <= pkt_valid;
     end
   end
 
@@ -454,12 +490,6 @@ module atq_ing_voq #(
     grant_wait_last_reg <= grant_last;
     fetch_wait_voq_reg  <= fetch_voq;
     fetch_wait_last_reg <= fetch_last;
-    read_addr_reg       <= fetch_addr;
-    read_first_reg      <= fetch_index == {INDEX_W{1'b0}};
-    read_last_reg       <= fetch_last;
-    read_index_reg      <= fetch_index;
-    read_bytes_reg      <= fetch_bytes;
-    read_len_reg        <= fetch_len;
   end
 
   // --------------------------------------------------------------------------
@@ -468,23 +498,18 @@ module atq_ing_voq #(
   genvar out_voq;
   generate
     for (out_voq = 0; out_voq < VOQS; out_voq = out_voq + 1) begin : g_status
-      assign voq_pending[out_voq] = (ungranted_reg[out_voq*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) &&
+      assign voq_pending[out_voq] = has_ungranted[out_voq] && !in_hold[out_voq] &&
+                                    !out_flush_voq[out_voq] &&
                                     !(flush_hiding && (flush_voq_reg == out_voq));
       assign voq_head_last[out_voq] = voq_pending[out_voq] &&
                                       (left_reg[out_voq*INDEX_W+:INDEX_W] == 1);
     end
   endgenerate
 
-  assign read_valid     = read_valid_reg;
-  assign read_addr      = read_addr_reg;
-  assign read_first     = read_first_reg;
-  assign read_last      = read_last_reg;
-  assign read_index     = read_index_reg;
-  assign read_bytes     = read_bytes_reg;
-  assign read_len       = read_len_reg;
   assign ev_admit       = ev_admit_reg;
   assign ev_drop        = ev_drop_reg;
   assign ev_rx          = ev_rx_reg;
+  assign ev_flush       = flush_cells_reg != {COUNT_W{1'b0}};
   assign queued_flat    = queued_reg;
   assign ungranted_flat = ungranted_reg;
 

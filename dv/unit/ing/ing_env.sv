@@ -39,8 +39,11 @@ module ing_env #(
   logic [       63:0] voq_head_last;
   logic               grant_valid;
   logic [        5:0] grant_voq;
+  logic               grant_pair;
   logic               fetch_valid;
   logic [        5:0] fetch_voq;
+  logic               fetch_mode;
+  logic               cell_pair;
   logic               cell_valid;
   logic [      511:0] cell_payload;
   logic               cell_first;
@@ -56,7 +59,8 @@ module ing_env #(
   logic               cfg_in_flush;
   logic [N_PORTS-1:0] cfg_out_flush;
   logic               in_flush_done;
-  logic [       31:0] ev;
+  logic               ing_flush_busy;
+  logic [       39:0] ev;
 
   atq_ing #(
       .N_PORTS   (N_PORTS),
@@ -74,8 +78,11 @@ module ing_env #(
       .voq_head_last   (voq_head_last),
       .grant_valid     (grant_valid),
       .grant_voq       (grant_voq),
+      .grant_pair      (grant_pair),
       .fetch_valid     (fetch_valid),
       .fetch_voq       (fetch_voq),
+      .fetch_mode      (fetch_mode),
+      .cell_pair       (cell_pair),
       .cell_valid      (cell_valid),
       .cell_payload    (cell_payload),
       .cell_first      (cell_first),
@@ -91,6 +98,7 @@ module ing_env #(
       .cfg_in_flush    (cfg_in_flush),
       .cfg_out_flush   (cfg_out_flush),
       .in_flush_done   (in_flush_done),
+      .ing_flush_busy  (ing_flush_busy),
       .ev              (ev)
   );
 
@@ -203,6 +211,7 @@ module ing_env #(
     int           len;
     logic [511:0] payload;
     int           grant_cycle;
+    bit           pair;
   } cell_t;
 
   typedef struct {
@@ -210,18 +219,26 @@ module ing_env #(
     cell_t entry;
   } answer_t;
 
-  cell_t          voq_q           [VOQS] [$];
-  int             ungranted       [VOQS];
-  int             granted         [VOQS];
-  int             queued          [VOQS];
-  int             class_queued    [   4];
+  cell_t          voq_q            [VOQS] [$];
+  cell_t          kept_q           [VOQS] [$];
+  int             deferred_voq     [   $];
+  bit             in_pend          [VOQS];
+  bit             in_flush_model;
+  bit             out_flush_seen   [  16];
+  int             flush_discards;
+  int             flush_events;
+  int             kept_fetches;
+  int             ungranted        [VOQS];
+  int             granted          [VOQS];
+  int             queued           [VOQS];
+  int             class_queued     [   4];
   int             model_free;
-  int             last_change     [VOQS];
-  answer_t        answers         [   $];
-  logic    [31:0] ev_expect       [   $];
+  int             last_change      [VOQS];
+  answer_t        answers          [   $];
+  logic    [31:0] ev_expect        [   $];
 
   // Packet on the bus
-  logic    [ 7:0] bytes           [   $];
+  logic    [ 7:0] bytes            [   $];
   int             pkt_id;
   int             cur_beats;
   int             cur_cells;
@@ -236,8 +253,8 @@ module ing_env #(
   // Statistics
   int             cycle;
   int             rx_packets;
-  int             reason_count    [   9];
-  int             admit_count     [   4];
+  int             reason_count     [   9];
+  int             admit_count      [   4];
   int             cells_checked;
   int             ev_seen;
   int             cor_events;
@@ -248,9 +265,16 @@ module ing_env #(
   bit             fetch_enable;
   int             grant_percent;
   int             fetch_percent;
+  int             pair_percent;
+  int             kept_percent;
+  int             grant_target;
+  int             grant_budget;
+  int             fetch_target;
+  int             fetch_budget;
+  bit             fetch_force_kept;
   int             slot_phase;
   bit             full_rate_check;
-  bit             skip_payload    [   $];
+  bit             skip_payload     [   $];
 
   task automatic fail(string text);
     $display("TEST FAILED %s cycle %0d: %s", NAME, cycle, text);
@@ -267,6 +291,8 @@ module ing_env #(
   task automatic model_reset();
     for (int v = 0; v < VOQS; v++) begin
       voq_q[v].delete();
+      kept_q[v].delete();
+      in_pend[v]     = 0;
       ungranted[v]   = 0;
       granted[v]     = 0;
       queued[v]      = 0;
@@ -274,6 +300,9 @@ module ing_env #(
     end
     for (int c = 0; c < 4; c++) class_queued[c] = 0;
     model_free = CELL_DEPTH;
+    in_flush_model = 0;
+    foreach (out_flush_seen[e]) out_flush_seen[e] = 0;
+    deferred_voq.delete();
     answers.delete();
     ev_expect.delete();
     bytes.delete();
@@ -318,6 +347,7 @@ module ing_env #(
         item.len         = len;
         item.payload     = cell_payload_of(64 * k, (k == cur_cells - 1) ? len - 64 * k : 64);
         item.grant_cycle = 0;
+        item.pair        = 0;
         voq_q[voq].push_back(item);
       end
       ungranted[voq] += cur_cells;
@@ -330,19 +360,24 @@ module ing_env #(
     bytes.delete();
   endtask
 
-  // Flush discards whole ungranted packets of VOQs whose cursor is on a packet start
+  // Discard every ungranted cell of a VOQ
+  task automatic model_cut(int v);
+    model_free += ungranted[v];
+    queued[v] -= ungranted[v];
+    class_queued[v/16] -= ungranted[v];
+    flush_discards += ungranted[v];
+    repeat (ungranted[v]) void'(voq_q[v].pop_back());
+    ungranted[v]   = 0;
+    last_change[v] = cycle;
+  endtask
+
+  // An ingress flush cuts a VOQ once its oldest ungranted cell starts a
+  // packet, and an egress flush cuts its VOQs at once
   task automatic model_flush();
-    int first_ungranted;
     for (int v = 0; v < VOQS; v++) begin
-      first_ungranted = granted[v];
-      if (ungranted[v] != 0 && voq_q[v][first_ungranted].index == 0) begin
-        model_free += ungranted[v];
-        queued[v] -= ungranted[v];
-        class_queued[v/16] -= ungranted[v];
-        repeat (ungranted[v]) void'(voq_q[v].pop_back());
-        ungranted[v]   = 0;
-        last_change[v] = cycle;
-      end
+      if (in_pend[v] && ungranted[v] != 0 && voq_q[v][granted[v]].index == 0) model_cut(v);
+      if (ungranted[v] == 0) in_pend[v] = 0;
+      if ((v % 16) < N_PORTS && cfg_out_flush[v%16] && ungranted[v] != 0) model_cut(v);
     end
   endtask
 
@@ -405,24 +440,51 @@ module ing_env #(
         if (cur_beats < MAX_BEATS) cur_beats++;
       end
 
-      // Fetch seen by the DUT in this cycle
+      // Fetch seen by the DUT in this cycle. A new protected fetch stays
+      // counted for one more cycle, until its pair flag is read.
       if (fetch_valid) begin
         automatic int      v = int'(fetch_voq);
         automatic answer_t answer;
-        if (granted[v] == 0) begin
-          fail($sformatf("scheduler fetched VOQ %0d with nothing granted", v));
+        answer.due = cycle + 4;
+        if (fetch_mode == 1'b0) begin
+          if (granted[v] == 0) begin
+            fail($sformatf("scheduler fetched VOQ %0d with nothing granted", v));
+          end else begin
+            answer.entry = voq_q[v].pop_front();
+            answers.push_back(answer);
+            granted[v]--;
+            if (answer.entry.pair && !cfg_out_flush[v%16]) begin
+              kept_q[v].push_back(answer.entry);
+            end else if (v / 16 == 0) begin
+              deferred_voq.push_back(v);
+            end else begin
+              queued[v]--;
+              class_queued[v/16]--;
+              model_free++;
+            end
+          end
         end else begin
-          answer.due   = cycle + 4;
-          answer.entry = voq_q[v].pop_front();
-          answers.push_back(answer);
-          granted[v]--;
-          queued[v]--;
-          class_queued[v/16]--;
-          model_free++;
+          if (kept_q[v].size() == 0) begin
+            fail($sformatf("scheduler fetched kept VOQ %0d with nothing kept", v));
+          end else begin
+            answer.entry = kept_q[v].pop_front();
+            answers.push_back(answer);
+            kept_fetches++;
+            queued[v]--;
+            class_queued[v/16]--;
+            model_free++;
+          end
         end
       end
 
       if (s_axis_tvalid && s_axis_tready && s_axis_tlast) packet_end(s_axis_tkeep);
+
+      while (deferred_voq.size() != 0) begin
+        automatic int v = deferred_voq.pop_front();
+        queued[v]--;
+        class_queued[v/16]--;
+        model_free++;
+      end
 
       // Grant seen by the DUT in this cycle
       if (grant_valid) begin
@@ -441,23 +503,31 @@ module ing_env #(
                  ));
           end
           voq_q[v][head].grant_cycle = cycle;
+          voq_q[v][head].pair        = grant_pair;
           ungranted[v]--;
           granted[v]++;
           last_change[v] = cycle;
         end
       end
 
-      // Flush start and end
+      // Flush start, progress and end
       if (cfg_in_flush && !flush_seen) begin
-        flush_seen = 1;
-        model_flush();
+        flush_seen     = 1;
+        in_flush_model = 1;
+        foreach (in_pend[v]) in_pend[v] = 1;
       end
       if (!cfg_in_flush) flush_seen = 0;
+      model_flush();
+      if (in_flush_done) begin
+        foreach (in_pend[v]) if (in_pend[v]) fail($sformatf("flush done with VOQ %0d pending", v));
+        in_flush_model = 0;
+      end
+      if (ev[`ATQ_EV_ING_FLUSH]) flush_events++;
 
       // Status against the model once settled
       for (int v = 0; v < VOQS; v++) begin
         if (cycle - last_change[v] > 3 && !dut.u_voq.flush_busy &&
-            voq_pending[v] !== (ungranted[v] != 0)) begin
+            voq_pending[v] !== (ungranted[v] != 0 && !((v % 16) < N_PORTS && cfg_out_flush[v%16]))) begin
           fail($sformatf(
                "voq_pending[%0d]=%b, model holds %0d ungranted", v, voq_pending[v], ungranted[v]));
           last_change[v] = cycle;
@@ -477,6 +547,8 @@ module ing_env #(
           automatic cell_t   c = answer.entry;
           automatic int      nbytes = (c.index == c.cells - 1) ? c.len - 64 * c.index : 64;
           cells_checked++;
+          if (cell_pair !== c.pair)
+            fail($sformatf("cell_pair %b of packet %0d cell %0d", cell_pair, c.pkt, c.index));
           if (cell_first !== (c.index == 0) || cell_last !== (c.index == c.cells - 1) ||
               int'(cell_index) != c.index || int'(cell_bytes) != nbytes || int'(cell_pkt_len) != c.len) begin
             fail($sformatf(
@@ -510,10 +582,10 @@ module ing_env #(
           fail($sformatf("unexpected event %h", ev));
         end else begin
           automatic logic [31:0] want = ev_expect.pop_front();
-          if ((ev & 32'h80001FFF) != want)
-            fail($sformatf("event %h, expected %h", ev & 32'h80001FFF, want));
+          if ((ev[31:0] & 32'h80001FFF) != want)
+            fail($sformatf("event %h, expected %h", ev[31:0] & 32'h80001FFF, want));
         end
-      end else if ((ev & 32'h00001FFF) != 0) begin
+      end else if ((ev[31:0] & 32'h00001FFF) != 0) begin
         fail($sformatf("verdict event without RX_PKT: %h", ev));
       end
       if (ev[13]) cor_events++;
@@ -529,10 +601,13 @@ module ing_env #(
         automatic bit found = 0;
         for (int k = 0; k < VOQS && !found; k++) begin
           automatic int v = (pick + k) % VOQS;
+          if (grant_target >= 0 && (v != grant_target || grant_budget == 0)) continue;
           if (voq_pending[v] && ungranted[v] != 0 && !(grant_valid && int'(grant_voq) == v)) begin
+            if (grant_target >= 0) grant_budget--;
             found = 1;
             grant_valid <= 1'b1;
             grant_voq   <= 6'(v);
+            grant_pair  <= (v / 16 == 0) && (step_rng(sched_rng) % 100) < unsigned'(pair_percent);
           end
         end
       end
@@ -544,12 +619,27 @@ module ing_env #(
           ) % 100) < unsigned'(fetch_percent)) begin
         automatic int pick = int'(step_rng(sched_rng) % 64);
         automatic bit found = 0;
+        automatic int kept_total = 0;
+        foreach (kept_q[v]) kept_total += kept_q[v].size();
         for (int k = 0; k < VOQS && !found; k++) begin
           automatic int v = (pick + k) % VOQS;
-          if (granted[v] != 0 && cycle - voq_q[v][0].grant_cycle >= FETCH_DELAY) begin
+          automatic bit can_new = granted[v] != 0 && cycle - voq_q[v][0].grant_cycle >= FETCH_DELAY;
+          automatic bit can_kept = kept_q[v].size() != 0;
+          // The send path holds at most 22 kept cells, so the model keeps to 16
+          if (kept_total >= 16) can_new = 0;
+          if (fetch_target >= 0) begin
+            if (v != fetch_target || fetch_budget == 0) continue;
+            if (fetch_force_kept) can_new = 0;
+            else can_kept = 0;
+          end
+          if (can_new || can_kept) begin
             found = 1;
+            if (fetch_target >= 0) fetch_budget--;
             fetch_valid <= 1'b1;
-            fetch_voq   <= 6'(v);
+            fetch_voq <= 6'(v);
+            fetch_mode <= !can_new || (can_kept && (step_rng(
+                sched_rng
+            ) % 100) < unsigned'(kept_percent));
           end
         end
       end
@@ -597,6 +687,12 @@ module ing_env #(
     fetch_enable    = 0;
     grant_percent   = 60;
     fetch_percent   = 60;
+    pair_percent    = 0;
+    kept_percent    = 50;
+    grant_target    = -1;
+    grant_budget    = 0;
+    fetch_target    = -1;
+    fetch_budget    = 0;
     full_rate_check = 0;
   endtask
 
@@ -710,22 +806,122 @@ module ing_env #(
     drain();
   endtask
 
-  // Flush with queued packets, one VOQ left in mid-packet
-  task automatic test_flush();
-    for (int k = 0; k < 12; k++) queue_packet(k % N_PORTS, k % 4, test_range(1, 400));
-    queue_packet(7 % N_PORTS, 3, 500);
-    wait_sent();
+  // Grant or fetch a number of cells of one VOQ only
+  task automatic grant_only(int v, int count, int pair);
+    grant_target  = v;
+    grant_budget  = count;
     grant_enable  = 1;
     grant_percent = 100;
-    wait_cycles(30);
+    pair_percent  = pair;
+    while (grant_budget != 0) @(posedge clk);
+    wait_cycles(2);
     grant_enable = 0;
+    grant_target = -1;
+    pair_percent = 0;
+  endtask
+
+  task automatic fetch_only(int v, int count, bit kept);
+    fetch_target     = v;
+    fetch_budget     = count;
+    fetch_force_kept = kept;
+    fetch_enable     = 1;
+    fetch_percent    = 100;
+    while (fetch_budget != 0) @(posedge clk);
+    wait_cycles(6);
+    fetch_enable = 0;
+    fetch_target = -1;
+  endtask
+
+  // Flush with queued packets, one VOQ left in mid-packet with a packet
+  // behind it. The partly granted packet is granted to its end while the
+  // flush runs, and the one behind it is discarded.
+  task automatic test_flush();
+    int v;
+    int discards_before;
+    int partial;
+    v = 3 * 16 + 7 % N_PORTS;
+    for (int k = 0; k < 12; k++) queue_packet(k % N_PORTS, k % 4, test_range(1, 400));
+    queue_packet(7 % N_PORTS, 3, 500);
+    queue_packet(7 % N_PORTS, 3, 200);
+    wait_sent();
+    partial = voq_q[v][0].cells + 3;
+    grant_only(v, partial, 0);
     wait_cycles(5);
+    discards_before = flush_discards;
     cfg_in_flush <= 1'b1;
     wait_cycles(3);
     queue_packet(8 % N_PORTS, 0, 90);
+    grant_enable  = 1;
+    grant_percent = 100;
     while (!in_flush_done) @(posedge clk);
+    grant_enable = 0;
+    if (granted[v] != partial + 5)
+      fail($sformatf(
+           "partly granted packet: %0d cells granted, expected %0d", granted[v], partial + 5));
+    if (ungranted[v] != 0) fail("cells left behind the partly granted packet");
+    if (flush_discards == discards_before) fail("ingress flush discarded nothing");
     wait_sent();
     cfg_in_flush <= 1'b0;
+    drain();
+  endtask
+
+  // Pair flags: kept cells stay queued for the thresholds until freed
+  task automatic test_pairs();
+    int v;
+    int drops_before;
+    v = 2 % N_PORTS;
+    cfg_voq_thresh <= 11'd12;
+    queue_packet(v, 0, 512);
+    wait_sent();
+    grant_only(v, 8, 100);
+    fetch_only(v, 8, 0);
+    if (kept_q[v].size() != 8) fail($sformatf("%0d cells kept, expected 8", kept_q[v].size()));
+    drops_before = reason_count[0];
+    queue_packet(v, 0, 320);
+    queue_packet(v, 0, 256);
+    wait_sent();
+    if (reason_count[0] != drops_before + 1) fail("kept cells not counted by the VOQ threshold");
+    fetch_only(v, 8, 1);
+    grant_only(v, 4, 50);
+    fetch_only(v, 4, 0);
+    drain();
+    cfg_voq_thresh <= 11'd256;
+  endtask
+
+  // Egress flush: ungranted cells discarded, granted ones fetched and freed
+  task automatic test_egress_flush();
+    int e;
+    int discards_before;
+    bit busy_seen;
+    e = 5 % N_PORTS;
+    queue_packet(e, 0, 300);
+    queue_packet(e, 1, 700);
+    queue_packet(e, 2, 100);
+    queue_packet(e, 3, 64);
+    queue_packet((e + 1) % N_PORTS, 1, 200);
+    wait_sent();
+    grant_only(e, 3, 100);
+    grant_only(16 + e, 4, 0);
+    fetch_only(e, 1, 0);
+    discards_before = flush_discards;
+    cfg_out_flush[e] <= 1'b1;
+    busy_seen = 0;
+    for (int k = 0; k < 200 && !(busy_seen && !ing_flush_busy); k++) begin
+      @(posedge clk);
+      if (ing_flush_busy) busy_seen = 1;
+    end
+    if (!busy_seen) fail("ing_flush_busy never set");
+    if (ing_flush_busy) fail("ing_flush_busy stuck");
+    if (flush_discards - discards_before != 2 + 7 + 2 + 1)
+      fail($sformatf("egress flush discarded %0d cells", flush_discards - discards_before));
+    queue_packet(e, 2, 100);
+    wait_sent();
+    fetch_only(e, 2, 0);
+    if (kept_q[e].size() != 1) fail("a new fetch in a flush kept its cell");
+    fetch_only(e, 1, 1);
+    fetch_only(16 + e, 4, 0);
+    cfg_out_flush[e] <= 1'b0;
+    wait_cycles(4);
     drain();
   endtask
 
@@ -776,6 +972,7 @@ module ing_env #(
     grant_percent = 50;
     fetch_percent = 50;
     gap_percent   = 20;
+    pair_percent  = 50;
     cfg_voq_thresh <= 11'(test_range(30, 200));
     cfg_class_thresh <= {
       11'(test_range(60, 400)),
@@ -824,14 +1021,19 @@ module ing_env #(
     done   = 0;
     errors = 0;
     if (!$value$plusargs("ing_seed=%d", seed_offset)) seed_offset = 0;
-    test_rng      = (SEED + seed_offset) * 32'h9E3779B9 + 1;
-    drive_rng     = (SEED + seed_offset) * 32'h85EBCA6B + 7;
-    sched_rng     = (SEED + seed_offset) * 32'hC2B2AE35 + 3;
-    s_axis_tvalid = 1'b0;
-    grant_valid   = 1'b0;
-    fetch_valid   = 1'b0;
-    grant_voq     = '0;
-    fetch_voq     = '0;
+    test_rng       = (SEED + seed_offset) * 32'h9E3779B9 + 1;
+    drive_rng      = (SEED + seed_offset) * 32'h85EBCA6B + 7;
+    sched_rng      = (SEED + seed_offset) * 32'hC2B2AE35 + 3;
+    s_axis_tvalid  = 1'b0;
+    grant_valid    = 1'b0;
+    fetch_valid    = 1'b0;
+    grant_voq      = '0;
+    grant_pair     = 1'b0;
+    fetch_voq      = '0;
+    fetch_mode     = 1'b0;
+    flush_discards = 0;
+    flush_events   = 0;
+    kept_fetches   = 0;
     set_defaults();
     apply_reset(5);
 
@@ -847,6 +1049,10 @@ module ing_env #(
     test_line_rate();
     $display("%s: cycle %0d %s", NAME, cycle, "test_flush");
     test_flush();
+    $display("%s: cycle %0d %s", NAME, cycle, "test_pairs");
+    test_pairs();
+    $display("%s: cycle %0d %s", NAME, cycle, "test_egress_flush");
+    test_egress_flush();
     $display("%s: cycle %0d %s", NAME, cycle, "test_ecc");
     test_ecc();
     $display("%s: cycle %0d %s", NAME, cycle, "test_reset");
@@ -861,8 +1067,12 @@ module ing_env #(
     end
     if (cor_events == 0 || unc_events == 0) fail("ECC events not seen");
     if (ev_expect.size() != 0) fail($sformatf("%0d verdict events missing", ev_expect.size()));
+    if (flush_events != flush_discards)
+      fail($sformatf("%0d flush events, %0d cells discarded", flush_events, flush_discards));
     $display("%s: %0d packets, %0d cells checked, drops %p, admits %p", NAME, rx_packets,
              cells_checked, reason_count, admit_count);
+    $display("%s: %0d kept fetches, %0d cells discarded by flushes", NAME, kept_fetches,
+             flush_discards);
     done = 1;
   end
 
