@@ -7,28 +7,30 @@ module atq_dc #(
     parameter N_PORTS    = 16,
     parameter PORT_INDEX = 0
 ) (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire [  `ATQ_PHASE_W-1:0] slot_phase,
-    input  wire                      slot_start,
-    input  wire [   `ATQ_SLOT_W-1:0] slot_count,
+    input wire                    clk,
+    input wire                    rst,
+    input wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input wire                    slot_start,
+    input wire [ `ATQ_SLOT_W-1:0] slot_count,
 
-    input  wire                      sched_valid,
-    input  wire                      sched_two,
-    input  wire [    `ATQ_VOQ_W-1:0] sched_voq_a,
-    input  wire [    `ATQ_VOQ_W-1:0] sched_voq_b,
-    output wire                      sched_pop,
+    input  wire                  sched_valid,
+    input  wire                  sched_two,
+    input  wire [`ATQ_VOQ_W-1:0] sched_voq_a,
+    input  wire [`ATQ_VOQ_W-1:0] sched_voq_b,
+    output wire                  sched_pop,
 
-    output wire                      fetch_valid,
-    output wire [    `ATQ_VOQ_W-1:0] fetch_voq,
-    input  wire                      cell_valid,
-    input  wire [`ATQ_PAYLOAD_W-1:0] cell_payload,
-    input  wire                      cell_first,
-    input  wire                      cell_last,
-    input  wire [  `ATQ_INDEX_W-1:0] cell_index,
-    input  wire [  `ATQ_BYTES_W-1:0] cell_bytes,
-    input  wire [    `ATQ_LEN_W-1:0] cell_pkt_len,
-    input  wire                      cell_error,
+    output wire                         fetch_valid,
+    output wire [       `ATQ_VOQ_W-1:0] fetch_voq,
+    output wire [`ATQ_FETCH_MODE_W-1:0] fetch_mode,
+    input  wire                         cell_valid,
+    input  wire [   `ATQ_PAYLOAD_W-1:0] cell_payload,
+    input  wire                         cell_first,
+    input  wire                         cell_last,
+    input  wire [     `ATQ_INDEX_W-1:0] cell_index,
+    input  wire [     `ATQ_BYTES_W-1:0] cell_bytes,
+    input  wire [       `ATQ_LEN_W-1:0] cell_pkt_len,
+    input  wire                         cell_error,
+    input  wire                         cell_pair,
 
     output wire                      m_p0_valid,
     output wire [   `ATQ_BEAT_W-1:0] m_p0_data,
@@ -40,36 +42,65 @@ module atq_dc #(
     output wire [`ATQ_SB_CODE_W-1:0] m_p1_sb,
     input  wire                      m_p1_credit,
 
-    input  wire [   `ATQ_PLANES-1:0] planes_in_service,
+    input wire [`ATQ_PLANES-1:0] planes_in_service,
 
-    input  wire                      cfg_inj_enable,
-    input  wire                      cfg_inj_plane,
-    input  wire [   `ATQ_PORT_W-1:0] cfg_inj_ingress,
-    input  wire                      cfg_inj_all,
-    input  wire [               8:0] cfg_inj_bit,
-    output wire                      inj_done,
+    input  wire                   tw_free_valid,
+    input  wire [`ATQ_PAIR_W-1:0] tw_free_pair,
+    output wire                   tw_take_valid,
+    output wire [`ATQ_PORT_W-1:0] tw_take_dest,
+    output wire [ `ATQ_SEQ_W-1:0] tw_take_seq,
+    output wire                   tw_sent_valid,
+    output wire [`ATQ_PAIR_W-1:0] tw_sent_pair,
+    output wire                   tw_sent_plane,
+    output wire                   tw_sent_second,
+    output wire                   tw_cancel_valid,
+    output wire [`ATQ_PAIR_W-1:0] tw_cancel_pair,
+    output wire [`ATQ_PAIR_W-1:0] tw_query_pair,
+    input  wire                   tw_query_passed,
+    input  wire                   tw_query_failed,
 
-    output wire [     `ATQ_EV_W-1:0] ev
+    input  wire [    N_PORTS-1:0] flush_active,
+    input  wire [    N_PORTS-1:0] flush_restore,
+    output wire                   void_valid,
+    output wire [`ATQ_PORT_W-1:0] void_dest,
+
+    input  wire                   cfg_inj_enable,
+    input  wire                   cfg_inj_plane,
+    input  wire [`ATQ_PORT_W-1:0] cfg_inj_ingress,
+    input  wire                   cfg_inj_all,
+    input  wire [            8:0] cfg_inj_bit,
+    output wire                   inj_done,
+
+    output wire [`ATQ_EV_W-1:0] ev
 );
 
   // --------------------------------------------------------------------------
   // Parameters
   // --------------------------------------------------------------------------
   localparam BUFFER_CELLS = 6;
-  localparam ENTRY_W      = $clog2(BUFFER_CELLS);
-  localparam COUNT_W      = $clog2(BUFFER_CELLS + 1);
-  localparam CREDIT_W     = $clog2(`ATQ_SE_QUEUE_DEPTH + 1);
-  localparam BIT_W        = 9;
-  localparam PLANES       = `ATQ_PLANES;
+  localparam ENTRY_W = $clog2(BUFFER_CELLS);
+  localparam COUNT_W = $clog2(BUFFER_CELLS + 1);
+  localparam CREDIT_W = $clog2(`ATQ_SE_QUEUE_DEPTH + 1);
+  localparam BIT_W = 9;
+  localparam PLANES = `ATQ_PLANES;
+  localparam PORTS = `ATQ_MAX_PORTS;
+  localparam PORT_W = `ATQ_PORT_W;
+  localparam VOQ_W = `ATQ_VOQ_W;
+  localparam PAIR_W = `ATQ_PAIR_W;
+  localparam STAMP_W = 5;
+  localparam PHANTOM_W = 5;
+  localparam ANSWER_DELAY = 4;
 
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE  = `ATQ_SLOT_CYCLES - 1;
-  localparam [     CREDIT_W-1:0] CREDIT_INIT = `ATQ_SE_QUEUE_DEPTH;
-  localparam [ `ATQ_PORT_W-1:0] SRC_ID      = PORT_INDEX[`ATQ_PORT_W-1:0];
-  localparam [      COUNT_W-1:0] ROOM_LIMIT  = BUFFER_CELLS - 2;
+  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam [CREDIT_W-1:0] CREDIT_INIT = `ATQ_SE_QUEUE_DEPTH;
+  localparam [`ATQ_PORT_W-1:0] SRC_ID = PORT_INDEX[`ATQ_PORT_W-1:0];
+  localparam [COUNT_W-1:0] ROOM_LIMIT = BUFFER_CELLS - 2;
 
   genvar plane;
   genvar beat;
   integer plane_index;
+  integer entry_index;
+  integer stage;
 
   // Buffer index plus 0 to 2, modulo the buffer size
   function [ENTRY_W-1:0] entry_step;
@@ -86,103 +117,186 @@ module atq_dc #(
   // --------------------------------------------------------------------------
   // Control registers
   // --------------------------------------------------------------------------
-  reg  [     BUFFER_CELLS-1:0] used_reg;
-  reg  [     BUFFER_CELLS-1:0] used_next;
-  reg  [     BUFFER_CELLS-1:0] filled_reg;
-  reg  [     BUFFER_CELLS-1:0] filled_next;
-  reg  [     BUFFER_CELLS-1:0] aged_reg;
-  reg  [     BUFFER_CELLS-1:0] aged_next;
-  reg  [          COUNT_W-1:0] used_count_reg;
-  reg  [          COUNT_W-1:0] used_count_next;
-  reg  [          ENTRY_W-1:0] head_reg;
-  reg  [          ENTRY_W-1:0] head_next;
-  reg  [          ENTRY_W-1:0] tail_reg;
-  reg  [          ENTRY_W-1:0] tail_next;
-  reg  [          ENTRY_W-1:0] fill_reg;
-  reg  [          ENTRY_W-1:0] fill_next;
+  reg [BUFFER_CELLS-1:0] used_reg;
+  reg [BUFFER_CELLS-1:0] used_next;
+  reg [BUFFER_CELLS-1:0] filled_reg;
+  reg [BUFFER_CELLS-1:0] filled_next;
+  reg [BUFFER_CELLS-1:0] aged_reg;
+  reg [BUFFER_CELLS-1:0] aged_next;
+  reg [BUFFER_CELLS-1:0] void_reg;
+  reg [BUFFER_CELLS-1:0] void_next;
+  reg [BUFFER_CELLS-1:0] copy2_reg;
+  reg [BUFFER_CELLS-1:0] copy2_next;
+  reg [BUFFER_CELLS-1:0] pair_reg;
+  reg [BUFFER_CELLS-1:0] pair_next;
+  reg [BUFFER_CELLS-1:0] linked_reg;
+  reg [BUFFER_CELLS-1:0] linked_next;
+  reg [BUFFER_CELLS-1:0] checked_reg;
+  reg [BUFFER_CELLS-1:0] checked_next;
+  reg [BUFFER_CELLS-1:0] cancel_reg;
+  reg [BUFFER_CELLS-1:0] cancel_next;
+  reg [BUFFER_CELLS-1:0] waited_reg;
+  reg [BUFFER_CELLS-1:0] waited_next;
+  reg [COUNT_W-1:0] used_count_reg;
+  reg [COUNT_W-1:0] used_count_next;
+  reg [ENTRY_W-1:0] head_reg;
+  reg [ENTRY_W-1:0] head_next;
+  reg [ENTRY_W-1:0] tail_reg;
+  reg [ENTRY_W-1:0] tail_next;
 
-  reg                          fetch_last_reg;
-  reg                          second_pending_reg;
-  reg                          second_pending_next;
-  reg  [       `ATQ_VOQ_W-1:0] second_voq_reg;
-  reg  [       `ATQ_VOQ_W-1:0] second_voq_next;
-  reg  [          ENTRY_W-1:0] second_entry_reg;
-  reg  [          ENTRY_W-1:0] second_entry_next;
+  reg fetch_last_reg;
+  reg second_pending_reg;
+  reg second_pending_next;
+  reg [`ATQ_VOQ_W-1:0] second_voq_reg;
+  reg [`ATQ_VOQ_W-1:0] second_voq_next;
+  reg [ENTRY_W-1:0] second_entry_reg;
+  reg [ENTRY_W-1:0] second_entry_next;
 
-  reg                          seq_pending_reg;
-  reg  [       `ATQ_VOQ_W-1:0] seq_voq_reg;
-  reg  [          ENTRY_W-1:0] seq_entry_reg;
-  reg  [        `ATQ_VOQS-1:0] seq_known_reg;
-  reg  [        `ATQ_VOQS-1:0] seq_known_next;
+  // Fetches in flight, stage k answered ANSWER_DELAY - 1 - k cycles later
+  reg [ANSWER_DELAY-1:0] pipe_valid_reg;
+  reg [ANSWER_DELAY-1:0] pipe_new_reg;
+  reg [ANSWER_DELAY-1:0] pipe_void_reg;
+  reg [ANSWER_DELAY-1:0] pipe_prot_reg;
+  reg [ANSWER_DELAY*PORT_W-1:0] pipe_egress_reg;
+  reg [ANSWER_DELAY*ENTRY_W-1:0] pipe_entry_reg;
+  reg [`ATQ_VOQ_W-1:0] seq_voq_reg;
+  reg [`ATQ_VOQS-1:0] seq_known_reg;
+  reg [`ATQ_VOQS-1:0] seq_known_next;
 
-  reg                          stage_valid_reg;
+  reg stage_valid_reg;
 
-  reg  [           PLANES-1:0] plan_valid_reg;
-  reg  [           PLANES-1:0] plan_valid_next;
-  reg  [           PLANES-1:0] plan_second_reg;
-  reg  [           PLANES-1:0] plan_second_next;
-  reg  [   PLANES*ENTRY_W-1:0] plan_entry_reg;
-  reg  [   PLANES*ENTRY_W-1:0] plan_entry_next;
-  reg  [           PLANES-1:0] plan_inject_reg;
-  reg  [           PLANES-1:0] plan_inject_next;
-  reg  [            BIT_W-1:0] inject_bit_reg;
-  reg  [            BIT_W-1:0] inject_bit_next;
-  reg  [           PLANES-1:0] sending_reg;
-  reg  [           PLANES-1:0] sending_next;
-  reg                          inj_done_reg;
-  reg                          inj_done_next;
+  reg [PLANES-1:0] plan_valid_reg;
+  reg [PLANES-1:0] plan_valid_next;
+  reg [PLANES-1:0] plan_behind_reg;
+  reg [PLANES-1:0] plan_behind_next;
+  reg [PLANES*ENTRY_W-1:0] plan_entry_reg;
+  reg [PLANES*ENTRY_W-1:0] plan_entry_next;
+  reg [PLANES-1:0] plan_inject_reg;
+  reg [PLANES-1:0] plan_inject_next;
+  reg [PLANES-1:0] plan_paired_reg;
+  reg [PLANES-1:0] plan_paired_next;
+  reg [PLANES-1:0] plan_copy2_reg;
+  reg [PLANES-1:0] plan_copy2_next;
+  reg [PLANES*PAIR_W-1:0] plan_pair_reg;
+  reg [PLANES*PAIR_W-1:0] plan_pair_next;
+  reg [BIT_W-1:0] inject_bit_reg;
+  reg [BIT_W-1:0] inject_bit_next;
+  reg [PLANES-1:0] sending_reg;
+  reg [PLANES-1:0] sending_next;
+  reg inj_done_reg;
+  reg inj_done_next;
 
-  reg  [  PLANES*CREDIT_W-1:0] credit_reg;
-  reg  [  PLANES*CREDIT_W-1:0] credit_next;
+  reg [PLANES*CREDIT_W-1:0] credit_reg;
+  reg [PLANES*CREDIT_W-1:0] credit_next;
+
+  reg void_valid_reg;
+  reg [PORT_W-1:0] void_dest_reg;
+  reg cancel_valid_reg;
+  reg [PAIR_W-1:0] cancel_pair_reg;
+  reg ev_wait_reg;
+  reg ev_flush_reg;
 
   // --------------------------------------------------------------------------
   // Datapath registers, not reset
   // --------------------------------------------------------------------------
-  reg  [   `ATQ_PAYLOAD_W-1:0] stage_payload_reg;
-  reg                          stage_first_reg;
-  reg                          stage_last_reg;
-  reg  [     `ATQ_INDEX_W-1:0] stage_index_reg;
-  reg  [     `ATQ_BYTES_W-1:0] stage_bytes_reg;
-  reg  [       `ATQ_LEN_W-1:0] stage_len_reg;
-  reg                          stage_error_reg;
+  reg [`ATQ_PAYLOAD_W-1:0] stage_payload_reg;
+  reg stage_first_reg;
+  reg stage_last_reg;
+  reg [`ATQ_INDEX_W-1:0] stage_index_reg;
+  reg [`ATQ_BYTES_W-1:0] stage_bytes_reg;
+  reg [`ATQ_LEN_W-1:0] stage_len_reg;
+  reg stage_error_reg;
+  reg [ENTRY_W-1:0] stage_entry_reg;
+  reg stage_pair_reg;
+  reg [STAMP_W-1:0] stage_stamp_reg;
 
-  reg  [   `ATQ_PAYLOAD_W-1:0] entry_payload_reg [0:BUFFER_CELLS-1];
-  reg  [       `ATQ_CRC_W-1:0] entry_crc_reg     [0:BUFFER_CELLS-1];
-  reg  [       `ATQ_VOQ_W-1:0] entry_voq_reg     [0:BUFFER_CELLS-1];
-  reg  [       `ATQ_SEQ_W-1:0] entry_seq_reg     [0:BUFFER_CELLS-1];
-  reg                          entry_first_reg   [0:BUFFER_CELLS-1];
-  reg                          entry_last_reg    [0:BUFFER_CELLS-1];
-  reg  [     `ATQ_INDEX_W-1:0] entry_index_reg   [0:BUFFER_CELLS-1];
-  reg  [     `ATQ_BYTES_W-1:0] entry_bytes_reg   [0:BUFFER_CELLS-1];
-  reg  [       `ATQ_LEN_W-1:0] entry_len_reg     [0:BUFFER_CELLS-1];
-  reg                          entry_error_reg   [0:BUFFER_CELLS-1];
+  reg [`ATQ_PAYLOAD_W-1:0] entry_payload_reg[0:BUFFER_CELLS-1];
+  reg [`ATQ_CRC_W-1:0] entry_crc_reg[0:BUFFER_CELLS-1];
+  reg [`ATQ_VOQ_W-1:0] entry_voq_reg[0:BUFFER_CELLS-1];
+  reg [`ATQ_SEQ_W-1:0] entry_seq_reg[0:BUFFER_CELLS-1];
+  reg entry_first_reg[0:BUFFER_CELLS-1];
+  reg entry_last_reg[0:BUFFER_CELLS-1];
+  reg [`ATQ_INDEX_W-1:0] entry_index_reg[0:BUFFER_CELLS-1];
+  reg [`ATQ_BYTES_W-1:0] entry_bytes_reg[0:BUFFER_CELLS-1];
+  reg [`ATQ_LEN_W-1:0] entry_len_reg[0:BUFFER_CELLS-1];
+  reg entry_error_reg[0:BUFFER_CELLS-1];
+  reg [STAMP_W-1:0] entry_stamp_reg[0:BUFFER_CELLS-1];
+  reg [PAIR_W-1:0] entry_rec_reg[0:BUFFER_CELLS-1];
+  reg [`ATQ_TS_W-1:0] entry_ts_reg[0:BUFFER_CELLS-1];
+  reg entry_plane_reg[0:BUFFER_CELLS-1];
 
-  reg  [   PLANES*`ATQ_BEAT_W-1:0] tx_data_reg;
-  reg  [   PLANES*`ATQ_BEAT_W-1:0] tx_data_next;
-  reg  [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_reg;
-  reg  [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_next;
+  reg [PLANES*`ATQ_BEAT_W-1:0] tx_data_reg;
+  reg [PLANES*`ATQ_BEAT_W-1:0] tx_data_next;
+  reg [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_reg;
+  reg [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_next;
 
   // --------------------------------------------------------------------------
-  // Schedule pop and cell fetch
+  // Fetch decision
   // --------------------------------------------------------------------------
+  // A protected VOQ takes the second copy its egress owes first, then a
+  // phantom left by a flush, then a new cell. While a new fetch of the same
+  // protected VOQ is still unanswered, its pair flag is unknown, so the
+  // decision waits for the answer.
+  wire [PORTS-1:0] flush_wide = {{(PORTS - N_PORTS) {1'b0}}, flush_active};
+  wire [PORTS-1:0] restore_wide = {{(PORTS - N_PORTS) {1'b0}}, flush_restore};
+
+  wire [`ATQ_VOQ_W-1:0] decide_voq = second_pending_reg ? second_voq_reg : sched_voq_a;
+  wire [ENTRY_W-1:0] decide_entry = second_pending_reg ? second_entry_reg : tail_reg;
+  wire [PORT_W-1:0] decide_egress = decide_voq[PORT_W-1:0];
+  wire decide_prot = decide_voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS;
+  wire decide_owed;
+  wire decide_phantom;
+  wire [STAMP_W-1:0] decide_stamp;
+
+  reg unresolved;
+  always @* begin
+    unresolved = 1'b0;
+    for (stage = 0; stage < ANSWER_DELAY; stage = stage + 1) begin
+      if (pipe_valid_reg[stage] && pipe_new_reg[stage] && pipe_prot_reg[stage] &&
+          (pipe_egress_reg[stage*PORT_W+:PORT_W] == decide_egress))
+        unresolved = 1'b1;
+    end
+  end
+
+  wire take_second = decide_prot && decide_owed;
+  wire take_phantom = decide_prot && !decide_owed && decide_phantom;
+  wire hold = decide_prot && !decide_owed && !decide_phantom && unresolved;
+  wire decide_void = take_phantom || (!take_second && flush_wide[decide_egress]);
+
   // A two-cell entry takes its second fetch two cycles after the first, and
   // the next pop waits for the cycle after that, to keep one fetch per two
   // cycles.
-  wire fetch_second = second_pending_reg && !fetch_last_reg;
-  wire has_room     = used_count_reg <= ROOM_LIMIT;
+  wire fetch_second = second_pending_reg && !fetch_last_reg && !hold;
+  wire has_room = used_count_reg <= ROOM_LIMIT;
 
-  assign sched_pop   = !rst && sched_valid && has_room && !second_pending_reg && !fetch_last_reg;
-  assign fetch_valid = sched_pop || fetch_second;
-  assign fetch_voq   = sched_pop ? sched_voq_a : second_voq_reg;
+  assign sched_pop   = !rst && sched_valid && has_room && !second_pending_reg && !fetch_last_reg &&
+                       !hold;
+  wire decide = sched_pop || fetch_second;
 
-  wire [ENTRY_W-1:0] fetch_entry = sched_pop ? tail_reg : second_entry_reg;
+  assign fetch_valid = decide && !take_phantom;
+  assign fetch_voq   = decide_voq;
+  assign fetch_mode  = take_second ? `ATQ_FETCH_KEPT : `ATQ_FETCH_NEW;
+
   wire [ENTRY_W-1:0] tail_second = entry_step(tail_reg, 2'd1);
+
+  // --------------------------------------------------------------------------
+  // Answers
+  // --------------------------------------------------------------------------
+  localparam LAST_STAGE = ANSWER_DELAY - 1;
+
+  wire [PORT_W-1:0] answer_egress = pipe_egress_reg[LAST_STAGE*PORT_W+:PORT_W];
+  wire answer_void = pipe_void_reg[LAST_STAGE];
+  wire              answer_pair = cell_valid && cell_pair && pipe_new_reg[LAST_STAGE] &&
+                                  pipe_prot_reg[LAST_STAGE];
+  wire [STAMP_W-1:0] answer_stamp;
 
   // --------------------------------------------------------------------------
   // Sequence numbers
   // --------------------------------------------------------------------------
   // Words of the sequence RAM are not reset, so a VOQ reads as zero until
-  // its first write.
+  // its first write. Only a new cell that is sent takes a number.
+  wire [ENTRY_W-1:0] seq_entry = pipe_entry_reg[0+:ENTRY_W];
+  wire seq_pending = pipe_valid_reg[0] && pipe_new_reg[0] && !pipe_void_reg[0];
   wire [`ATQ_SEQ_W-1:0] seq_read;
   wire [`ATQ_SEQ_W-1:0] seq_value = seq_known_reg[seq_voq_reg] ? seq_read : {`ATQ_SEQ_W{1'b0}};
 
@@ -191,7 +305,7 @@ module atq_dc #(
       .WIDTH(`ATQ_SEQ_W)
   ) u_seq_ram (
       .clk  (clk),
-      .wen  (seq_pending_reg),
+      .wen  (seq_pending),
       .waddr(seq_voq_reg),
       .wdata(seq_value + 1'b1),
       .ren  (fetch_valid),
@@ -217,51 +331,57 @@ module atq_dc #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Twin records of this ingress
+  // --------------------------------------------------------------------------
+  wire [ENTRY_W-1:0] head_behind = entry_step(head_reg, 2'd1);
+
+  // Second copies are checked and cancelled at phases 1 to 3, in the slot
+  // before they are sent, when the record state is that of the send slot.
+  wire tidy_phase = (slot_phase != LAST_PHASE) && !slot_start;
+
+  wire head_filled = used_reg[head_reg] && filled_reg[head_reg];
+  wire head_check = head_filled && aged_reg[head_reg] && copy2_reg[head_reg] &&
+                    linked_reg[head_reg] && !checked_reg[head_reg];
+  wire behind_check = used_reg[head_behind] && filled_reg[head_behind] && aged_reg[head_behind] &&
+                      copy2_reg[head_behind] && linked_reg[head_behind] &&
+                      !checked_reg[head_behind];
+  wire drop_void = tidy_phase && head_filled && void_reg[head_reg];
+  wire drop_cancelled = tidy_phase && head_filled && copy2_reg[head_reg] &&
+                        checked_reg[head_reg] && cancel_reg[head_reg];
+  wire check_valid = tidy_phase && !drop_void && !drop_cancelled && (head_check || behind_check);
+  wire [ENTRY_W-1:0] check_entry = head_check ? head_reg : head_behind;
+  wire [PAIR_W-1:0] check_pair = entry_rec_reg[check_entry];
+
+  wire read_sent;
+  wire [`ATQ_SEQ_W-1:0] read_seq;
+  wire [`ATQ_TS_W-1:0] read_ts;
+  wire read_plane;
+
+  // Cancel rule of the second copy
+  wire own_plane = !read_plane;
+  wire one_plane = planes_in_service[0] ^ planes_in_service[1];
+  wire check_ready = check_valid && read_sent;
+  wire check_cancel = flush_wide[entry_voq_reg[check_entry][PORT_W-1:0]] || tw_query_passed ||
+                      (one_plane && !planes_in_service[own_plane] && !tw_query_failed);
+  wire check_plane = planes_in_service[own_plane] ? own_plane : !own_plane;
+  wire drop_check = check_ready && head_check && check_cancel;
+  wire cancel_now = drop_cancelled || drop_check;
+  wire drop = drop_void || cancel_now;
+
+  assign tw_query_pair = check_pair;
+
+  // --------------------------------------------------------------------------
   // Head cells and their headers
   // --------------------------------------------------------------------------
-  wire [ENTRY_W-1:0] second_entry = entry_step(head_reg, 2'd1);
   wire [ENTRY_W-1:0] candidate_entry[0:1];
 
   assign candidate_entry[0] = head_reg;
-  assign candidate_entry[1] = second_entry;
-
-  wire head_ready   = used_reg[head_reg] && filled_reg[head_reg] && aged_reg[head_reg];
-  wire second_ready = used_reg[second_entry] && filled_reg[second_entry] && aged_reg[second_entry];
+  assign candidate_entry[1] = head_behind;
 
   wire [   `ATQ_TS_W-1:0] send_ts = slot_count + 1'b1;
-  wire [ `ATQ_BEAT_W-1:0] candidate_header[0:1];
-  wire [`ATQ_SB_CODE_W-1:0] candidate_sb[0:1];
 
-  genvar candidate;
-  generate
-    for (candidate = 0; candidate < 2; candidate = candidate + 1) begin : g_candidate
-      wire [`ATQ_VOQ_W-1:0] voq = entry_voq_reg[candidate_entry[candidate]];
-
-      atq_dc_hdr u_hdr (
-          .src        (SRC_ID),
-          .voq        (voq),
-          .first      (entry_first_reg[candidate_entry[candidate]]),
-          .last       (entry_last_reg[candidate_entry[candidate]]),
-          .prot       (voq[`ATQ_VOQ_W-1:`ATQ_PORT_W] == `ATQ_PROT_CLASS),
-          .paired     (1'b0),
-          .pair       ({`ATQ_PAIR_W{1'b0}}),
-          .ierr       (entry_error_reg[candidate_entry[candidate]]),
-          .index      (entry_index_reg[candidate_entry[candidate]]),
-          .bytes      (entry_bytes_reg[candidate_entry[candidate]]),
-          .pkt_len    (entry_len_reg[candidate_entry[candidate]]),
-          .seq        (entry_seq_reg[candidate_entry[candidate]]),
-          .ts         (send_ts),
-          .payload_crc(entry_crc_reg[candidate_entry[candidate]]),
-          .header     (candidate_header[candidate]),
-          .sb         (candidate_sb[candidate])
-      );
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Plane choice
-  // --------------------------------------------------------------------------
-  // A plane with more credits has fewer cells in its first-stage queue.
+  // Plane choice: a plane with more credits has fewer cells in its
+  // first-stage queue.
   wire [CREDIT_W-1:0] credit_p0 = credit_reg[0+:CREDIT_W];
   wire [CREDIT_W-1:0] credit_p1 = credit_reg[CREDIT_W+:CREDIT_W];
   wire [  PLANES-1:0] plane_open;
@@ -272,6 +392,98 @@ module atq_dc #(
   wire first_plane = plane_open[1] && (!plane_open[0] || credit_p1 > credit_p0);
   wire inject_here = cfg_inj_enable && (cfg_inj_all || cfg_inj_ingress == SRC_ID);
 
+  // Candidate kinds
+  wire [1:0] cand_ready;
+  wire [1:0] cand_single;
+  wire [1:0] cand_first;
+  wire [1:0] cand_copy2;
+  wire [1:0] cand_linked;
+  wire [1:0] cand_cleared;
+  wire [1:0] cand_plane;
+
+  genvar candidate;
+  generate
+    for (candidate = 0; candidate < 2; candidate = candidate + 1) begin : g_kind
+      wire [ENTRY_W-1:0] entry = candidate_entry[candidate];
+      assign cand_ready[candidate]   = used_reg[entry] && filled_reg[entry] && aged_reg[entry] &&
+                                       !void_reg[entry];
+      assign cand_copy2[candidate] = copy2_reg[entry];
+      assign cand_single[candidate] = !pair_reg[entry] && !copy2_reg[entry];
+      assign cand_first[candidate] = pair_reg[entry] && !copy2_reg[entry];
+      assign cand_linked[candidate] = linked_reg[entry];
+      assign cand_cleared[candidate] = checked_reg[entry] && !cancel_reg[entry];
+      assign cand_plane[candidate] = entry_plane_reg[entry];
+    end
+  endgenerate
+
+  // Plan of the head cell, then of the cell behind it. At most one copy of
+  // a pair enters the planes per slot, because its report port is single.
+  wire head_go = cand_ready[0] && (
+      (cand_single[0] && (|plane_open)) ||
+      (cand_first[0] && (|plane_open) && (cand_linked[0] || tw_free_valid)) ||
+      (cand_copy2[0] && cand_cleared[0] && plane_open[cand_plane[0]]));
+  wire head_plane = cand_copy2[0] ? cand_plane[0] : first_plane;
+  wire head_paired = !cand_single[0];
+  wire behind_go = head_go && cand_ready[1] && plane_open[!head_plane] && (
+      cand_single[1] ||
+      (!head_paired && cand_first[1] && (cand_linked[1] || tw_free_valid)) ||
+      (!head_paired && cand_copy2[1] && cand_cleared[1] && (cand_plane[1] == !head_plane)));
+
+  wire head_take = head_go && cand_first[0] && !cand_linked[0];
+  wire behind_take = behind_go && cand_first[1] && !cand_linked[1];
+  wire head_wait = cand_ready[0] && cand_first[0] && !cand_linked[0] && (|plane_open) &&
+                   !tw_free_valid;
+  wire behind_wait = head_go && !head_paired && cand_ready[1] && cand_first[1] &&
+                     !cand_linked[1] && plane_open[!head_plane] && !tw_free_valid;
+  wire plan_phase = slot_phase == LAST_PHASE;
+  wire wait_event = plan_phase && ((head_wait && !waited_reg[head_reg]) ||
+                                   (behind_wait && !waited_reg[head_behind]));
+
+  // Record write for a planned first copy
+  wire plan_write = plan_phase && ((head_go && cand_first[0]) || (behind_go && cand_first[1]));
+  wire plan_take = plan_phase && (head_take || behind_take);
+  wire [ENTRY_W-1:0] write_entry = (head_go && cand_first[0]) ? head_reg : head_behind;
+  wire write_linked = linked_reg[write_entry];
+  wire [PAIR_W-1:0] write_pair = write_linked ? entry_rec_reg[write_entry] : tw_free_pair;
+  wire write_plane = (head_go && cand_first[0]) ? head_plane : !head_plane;
+  wire [PORT_W-1:0] write_dest = entry_voq_reg[write_entry][PORT_W-1:0];
+
+  assign tw_take_valid = plan_take;
+  assign tw_take_dest  = write_dest;
+  assign tw_take_seq   = entry_seq_reg[write_entry];
+
+  wire [`ATQ_BEAT_W-1:0] candidate_header[0:1];
+  wire [`ATQ_SB_CODE_W-1:0] candidate_sb[0:1];
+
+  generate
+    for (candidate = 0; candidate < 2; candidate = candidate + 1) begin : g_candidate
+      wire [ENTRY_W-1:0] entry = candidate_entry[candidate];
+      wire [`ATQ_VOQ_W-1:0] voq = entry_voq_reg[entry];
+      wire paired = !cand_single[candidate];
+      wire [PAIR_W-1:0] pair = (cand_first[candidate] && !cand_linked[candidate]) ?
+                               tw_free_pair : entry_rec_reg[entry];
+
+      atq_dc_hdr u_hdr (
+          .src        (SRC_ID),
+          .voq        (voq),
+          .first      (entry_first_reg[entry]),
+          .last       (entry_last_reg[entry]),
+          .prot       (voq[`ATQ_VOQ_W-1:`ATQ_PORT_W] == `ATQ_PROT_CLASS),
+          .paired     (paired),
+          .pair       (paired ? pair : {PAIR_W{1'b0}}),
+          .ierr       (entry_error_reg[entry]),
+          .index      (entry_index_reg[entry]),
+          .bytes      (entry_bytes_reg[entry]),
+          .pkt_len    (entry_len_reg[entry]),
+          .seq        (entry_seq_reg[entry]),
+          .ts         (cand_copy2[candidate] ? entry_ts_reg[entry] : send_ts),
+          .payload_crc(entry_crc_reg[entry]),
+          .header     (candidate_header[candidate]),
+          .sb         (candidate_sb[candidate])
+      );
+    end
+  endgenerate
+
   // --------------------------------------------------------------------------
   // Send commit
   // --------------------------------------------------------------------------
@@ -280,40 +492,109 @@ module atq_dc #(
   // cancelled head cancels the cell behind it so that the buffer frees in
   // order.
   wire [PLANES-1:0] plan_live = plan_valid_reg & planes_in_service;
-  wire              head_live = |(plan_live & ~plan_second_reg);
-  wire [PLANES-1:0] plane_go = plan_live & (~plan_second_reg | {PLANES{head_live}});
+  wire              head_live = |(plan_live & ~plan_behind_reg);
+  wire [PLANES-1:0] plane_go = plan_live & (~plan_behind_reg | {PLANES{head_live}});
   wire [PLANES-1:0] commit = slot_start ? plane_go : {PLANES{1'b0}};
   wire [PLANES-1:0] link_valid = slot_start ? plane_go : sending_reg;
 
   wire [       1:0] commit_count = {1'b0, commit[0]} + {1'b0, commit[1]};
+  wire [       1:0] advance = drop ? 2'd1 : commit_count;
   wire [       1:0] alloc_count = sched_pop ? (sched_two ? 2'd2 : 2'd1) : 2'd0;
+
+  // Copy reports
+  wire [PLANES-1:0] sent_paired = commit & plan_paired_reg;
+  wire              sent_plane = sent_paired[1];
+  wire [PAIR_W-1:0] sent_pair = plan_pair_reg[sent_plane*PAIR_W+:PAIR_W];
+  wire              sent_second = plan_copy2_reg[sent_plane];
+
+  assign tw_sent_valid  = |sent_paired;
+  assign tw_sent_pair   = sent_pair;
+  assign tw_sent_plane  = sent_plane;
+  assign tw_sent_second = sent_second;
+
+  wire find_hit;
+  wire [PAIR_W-1:0] find_pair;
+  wire release_valid = (tw_sent_valid && sent_second) || cancel_now;
+  wire [PAIR_W-1:0] release_pair = cancel_now ? entry_rec_reg[head_reg] : sent_pair;
+
+  atq_dc_twin #(
+      .STAMP_W  (STAMP_W),
+      .PHANTOM_W(PHANTOM_W)
+  ) u_twin (
+      .clk           (clk),
+      .rst           (rst),
+      .decide_egress (decide_egress),
+      .decide_owed   (decide_owed),
+      .decide_phantom(decide_phantom),
+      .decide_stamp  (decide_stamp),
+      .second_taken  (decide && take_second),
+      .phantom_taken (decide && take_phantom),
+      .answer_pair   (answer_pair),
+      .answer_void   (answer_void),
+      .answer_egress (answer_egress),
+      .answer_stamp  (answer_stamp),
+      .find_egress   (pipe_egress_reg[0+:PORT_W]),
+      .find_stamp    (entry_stamp_reg[seq_entry]),
+      .find_hit      (find_hit),
+      .find_pair     (find_pair),
+      .plan_write    (plan_write),
+      .plan_take     (plan_take),
+      .plan_pair     (write_pair),
+      .plan_dest     (write_dest),
+      .plan_seq      (entry_seq_reg[write_entry]),
+      .plan_ts       (send_ts),
+      .plan_plane    (write_plane),
+      .plan_stamp    (entry_stamp_reg[write_entry]),
+      .first_sent    (tw_sent_valid && !sent_second),
+      .first_pair    (sent_pair),
+      .release_valid (release_valid),
+      .release_pair  (release_pair),
+      .read_pair     (check_pair),
+      .read_sent     (read_sent),
+      .read_seq      (read_seq),
+      .read_ts       (read_ts),
+      .read_plane    (read_plane),
+      .busy          (),
+      .sent          ()
+  );
+
+  wire find_valid = pipe_valid_reg[0] && !pipe_new_reg[0] && find_hit;
 
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
   always @* begin
-    used_next           = used_reg;
-    filled_next         = filled_reg;
-    aged_next           = aged_reg;
-    head_next           = entry_step(head_reg, commit_count);
-    tail_next           = entry_step(tail_reg, alloc_count);
-    fill_next           = fill_reg;
-    used_count_next     = used_count_reg - {{(COUNT_W - 2) {1'b0}}, commit_count}
+    used_next = used_reg;
+    filled_next = filled_reg;
+    aged_next = aged_reg;
+    void_next = void_reg;
+    copy2_next = copy2_reg;
+    pair_next = pair_reg;
+    linked_next = linked_reg;
+    checked_next = checked_reg;
+    cancel_next = cancel_reg;
+    waited_next = waited_reg;
+    head_next = entry_step(head_reg, advance);
+    tail_next = entry_step(tail_reg, alloc_count);
+    used_count_next     = used_count_reg - {{(COUNT_W - 2) {1'b0}}, advance}
                           + {{(COUNT_W - 2) {1'b0}}, alloc_count};
     second_pending_next = second_pending_reg;
-    second_voq_next     = second_voq_reg;
-    second_entry_next   = second_entry_reg;
-    seq_known_next      = seq_known_reg;
-    plan_valid_next     = plan_valid_reg;
-    plan_second_next    = plan_second_reg;
-    plan_entry_next     = plan_entry_reg;
-    plan_inject_next    = plan_inject_reg;
-    inject_bit_next     = inject_bit_reg;
-    sending_next        = (slot_phase == LAST_PHASE) ? {PLANES{1'b0}} : link_valid;
-    inj_done_next       = |(commit & plan_inject_reg);
-    credit_next         = credit_reg;
+    second_voq_next = second_voq_reg;
+    second_entry_next = second_entry_reg;
+    seq_known_next = seq_known_reg;
+    plan_valid_next = plan_valid_reg;
+    plan_behind_next = plan_behind_reg;
+    plan_entry_next = plan_entry_reg;
+    plan_inject_next = plan_inject_reg;
+    plan_paired_next = plan_paired_reg;
+    plan_copy2_next = plan_copy2_reg;
+    plan_pair_next = plan_pair_reg;
+    inject_bit_next = inject_bit_reg;
+    sending_next = (slot_phase == LAST_PHASE) ? {PLANES{1'b0}} : link_valid;
+    inj_done_next = |(commit & plan_inject_reg);
+    credit_next = credit_reg;
 
-    // Free sent cells
+    // Free sent cells and dropped heads
     for (plane_index = 0; plane_index < PLANES; plane_index = plane_index + 1) begin
       if (commit[plane_index]) begin
         used_next[plan_entry_reg[plane_index*ENTRY_W+:ENTRY_W]]   = 1'b0;
@@ -321,9 +602,17 @@ module atq_dc #(
         aged_next[plan_entry_reg[plane_index*ENTRY_W+:ENTRY_W]]   = 1'b0;
       end
     end
+    if (drop) begin
+      used_next[head_reg]   = 1'b0;
+      filled_next[head_reg] = 1'b0;
+      aged_next[head_reg]   = 1'b0;
+    end
 
-    // Age cells popped in an earlier slot
-    if (slot_start) aged_next = aged_next | used_next;
+    // Age cells popped in an earlier slot, check second copies again
+    if (slot_start) begin
+      aged_next    = aged_next | used_next;
+      checked_next = {BUFFER_CELLS{1'b0}};
+    end
 
     // Allocate popped cells
     if (sched_pop) begin
@@ -342,27 +631,77 @@ module atq_dc #(
       second_pending_next = 1'b0;
     end
 
-    // Fill answered cells
-    if (stage_valid_reg) begin
-      filled_next[fill_reg] = 1'b1;
-      fill_next             = entry_step(fill_reg, 2'd1);
+    // Kind of each cell, fixed at its fetch decision. A phantom has no fetch
+    // and is ready to drop at once.
+    if (decide) begin
+      void_next[decide_entry]    = decide_void;
+      copy2_next[decide_entry]   = take_second;
+      pair_next[decide_entry]    = 1'b0;
+      linked_next[decide_entry]  = 1'b0;
+      checked_next[decide_entry] = 1'b0;
+      cancel_next[decide_entry]  = 1'b0;
+      waited_next[decide_entry]  = 1'b0;
+      if (take_phantom) filled_next[decide_entry] = 1'b1;
     end
 
-    if (seq_pending_reg) seq_known_next[seq_voq_reg] = 1'b1;
+    // Fill answered cells
+    if (stage_valid_reg) begin
+      filled_next[stage_entry_reg] = 1'b1;
+      pair_next[stage_entry_reg]   = stage_pair_reg;
+    end
+
+    // Link second copies to their records
+    if (find_valid) linked_next[seq_entry] = 1'b1;
+    if (plan_take) begin
+      linked_next[write_entry] = 1'b1;
+      for (entry_index = 0; entry_index < BUFFER_CELLS; entry_index = entry_index + 1) begin
+        if (used_reg[entry_index] && copy2_reg[entry_index] && !linked_reg[entry_index] &&
+            (entry_voq_reg[entry_index][PORT_W-1:0] == write_dest) &&
+            (entry_stamp_reg[entry_index] == entry_stamp_reg[write_entry]))
+          linked_next[entry_index] = 1'b1;
+      end
+    end
+
+    // Second copy checks
+    if (check_ready) begin
+      checked_next[check_entry] = 1'b1;
+      cancel_next[check_entry]  = check_cancel;
+    end
+
+    if (wait_event) begin
+      if (head_wait) waited_next[head_reg] = 1'b1;
+      else waited_next[head_behind] = 1'b1;
+    end
+
+    // Sequence state of a flushed egress starts over
+    if (seq_pending) seq_known_next[seq_voq_reg] = 1'b1;
+    for (entry_index = 0; entry_index < `ATQ_VOQS; entry_index = entry_index + 1) begin
+      if (restore_wide[entry_index%PORTS]) seq_known_next[entry_index] = 1'b0;
+    end
 
     // Plan the next slot
-    if (slot_phase == LAST_PHASE) begin
+    if (plan_phase) begin
       plan_valid_next  = {PLANES{1'b0}};
-      plan_second_next = {PLANES{1'b0}};
+      plan_behind_next = {PLANES{1'b0}};
       plan_inject_next = {PLANES{1'b0}};
+      plan_paired_next = {PLANES{1'b0}};
+      plan_copy2_next  = {PLANES{1'b0}};
       inject_bit_next  = cfg_inj_bit;
-      if (head_ready && (|plane_open)) begin
-        plan_valid_next[first_plane]                    = 1'b1;
-        plan_entry_next[first_plane*ENTRY_W+:ENTRY_W]   = head_reg;
-        if (second_ready && plane_open[!first_plane]) begin
-          plan_valid_next[!first_plane]                  = 1'b1;
-          plan_second_next[!first_plane]                 = 1'b1;
-          plan_entry_next[(!first_plane)*ENTRY_W+:ENTRY_W] = second_entry;
+      if (head_go) begin
+        plan_valid_next[head_plane] = 1'b1;
+        plan_entry_next[head_plane*ENTRY_W+:ENTRY_W] = head_reg;
+        plan_paired_next[head_plane] = head_paired;
+        plan_copy2_next[head_plane] = cand_copy2[0];
+        plan_pair_next[head_plane*PAIR_W+:PAIR_W]      = cand_first[0] ? write_pair :
+                                                         entry_rec_reg[head_reg];
+        if (behind_go) begin
+          plan_valid_next[!head_plane] = 1'b1;
+          plan_behind_next[!head_plane] = 1'b1;
+          plan_entry_next[(!head_plane)*ENTRY_W+:ENTRY_W] = head_behind;
+          plan_paired_next[!head_plane] = !cand_single[1];
+          plan_copy2_next[!head_plane] = cand_copy2[1];
+          plan_pair_next[(!head_plane)*PAIR_W+:PAIR_W]  = cand_first[1] ? write_pair :
+                                                          entry_rec_reg[head_behind];
         end
       end
       plan_inject_next[cfg_inj_plane] = plan_valid_next[cfg_inj_plane] && inject_here;
@@ -385,10 +724,10 @@ module atq_dc #(
       wire [`ATQ_BEAT_W-1:0] payload_beat = payload[slot_phase[1:0]*`ATQ_BEAT_W+:`ATQ_BEAT_W];
       wire inject_beat = plan_inject_reg[plane] && (inject_bit_reg[BIT_W-1:BIT_W-2] == slot_phase[1:0]);
       wire [`ATQ_BEAT_W-1:0] inject_mask = {{(`ATQ_BEAT_W - 1) {1'b0}}, inject_beat} << inject_bit_reg[BIT_W-3:0];
-      wire header_plane = (plane == 0) ? (first_plane == 1'b0) : (first_plane == 1'b1);
+      wire header_plane = (plane == 0) ? (head_plane == 1'b0) : (head_plane == 1'b1);
 
       always @* begin
-        tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W]      = payload_beat ^ inject_mask;
+        tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W] = payload_beat ^ inject_mask;
         tx_sb_next[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W] = tx_sb_reg[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W];
         if (slot_phase == LAST_PHASE) begin
           tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W] =
@@ -408,53 +747,89 @@ module atq_dc #(
       used_reg           <= {BUFFER_CELLS{1'b0}};
       filled_reg         <= {BUFFER_CELLS{1'b0}};
       aged_reg           <= {BUFFER_CELLS{1'b0}};
+      void_reg           <= {BUFFER_CELLS{1'b0}};
+      copy2_reg          <= {BUFFER_CELLS{1'b0}};
+      pair_reg           <= {BUFFER_CELLS{1'b0}};
+      linked_reg         <= {BUFFER_CELLS{1'b0}};
+      checked_reg        <= {BUFFER_CELLS{1'b0}};
+      cancel_reg         <= {BUFFER_CELLS{1'b0}};
+      waited_reg         <= {BUFFER_CELLS{1'b0}};
       used_count_reg     <= {COUNT_W{1'b0}};
       head_reg           <= {ENTRY_W{1'b0}};
       tail_reg           <= {ENTRY_W{1'b0}};
-      fill_reg           <= {ENTRY_W{1'b0}};
       fetch_last_reg     <= 1'b0;
       second_pending_reg <= 1'b0;
       second_voq_reg     <= {`ATQ_VOQ_W{1'b0}};
       second_entry_reg   <= {ENTRY_W{1'b0}};
-      seq_pending_reg    <= 1'b0;
-      seq_voq_reg        <= {`ATQ_VOQ_W{1'b0}};
-      seq_entry_reg      <= {ENTRY_W{1'b0}};
+      pipe_valid_reg     <= {ANSWER_DELAY{1'b0}};
       seq_known_reg      <= {`ATQ_VOQS{1'b0}};
       stage_valid_reg    <= 1'b0;
       plan_valid_reg     <= {PLANES{1'b0}};
-      plan_second_reg    <= {PLANES{1'b0}};
+      plan_behind_reg    <= {PLANES{1'b0}};
       plan_entry_reg     <= {(PLANES * ENTRY_W) {1'b0}};
       plan_inject_reg    <= {PLANES{1'b0}};
+      plan_paired_reg    <= {PLANES{1'b0}};
+      plan_copy2_reg     <= {PLANES{1'b0}};
+      plan_pair_reg      <= {(PLANES * PAIR_W) {1'b0}};
       inject_bit_reg     <= {BIT_W{1'b0}};
       sending_reg        <= {PLANES{1'b0}};
       inj_done_reg       <= 1'b0;
       credit_reg         <= {PLANES{CREDIT_INIT}};
+      void_valid_reg     <= 1'b0;
+      void_dest_reg      <= {PORT_W{1'b0}};
+      cancel_valid_reg   <= 1'b0;
+      cancel_pair_reg    <= {PAIR_W{1'b0}};
+      ev_wait_reg        <= 1'b0;
+      ev_flush_reg       <= 1'b0;
     end else begin
       used_reg           <= used_next;
       filled_reg         <= filled_next;
       aged_reg           <= aged_next;
+      void_reg           <= void_next;
+      copy2_reg          <= copy2_next;
+      pair_reg           <= pair_next;
+      linked_reg         <= linked_next;
+      checked_reg        <= checked_next;
+      cancel_reg         <= cancel_next;
+      waited_reg         <= waited_next;
       used_count_reg     <= used_count_next;
       head_reg           <= head_next;
       tail_reg           <= tail_next;
-      fill_reg           <= fill_next;
-      fetch_last_reg     <= fetch_valid;
+      fetch_last_reg     <= decide;
       second_pending_reg <= second_pending_next;
       second_voq_reg     <= second_voq_next;
       second_entry_reg   <= second_entry_next;
-      seq_pending_reg    <= fetch_valid;
-      seq_voq_reg        <= fetch_voq;
-      seq_entry_reg      <= fetch_entry;
+      pipe_valid_reg     <= {pipe_valid_reg[ANSWER_DELAY-2:0], fetch_valid};
       seq_known_reg      <= seq_known_next;
       stage_valid_reg    <= cell_valid;
       plan_valid_reg     <= plan_valid_next;
-      plan_second_reg    <= plan_second_next;
+      plan_behind_reg    <= plan_behind_next;
       plan_entry_reg     <= plan_entry_next;
       plan_inject_reg    <= plan_inject_next;
+      plan_paired_reg    <= plan_paired_next;
+      plan_copy2_reg     <= plan_copy2_next;
+      plan_pair_reg      <= plan_pair_next;
       inject_bit_reg     <= inject_bit_next;
       sending_reg        <= sending_next;
       inj_done_reg       <= inj_done_next;
       credit_reg         <= credit_next;
+      void_valid_reg     <= decide && decide_void;
+      void_dest_reg      <= decide_egress;
+      cancel_valid_reg   <= cancel_now;
+      cancel_pair_reg    <= entry_rec_reg[head_reg];
+      ev_wait_reg        <= wait_event;
+      ev_flush_reg       <= decide && decide_void && !take_phantom;
     end
+  end
+
+  // Fetch details in flight are qualified by their valid bits
+  always @(posedge clk) begin
+    pipe_new_reg    <= {pipe_new_reg[ANSWER_DELAY-2:0], !take_second};
+    pipe_void_reg   <= {pipe_void_reg[ANSWER_DELAY-2:0], decide_void};
+    pipe_prot_reg   <= {pipe_prot_reg[ANSWER_DELAY-2:0], decide_prot};
+    pipe_egress_reg <= {pipe_egress_reg[(ANSWER_DELAY-1)*PORT_W-1:0], decide_egress};
+    pipe_entry_reg  <= {pipe_entry_reg[(ANSWER_DELAY-1)*ENTRY_W-1:0], decide_entry};
+    seq_voq_reg     <= decide_voq;
   end
 
   always @(posedge clk) begin
@@ -466,21 +841,43 @@ module atq_dc #(
       stage_bytes_reg   <= cell_bytes;
       stage_len_reg     <= cell_pkt_len;
       stage_error_reg   <= cell_error;
+      stage_entry_reg   <= pipe_entry_reg[LAST_STAGE*ENTRY_W+:ENTRY_W];
+      stage_pair_reg    <= answer_pair && !answer_void;
+      stage_stamp_reg   <= answer_stamp;
     end
 
-    if (fetch_valid) entry_voq_reg[fetch_entry] <= fetch_voq;
+    if (decide) entry_voq_reg[decide_entry] <= decide_voq;
+    if (decide && take_second) entry_stamp_reg[decide_entry] <= decide_stamp;
 
-    if (seq_pending_reg) entry_seq_reg[seq_entry_reg] <= seq_value;
+    if (seq_pending) entry_seq_reg[seq_entry] <= seq_value;
+    if (find_valid) entry_rec_reg[seq_entry] <= find_pair;
 
     if (stage_valid_reg) begin
-      entry_payload_reg[fill_reg] <= stage_payload_reg;
-      entry_crc_reg[fill_reg]     <= payload_chain[`ATQ_PAYLOAD_BEATS];
-      entry_first_reg[fill_reg]   <= stage_first_reg;
-      entry_last_reg[fill_reg]    <= stage_last_reg;
-      entry_index_reg[fill_reg]   <= stage_index_reg;
-      entry_bytes_reg[fill_reg]   <= stage_bytes_reg;
-      entry_len_reg[fill_reg]     <= stage_len_reg;
-      entry_error_reg[fill_reg]   <= stage_error_reg;
+      entry_payload_reg[stage_entry_reg] <= stage_payload_reg;
+      entry_crc_reg[stage_entry_reg]     <= payload_chain[`ATQ_PAYLOAD_BEATS];
+      entry_first_reg[stage_entry_reg]   <= stage_first_reg;
+      entry_last_reg[stage_entry_reg]    <= stage_last_reg;
+      entry_index_reg[stage_entry_reg]   <= stage_index_reg;
+      entry_bytes_reg[stage_entry_reg]   <= stage_bytes_reg;
+      entry_len_reg[stage_entry_reg]     <= stage_len_reg;
+      entry_error_reg[stage_entry_reg]   <= stage_error_reg;
+      if (stage_pair_reg) entry_stamp_reg[stage_entry_reg] <= stage_stamp_reg;
+    end
+
+    // Record fields a second copy carries
+    if (plan_take) begin
+      entry_rec_reg[write_entry] <= tw_free_pair;
+      for (entry_index = 0; entry_index < BUFFER_CELLS; entry_index = entry_index + 1) begin
+        if (used_reg[entry_index] && copy2_reg[entry_index] && !linked_reg[entry_index] &&
+            (entry_voq_reg[entry_index][PORT_W-1:0] == write_dest) &&
+            (entry_stamp_reg[entry_index] == entry_stamp_reg[write_entry]))
+          entry_rec_reg[entry_index] <= tw_free_pair;
+      end
+    end
+    if (check_ready) begin
+      entry_seq_reg[check_entry]   <= read_seq;
+      entry_ts_reg[check_entry]    <= read_ts;
+      entry_plane_reg[check_entry] <= check_plane;
     end
 
     tx_data_reg <= tx_data_next;
@@ -490,13 +887,26 @@ module atq_dc #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign m_p0_valid = link_valid[0];
-  assign m_p0_data  = tx_data_reg[0+:`ATQ_BEAT_W];
-  assign m_p0_sb    = tx_sb_reg[0+:`ATQ_SB_CODE_W];
-  assign m_p1_valid = link_valid[1];
-  assign m_p1_data  = tx_data_reg[`ATQ_BEAT_W+:`ATQ_BEAT_W];
-  assign m_p1_sb    = tx_sb_reg[`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W];
-  assign inj_done   = inj_done_reg;
-  assign ev         = {`ATQ_EV_W{1'b0}};
+  assign m_p0_valid      = link_valid[0];
+  assign m_p0_data       = tx_data_reg[0+:`ATQ_BEAT_W];
+  assign m_p0_sb         = tx_sb_reg[0+:`ATQ_SB_CODE_W];
+  assign m_p1_valid      = link_valid[1];
+  assign m_p1_data       = tx_data_reg[`ATQ_BEAT_W+:`ATQ_BEAT_W];
+  assign m_p1_sb         = tx_sb_reg[`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W];
+  assign inj_done        = inj_done_reg;
+  assign void_valid      = void_valid_reg;
+  assign void_dest       = void_dest_reg;
+  assign tw_cancel_valid = cancel_valid_reg;
+  assign tw_cancel_pair  = cancel_pair_reg;
+
+  reg [`ATQ_EV_W-1:0] ev_vector;
+  always @* begin
+    ev_vector                      = {`ATQ_EV_W{1'b0}};
+    ev_vector[`ATQ_EV_TWIN_WAIT]   = ev_wait_reg;
+    ev_vector[`ATQ_EV_TWIN_CANCEL] = cancel_valid_reg;
+    ev_vector[`ATQ_EV_DC_FLUSH]    = ev_flush_reg;
+  end
+
+  assign ev = ev_vector;
 
 endmodule
