@@ -314,6 +314,12 @@ D = 3 slots between the grant slot t and the send slot t + CRI + D.
      - ing to dc
      - An uncorrectable RAM error was seen in this cell.
 
+``atq_ing`` reads the pair flag of a new fetch in the cycle after the fetch,
+and then either keeps the cell or releases it to the free list. It holds up
+to 24 kept cells, which covers the 16 twin records and the six cells of the
+``atq_dc`` send buffer. The pair flags take one bit per cell place, 1,024
+flip-flops per ingress behind the RAM wrapper.
+
 3.4 atq_dc to the planes (per port and plane)
 ---------------------------------------------
 

@@ -456,6 +456,23 @@ goes to the plane with more credits, and the next to the other plane if it is
 in service and has a credit, otherwise in a later slot. The timestamp is the
 slot of the actual send.
 
+At most one copy of a pair enters the planes per slot from one ingress,
+because the twin record port reports one copy per cycle. A second copy is
+checked against the rule of section 7.5 at phases 1 to 3 of the slot before
+it is sent, and a cancelled copy is reported in that slot. A pair cell whose
+first copy is taken but still waiting already owes its second copy, so the
+next schedule entry of its VOQ fetches that copy, which then waits behind the
+first. A fetch of a protected VOQ waits while a new fetch of the same VOQ is
+unanswered and its egress owes no second copy, because the pair flag of that
+cell decides what the next fetch takes.
+
+The egress flush of section 8.4 is applied when a schedule entry is taken,
+two slots before its send slot. A cell bound before the flush started is
+sent, and its egress discards it. A cell discarded at its fetch takes no
+sequence number. A replica grant whose cell a flush discarded at its first
+fetch has no cell left. It is reported on ``void_valid`` without a fetch and
+does not count in FLUSH_DC, because its cell was counted once already.
+
 7 Fabric
 ========
 

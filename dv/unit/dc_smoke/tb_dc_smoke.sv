@@ -772,6 +772,27 @@ module tb_dc_smoke;
   end
 
   // --------------------------------------------------------------------------
+  // Design paths reached
+  // --------------------------------------------------------------------------
+  int reach_hold = 0;
+  int reach_behind_check = 0;
+  int reach_late_cancel = 0;
+  int reach_phantom = 0;
+  int reach_replan = 0;
+  int reach_behind_paired = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (u_dut.hold && (u_dut.sched_valid || u_dut.second_pending_reg)) reach_hold++;
+      if (u_dut.check_valid && !u_dut.head_check) reach_behind_check++;
+      if (u_dut.drop_cancelled) reach_late_cancel++;
+      if (u_dut.decide && u_dut.take_phantom) reach_phantom++;
+      if (u_dut.plan_write && !u_dut.plan_take) reach_replan++;
+      if (u_dut.plan_phase && u_dut.behind_go && !u_dut.cand_single[1]) reach_behind_paired++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Test steps
   // --------------------------------------------------------------------------
   task automatic wait_slots(int count);
@@ -1106,6 +1127,12 @@ module tb_dc_smoke;
       fail($sformatf("inj_done %0d, injected %0d", inj_pulses, cells_injected));
     if (cells_injected == 0) fail("no injected cell seen");
     if (cancel_events != seconds_cancelled) fail("cancel events");
+    $display("paths: hold %0d, check behind %0d, late cancel %0d, phantom %0d, replan %0d, paired behind %0d",
+             reach_hold, reach_behind_check, reach_late_cancel, reach_phantom, reach_replan,
+             reach_behind_paired);
+    if (reach_hold == 0 || reach_behind_check == 0 || reach_phantom == 0 ||
+        reach_behind_paired == 0)
+      fail("a send path was never reached");
 
     $display("cells sent %0d, second copies %0d, cancelled %0d, voided %0d, lost in reset %0d",
              cells_sent, seconds_sent, seconds_cancelled, cells_voided, cells_lost_in_reset);
