@@ -25,7 +25,19 @@ module atq_rsq_chk #(
     input logic                       gap_valid,
     input logic                       rsq_credit_valid,
     input logic                       rsq_credit_ready,
+    input logic                       flush_active,
+    input logic                       flush_restore,
+    input logic                       rsq_idle,
     // internal state
+    input logic                       arr_valid,
+    input logic                       arr_elim,
+    input logic                       arr_flush,
+    input logic [`ATQ_SEQ_W-1:0]      arr_seq,
+    input logic [`ATQ_SEQ_W-1:0]      arr_dist,
+    input logic                       tw_answer,
+    input logic                       list_free,
+    input logic [`ATQ_ADDR_W-1:0]     list_addr,
+    input logic                       disc_push,
     input logic                       arr_good,
     input logic [FLOW_W-1:0]          arr_flow,
     input logic                       store,
@@ -74,6 +86,14 @@ module atq_rsq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       chk_p0_valid || chk_p1_valid |-> slot_phase == 3'd0);
 
+  // Every plane 0 verdict has its twin answer in the next cycle
+  a_answer_p0 :
+  assert property (@(posedge clk) disable iff (rst) chk_p0_valid |=> tw_answer);
+
+  a_arrival_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      arr_valid |-> slot_phase == 3'd1 || slot_phase == 3'd2);
+
   // --------------------------------------------------------------------------
   // Buffer places
   // --------------------------------------------------------------------------
@@ -83,7 +103,7 @@ module atq_rsq_chk #(
     if (rst) begin
       in_use <= '0;
     end else begin
-      if (free_valid) in_use[free_addr] <= 1'b0;
+      if (list_free) in_use[list_addr] <= 1'b0;
       if (store) in_use[store_addr] <= 1'b1;
     end
   end
@@ -94,14 +114,24 @@ module atq_rsq_chk #(
   a_write_free_place :
   assert property (@(posedge clk) disable iff (rst) store |-> !in_use[store_addr]);
 
+  // Every place is freed exactly once, by the reassembly or by a flush
   a_free_once :
-  assert property (@(posedge clk) disable iff (rst) free_valid |-> in_use[free_addr]);
+  assert property (@(posedge clk) disable iff (rst) list_free |-> in_use[list_addr]);
+
+  a_free_one_source :
+  assert property (@(posedge clk) disable iff (rst)
+      free_valid && list_free |-> list_addr == free_addr);
+
+  a_discard_held :
+  assert property (@(posedge clk) disable iff (rst)
+      disc_push |-> flush_active || $past(flush_active) || $past(flush_active, 2));
 
   a_free_ring_room :
   assert property (@(posedge clk) disable iff (rst) !free_overflow);
 
   a_write_phase :
-  assert property (@(posedge clk) disable iff (rst) store |-> slot_phase <= 3'd1);
+  assert property (@(posedge clk) disable iff (rst)
+      store |-> slot_phase == 3'd1 || slot_phase == 3'd2);
 
   a_read_spacing :
   assert property (@(posedge clk) disable iff (rst) rd_req |=> !rd_req [* 3]);
@@ -129,6 +159,43 @@ module atq_rsq_chk #(
   a_gap_with_release :
   assert property (@(posedge clk) disable iff (rst) gap_valid |-> rel_valid);
 
+  // A held cell always lies inside the window above the expected number
+  a_store_in_window :
+  assert property (@(posedge clk) disable iff (rst)
+      store && !case_slide |-> arr_dist < `ATQ_SEQ_W'(SEQ_WINDOW));
+
+  // --------------------------------------------------------------------------
+  // Elimination and flush
+  // --------------------------------------------------------------------------
+  a_elim_not_held :
+  assert property (@(posedge clk) disable iff (rst) arr_elim |-> !store && credit_push);
+
+  a_flush_not_held :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !store && !credit_push);
+
+  a_flush_every_arrival :
+  assert property (@(posedge clk) disable iff (rst) arr_valid && flush_active |-> arr_flush);
+
+  a_flush_no_release :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !rel_valid);
+
+  a_flush_no_credit :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !rsq_credit_valid);
+
+  a_restore_in_flush :
+  assert property (@(posedge clk) disable iff (rst) flush_restore |-> flush_active && rsq_idle);
+
+  // Idle means no place in use, nothing held and nothing in flight
+  logic [FLOWS-1:0] holding;
+
+  always_comb begin
+    for (int index = 0; index < FLOWS; index++) holding[index] = held[index] != '0;
+  end
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      rsq_idle |-> in_use == '0 && holding == '0 && !rsq_credit_valid && !rel_valid);
+
   genvar flow;
   generate
     for (flow = 0; flow < FLOWS; flow++) begin : g_flow
@@ -152,6 +219,42 @@ module atq_rsq_chk #(
     end
   endgenerate
 
+  // Mirror of the held sequence numbers: after each store or release of a
+  // flow, every cell it holds is less than the window above its expected
+  // number, so no two held cells share a place of the bitmap.
+  bit          held_seq[FLOWS][int];
+  logic        window_error;
+  int unsigned touched_flow;
+  logic        touched;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      foreach (held_seq[index]) held_seq[index].delete();
+      window_error <= 1'b0;
+      touched      <= 1'b0;
+    end else begin
+      window_error <= 1'b0;
+      if (flush_restore) begin
+        foreach (held_seq[index]) held_seq[index].delete();
+      end
+      if (rel_go) held_seq[rel_flow].delete(int'(rel_seq));
+      if (store) held_seq[arr_flow][int'(arr_seq)] = 1'b1;
+      touched      <= store;
+      touched_flow <= int'(arr_flow);
+      if (touched) begin
+        if (held_seq[touched_flow].size() > SEQ_WINDOW) window_error <= 1'b1;
+        foreach (held_seq[touched_flow][seq]) begin
+          if (((seq - int'(expected[touched_flow])) & 32'hFFFF) >= SEQ_WINDOW) begin
+            window_error <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_held_in_window :
+  assert property (@(posedge clk) disable iff (rst) !window_error);
+
   // --------------------------------------------------------------------------
   // Release order
   // --------------------------------------------------------------------------
@@ -159,6 +262,8 @@ module atq_rsq_chk #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      for (int index = 0; index < FLOWS; index++) last_seq[index] <= '1;
+    end else if (flush_restore) begin
       for (int index = 0; index < FLOWS; index++) last_seq[index] <= '1;
     end else if (rel_go) begin
       last_seq[rel_flow] <= rel_seq;
@@ -208,6 +313,18 @@ bind atq_rsq atq_rsq_chk #(
     .gap_valid       (gap_valid),
     .rsq_credit_valid(rsq_credit_valid),
     .rsq_credit_ready(rsq_credit_ready),
+    .flush_active    (flush_active),
+    .flush_restore   (flush_restore),
+    .rsq_idle        (rsq_idle),
+    .arr_valid       (arr_valid),
+    .arr_elim        (arr_elim),
+    .arr_flush       (arr_flush),
+    .arr_seq         (hdr_seq),
+    .arr_dist        (arr_dist),
+    .tw_answer       (tw_p0_out_valid),
+    .list_free       (list_free),
+    .list_addr       (list_addr),
+    .disc_push       (disc_push),
     .arr_good        (arr_good),
     .arr_flow        (arr_flow),
     .store           (store),

@@ -38,6 +38,12 @@ module atq_rsq #(
     input  wire [`ATQ_SB_DATA_W-1:0] chk_p1_sb_id,
     input  wire                      chk_p1_sb_unc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                      tw_p0_out_valid,
+    input  wire                      tw_p0_out_elim,
+    input  wire                      tw_p0_out_sole,
+    input  wire                      tw_p1_out_valid,
+    input  wire                      tw_p1_out_elim,
+    input  wire                      tw_p1_out_sole,
     input  wire                      gap_arm_all_in,
     output wire                      gap_arm_all_out,
     output wire                      rel_valid,
@@ -65,6 +71,9 @@ module atq_rsq #(
     output wire                      rsq_credit_prot,
     output wire [`ATQ_CREDIT_W-1:0]  rsq_credit_count,
     input  wire [`ATQ_SLOT_W-1:0]    cfg_gap_age,
+    input  wire                      flush_active,
+    input  wire                      flush_restore,
+    output wire                      rsq_idle,
     output wire [`ATQ_EV_W-1:0]      ev
 );
 
@@ -79,6 +88,9 @@ module atq_rsq #(
   localparam LOST_W  = SEQ_W;
   localparam INFO_W  = 2 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W;
   localparam ID_W    = 10;
+  localparam USED_W  = $clog2(CELL_DEPTH + 1);
+  localparam DISC_DEPTH = 4;
+  localparam DISC_CW = $clog2(DISC_DEPTH + 1);
 
   localparam [1:0] T_IDLE = 2'd0;
   localparam [1:0] T_RUN  = 2'd1;
@@ -88,62 +100,68 @@ module atq_rsq #(
   // ==========================================================================
   // Outlet staging
   // ==========================================================================
-  // Each outlet fills its own five-beat register. The verdict comes at phase
-  // 0 of the next slot, when the next header overwrites beat 0 at the clock
-  // edge. Plane 0 is taken in the verdict cycle, and plane 1 one cycle
-  // later from a copy of its header, while beats 1 to 4 are still intact.
-  reg [CELL_W-1:0] cell0_reg;
-  reg [CELL_W-1:0] cell1_reg;
-  reg [BEAT_W-1:0] hold1_hdr_reg;
+  wire              staged;
+  wire              arr_valid;
+  wire [CELL_W-1:0] arr_cell;
+  wire              arr_crc_ok;
+  wire              arr_sb_ok;
+  wire [ID_W-1:0]   arr_sb_id;
+  wire              arr_sb_unc;
+  wire              arr_tw_valid;
+  wire              arr_tw_elim;
+  wire              arr_tw_sole;
 
-  always @(posedge clk) begin
-    if (s_p0_valid && slot_phase < `ATQ_CELL_BEATS) begin
-      cell0_reg[slot_phase*BEAT_W+:BEAT_W] <= s_p0_data;
-    end
-    if (s_p1_valid && slot_phase < `ATQ_CELL_BEATS) begin
-      cell1_reg[slot_phase*BEAT_W+:BEAT_W] <= s_p1_data;
-    end
-    if (chk_p1_valid) begin
-      hold1_hdr_reg <= cell1_reg[BEAT_W-1:0];
-    end
-  end
-
-  reg                      v1_valid_reg;
-  reg                      v1_crc_ok_reg;
-  reg                      v1_sb_ok_reg;
-  reg [ID_W-1:0]           v1_sb_id_reg;
-  reg                      v1_sb_unc_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      v1_valid_reg  <= 1'b0;
-      v1_crc_ok_reg <= 1'b0;
-      v1_sb_ok_reg  <= 1'b0;
-      v1_sb_id_reg  <= {ID_W{1'b0}};
-      v1_sb_unc_reg <= 1'b0;
-    end else begin
-      v1_valid_reg  <= chk_p1_valid;
-      v1_crc_ok_reg <= chk_p1_crc_ok;
-      v1_sb_ok_reg  <= chk_p1_sb_ok;
-      v1_sb_id_reg  <= chk_p1_sb_id[ID_W-1:0];
-      v1_sb_unc_reg <= chk_p1_sb_unc;
-    end
-  end
+  atq_rsq_arrive #(
+      .ID_W(ID_W)
+  ) u_arrive (
+      .clk            (clk),
+      .rst            (rst),
+      .slot_phase     (slot_phase),
+      .s_p0_valid     (s_p0_valid),
+      .s_p0_data      (s_p0_data),
+      .s_p1_valid     (s_p1_valid),
+      .s_p1_data      (s_p1_data),
+      .chk_p0_valid   (chk_p0_valid),
+      .chk_p0_crc_ok  (chk_p0_crc_ok),
+      .chk_p0_sb_ok   (chk_p0_sb_ok),
+      .chk_p0_sb_id   (chk_p0_sb_id[ID_W-1:0]),
+      .chk_p0_sb_unc  (chk_p0_sb_unc),
+      .chk_p1_valid   (chk_p1_valid),
+      .chk_p1_crc_ok  (chk_p1_crc_ok),
+      .chk_p1_sb_ok   (chk_p1_sb_ok),
+      .chk_p1_sb_id   (chk_p1_sb_id[ID_W-1:0]),
+      .chk_p1_sb_unc  (chk_p1_sb_unc),
+      .tw_p0_out_valid(tw_p0_out_valid),
+      .tw_p0_out_elim (tw_p0_out_elim),
+      .tw_p0_out_sole (tw_p0_out_sole),
+      .tw_p1_out_valid(tw_p1_out_valid),
+      .tw_p1_out_elim (tw_p1_out_elim),
+      .tw_p1_out_sole (tw_p1_out_sole),
+      .staged         (staged),
+      .arr_valid      (arr_valid),
+      .arr_cell       (arr_cell),
+      .arr_crc_ok     (arr_crc_ok),
+      .arr_sb_ok      (arr_sb_ok),
+      .arr_sb_id      (arr_sb_id),
+      .arr_sb_unc     (arr_sb_unc),
+      .arr_tw_valid   (arr_tw_valid),
+      .arr_tw_elim    (arr_tw_elim),
+      .arr_tw_sole    (arr_tw_sole)
+  );
 
   // ==========================================================================
   // Arrival decode
   // ==========================================================================
-  wire                      arr_valid  = chk_p0_valid || v1_valid_reg;
-  wire                      arr_plane1 = !chk_p0_valid;
-  wire [CELL_W-1:0]         arr_cell   = arr_plane1 ? {cell1_reg[CELL_W-1:BEAT_W], hold1_hdr_reg}
-                                                    : cell0_reg;
-  wire                      arr_crc_ok = arr_plane1 ? v1_crc_ok_reg : chk_p0_crc_ok;
-  wire                      arr_sb_ok  = arr_plane1 ? v1_sb_ok_reg : chk_p0_sb_ok;
-  wire [ID_W-1:0]           arr_sb_id  = arr_plane1 ? v1_sb_id_reg : chk_p0_sb_id[ID_W-1:0];
-  wire                      arr_sb_unc = arr_plane1 ? v1_sb_unc_reg : chk_p0_sb_unc;
-
-  wire                      arr_good   = arr_valid && arr_crc_ok && arr_sb_ok;
-  wire                      arr_failed = arr_valid && !(arr_crc_ok && arr_sb_ok);
+  // A flushed egress takes every cell in and discards it. A good copy that
+  // its twin record eliminates never reaches the flow rules. An answer that
+  // is missing counts as that of an unpaired cell.
+  wire                      arr_intact = arr_valid && arr_crc_ok && arr_sb_ok;
+  wire                      arr_flush  = arr_valid && flush_active;
+  wire                      arr_elim   = arr_intact && !flush_active && arr_tw_valid && arr_tw_elim;
+  wire                      arr_good   = arr_intact && !flush_active && !arr_elim;
+  wire                      arr_bad    = arr_valid && !(arr_crc_ok && arr_sb_ok);
+  wire                      arr_failed = arr_bad && !flush_active;
+  wire                      arr_sole   = !arr_tw_valid || arr_tw_sole;
 
   wire [`ATQ_PORT_W-1:0]    hdr_src    = arr_cell[`ATQ_HDR_SRC];
   wire [`ATQ_CLASS_W-1:0]   hdr_class  = arr_cell[`ATQ_HDR_CLASS];
@@ -164,7 +182,8 @@ module atq_rsq #(
                                       && ({1'b0, id_src} < N_PORTS[`ATQ_PORT_W:0]);
   wire [FLOW_W-1:0]         fail_flow  = {id_src[SRC_W-1:0], id_class};
   wire                      fail_known = arr_failed && id_known;
-  wire                      fail_blind = arr_failed && !id_known;
+  wire                      fail_arm   = fail_known && arr_sole;
+  wire                      fail_blind = arr_bad && !id_known;
 
   // ==========================================================================
   // Flow tables
@@ -223,38 +242,42 @@ module atq_rsq #(
   wire             case_extend  = arr_good && arr_forced && arr_held_any && !arr_behind;
   wire             case_hold    = arr_good && !case_extend && arr_in_win;
   wire             case_slide   = arr_good && !arr_held_any && arr_beyond;
-  wire             case_flush   = arr_good && !arr_forced && arr_held_any && arr_beyond;
+  wire             case_force   = arr_good && !arr_forced && arr_held_any && arr_beyond;
   wire             case_settle  = arr_forced && (case_hold || case_slide);
-  wire             flush_start  = case_flush && !force_reg;
-  wire             flush_lost   = case_flush && force_reg;
+  wire             force_start  = case_force && !force_reg;
+  wire             force_lost   = case_force && force_reg;
 
   wire             store        = case_hold || case_slide;
   wire [WIN_W-1:0] store_pos    = hdr_seq[WIN_W-1:0];
-  wire             dropped      = case_late || case_extend || case_flush;
+  wire             dropped      = case_late || case_extend || case_force;
 
   // ==========================================================================
-  // Release engine
+  // Release engine, flow pick
   // ==========================================================================
   // A flow is a candidate when its expected cell is held, its gap timer has
-  // expired, or it owns the forced gap. The flow of this cycle's arrival is
-  // skipped so that the two never update one flow in the same cycle.
-  reg  [FLOWS-1:0] candidate;
-  wire [FLOWS-1:0] grant;
-  wire             grant_valid;
-  reg  [FLOW_W-1:0] rel_flow;
+  // expired, or it owns the forced gap. During a flush every flow that holds
+  // a cell is a candidate. The pick is registered, and the flow state is read
+  // in the next cycle, which keeps the arbiter off the release path.
+  wire [FLOWS-1:0]  candidate;
+  wire [FLOWS-1:0]  grant;
+  wire [DISC_CW-1:0] disc_count;
+  reg               look_valid_reg;
+  reg               out_valid_reg;
+  wire              grant_valid;
+  reg  [FLOW_W-1:0] grant_flow;
+  reg               pick_valid_reg;
+  reg  [FLOW_W-1:0] pick_flow_reg;
 
-  integer           cand_index;
-  integer           grant_index;
+  genvar cand_index;
+  generate
+    for (cand_index = 0; cand_index < FLOWS; cand_index = cand_index + 1) begin : g_candidate
+      localparam [FLOW_W-1:0] FLOW_ID = cand_index;
 
-  always @* begin
-    for (cand_index = 0; cand_index < FLOWS; cand_index = cand_index + 1) begin
-      candidate[cand_index] = ready_reg[cand_index] || (timer_reg[cand_index] == T_PEND)
-                           || (force_reg && (force_flow_reg == cand_index[FLOW_W-1:0]));
+      assign candidate[cand_index] = flush_active ? held_any[cand_index]
+                                   : (ready_reg[cand_index] || (timer_reg[cand_index] == T_PEND)
+                                      || (force_reg && (force_flow_reg == FLOW_ID)));
     end
-    if (arr_good) begin
-      candidate[arr_flow] = 1'b0;
-    end
-  end
+  endgenerate
 
   atq_rr_arb #(
       .WIDTH(FLOWS)
@@ -267,15 +290,35 @@ module atq_rsq #(
       .grant_valid(grant_valid)
   );
 
+  integer grant_index;
+
   always @* begin
-    rel_flow = {FLOW_W{1'b0}};
+    grant_flow = {FLOW_W{1'b0}};
     for (grant_index = 0; grant_index < FLOWS; grant_index = grant_index + 1) begin
       if (grant[grant_index]) begin
-        rel_flow = rel_flow | grant_index[FLOW_W-1:0];
+        grant_flow = grant_flow | grant_index[FLOW_W-1:0];
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      pick_valid_reg <= 1'b0;
+      pick_flow_reg  <= {FLOW_W{1'b0}};
+    end else begin
+      pick_valid_reg <= grant_valid;
+      pick_flow_reg  <= grant_flow;
+    end
+  end
+
+  // ==========================================================================
+  // Release engine, flow step
+  // ==========================================================================
+  // The picked flow is evaluated from its state of this cycle. A pick that
+  // meets an arrival of its own flow is dropped, so the two never update one
+  // flow in the same cycle, and the flow is picked again later.
+  wire [FLOW_W-1:0]       rel_flow   = pick_flow_reg;
+  wire                    rel_pick   = pick_valid_reg && !(arr_valid && (arr_flow == rel_flow));
   wire [SEQ_WINDOW-1:0]   rel_held   = held_reg[rel_flow];
   wire [SEQ_W-1:0]        rel_exp    = exp_reg[rel_flow];
   wire [WIN_W:0]          rel_shift  = {1'b0, rel_exp[WIN_W-1:0]};
@@ -298,15 +341,24 @@ module atq_rsq #(
     end
   end
 
-  wire                rel_go        = grant_valid && rel_any && (rel_rot[0] || rel_pend || rel_forced);
+  // A flush discards held cells in phases 1 to 3 only, so that their events
+  // two cycles later never meet the arrival discards of phases 1 and 2, and
+  // only while the discard queue has room for every cell in the pipeline.
+  wire                flush_step    = (slot_phase >= 3'd1) && (slot_phase <= 3'd3)
+                                   && ({1'b0, disc_count} + {2'b00, look_valid_reg}
+                                       + {2'b00, out_valid_reg} < DISC_DEPTH[DISC_CW:0]);
+  wire                rel_go        = rel_pick && rel_any
+                                   && (flush_active ? flush_step
+                                                    : (rel_rot[0] || rel_pend || rel_forced));
   wire                rel_skip      = rel_offset != {WIN_W{1'b0}};
   wire [SEQ_W-1:0]    rel_seq       = rel_exp + {{(SEQ_W - WIN_W) {1'b0}}, rel_offset};
   wire [WIN_W-1:0]    rel_pos       = rel_seq[WIN_W-1:0];
   wire                rel_gap       = gap_next_reg[rel_flow] || rel_skip;
   wire [WIN_W-1:0]    rel_next_bit  = rel_offset + 1'b1;
   wire                rel_after     = rel_rot[rel_next_bit];
-  wire                rel_settle    = grant_valid && !rel_any && rel_forced;
-  wire                rel_idle_pend = grant_valid && !rel_any && rel_pend && !rel_forced;
+  wire                rel_settle    = rel_pick && !rel_any && rel_forced && !flush_active;
+  wire                rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced
+                                   && !flush_active;
   wire [LOST_W-1:0]   rel_covered   = (rel_go && rel_skip && rel_pend && !rel_forced)
                                     ? {{(LOST_W - WIN_W) {1'b0}}, rel_offset} : {LOST_W{1'b0}};
 
@@ -345,16 +397,16 @@ module atq_rsq #(
       timer_next[scan_reg] = held_any[scan_reg] ? T_PEND : T_WAIT;
     end
 
-    // Lost cells: a failed cell of known flow, every flow on a blind failure,
-    // and a cell beyond the window while the forced gap is taken
+    // Lost cells: a sole-copy failure of known flow, every flow on a blind
+    // failure, and a cell beyond the window while the forced gap is taken
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
       if (gap_arm_all_in
-          || (fail_known && (fail_flow == flow[FLOW_W-1:0]))
-          || (flush_lost && (arr_flow == flow[FLOW_W-1:0]))) begin
+          || (fail_arm && (fail_flow == flow[FLOW_W-1:0]))
+          || (force_lost && (arr_flow == flow[FLOW_W-1:0]))) begin
         lost_sum = lost_reg[flow]
                  + {{(LOST_W - 1) {1'b0}}, gap_arm_all_in}
-                 + {{(LOST_W - 1) {1'b0}}, fail_known && (fail_flow == flow[FLOW_W-1:0])}
-                 + {{(LOST_W - 1) {1'b0}}, flush_lost && (arr_flow == flow[FLOW_W-1:0])};
+                 + {{(LOST_W - 1) {1'b0}}, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
+                 + {{(LOST_W - 1) {1'b0}}, force_lost && (arr_flow == flow[FLOW_W-1:0])};
         lost_next[flow] = (lost_sum < lost_reg[flow]) ? {LOST_W{1'b1}} : lost_sum;
         if (timer_reg[flow] == T_IDLE || timer_reg[flow] == T_WAIT) begin
           timer_next[flow] = T_RUN;
@@ -386,7 +438,7 @@ module atq_rsq #(
         start_next[arr_flow] = slot_count;
       end
     end
-    if (flush_start) begin
+    if (force_start) begin
       force_next        = 1'b1;
       force_flow_next   = arr_flow;
       force_target_next = hdr_seq + 1'b1;
@@ -421,6 +473,20 @@ module atq_rsq #(
       if (lost_next[flow] == {LOST_W{1'b0}}) begin
         timer_next[flow] = T_IDLE;
       end
+    end
+
+    // Restore at the end of an egress flush
+    if (flush_restore) begin
+      for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+        exp_next[flow]   = {SEQ_W{1'b0}};
+        held_next[flow]  = {SEQ_WINDOW{1'b0}};
+        lost_next[flow]  = {LOST_W{1'b0}};
+        timer_next[flow] = T_IDLE;
+        start_next[flow] = {SEQ_W{1'b0}};
+      end
+      ready_next    = {FLOWS{1'b0}};
+      gap_next_next = {FLOWS{1'b0}};
+      force_next    = 1'b0;
     end
   end
 
@@ -461,8 +527,33 @@ module atq_rsq #(
   // ==========================================================================
   // Free list and cell RAM
   // ==========================================================================
-  wire [ADDR_W-1:0] alloc_addr;
-  wire              rd_cor;
+  // Places of held cells discarded by a flush return through a short queue
+  // that yields to the frees of the reassembly.
+
+  wire [ADDR_W-1:0]  alloc_addr;
+  wire               rd_cor;
+  wire               disc_push;
+  wire [ADDR_W-1:0]  disc_addr;
+  wire               disc_valid;
+  wire [ADDR_W-1:0]  disc_head;
+  wire               disc_pop   = disc_valid && !free_valid;
+  wire               list_free  = free_valid || disc_pop;
+  wire [ADDR_W-1:0]  list_addr  = free_valid ? free_addr : disc_head;
+
+  atq_fifo #(
+      .WIDTH(ADDR_W),
+      .DEPTH(DISC_DEPTH)
+  ) u_discard (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(disc_push),
+      .s_ready(),
+      .s_data (disc_addr),
+      .m_valid(disc_valid),
+      .m_ready(disc_pop),
+      .m_data (disc_head),
+      .count  (disc_count)
+  );
 
   atq_rsq_free #(
       .CELL_DEPTH(CELL_DEPTH)
@@ -472,8 +563,8 @@ module atq_rsq #(
       .alloc        (store),
       .alloc_ready  (),
       .alloc_addr   (alloc_addr),
-      .free_valid   (free_valid),
-      .free_addr    (free_addr),
+      .free_valid   (list_free),
+      .free_addr    (list_addr),
       .free_overflow()
   );
 
@@ -494,15 +585,28 @@ module atq_rsq #(
       .rd_cor    (rd_cor)
   );
 
+  // Places in use, for the flush idle state
+  reg [USED_W-1:0] used_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      used_reg <= {USED_W{1'b0}};
+    end else if (store && !list_free) begin
+      used_reg <= used_reg + 1'b1;
+    end else if (list_free && !store) begin
+      used_reg <= used_reg - 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Held cell table and cell fields
   // ==========================================================================
   wire [ADDR_W-1:0] held_addr;
   wire [INFO_W-1:0] info_rdata;
-  reg               look_valid_reg;
+  reg               look_disc_reg;
   reg [FLOW_W-1:0]  look_flow_reg;
   reg               look_gap_reg;
-  reg               out_valid_reg;
+  reg               out_disc_reg;
   reg [FLOW_W-1:0]  out_flow_reg;
   reg               out_gap_reg;
   reg [ADDR_W-1:0]  out_addr_reg;
@@ -536,29 +640,41 @@ module atq_rsq #(
   // ==========================================================================
   // Release pipeline
   // ==========================================================================
+  // A cell still in the pipeline when a flush starts is discarded at the end
+  // of it like the held cells, so nothing is released after the flush rises.
   always @(posedge clk) begin
     if (rst) begin
       look_valid_reg <= 1'b0;
+      look_disc_reg  <= 1'b0;
       look_flow_reg  <= {FLOW_W{1'b0}};
       look_gap_reg   <= 1'b0;
       out_valid_reg  <= 1'b0;
+      out_disc_reg   <= 1'b0;
       out_flow_reg   <= {FLOW_W{1'b0}};
       out_gap_reg    <= 1'b0;
       out_addr_reg   <= {ADDR_W{1'b0}};
     end else begin
       look_valid_reg <= rel_go;
+      look_disc_reg  <= flush_active;
       look_flow_reg  <= rel_flow;
       look_gap_reg   <= rel_gap;
       out_valid_reg  <= look_valid_reg;
+      out_disc_reg   <= look_disc_reg || flush_active;
       out_flow_reg   <= look_flow_reg;
       out_gap_reg    <= look_gap_reg;
       out_addr_reg   <= held_addr;
     end
   end
 
+  wire out_disc = out_disc_reg || flush_active;
+  wire out_send = out_valid_reg && !out_disc;
+
+  assign disc_push = out_valid_reg && out_disc;
+  assign disc_addr = out_addr_reg;
+
   wire [`ATQ_PORT_W-1:0] out_src = {{(`ATQ_PORT_W - SRC_W) {1'b0}}, out_flow_reg[FLOW_W-1:2]};
 
-  assign rel_valid   = out_valid_reg;
+  assign rel_valid   = out_send;
   assign rel_addr    = out_addr_reg;
   assign rel_src     = out_src;
   assign rel_class   = out_flow_reg[1:0];
@@ -567,23 +683,26 @@ module atq_rsq #(
   assign rel_index   = info_rdata[`ATQ_LEN_W+`ATQ_BYTES_W+:`ATQ_INDEX_W];
   assign rel_bytes   = info_rdata[`ATQ_LEN_W+:`ATQ_BYTES_W];
   assign rel_pkt_len = info_rdata[`ATQ_LEN_W-1:0];
-  assign gap_valid   = out_valid_reg && out_gap_reg;
+  assign gap_valid   = out_send && out_gap_reg;
   assign gap_src     = out_src;
   assign gap_class   = out_flow_reg[1:0];
 
   // ==========================================================================
   // Credit returns
   // ==========================================================================
-  // Failed cells of known flow and dropped cells give back one credit each,
-  // at most one per cycle. The queue covers the wait for the egress merge.
+  // Failed cells of known flow, dropped cells and eliminated copies give back
+  // one credit each, at most one per cycle. An eliminated copy is always of
+  // the protected group. A flush returns nothing and empties the queue,
+  // because the scheduler restores the counters when the flush ends.
   localparam CREDIT_DEPTH = 4;
 
-  wire                   credit_push = fail_known || dropped;
-  wire [`ATQ_PORT_W-1:0] credit_src  = fail_known ? id_src : hdr_src;
-  wire                   credit_prot = (fail_known ? id_class : hdr_class) == `ATQ_PROT_CLASS;
+  wire                   credit_push  = fail_known || dropped || arr_elim;
+  wire [`ATQ_PORT_W-1:0] credit_src   = fail_known ? id_src : hdr_src;
+  wire                   credit_prot  = arr_elim
+                                     || ((fail_known ? id_class : hdr_class) == `ATQ_PROT_CLASS);
+  wire                   credit_valid;
   wire [`ATQ_PORT_W:0]   credit_head;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   atq_fifo #(
       .WIDTH(`ATQ_PORT_W + 1),
       .DEPTH(CREDIT_DEPTH)
@@ -593,40 +712,71 @@ module atq_rsq #(
       .s_valid(credit_push),
       .s_ready(),
       .s_data ({credit_src, credit_prot}),
-      .m_valid(rsq_credit_valid),
-      .m_ready(rsq_credit_ready),
+      .m_valid(credit_valid),
+      .m_ready(rsq_credit_ready || flush_active),
       .m_data (credit_head),
       .count  ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
+  assign rsq_credit_valid = credit_valid && !flush_active;
   assign rsq_credit_src   = credit_head[`ATQ_PORT_W:1];
   assign rsq_credit_prot  = credit_head[0];
   assign rsq_credit_count = {{(`ATQ_CREDIT_W - 1) {1'b0}}, 1'b1};
 
   // ==========================================================================
+  // Flush idle
+  // ==========================================================================
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= (used_reg == {USED_W{1'b0}}) && !store && !staged && !pick_valid_reg
+               && !look_valid_reg && !out_valid_reg && !disc_valid && !credit_valid;
+    end
+  end
+
+  assign rsq_idle = idle_reg;
+
+  // ==========================================================================
   // Events
   // ==========================================================================
-  reg [`ATQ_EV_W-1:0] ev_reg;
-  reg [`ATQ_EV_W-1:0] ev_next;
-  reg                 arm_out_reg;
+  // Arrival discards and pipeline discards of a flush can meet in one cycle
+  // only when the flush starts, so their count waits in a small backlog.
+  localparam FLUSH_PEND_W = 3;
+
+  reg [`ATQ_EV_W-1:0]    ev_reg;
+  reg [`ATQ_EV_W-1:0]    ev_next;
+  reg                    arm_out_reg;
+  reg [FLUSH_PEND_W-1:0] flush_pend_reg;
+
+  wire                    flush_event = (flush_pend_reg != {FLUSH_PEND_W{1'b0}});
+  wire [FLUSH_PEND_W-1:0] flush_pend_next = flush_pend_reg
+                                          + {{(FLUSH_PEND_W - 1) {1'b0}}, arr_flush}
+                                          + {{(FLUSH_PEND_W - 1) {1'b0}}, disc_push}
+                                          - {{(FLUSH_PEND_W - 1) {1'b0}}, flush_event};
 
   always @* begin
     ev_next                        = {`ATQ_EV_W{1'b0}};
     ev_next[`ATQ_EV_RSQ_FAILED]    = arr_failed;
     ev_next[`ATQ_EV_RSQ_LATE]      = dropped;
-    ev_next[`ATQ_EV_RSQ_GAP]       = look_valid_reg && look_gap_reg;
+    ev_next[`ATQ_EV_RSQ_GAP]       = gap_valid;
+    ev_next[`ATQ_EV_RSQ_ELIM]      = arr_elim;
     ev_next[`ATQ_EV_EGR_ECC_COR]   = rd_cor;
     ev_next[`ATQ_EV_EGR_ECC_UNC]   = rd_unc;
+    ev_next[`ATQ_EV_RSQ_FLUSH]     = flush_event;
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      ev_reg      <= {`ATQ_EV_W{1'b0}};
-      arm_out_reg <= 1'b0;
+      ev_reg         <= {`ATQ_EV_W{1'b0}};
+      arm_out_reg    <= 1'b0;
+      flush_pend_reg <= {FLUSH_PEND_W{1'b0}};
     end else begin
-      ev_reg      <= ev_next;
-      arm_out_reg <= fail_blind;
+      ev_reg         <= ev_next;
+      arm_out_reg    <= fail_blind;
+      flush_pend_reg <= flush_pend_next;
     end
   end
 

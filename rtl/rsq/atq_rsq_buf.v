@@ -29,7 +29,7 @@ module atq_rsq_buf #(
   // --------------------------------------------------------------------------
   // Read slots
   // --------------------------------------------------------------------------
-  // Writes own phases 0 and 1, reads take phases 2 to 4. A request that
+  // Writes own phases 1 and 2, reads take phases 3, 4 and 0. A request that
   // arrives in a write phase waits in the pending register.
   reg                    pending_reg;
   reg                    pending_next;
@@ -40,7 +40,7 @@ module atq_rsq_buf #(
   reg                    out_valid_reg;
   reg                    out_valid_next;
 
-  wire read_phase = (slot_phase >= 3'd2) && (slot_phase <= 3'd4);
+  wire read_phase = (slot_phase >= 3'd3) || (slot_phase == 3'd0);
   wire want_read  = pending_reg || rd_req;
   wire issue      = want_read && read_phase && !wr_valid;
   wire [`ATQ_ADDR_W-1:0] read_addr = pending_reg ? pending_addr_reg : rd_addr;

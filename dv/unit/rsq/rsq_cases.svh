@@ -194,6 +194,116 @@ task automatic case_random(int slots, int loss_per_mille);
   finish_case($sformatf("random_%0d", loss_per_mille), 20000);
 endtask
 
+// Both copies in one cycle, the copy on plane 1 eliminated
+task automatic case_twins_same_cycle();
+  for (int seq = 0; seq < 4; seq++) send_pair(2, seq, V_GOOD, V_GOOD, 0, 1);
+  finish_case("twins_same_cycle");
+endtask
+
+// Each leader passes slots before its twin, which is eliminated and not
+// counted late, once with the leader on each plane
+task automatic case_twin_after_leader();
+  idle_slot[1] = 1;
+  for (int seq = 0; seq < 3; seq++) send_pair(3, seq, V_GOOD, V_GOOD, 0, 1);
+  wait_slots(6);
+  idle_slot[1] = 0;
+  wait_idle(4000, 0);
+  idle_slot[0] = 1;
+  send_pair(3, 3, V_GOOD, V_GOOD, 1, 0);
+  wait_slots(6);
+  idle_slot[0] = 0;
+  send(0, 3, 0, 4);
+  finish_case("twin_after_leader");
+endtask
+
+// A good cell behind the expected number and without a tag is late, also
+// when it is a copy of a pair
+task automatic case_untagged_late();
+  for (int seq = 0; seq < 3; seq++) send(0, 4, 1, seq);
+  send_pair(4, 0, V_GOOD, V_GOOD, 0, 1);
+  wait_idle(4000, 0);
+  send(1, 4, 1, 1);
+  send(0, 4, 0, 0);
+  send(0, 4, 0, 1);
+  finish_case("untagged_late");
+endtask
+
+// A failed copy whose twin can still deliver arms no timer. The cell held
+// behind it waits past the gap age, and the twin then releases both cells
+// without a gap.
+task automatic case_sole_clear();
+  idle_slot[1] = 1;
+  send_pair(5, 0, V_CRC, V_GOOD, 0, 0, 0, 1);
+  send(0, 5, 0, 1);
+  wait_slots(GAP_AGE + GAP_SLACK + 10);
+  if (got_gaps != exp_gaps || ref_queue[flow_of(5, 0)].size() != 0) begin
+    $display("ERROR: sole_clear: a cell was released before its twin arrived");
+    errors++;
+  end
+  idle_slot[1] = 0;
+  finish_case("sole_clear");
+endtask
+
+// A protected flow near 65,535 loses both copies of one cell. The second
+// failure is the sole copy, the timer runs out while the held cells sit
+// across the wrap, and later cells arrive in order.
+task automatic case_wrap_sole();
+  int flow = flow_of(9, 0);
+  for (int seq = 0; seq < 65534; seq += 2) begin
+    send(0, 9, 0, seq);
+    send(1, 9, 0, seq + 1);
+    while (plane_queue[0].size() > 2 || seq - freed[flow] > 60) @(posedge clk);
+  end
+  wait_idle(20000);
+  send(0, 9, 0, 65534);
+  send_pair(9, 65535, V_CRC, V_SB, 0, 0, 0, 1);
+  send(0, 9, 0, 0);
+  send(1, 9, 0, 1);
+  send(0, 9, 0, 2);
+  wait_idle(4000);
+  for (int seq = 3; seq < 8; seq++) send(seq % 2, 9, 0, seq);
+  finish_case("wrap_sole");
+endtask
+
+// A flush discards the held cells and every arrival, then the restore
+// leaves every flow expecting 0 with no lost cell and no timer
+task automatic case_flush_egress();
+  send(0, 6, 2, 0, V_CRC);
+  for (int seq = 1; seq <= 5; seq++) send(1, 6, 2, seq);
+  for (int seq = 0; seq < 10; seq++) send(0, 7, 1, seq);
+  wait_idle(4000, 0);
+  flush_begin();
+  send(0, 6, 2, 6);
+  send(0, 6, 2, 7);
+  send(1, 7, 1, 10);
+  send(1, 7, 1, 11, V_CRC);
+  flush_wait_idle();
+  restore_egress();
+  send(0, 7, 1, 0);
+  send(0, 7, 1, 1);
+  send(1, 6, 2, 1);
+  wait_slots(GAP_AGE + GAP_SLACK + 10);
+  send(1, 6, 2, 0);
+  finish_case("flush_egress");
+endtask
+
+// A flush that starts while a run of held cells is being released stops
+// the run at once and discards the cells already in the pipeline
+task automatic case_flush_inflight();
+  int base;
+  for (int seq = 1; seq <= 30; seq++) send(1, 10, 3, seq);
+  wait_idle(4000, 0);
+  base = got_released;
+  send(0, 10, 3, 0);
+  while (got_released == base) @(posedge clk);
+  flush_begin();
+  flush_wait_idle();
+  restore_egress();
+  send(0, 10, 3, 0);
+  send(1, 10, 3, 1);
+  finish_case("flush_inflight");
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -220,5 +330,16 @@ task automatic run_cases();
   do_reset(4);
   case_random(6000, 8);
   do_reset(4);
+  case_twins_same_cycle();
+  case_twin_after_leader();
+  case_untagged_late();
+  do_reset(4);
+  case_sole_clear();
+  do_reset(4);
+  case_flush_egress();
+  case_flush_inflight();
+  do_reset(4);
   case_wrap_gap();
+  do_reset(4);
+  case_wrap_sole();
 endtask

@@ -19,6 +19,11 @@ module tb_rsq;
   // pending flow within FLOWS more.
   localparam int GAP_SLACK  = (2 * FLOWS + 10) / `ATQ_SLOT_CYCLES + 2;
 
+  localparam logic [`ATQ_EV_W-1:0] OWN_EVENTS =
+      (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_FAILED) | (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_LATE)
+      | (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_GAP) | (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_ELIM)
+      | (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_FLUSH);
+
   localparam int V_GOOD  = 0;
   localparam int V_CRC   = 1;
   localparam int V_SB    = 2;
@@ -56,6 +61,12 @@ module tb_rsq;
   logic [`ATQ_SB_DATA_W-1:0] chk_sb_id [2];
   logic                      chk_sb_unc [2];
   logic                      arm_in_extra;
+  logic                      tw_valid [2];
+  logic                      tw_elim [2];
+  logic                      tw_sole [2];
+  logic                      flush_active;
+  logic                      flush_restore;
+  wire                       rsq_idle;
   wire                       gap_arm_all_out;
   wire                       rel_valid;
   wire [`ATQ_ADDR_W-1:0]     rel_addr;
@@ -110,6 +121,12 @@ module tb_rsq;
       .chk_p1_sb_ok    (chk_sb_ok[1]),
       .chk_p1_sb_id    (chk_sb_id[1]),
       .chk_p1_sb_unc   (chk_sb_unc[1]),
+      .tw_p0_out_valid (tw_valid[0]),
+      .tw_p0_out_elim  (tw_elim[0]),
+      .tw_p0_out_sole  (tw_sole[0]),
+      .tw_p1_out_valid (tw_valid[1]),
+      .tw_p1_out_elim  (tw_elim[1]),
+      .tw_p1_out_sole  (tw_sole[1]),
       .gap_arm_all_in  (gap_arm_all_out || arm_in_extra),
       .gap_arm_all_out (gap_arm_all_out),
       .rel_valid       (rel_valid),
@@ -137,6 +154,9 @@ module tb_rsq;
       .rsq_credit_prot (rsq_credit_prot),
       .rsq_credit_count(rsq_credit_count),
       .cfg_gap_age     (GAP_AGE[`ATQ_SLOT_W-1:0]),
+      .flush_active    (flush_active),
+      .flush_restore   (flush_restore),
+      .rsq_idle        (rsq_idle),
       .ev              (ev)
   );
 
@@ -148,6 +168,8 @@ module tb_rsq;
     int                   cls;
     int                   seq;
     int                   verdict;
+    bit                   elim;
+    bit                   sole;
     logic [`ATQ_CELL_W-1:0] bits;
   } cell_t;
 
@@ -167,6 +189,8 @@ module tb_rsq;
     c.cls = cls;
     c.seq = seq & 16'hFFFF;
     c.verdict = verdict;
+    c.elim = 0;
+    c.sole = 1;
     index = c.seq % 24;
     hdr = '0;
     hdr[`ATQ_HDR_DEST]  = PORT_INDEX[3:0];
@@ -209,6 +233,12 @@ module tb_rsq;
   int      exp_failed;
   int      exp_late;
   int      exp_gaps;
+  int      exp_elim;
+  int      exp_flush;
+  int      got_elim;
+  int      got_flush;
+  bit      ref_flushing = 0;
+  bit      ref_flush_moved = 0;
   int      exp_credit    [N_PORTS][2];
   int      got_failed;
   int      got_late;
@@ -275,10 +305,38 @@ module tb_rsq;
     exp_credit[src][cls == 0]++;
   endfunction
 
+  // Every held cell and every release not yet seen is discarded by a flush
+  function automatic void ref_flush_start();
+    for (int f = 0; f < FLOWS; f++) begin
+      exp_flush += ref_held[f].size() + ref_queue[f].size();
+      ref_held[f].delete();
+      ref_queue[f].delete();
+    end
+  endfunction
+
+  function automatic void ref_restore();
+    for (int f = 0; f < FLOWS; f++) begin
+      ref_exp[f] = 0;
+      ref_lost[f] = 0;
+      ref_timer[f] = T_IDLE;
+      ref_gap_next[f] = 0;
+      ref_held[f].delete();
+      ref_queue[f].delete();
+    end
+  endfunction
+
   // Outlet verdict as the DUT sees it, plane 0 before plane 1
   function automatic void ref_arrival(cell_t c);
     int flow = flow_of(c.src, c.cls);
     int d;
+    if (ref_flushing) begin
+      exp_flush++;
+      failed[flow] += (c.verdict != V_GOOD);
+      if (c.verdict == V_BLIND) begin
+        for (int f = 0; f < FLOWS; f++) arm(f);
+      end
+      return;
+    end
     if (c.verdict != V_GOOD) begin
       exp_failed++;
       failed[flow]++;
@@ -286,8 +344,14 @@ module tb_rsq;
         for (int f = 0; f < FLOWS; f++) arm(f);
       end else begin
         credit(c.src, c.cls);
-        arm(flow);
+        if (c.sole) arm(flow);
       end
+      return;
+    end
+    if (c.elim) begin
+      exp_elim++;
+      failed[flow]++;
+      exp_credit[c.src][1]++;
       return;
     end
     d = seq_dist(c.seq, ref_exp[flow]);
@@ -379,14 +443,22 @@ module tb_rsq;
   bit    on_link_valid [2];
   bit    idle_slot   [2];
   bit    preload = 0;
+  cell_t answer_cell [2];
+  bit    answer_due  [2];
+  bit    flush_req = 0;
+  bit    restore_req = 0;
 
   wire [`ATQ_PHASE_W-1:0] next_phase = (slot_phase == 3'd4) ? 3'd0 : slot_phase + 3'd1;
 
   always @(posedge clk) begin
     if (rst) begin
+      flush_active  <= 1'b0;
+      flush_restore <= 1'b0;
       for (int p = 0; p < 2; p++) begin
         s_valid[p]       <= 1'b0;
         chk_valid[p]     <= 1'b0;
+        tw_valid[p]      <= 1'b0;
+        answer_due[p]    = 0;
         on_link_valid[p] = 0;
         // a cell whose header meets the first cycle after reset
         if (preload && plane_queue[p].size() != 0) begin
@@ -410,11 +482,13 @@ module tb_rsq;
             chk_sb_id[p]  <= {1'b0, 5'd0, c.cls[1:0], c.src[3:0], PORT_INDEX[3:0]};
             ref_arrival(c);
           end
+          answer_due[p] = on_link_valid[p];
+          answer_cell[p] = on_link[p];
           on_link_valid[p] = 0;
           if (plane_queue[p].size() != 0 && !idle_slot[p]) begin
             on_link[p] = plane_queue[p].pop_front();
             on_link_valid[p] = 1;
-            if (on_link[p].verdict == V_GOOD) begin
+            if (on_link[p].verdict == V_GOOD && !on_link[p].elim && !ref_flushing) begin
               sent_cells[key_of(flow_of(on_link[p].src, on_link[p].cls), on_link[p].seq)]
                   = on_link[p];
             end
@@ -424,6 +498,30 @@ module tb_rsq;
         chk_valid[0] <= 1'b0;
         chk_valid[1] <= 1'b0;
       end
+
+      // Twin answers one cycle after the verdicts
+      for (int p = 0; p < 2; p++) begin
+        tw_valid[p] <= (next_phase == 3'd1) && answer_due[p];
+        tw_elim[p]  <= answer_cell[p].elim;
+        tw_sole[p]  <= answer_cell[p].sole;
+        if (next_phase == 3'd1) answer_due[p] = 0;
+      end
+
+      // Flush start and restore, aligned so that no verdict is in flight
+      flush_restore <= 1'b0;
+      if (next_phase == 3'd3 && flush_req && !flush_active) begin
+        flush_active <= 1'b1;
+        ref_flushing = 1;
+        ref_flush_moved = 0;
+        flush_req = 0;
+      end
+      if (next_phase == 3'd3 && restore_req && flush_active && !flush_restore) begin
+        flush_restore <= 1'b1;
+        ref_restore();
+        ref_flushing = 0;
+        restore_req = 0;
+      end
+      if (flush_restore) flush_active <= 1'b0;
       for (int p = 0; p < 2; p++) begin
         s_valid[p] <= on_link_valid[p];
         if (on_link_valid[p]) s_data[p] <= on_link[p].bits[next_phase*`ATQ_BEAT_W+:`ATQ_BEAT_W];
@@ -450,6 +548,10 @@ module tb_rsq;
       read_wait = 0;
     end else begin
       // releases against the reference
+      if (rel_valid && flush_active) begin
+        $display("ERROR: cycle %0d release while the egress is flushed", cycle);
+        errors++;
+      end
       if (rel_valid) begin
         automatic int flow = flow_of(rel_src, rel_class);
         got_released++;
@@ -495,6 +597,12 @@ module tb_rsq;
         errors++;
       end
 
+      // the first cycle of a flush, after the releases of the cycle before
+      if (flush_active && !ref_flush_moved) begin
+        ref_flush_start();
+        ref_flush_moved = 1;
+      end
+
       // one read per four cycles, then free the place
       rd_req     <= 1'b0;
       free_valid <= 1'b0;
@@ -533,6 +641,10 @@ module tb_rsq;
       rsq_credit_ready <= 1'b0;
     end else begin
       rsq_credit_ready <= ($urandom % 4) != 0;
+      if (rsq_credit_valid && flush_active) begin
+        $display("ERROR: cycle %0d credit offered while the egress is flushed", cycle);
+        errors++;
+      end
       if (rsq_credit_valid && rsq_credit_ready) begin
         got_credit[rsq_credit_src][rsq_credit_prot]++;
         if (rsq_credit_count != 1) begin
@@ -543,12 +655,13 @@ module tb_rsq;
       got_failed += ev[`ATQ_EV_RSQ_FAILED];
       got_late   += ev[`ATQ_EV_RSQ_LATE];
       got_gaps   += ev[`ATQ_EV_RSQ_GAP];
-      if (ev[`ATQ_EV_RSQ_ELIM] || ev[`ATQ_EV_EGR_ECC_UNC] || ev[`ATQ_EV_EGR_ECC_COR]) begin
+      got_elim   += ev[`ATQ_EV_RSQ_ELIM];
+      got_flush  += ev[`ATQ_EV_RSQ_FLUSH];
+      if (ev[`ATQ_EV_EGR_ECC_UNC] || ev[`ATQ_EV_EGR_ECC_COR]) begin
         $display("ERROR: unexpected event %h", ev);
         errors++;
       end
-      if ((ev & ~(32'h1 << `ATQ_EV_RSQ_FAILED) & ~(32'h1 << `ATQ_EV_RSQ_LATE)
-           & ~(32'h1 << `ATQ_EV_RSQ_GAP)) != 0) begin
+      if ((ev & ~OWN_EVENTS) != 0) begin
         $display("ERROR: event bit outside the unit's own set %h", ev);
         errors++;
       end
@@ -610,10 +723,62 @@ module tb_rsq;
     exp_failed = got_failed;
     exp_late = got_late;
     exp_gaps = got_gaps;
+    exp_elim = got_elim;
+    exp_flush = got_flush;
+    ref_flushing = 0;
+    flush_req = 0;
+    restore_req = 0;
   endtask
 
-  task automatic send(int plane, int src, int cls, int seq, int verdict = V_GOOD);
-    plane_queue[plane].push_back(make_cell(src, cls, seq, verdict));
+  task automatic send(int plane, int src, int cls, int seq, int verdict = V_GOOD,
+                      bit elim = 0, bit sole = 1);
+    cell_t c = make_cell(src, cls, seq, verdict);
+    c.elim = elim;
+    c.sole = sole;
+    plane_queue[plane].push_back(c);
+  endtask
+
+  // Both copies of a replicated cell, the same bits on each plane
+  task automatic send_pair(int src, int seq, int verdict0, int verdict1, bit elim0, bit elim1,
+                           bit sole0 = 1, bit sole1 = 1);
+    cell_t c = make_cell(src, 0, seq, V_GOOD);
+    c.bits[`ATQ_HDR_PAIRED] = 1'b1;
+    c.verdict = verdict0;
+    c.elim = elim0;
+    c.sole = sole0;
+    plane_queue[0].push_back(c);
+    c.verdict = verdict1;
+    c.elim = elim1;
+    c.sole = sole1;
+    plane_queue[1].push_back(c);
+  endtask
+
+  // The flush starts at a phase with no verdict in flight
+  task automatic flush_begin();
+    flush_req = 1;
+    while (!flush_active) @(posedge clk);
+  endtask
+
+  task automatic flush_wait_idle(int limit = 20000);
+    int waited = 0;
+    wait_slots(2);
+    while (waited < limit && !(rsq_idle && read_queue.size() == 0
+                               && read_issue_key.size() == 0 && !on_link_valid[0]
+                               && !on_link_valid[1] && plane_queue[0].size() == 0
+                               && plane_queue[1].size() == 0)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == limit) begin
+      $display("ERROR: flush did not reach idle");
+      errors++;
+    end
+  endtask
+
+  task automatic restore_egress();
+    restore_req = 1;
+    while (restore_req || flush_active) @(posedge clk);
+    wait_slots(1);
   endtask
 
   task automatic wait_slots(int slots);
@@ -655,6 +820,11 @@ module tb_rsq;
                exp_failed, got_late, exp_late, got_gaps, exp_gaps);
       errors++;
     end
+    if (got_elim != exp_elim || got_flush != exp_flush) begin
+      $display("ERROR: %s: events eliminated %0d/%0d flushed %0d/%0d", name, got_elim, exp_elim,
+               got_flush, exp_flush);
+      errors++;
+    end
     for (int s = 0; s < N_PORTS; s++) begin
       for (int p = 0; p < 2; p++) begin
         if (got_credit[s][p] != exp_credit[s][p]) begin
@@ -693,6 +863,10 @@ module tb_rsq;
     got_failed = 0;
     got_late = 0;
     got_gaps = 0;
+    exp_elim = 0;
+    exp_flush = 0;
+    got_elim = 0;
+    got_flush = 0;
     got_released = 0;
     got_read = 0;
     now_slot = 0;
@@ -701,6 +875,8 @@ module tb_rsq;
     do_reset(8);
 
     run_cases();
+    $display("released %0d, late %0d, gaps %0d, eliminated %0d, flushed %0d", got_released,
+             got_late, got_gaps, got_elim, got_flush);
 
     if (errors == 0) begin
       $display("TEST PASSED");

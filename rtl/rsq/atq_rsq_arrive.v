@@ -1,0 +1,153 @@
+// ============================================================================
+// atq_rsq_arrive.v : outlet staging and twin answer alignment
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_rsq_arrive #(
+    parameter ID_W = 10
+) (
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire [`ATQ_PHASE_W-1:0]   slot_phase,
+    input  wire                      s_p0_valid,
+    input  wire [`ATQ_BEAT_W-1:0]    s_p0_data,
+    input  wire                      s_p1_valid,
+    input  wire [`ATQ_BEAT_W-1:0]    s_p1_data,
+    input  wire                      chk_p0_valid,
+    input  wire                      chk_p0_crc_ok,
+    input  wire                      chk_p0_sb_ok,
+    input  wire [ID_W-1:0]           chk_p0_sb_id,
+    input  wire                      chk_p0_sb_unc,
+    input  wire                      chk_p1_valid,
+    input  wire                      chk_p1_crc_ok,
+    input  wire                      chk_p1_sb_ok,
+    input  wire [ID_W-1:0]           chk_p1_sb_id,
+    input  wire                      chk_p1_sb_unc,
+    input  wire                      tw_p0_out_valid,
+    input  wire                      tw_p0_out_elim,
+    input  wire                      tw_p0_out_sole,
+    input  wire                      tw_p1_out_valid,
+    input  wire                      tw_p1_out_elim,
+    input  wire                      tw_p1_out_sole,
+    output wire                      staged,
+    output wire                      arr_valid,
+    output wire [`ATQ_CELL_W-1:0]    arr_cell,
+    output wire                      arr_crc_ok,
+    output wire                      arr_sb_ok,
+    output wire [ID_W-1:0]           arr_sb_id,
+    output wire                      arr_sb_unc,
+    output wire                      arr_tw_valid,
+    output wire                      arr_tw_elim,
+    output wire                      arr_tw_sole
+);
+
+  localparam BEAT_W = `ATQ_BEAT_W;
+  localparam CELL_W = `ATQ_CELL_W;
+
+  // ==========================================================================
+  // Verdict stages
+  // ==========================================================================
+  // Plane 0 is handled with its twin answer in the cycle after its verdict.
+  // Plane 1 waits one more cycle with its answer registered, so plane 0
+  // always goes first.
+  reg [CELL_W-1:0] cell0_reg;
+  reg [CELL_W-1:0] cell1_reg;
+  reg [BEAT_W-1:0] head0_reg;
+  reg [BEAT_W-1:0] head1_reg;
+  reg [BEAT_W-1:0] body1_reg;
+
+  reg              v0_valid_reg;
+  reg              v0_crc_ok_reg;
+  reg              v0_sb_ok_reg;
+  reg [ID_W-1:0]   v0_sb_id_reg;
+  reg              v0_sb_unc_reg;
+  reg              wait1_valid_reg;
+  reg              wait1_crc_ok_reg;
+  reg              wait1_sb_ok_reg;
+  reg [ID_W-1:0]   wait1_sb_id_reg;
+  reg              wait1_sb_unc_reg;
+  reg              v1_valid_reg;
+  reg              v1_crc_ok_reg;
+  reg              v1_sb_ok_reg;
+  reg [ID_W-1:0]   v1_sb_id_reg;
+  reg              v1_sb_unc_reg;
+  reg              v1_tw_valid_reg;
+  reg              v1_tw_elim_reg;
+  reg              v1_tw_sole_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      v0_valid_reg    <= 1'b0;
+      wait1_valid_reg <= 1'b0;
+      v1_valid_reg    <= 1'b0;
+      v1_tw_valid_reg <= 1'b0;
+    end else begin
+      v0_valid_reg    <= chk_p0_valid;
+      wait1_valid_reg <= chk_p1_valid;
+      v1_valid_reg    <= wait1_valid_reg;
+      v1_tw_valid_reg <= tw_p1_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    v0_crc_ok_reg    <= chk_p0_crc_ok;
+    v0_sb_ok_reg     <= chk_p0_sb_ok;
+    v0_sb_id_reg     <= chk_p0_sb_id;
+    v0_sb_unc_reg    <= chk_p0_sb_unc;
+    wait1_crc_ok_reg <= chk_p1_crc_ok;
+    wait1_sb_ok_reg  <= chk_p1_sb_ok;
+    wait1_sb_id_reg  <= chk_p1_sb_id;
+    wait1_sb_unc_reg <= chk_p1_sb_unc;
+    v1_crc_ok_reg    <= wait1_crc_ok_reg;
+    v1_sb_ok_reg     <= wait1_sb_ok_reg;
+    v1_sb_id_reg     <= wait1_sb_id_reg;
+    v1_sb_unc_reg    <= wait1_sb_unc_reg;
+    v1_tw_elim_reg   <= tw_p1_out_elim;
+    v1_tw_sole_reg   <= tw_p1_out_sole;
+    if (wait1_valid_reg) begin
+      body1_reg <= cell1_reg[2*BEAT_W-1:BEAT_W];
+    end
+  end
+
+  // ==========================================================================
+  // Outlet cell registers
+  // ==========================================================================
+  // The next header overwrites beat 0 at the end of the verdict cycle, and
+  // beat k at the end of phase k. Plane 0 is handled at phase 1 with a copy
+  // of its header, plane 1 at phase 2 with copies of beats 0 and 1.
+  always @(posedge clk) begin
+    if (s_p0_valid && slot_phase < `ATQ_CELL_BEATS) begin
+      cell0_reg[slot_phase*BEAT_W+:BEAT_W] <= s_p0_data;
+    end
+    if (s_p1_valid && slot_phase < `ATQ_CELL_BEATS) begin
+      cell1_reg[slot_phase*BEAT_W+:BEAT_W] <= s_p1_data;
+    end
+    if (chk_p0_valid) begin
+      head0_reg <= cell0_reg[BEAT_W-1:0];
+    end
+    if (chk_p1_valid) begin
+      head1_reg <= cell1_reg[BEAT_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Arrival of this cycle
+  // ==========================================================================
+  // The two planes never meet here, because plane 0 arrives at phase 1 and
+  // plane 1 at phase 2.
+  assign staged       = chk_p0_valid || chk_p1_valid || v0_valid_reg || wait1_valid_reg
+                     || v1_valid_reg;
+  assign arr_valid    = v0_valid_reg || v1_valid_reg;
+  wire   arr_plane1   = !v0_valid_reg;
+
+  assign arr_cell     = arr_plane1 ? {cell1_reg[CELL_W-1:2*BEAT_W], body1_reg, head1_reg}
+                                   : {cell0_reg[CELL_W-1:BEAT_W], head0_reg};
+  assign arr_crc_ok   = arr_plane1 ? v1_crc_ok_reg : v0_crc_ok_reg;
+  assign arr_sb_ok    = arr_plane1 ? v1_sb_ok_reg : v0_sb_ok_reg;
+  assign arr_sb_id    = arr_plane1 ? v1_sb_id_reg : v0_sb_id_reg;
+  assign arr_sb_unc   = arr_plane1 ? v1_sb_unc_reg : v0_sb_unc_reg;
+  assign arr_tw_valid = arr_plane1 ? v1_tw_valid_reg : tw_p0_out_valid;
+  assign arr_tw_elim  = arr_plane1 ? v1_tw_elim_reg : tw_p0_out_elim;
+  assign arr_tw_sole  = arr_plane1 ? v1_tw_sole_reg : tw_p0_out_sole;
+
+endmodule
