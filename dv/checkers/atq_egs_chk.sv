@@ -11,6 +11,10 @@ module atq_egs_chk #(
     input logic                     clk,
     input logic                     rst,
     input logic                     cfg_out_disable,
+    input logic                     flush_active,
+    input logic                     rsq_idle,
+    input logic                     rasm_idle,
+    input logic                     egr_flush_idle,
     input logic                     sel_valid,
     input logic                     sel_ready,
     input logic [CTX_W-1:0]         sel_ctx,
@@ -92,7 +96,15 @@ module atq_egs_chk #(
     end else begin
       order_error <= 1'b0;
       if (start) started.push_back(sel_ctx);
-      if (accept) begin
+      if (flush_active) begin
+        // packets taken for readout and not yet on the wire are discarded
+        if (accept) begin
+          in_packet <= !m_axis_tlast;
+          if (m_axis_tlast) started.delete();
+        end else if (!in_packet && !m_axis_tvalid) begin
+          started.delete();
+        end
+      end else if (accept) begin
         if (in_packet) begin
           if (m_axis_tuser[5:0] != packet_user) order_error <= 1'b1;
         end else if (started.size() == 0 ||
@@ -144,17 +156,72 @@ module atq_egs_chk #(
 
   // Every sent cell returns exactly one credit two cycles after its last beat
   a_cell_credit :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || flush_active)
       accept && out_cell_end |-> ##1 own_valid ##1 credit_valid && credit_count == 1);
 
   // Sources are not starved for longer than a burst of sent cells
   a_rsq_served :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || flush_active)
       rsq_credit_valid |-> ##[0:16] rsq_credit_ready);
 
   a_rasm_served :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || flush_active)
       rasm_credit_valid |-> ##[0:16] rasm_credit_ready);
+
+  // --------------------------------------------------------------------------
+  // Flush
+  // --------------------------------------------------------------------------
+  // A beat first presented after a flush has started is the cut beat: 16
+  // zero bytes with tlast and the error bit. After it the port is silent.
+  logic new_beat;
+  logic stalled;
+  logic cut_taken;
+  logic flush_before;
+  logic open_before;
+
+  assign new_beat = m_axis_tvalid && !stalled;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stalled      <= 1'b0;
+      flush_before <= 1'b0;
+      open_before  <= 1'b0;
+    end else begin
+      stalled      <= m_axis_tvalid && !m_axis_tready;
+      flush_before <= flush_active;
+      open_before  <= accept && !m_axis_tlast;
+    end
+    if (rst || !flush_active) cut_taken <= 1'b0;
+    else if (accept && m_axis_tlast) cut_taken <= 1'b1;
+  end
+
+  a_cut_beat :
+  assert property (@(posedge clk) disable iff (rst)
+      flush_active && flush_before && new_beat |->
+          m_axis_tlast && m_axis_tuser[`ATQ_TUSER_ERR] && m_axis_tkeep == '1 && m_axis_tdata == '0);
+
+  a_cut_after_open :
+  assert property (@(posedge clk) disable iff (rst)
+      flush_active && flush_before && new_beat |-> in_packet || open_before);
+
+  a_flush_silent :
+  assert property (@(posedge clk) disable iff (rst) flush_active && cut_taken |-> !m_axis_tvalid);
+
+  a_flush_no_start :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !start);
+
+  a_flush_no_credit :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !credit_valid);
+
+  a_flush_no_take :
+  assert property (@(posedge clk) disable iff (rst)
+      flush_active |-> !rsq_credit_ready && !rasm_credit_ready);
+
+  // Idle means nothing on the port, no packet open and no credit pending
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      egr_flush_idle |-> !m_axis_tvalid && !in_packet && !credit_valid && !own_valid
+                         && rsq_idle && rasm_idle);
 
 endmodule
 
@@ -166,6 +233,10 @@ bind atq_egs atq_egs_chk #(
     .clk              (clk),
     .rst              (rst),
     .cfg_out_disable  (cfg_out_disable),
+    .flush_active     (flush_active),
+    .rsq_idle         (rsq_idle),
+    .rasm_idle        (rasm_idle),
+    .egr_flush_idle   (egr_flush_idle),
     .sel_valid        (sel_valid),
     .sel_ready        (sel_ready),
     .sel_ctx          (sel_ctx),

@@ -13,6 +13,8 @@ module atq_rasm_chk #(
 ) (
     input logic                       clk,
     input logic                       rst,
+    input logic                       flush_active,
+    input logic                       rasm_idle,
     input logic                       rel_valid,
     input logic [`ATQ_ADDR_W-1:0]     rel_addr,
     input logic                       rd_req,
@@ -96,7 +98,7 @@ module atq_rasm_chk #(
   // Beat stream
   // --------------------------------------------------------------------------
   a_beat_hold :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || flush_active)
       beat_valid && !beat_ready |=> beat_valid && $stable(beat_data) && $stable(beat_keep) &&
                                     $stable(beat_last) && $stable(beat_cell_end));
 
@@ -156,7 +158,8 @@ module atq_rasm_chk #(
         for (int grp = 0; grp < 2; grp++) begin
           int value;
           value = uncredited[src][grp];
-          if (walk_free && int'(walk_ctx[PORT_W-1:0]) == src &&
+          if (flush_active) value = 0;
+          if (walk_free && !flush_active && int'(walk_ctx[PORT_W-1:0]) == src &&
               (walk_ctx[CTX_W-1-:2] == `ATQ_PROT_CLASS) == grp[0]) begin
             value = value + 1;
           end
@@ -218,9 +221,19 @@ module atq_rasm_chk #(
     end else begin
       order_error <= 1'b0;
 
-      if (gap_alone) open_cells[gap_ctx].delete();
+      // A flush discards everything but the rest of the packet being read
+      if (flush_active) begin
+        foreach (open_cells[c]) open_cells[c].delete();
+        foreach (queued_pkts[c]) queued_pkts[c].delete();
+        for (int c = 0; c < CTXS; c++) begin
+          if (c != int'(read_ctx)) queued_cells[c].delete();
+          else while (queued_cells[c].size() > read_left) void'(queued_cells[c].pop_back());
+        end
+      end
 
-      if (r_valid) begin
+      if (gap_alone && !flush_active) open_cells[gap_ctx].delete();
+
+      if (r_valid && !flush_active) begin
         if (new_chain) open_cells[r_ctx].delete();
         open_cells[r_ctx].push_back(r_addr);
         if (complete) begin
@@ -260,6 +273,26 @@ module atq_rasm_chk #(
   a_context_order :
   assert property (@(posedge clk) disable iff (rst) !order_error);
 
+  // --------------------------------------------------------------------------
+  // Flush
+  // --------------------------------------------------------------------------
+  a_flush_no_credit :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !rasm_credit_valid);
+
+  a_flush_no_beat :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !beat_valid);
+
+  a_flush_no_pop :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !pop_valid);
+
+  a_flush_no_complete :
+  assert property (@(posedge clk) disable iff (rst) flush_active |-> !complete);
+
+  // Idle means no cell of the egress RAM left in the unit
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      rasm_idle |-> owned == '0 && !rasm_credit_valid && !beat_valid && read_left == 0);
+
 endmodule
 
 bind atq_rasm atq_rasm_chk #(
@@ -270,6 +303,8 @@ bind atq_rasm atq_rasm_chk #(
 ) u_rasm_chk (
     .clk              (clk),
     .rst              (rst),
+    .flush_active     (flush_active),
+    .rasm_idle        (rasm_idle),
     .rel_valid        (rel_valid),
     .rel_addr         (rel_addr),
     .rd_req           (rd_req),

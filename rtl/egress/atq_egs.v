@@ -12,6 +12,10 @@ module atq_egs #(
     input  wire                       rst,
     input  wire                       slot_start,
     input  wire                       cfg_out_disable,
+    input  wire                       flush_active,
+    input  wire                       rsq_idle,
+    input  wire                       rasm_idle,
+    output wire                       egr_flush_idle,
     // Register bits 15:12 of both buckets are reserved
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [31:0]                cfg_prot_bucket,
@@ -195,9 +199,10 @@ module atq_egs #(
   // A selection is taken only in the cycle after it was formed, and none is
   // formed in the cycle of a start, so the pointers and deficits it names have
   // not moved when it is taken.
-  assign start = sel_valid_reg && sel_ready && shaper_positive && !cfg_out_disable;
+  assign start = sel_valid_reg && sel_ready && shaper_positive && !cfg_out_disable
+              && !flush_active;
 
-  assign sel_valid   = sel_valid_reg && shaper_positive && !cfg_out_disable;
+  assign sel_valid   = sel_valid_reg && shaper_positive && !cfg_out_disable && !flush_active;
   assign sel_ctx     = {sel_class_reg, sel_port_reg};
   assign class_serve = start && (sel_class_reg != `ATQ_PROT_CLASS);
 
@@ -231,7 +236,13 @@ module atq_egs #(
   // --------------------------------------------------------------------------
   // Stream output register
   // --------------------------------------------------------------------------
+  // A flush cuts the packet on the wire short. A beat already presented
+  // holds until it is accepted, and if the packet is still open after it,
+  // the next beat is the cut beat: 16 zero bytes with tlast and the error
+  // bit, and the source and class of the packet. It carries no cell end, so
+  // it counts as a packet but not as a cell.
   reg                    out_valid_reg;
+  reg                    wire_open_reg;
   reg [`ATQ_BEAT_W-1:0]  out_data_reg;
   reg [`ATQ_KEEP_W-1:0]  out_keep_reg;
   reg                    out_last_reg;
@@ -241,6 +252,9 @@ module atq_egs #(
   reg [CLASS_W-1:0]      out_class_reg;
 
   wire out_accept = out_valid_reg && m_axis_tready;
+  wire open_after = out_valid_reg ? !out_last_reg : wire_open_reg;
+  wire cut        = flush_active && beat_ready && open_after;
+  wire load       = beat_ready && beat_valid && !flush_active;
 
   assign beat_ready    = !out_valid_reg || m_axis_tready;
   assign m_axis_tvalid = out_valid_reg;
@@ -252,13 +266,25 @@ module atq_egs #(
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
-    end else if (beat_ready) begin
-      out_valid_reg <= beat_valid;
+      wire_open_reg <= 1'b0;
+    end else begin
+      if (beat_ready) begin
+        out_valid_reg <= load || cut;
+      end
+      if (out_accept) begin
+        wire_open_reg <= !out_last_reg;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (beat_ready && beat_valid) begin
+    if (cut) begin
+      out_data_reg     <= {`ATQ_BEAT_W{1'b0}};
+      out_keep_reg     <= {`ATQ_KEEP_W{1'b1}};
+      out_last_reg     <= 1'b1;
+      out_cell_end_reg <= 1'b0;
+      out_err_reg      <= 1'b1;
+    end else if (load) begin
       out_data_reg     <= beat_data;
       out_keep_reg     <= beat_keep;
       out_last_reg     <= beat_last;
@@ -273,7 +299,9 @@ module atq_egs #(
   // Credit merge
   // --------------------------------------------------------------------------
   // Returns for sent cells are at most one per cycle and go first, so they
-  // need no queue. The other two sources alternate.
+  // need no queue. The other two sources alternate. A flush returns nothing.
+  // The other two sources hold their returns, and the returns already taken
+  // are dropped.
   reg                      own_valid_reg;
   reg [`ATQ_PORT_W-1:0]    own_src_reg;
   reg                      own_prot_reg;
@@ -283,12 +311,13 @@ module atq_egs #(
   reg                      credit_prot_reg;
   reg [`ATQ_CREDIT_W-1:0]  credit_count_reg;
 
-  wire take_rsq  = !own_valid_reg && rsq_credit_valid && (!rasm_credit_valid || !turn_reg);
-  wire take_rasm = !own_valid_reg && rasm_credit_valid && !take_rsq;
+  wire take_rsq  = !own_valid_reg && rsq_credit_valid && (!rasm_credit_valid || !turn_reg)
+                && !flush_active;
+  wire take_rasm = !own_valid_reg && rasm_credit_valid && !take_rsq && !flush_active;
 
   assign rsq_credit_ready  = take_rsq;
   assign rasm_credit_ready = take_rasm;
-  assign credit_valid      = credit_valid_reg;
+  assign credit_valid      = credit_valid_reg && !flush_active;
   assign credit_src        = credit_src_reg;
   assign credit_prot       = credit_prot_reg;
   assign credit_count      = credit_count_reg;
@@ -299,8 +328,8 @@ module atq_egs #(
       turn_reg         <= 1'b0;
       credit_valid_reg <= 1'b0;
     end else begin
-      own_valid_reg    <= out_accept && out_cell_end_reg;
-      credit_valid_reg <= own_valid_reg || take_rsq || take_rasm;
+      own_valid_reg    <= out_accept && out_cell_end_reg && !flush_active;
+      credit_valid_reg <= (own_valid_reg && !flush_active) || take_rsq || take_rasm;
       if (take_rsq) begin
         turn_reg <= 1'b1;
       end else if (take_rasm) begin
@@ -342,6 +371,21 @@ module atq_egs #(
       sent_cell_reg <= out_accept && out_cell_end_reg;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Flush idle
+  // --------------------------------------------------------------------------
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= !out_valid_reg && !wire_open_reg && !own_valid_reg && !credit_valid_reg;
+    end
+  end
+
+  assign egr_flush_idle = idle_reg && rsq_idle && rasm_idle;
 
   assign ev = ({{(`ATQ_EV_W - CLASSES) {1'b0}}, sent_pkt_reg} << `ATQ_EV_TX_PKT_C0) |
               ({{(`ATQ_EV_W - 1) {1'b0}}, sent_cell_reg} << `ATQ_EV_TX_CELLS);

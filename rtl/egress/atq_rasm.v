@@ -23,6 +23,8 @@ module atq_rasm #(
     input  wire                       gap_valid,
     input  wire [`ATQ_PORT_W-1:0]     gap_src,
     input  wire [`ATQ_CLASS_W-1:0]    gap_class,
+    input  wire                       flush_active,
+    output wire                       rasm_idle,
     output wire                       rd_req,
     output wire [`ATQ_ADDR_W-1:0]     rd_addr,
     input  wire                       rd_valid,
@@ -65,11 +67,13 @@ module atq_rasm #(
   wire [ADDR_W-1:0]  link_waddr;
   wire [ADDR_W-1:0]  link_wdata;
   wire               disc_rel_valid;
+  wire               disc_rel_flush;
   wire               disc_rel_double;
   wire [ADDR_W-1:0]  disc_rel_head;
   wire [CHAIN_W-1:0] disc_rel_cells;
   wire [CTX_W-1:0]   disc_rel_ctx;
   wire               disc_gap_valid;
+  wire               disc_gap_flush;
   wire [ADDR_W-1:0]  disc_gap_head;
   wire [CHAIN_W-1:0] disc_gap_cells;
   wire [CTX_W-1:0]   disc_gap_ctx;
@@ -77,6 +81,12 @@ module atq_rasm #(
   wire [CTX_W-1:0]   pop_ctx;
   wire [ADDR_W-1:0]  pop_first;
   wire [`ATQ_LEN_W-1:0] pop_len;
+  wire               ctx_idle;
+  wire               walk_room;
+  wire               walk_flush_free;
+  wire               walk_idle;
+  wire               read_flush_drop;
+  wire               read_idle;
 
   atq_rasm_ctx #(
       .N_PORTS   (N_PORTS),
@@ -99,15 +109,19 @@ module atq_rasm #(
       .gap_valid      (gap_valid),
       .gap_src        (gap_src),
       .gap_class      (gap_class),
+      .flush_active   (flush_active),
+      .walk_room      (walk_room),
       .link_wen       (link_wen),
       .link_waddr     (link_waddr),
       .link_wdata     (link_wdata),
       .disc_rel_valid (disc_rel_valid),
+      .disc_rel_flush (disc_rel_flush),
       .disc_rel_double(disc_rel_double),
       .disc_rel_head  (disc_rel_head),
       .disc_rel_cells (disc_rel_cells),
       .disc_rel_ctx   (disc_rel_ctx),
       .disc_gap_valid (disc_gap_valid),
+      .disc_gap_flush (disc_gap_flush),
       .disc_gap_head  (disc_gap_head),
       .disc_gap_cells (disc_gap_cells),
       .disc_gap_ctx   (disc_gap_ctx),
@@ -118,7 +132,8 @@ module atq_rasm #(
       .pop_valid      (pop_valid),
       .pop_ctx        (pop_ctx),
       .pop_first      (pop_first),
-      .pop_len        (pop_len)
+      .pop_len        (pop_len),
+      .ctx_idle       (ctx_idle)
   );
 
   // --------------------------------------------------------------------------
@@ -168,11 +183,14 @@ module atq_rasm #(
   ) u_walk (
       .clk              (clk),
       .rst              (rst),
+      .flush_active     (flush_active),
       .disc_a_valid     (disc_rel_valid),
+      .disc_a_flush     (disc_rel_flush),
       .disc_a_head      (disc_rel_head),
       .disc_a_cells     (disc_rel_cells),
       .disc_a_ctx       (disc_rel_ctx),
       .disc_b_valid     (disc_gap_valid),
+      .disc_b_flush     (disc_gap_flush),
       .disc_b_head      (disc_gap_head),
       .disc_b_cells     (disc_gap_cells),
       .disc_b_ctx       (disc_gap_ctx),
@@ -187,6 +205,9 @@ module atq_rasm #(
       .rasm_credit_src  (rasm_credit_src),
       .rasm_credit_prot (rasm_credit_prot),
       .rasm_credit_count(rasm_credit_count),
+      .room             (walk_room),
+      .flush_free       (walk_flush_free),
+      .idle             (walk_idle),
       .overflow         ()
   );
 
@@ -202,6 +223,7 @@ module atq_rasm #(
   ) u_read (
       .clk          (clk),
       .rst          (rst),
+      .flush_active (flush_active),
       .sel_valid    (sel_valid),
       .sel_ready    (sel_ready),
       .sel_ctx      (sel_ctx),
@@ -228,38 +250,57 @@ module atq_rasm #(
       .beat_err     (beat_err),
       .beat_src     (beat_src),
       .beat_class   (beat_class),
-      .crc_fail     (crc_fail)
+      .crc_fail     (crc_fail),
+      .flush_drop   (read_flush_drop),
+      .idle         (read_idle)
   );
 
   // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
-  // One release can end two packets and a gap a third, so discards are
+  // One release can end two packets and a gap a third, and a flush frees a
+  // discarded cell and drops a read cell in one cycle, so both events are
   // counted here and reported one per cycle.
   reg [PENDING_W-1:0] pending_reg;
   reg [PENDING_W-1:0] pending_next;
+  reg [PENDING_W-1:0] flush_pend_reg;
+  reg [PENDING_W-1:0] flush_pend_next;
   reg                 crc_event_reg;
+  reg                 idle_reg;
 
-  wire [1:0] discards = {1'b0, disc_rel_valid} + {1'b0, disc_rel_double} +
-                        {1'b0, disc_gap_valid};
-  wire       disc_event = pending_reg != {PENDING_W{1'b0}};
+  wire [1:0] discards    = {1'b0, disc_rel_valid && !disc_rel_flush}
+                         + {1'b0, disc_rel_double && !disc_rel_flush}
+                         + {1'b0, disc_gap_valid && !disc_gap_flush};
+  wire [1:0] flush_cells = {1'b0, walk_flush_free} + {1'b0, read_flush_drop};
+  wire       disc_event  = pending_reg != {PENDING_W{1'b0}};
+  wire       flush_event = flush_pend_reg != {PENDING_W{1'b0}};
 
   always @* begin
     pending_next = pending_reg + {{(PENDING_W - 2) {1'b0}}, discards} -
                    {{(PENDING_W - 1) {1'b0}}, disc_event};
+    flush_pend_next = flush_pend_reg + {{(PENDING_W - 2) {1'b0}}, flush_cells} -
+                      {{(PENDING_W - 1) {1'b0}}, flush_event};
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      pending_reg   <= {PENDING_W{1'b0}};
-      crc_event_reg <= 1'b0;
+      pending_reg    <= {PENDING_W{1'b0}};
+      flush_pend_reg <= {PENDING_W{1'b0}};
+      crc_event_reg  <= 1'b0;
+      idle_reg       <= 1'b0;
     end else begin
-      pending_reg   <= pending_next;
-      crc_event_reg <= crc_fail;
+      pending_reg    <= pending_next;
+      flush_pend_reg <= flush_pend_next;
+      crc_event_reg  <= crc_fail;
+      idle_reg       <= ctx_idle && !(|ctx_pkt) && walk_idle && read_idle && !rel_valid
+                     && !gap_valid;
     end
   end
 
+  assign rasm_idle = idle_reg;
+
   assign ev = ({{(`ATQ_EV_W - 1) {1'b0}}, disc_event} << `ATQ_EV_RASM_DISC) |
-              ({{(`ATQ_EV_W - 1) {1'b0}}, crc_event_reg} << `ATQ_EV_RASM_CRC);
+              ({{(`ATQ_EV_W - 1) {1'b0}}, crc_event_reg} << `ATQ_EV_RASM_CRC) |
+              ({{(`ATQ_EV_W - 1) {1'b0}}, flush_event} << `ATQ_EV_RASM_FLUSH);
 
 endmodule

@@ -29,15 +29,19 @@ module atq_rasm_ctx #(
     input  wire [`ATQ_PORT_W-1:0]        gap_src,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`ATQ_CLASS_W-1:0]       gap_class,
+    input  wire                          flush_active,
+    input  wire                          walk_room,
     output reg                           link_wen,
     output reg  [`ATQ_ADDR_W-1:0]        link_waddr,
     output reg  [`ATQ_ADDR_W-1:0]        link_wdata,
     output reg                           disc_rel_valid,
+    output reg                           disc_rel_flush,
     output reg                           disc_rel_double,
     output reg  [`ATQ_ADDR_W-1:0]        disc_rel_head,
     output reg  [CHAIN_W-1:0]            disc_rel_cells,
     output wire [CTX_W-1:0]              disc_rel_ctx,
     output reg                           disc_gap_valid,
+    output wire                          disc_gap_flush,
     output wire [`ATQ_ADDR_W-1:0]        disc_gap_head,
     output wire [CHAIN_W-1:0]            disc_gap_cells,
     output wire [CTX_W-1:0]              disc_gap_ctx,
@@ -48,7 +52,8 @@ module atq_rasm_ctx #(
     input  wire                          pop_valid,
     input  wire [CTX_W-1:0]              pop_ctx,
     output wire [`ATQ_ADDR_W-1:0]        pop_first,
-    output wire [`ATQ_LEN_W-1:0]         pop_len
+    output wire [`ATQ_LEN_W-1:0]         pop_len,
+    output wire                          ctx_idle
 );
 
   localparam PORT_W  = $clog2(N_PORTS);
@@ -111,6 +116,14 @@ module atq_rasm_ctx #(
   reg [INDEX_W-1:0] expect_reg      [0:CTXS-1];
   reg [LEN_W-1:0]   total_reg       [0:CTXS-1];
 
+  reg [COUNT_W-1:0] queue_count_reg [0:CTXS-1];
+  reg [CTXS-1:0]    head_valid_reg;
+  reg [ADDR_W-1:0]  head_first_reg  [0:CTXS-1];
+  reg [LEN_W-1:0]   head_len_reg    [0:CTXS-1];
+  reg [ADDR_W-1:0]  tail_first_reg  [0:CTXS-1];
+  reg               refetch_reg;
+  reg [CTX_W-1:0]   refetch_ctx_reg;
+
   wire               cur_open  = open_reg[r_ctx_reg];
   wire               cur_bad   = bad_reg[r_ctx_reg];
   wire [ADDR_W-1:0]  cur_head  = chain_head_reg[r_ctx_reg];
@@ -146,6 +159,41 @@ module atq_rasm_ctx #(
 
   wire cell_ok  = new_chain ? first_ok : cont_ok;
 
+  // --------------------------------------------------------------------------
+  // Flush scan
+  // --------------------------------------------------------------------------
+  // A flush visits every context once. It discards the open packet, then
+  // pops and discards the queued packets one at a time, and moves on when
+  // the context is empty. Cells released while the flush runs are discarded
+  // one by one instead of entering a context.
+  reg             scan_done_reg;
+  reg [CTX_W-1:0] scan_ctx_reg;
+
+  wire               scan_on     = flush_active && !scan_done_reg;
+  wire               scan_open   = open_reg[scan_ctx_reg];
+  wire               scan_queued = queue_count_reg[scan_ctx_reg] != {COUNT_W{1'b0}};
+  wire               scan_close  = scan_on && scan_open && walk_room;
+  wire               scan_pop    = scan_on && !scan_open && scan_queued
+                                && head_valid_reg[scan_ctx_reg] && walk_room;
+  wire               scan_step   = scan_on && !scan_open && !scan_queued;
+  wire               pop_go      = pop_valid || scan_pop;
+  wire [CTX_W-1:0]   pop_index   = scan_on ? scan_ctx_reg : pop_ctx;
+  wire [CHAIN_W-1:0] pop_cells   = {{(CHAIN_W - LEN_W + 6) {1'b0}}, pop_len[LEN_W-1:6]}
+                                + {{(CHAIN_W - 1) {1'b0}}, |pop_len[5:0]};
+
+  always @(posedge clk) begin
+    if (rst || !flush_active) begin
+      scan_done_reg <= 1'b0;
+      scan_ctx_reg  <= {CTX_W{1'b0}};
+    end else if (scan_step) begin
+      if (scan_ctx_reg == CTXS[CTX_W-1:0] - 1'b1) begin
+        scan_done_reg <= 1'b1;
+      end else begin
+        scan_ctx_reg <= scan_ctx_reg + 1'b1;
+      end
+    end
+  end
+
   wire [ADDR_W-1:0]  chain_head  = new_chain ? r_addr_reg : cur_head;
   wire [CHAIN_W-1:0] chain_cells = new_chain ? {{(CHAIN_W - 1) {1'b0}}, 1'b1}
                                              : cur_cells + 1'b1;
@@ -162,41 +210,52 @@ module atq_rasm_ctx #(
     link_waddr      = cur_tail;
     link_wdata      = r_addr_reg;
     disc_rel_valid  = 1'b0;
+    disc_rel_flush  = 1'b0;
     disc_rel_double = 1'b0;
     disc_rel_head   = cur_head;
     disc_rel_cells  = cur_cells;
-    complete        = chain_end && cell_ok;
+    complete        = chain_end && cell_ok && !flush_active;
 
-    if (r_valid_reg && !new_chain) begin
-      link_wen = 1'b1;
-    end
+    if (flush_active) begin
+      disc_rel_valid = r_valid_reg;
+      disc_rel_flush = 1'b1;
+      disc_rel_head  = r_addr_reg;
+      disc_rel_cells = {{(CHAIN_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      if (r_valid_reg && !new_chain) begin
+        link_wen = 1'b1;
+      end
 
-    if (kill_old && chain_drop) begin
-      link_wen        = 1'b1;
-      disc_rel_valid  = 1'b1;
-      disc_rel_double = 1'b1;
-      disc_rel_cells  = cur_cells + 1'b1;
-    end else if (kill_old) begin
-      disc_rel_valid = 1'b1;
-    end else if (chain_drop) begin
-      disc_rel_valid = 1'b1;
-      disc_rel_head  = chain_head;
-      disc_rel_cells = chain_cells;
+      if (kill_old && chain_drop) begin
+        link_wen        = 1'b1;
+        disc_rel_valid  = 1'b1;
+        disc_rel_double = 1'b1;
+        disc_rel_cells  = cur_cells + 1'b1;
+      end else if (kill_old) begin
+        disc_rel_valid = 1'b1;
+      end else if (chain_drop) begin
+        disc_rel_valid = 1'b1;
+        disc_rel_head  = chain_head;
+        disc_rel_cells = chain_cells;
+      end
     end
   end
 
   assign disc_rel_ctx = r_ctx_reg;
 
-  // Gap on a flow with no release this cycle
-  wire gap_alone = g_valid_reg && !gap_hit;
+  // Gap on a flow with no release this cycle. The flush scan shares this
+  // discard port, which a flush leaves unused otherwise.
+  wire             gap_alone = g_valid_reg && !gap_hit && !flush_active;
+  wire [CTX_W-1:0] side_ctx  = scan_on ? scan_ctx_reg : g_ctx_reg;
 
   always @* begin
-    disc_gap_valid = gap_alone && open_reg[g_ctx_reg];
+    disc_gap_valid = (gap_alone && open_reg[g_ctx_reg]) || scan_close || scan_pop;
   end
 
-  assign disc_gap_head  = chain_head_reg[g_ctx_reg];
-  assign disc_gap_cells = chain_cells_reg[g_ctx_reg];
-  assign disc_gap_ctx   = g_ctx_reg;
+  assign disc_gap_flush = scan_on;
+  assign disc_gap_head  = scan_pop ? pop_first : chain_head_reg[side_ctx];
+  assign disc_gap_cells = scan_pop ? pop_cells : chain_cells_reg[side_ctx];
+  assign disc_gap_ctx   = side_ctx;
 
   // --------------------------------------------------------------------------
   // Context update
@@ -212,7 +271,10 @@ module atq_rasm_ctx #(
       if (gap_alone) begin
         open_reg[g_ctx_reg] <= 1'b0;
       end
-      if (r_valid_reg) begin
+      if (scan_close) begin
+        open_reg[scan_ctx_reg] <= 1'b0;
+      end
+      if (r_valid_reg && !flush_active) begin
         open_reg[r_ctx_reg] <= !r_last_reg;
         bad_reg[r_ctx_reg]  <= !cell_ok;
       end
@@ -220,7 +282,7 @@ module atq_rasm_ctx #(
   end
 
   always @(posedge clk) begin
-    if (r_valid_reg) begin
+    if (r_valid_reg && !flush_active) begin
       chain_head_reg[r_ctx_reg]  <= chain_head;
       chain_tail_reg[r_ctx_reg]  <= r_addr_reg;
       chain_cells_reg[r_ctx_reg] <= chain_cells;
@@ -235,23 +297,15 @@ module atq_rasm_ctx #(
   // Queued packets after the head are linked by descriptors held at the first
   // cell address of the packet in front, so each push and each pop costs one
   // RAM access.
-  reg [COUNT_W-1:0] queue_count_reg [0:CTXS-1];
-  reg [CTXS-1:0]    head_valid_reg;
-  reg [ADDR_W-1:0]  head_first_reg  [0:CTXS-1];
-  reg [LEN_W-1:0]   head_len_reg    [0:CTXS-1];
-  reg [ADDR_W-1:0]  tail_first_reg  [0:CTXS-1];
-  reg               refetch_reg;
-  reg [CTX_W-1:0]   refetch_ctx_reg;
-
   wire [COUNT_W-1:0] push_count  = queue_count_reg[r_ctx_reg];
-  wire [COUNT_W-1:0] pop_count   = queue_count_reg[pop_ctx];
-  wire               pop_same    = pop_valid && (pop_ctx == r_ctx_reg);
+  wire [COUNT_W-1:0] pop_count   = queue_count_reg[pop_index];
+  wire               pop_same    = pop_go && (pop_index == r_ctx_reg);
   wire               push_direct = (push_count == {COUNT_W{1'b0}}) ||
                                    (pop_same && push_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
   wire               pop_more    = pop_count > {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
   wire               desc_wen    = complete && !push_direct;
-  wire               desc_ren    = pop_valid && pop_more;
+  wire               desc_ren    = pop_go && pop_more;
   wire [DESC_W-1:0]  desc_rdata;
 
   atq_ram_2p #(
@@ -263,12 +317,13 @@ module atq_rasm_ctx #(
       .waddr(tail_first_reg[r_ctx_reg][RAM_AW-1:0]),
       .wdata({chain_head, r_len_reg}),
       .ren  (desc_ren),
-      .raddr(head_first_reg[pop_ctx][RAM_AW-1:0]),
+      .raddr(head_first_reg[pop_index][RAM_AW-1:0]),
       .rdata(desc_rdata)
   );
 
-  assign pop_first = head_first_reg[pop_ctx];
-  assign pop_len   = head_len_reg[pop_ctx];
+  assign pop_first = head_first_reg[pop_index];
+  assign pop_len   = head_len_reg[pop_index];
+  assign ctx_idle  = !(|open_reg) && !r_valid_reg && !g_valid_reg && !refetch_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -282,8 +337,8 @@ module atq_rasm_ctx #(
       if (refetch_reg) begin
         head_valid_reg[refetch_ctx_reg] <= 1'b1;
       end
-      if (pop_valid) begin
-        head_valid_reg[pop_ctx] <= 1'b0;
+      if (pop_go) begin
+        head_valid_reg[pop_index] <= 1'b0;
       end
       if (complete && push_direct) begin
         head_valid_reg[r_ctx_reg] <= 1'b1;
@@ -295,8 +350,8 @@ module atq_rasm_ctx #(
         if (complete) begin
           queue_count_reg[r_ctx_reg] <= push_count + 1'b1;
         end
-        if (pop_valid) begin
-          queue_count_reg[pop_ctx] <= pop_count - 1'b1;
+        if (pop_go) begin
+          queue_count_reg[pop_index] <= pop_count - 1'b1;
         end
       end
     end
@@ -304,7 +359,7 @@ module atq_rasm_ctx #(
 
   always @(posedge clk) begin
     if (desc_ren) begin
-      refetch_ctx_reg <= pop_ctx;
+      refetch_ctx_reg <= pop_index;
     end
     if (refetch_reg) begin
       head_first_reg[refetch_ctx_reg] <= desc_rdata[DESC_W-1:LEN_W];

@@ -11,6 +11,7 @@ module atq_rasm_read #(
 ) (
     input  wire                     clk,
     input  wire                     rst,
+    input  wire                     flush_active,
     input  wire                     sel_valid,
     output wire                     sel_ready,
     input  wire [CTX_W-1:0]         sel_ctx,
@@ -37,7 +38,9 @@ module atq_rasm_read #(
     output wire                     beat_err,
     output wire [`ATQ_PORT_W-1:0]   beat_src,
     output wire [`ATQ_CLASS_W-1:0]  beat_class,
-    output wire                     crc_fail
+    output wire                     crc_fail,
+    output wire                     flush_drop,
+    output wire                     idle
 );
 
   localparam PORT_W    = $clog2(N_PORTS);
@@ -82,7 +85,7 @@ module atq_rasm_read #(
   // Requests are spaced four cycles apart, the rate the egress RAM allows
   wire issue = pkt_active && !link_wait_reg && (spacing_reg == 2'd0) && room;
 
-  assign sel_ready  = !pkt_active;
+  assign sel_ready  = !pkt_active && !flush_active;
   assign pop_valid  = sel_valid && sel_ready;
   assign pop_ctx    = sel_ctx;
   assign rd_req     = issue;
@@ -253,7 +256,7 @@ module atq_rasm_read #(
   wire pkt_err  = pkt_err_reg || cell_bad;
 
   assign cell_push = chk_valid_reg;
-  assign crc_fail  = chk_valid_reg && cell_bad;
+  assign crc_fail  = chk_valid_reg && cell_bad && !flush_active;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -294,6 +297,9 @@ module atq_rasm_read #(
   // --------------------------------------------------------------------------
   // Beat stream
   // --------------------------------------------------------------------------
+  // A flush stops the stream and drops one buffered cell per cycle. The
+  // packet being read is read to its end, so that every place is freed, and
+  // its cells are dropped as they come.
   reg [1:0] beat_reg;
   reg [1:0] beat_next;
 
@@ -304,8 +310,11 @@ module atq_rasm_read #(
   wire [CTX_W-1:0] entry_ctx      = entry_out[CTX_W-1:0];
   wire             cell_end       = beat_reg == entry_beats_m1;
 
-  assign entry_ready   = beat_ready && cell_end;
-  assign beat_valid    = entry_valid;
+  assign entry_ready   = flush_active || (beat_ready && cell_end);
+  assign beat_valid    = entry_valid && !flush_active;
+  assign flush_drop    = entry_valid && flush_active;
+  assign idle          = !pkt_active && (flight_reg == {LEVEL_W{1'b0}}) && !chk_valid_reg
+                      && !entry_valid;
   assign beat_data     = entry_out[ENTRY_W-PAYLOAD_W+BEAT_W*beat_reg+:BEAT_W];
   assign beat_cell_end = cell_end;
   assign beat_last     = cell_end && entry_last;
@@ -317,7 +326,9 @@ module atq_rasm_read #(
 
   always @* begin
     beat_next = beat_reg;
-    if (beat_valid && beat_ready) begin
+    if (flush_active) begin
+      beat_next = 2'd0;
+    end else if (beat_valid && beat_ready) begin
       beat_next = cell_end ? 2'd0 : beat_reg + 1'b1;
     end
   end

@@ -13,11 +13,14 @@ module atq_rasm_walk #(
 ) (
     input  wire                     clk,
     input  wire                     rst,
+    input  wire                     flush_active,
     input  wire                     disc_a_valid,
+    input  wire                     disc_a_flush,
     input  wire [`ATQ_ADDR_W-1:0]   disc_a_head,
     input  wire [CHAIN_W-1:0]       disc_a_cells,
     input  wire [CTX_W-1:0]         disc_a_ctx,
     input  wire                     disc_b_valid,
+    input  wire                     disc_b_flush,
     input  wire [`ATQ_ADDR_W-1:0]   disc_b_head,
     input  wire [CHAIN_W-1:0]       disc_b_cells,
     input  wire [CTX_W-1:0]         disc_b_ctx,
@@ -32,12 +35,15 @@ module atq_rasm_walk #(
     output wire [`ATQ_PORT_W-1:0]   rasm_credit_src,
     output wire                     rasm_credit_prot,
     output wire [`ATQ_CREDIT_W-1:0] rasm_credit_count,
+    output wire                     room,
+    output wire                     flush_free,
+    output wire                     idle,
     output wire                     overflow
 );
 
   localparam PORT_W  = $clog2(N_PORTS);
   localparam ADDR_W  = `ATQ_ADDR_W;
-  localparam ENTRY_W = ADDR_W + CHAIN_W + CTX_W;
+  localparam ENTRY_W = 1 + ADDR_W + CHAIN_W + CTX_W;
   localparam PTR_W   = $clog2(DISC_DEPTH);
   localparam LEVEL_W = PTR_W + 1;
 
@@ -52,8 +58,8 @@ module atq_rasm_walk #(
   reg [LEVEL_W-1:0] level_reg;
   reg [LEVEL_W-1:0] level_next;
 
-  wire [ENTRY_W-1:0] entry_a   = {disc_a_head, disc_a_cells, disc_a_ctx};
-  wire [ENTRY_W-1:0] entry_b   = {disc_b_head, disc_b_cells, disc_b_ctx};
+  wire [ENTRY_W-1:0] entry_a   = {disc_a_flush, disc_a_head, disc_a_cells, disc_a_ctx};
+  wire [ENTRY_W-1:0] entry_b   = {disc_b_flush, disc_b_head, disc_b_cells, disc_b_ctx};
   wire [PTR_W-1:0]   wr_ptr_b  = disc_a_valid ? wr_ptr_reg + 1'b1 : wr_ptr_reg;
   wire [1:0]         pushes    = {1'b0, disc_a_valid} + {1'b0, disc_b_valid};
   wire               queued    = level_reg != {LEVEL_W{1'b0}};
@@ -61,6 +67,9 @@ module atq_rasm_walk #(
 
   assign overflow = ({1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, pushes}) >
                     DISC_DEPTH[LEVEL_W:0];
+
+  // Room for the two pushes a cycle can bring
+  assign room = {1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, 2'd2} <= DISC_DEPTH[LEVEL_W:0];
 
   // --------------------------------------------------------------------------
   // Walker
@@ -77,6 +86,8 @@ module atq_rasm_walk #(
   reg [CHAIN_W-1:0]   cells_next;
   reg [CTX_W-1:0]     ctx_reg;
   reg [CTX_W-1:0]     ctx_next;
+  reg                 flush_reg;
+  reg                 flush_next;
   reg                 credit_valid_reg;
   reg                 credit_valid_next;
   reg [CTX_W-1:0]     credit_ctx_reg;
@@ -90,10 +101,12 @@ module atq_rasm_walk #(
   // steps again.
   wire [ADDR_W-1:0] walk_addr   = fresh_reg ? link_rdata : addr_reg;
   wire              walk_last   = left_reg == {{(CHAIN_W - 1) {1'b0}}, 1'b1};
-  wire              credit_free = !credit_valid_reg || rasm_credit_ready;
+  wire              credit_free = !credit_valid_reg || rasm_credit_ready || flush_active;
   wire              step        = busy_reg && walk_go && (!walk_last || credit_free);
 
   assign free_valid = step;
+  assign flush_free = step && flush_reg;
+  assign idle       = !busy_reg && !queued && !credit_valid_reg;
   assign free_addr  = walk_addr;
   assign link_ren   = step && !walk_last;
   assign link_raddr = walk_addr;
@@ -105,7 +118,8 @@ module atq_rasm_walk #(
     left_next         = left_reg;
     cells_next        = cells_reg;
     ctx_next          = ctx_reg;
-    credit_valid_next = credit_valid_reg && !rasm_credit_ready;
+    flush_next        = flush_reg;
+    credit_valid_next = credit_valid_reg && !rasm_credit_ready && !flush_active;
     credit_ctx_next   = credit_ctx_reg;
     credit_cells_next = credit_cells_reg;
     pop               = 1'b0;
@@ -115,7 +129,7 @@ module atq_rasm_walk #(
       fresh_next = !walk_last;
       if (walk_last) begin
         busy_next         = 1'b0;
-        credit_valid_next = 1'b1;
+        credit_valid_next = !flush_active;
         credit_ctx_next   = ctx_reg;
         credit_cells_next = cells_reg;
       end
@@ -124,7 +138,8 @@ module atq_rasm_walk #(
     if ((!busy_reg || (step && walk_last)) && queued) begin
       pop        = 1'b1;
       busy_next  = 1'b1;
-      addr_next  = head_entry[ENTRY_W-1-:ADDR_W];
+      flush_next = head_entry[ENTRY_W-1];
+      addr_next  = head_entry[ENTRY_W-2-:ADDR_W];
       left_next  = head_entry[CTX_W+:CHAIN_W];
       cells_next = head_entry[CTX_W+:CHAIN_W];
       ctx_next   = head_entry[CTX_W-1:0];
@@ -162,6 +177,7 @@ module atq_rasm_walk #(
     left_reg         <= left_next;
     cells_reg        <= cells_next;
     ctx_reg          <= ctx_next;
+    flush_reg        <= flush_next;
     credit_ctx_reg   <= credit_ctx_next;
     credit_cells_reg <= credit_cells_next;
     if (disc_a_valid) begin

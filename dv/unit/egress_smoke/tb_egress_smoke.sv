@@ -24,6 +24,7 @@ module tb_egress_smoke #(
   localparam int K_LENBAD = 4;
   localparam int K_GAP    = 5;
   localparam int K_ORPHAN = 6;
+  localparam int K_OPEN   = 7;
 
   // --------------------------------------------------------------------------
   // Clock, reset and slots
@@ -102,9 +103,12 @@ module tb_egress_smoke #(
   logic [3:0]              credit_src;
   logic                    credit_prot;
   logic [10:0]             credit_count;
-  logic [31:0]             rasm_ev;
-  logic [31:0]             egs_ev;
+  logic [`ATQ_EV_W-1:0]    rasm_ev;
+  logic [`ATQ_EV_W-1:0]    egs_ev;
   logic                    cfg_out_disable = 1'b0;
+  logic                    flush_active = 1'b0;
+  logic                    rasm_idle;
+  logic                    egr_flush_idle;
   logic [N_PORTS*4-1:0]    cfg_in_weight = {N_PORTS{4'h1}};
 
   atq_rasm #(
@@ -125,6 +129,8 @@ module tb_egress_smoke #(
       .gap_valid        (gap_valid),
       .gap_src          (gap_src),
       .gap_class        (gap_class),
+      .flush_active     (flush_active),
+      .rasm_idle        (rasm_idle),
       .rd_req           (rd_req),
       .rd_addr          (rd_addr),
       .rd_valid         (rd_valid),
@@ -162,6 +168,10 @@ module tb_egress_smoke #(
       .rst              (rst),
       .slot_start       (slot_start),
       .cfg_out_disable  (cfg_out_disable),
+      .flush_active     (flush_active),
+      .rsq_idle         (1'b1),
+      .rasm_idle        (rasm_idle),
+      .egr_flush_idle   (egr_flush_idle),
       .cfg_prot_bucket  (32'h0C000280),
       .cfg_shaper       (32'h0C000500),
       .cfg_class_quantum(24'h181818),
@@ -248,6 +258,7 @@ module tb_egress_smoke #(
   int           seen_cells_ev = 0;
   int           exp_cells = 0;
   int           seen_pkt_ev = 0;
+  int           seen_flush_events = 0;
   int           errors = 0;
   int           tready_pct = 100;
   int           release_pct = 60;
@@ -274,7 +285,7 @@ module tb_egress_smoke #(
     deliver    = (kind == K_GOOD || kind == K_CRC || kind == K_UNC);
     err        = (kind == K_CRC || kind == K_UNC);
     start_cell = (kind == K_ORPHAN) ? target : 0;
-    stop_cell  = (kind == K_GAP) ? target : cells;
+    stop_cell  = (kind == K_GAP || kind == K_OPEN) ? target : cells;
 
     for (int c = start_cell; c < stop_cell; c++) begin
       bytes = (c == cells - 1) ? len - 64 * c : 64;
@@ -318,7 +329,7 @@ module tb_egress_smoke #(
       exp_err[ctx].push_back(err);
       exp_pkts++;
       exp_cells += cells;
-    end else begin
+    end else if (kind != K_OPEN) begin
       exp_discards++;
     end
   endfunction
@@ -358,8 +369,9 @@ module tb_egress_smoke #(
     if (rst) rsq_credit_valid <= 1'b0;
 
     if (!rst) begin
-      // Gap markers and cells, in order per flow
-      if (($urandom % 100) < release_pct) begin
+      // Gap markers and cells, in order per flow. A flushed egress releases
+      // nothing.
+      if (($urandom % 100) < release_pct && !flush_active) begin
         int ctx;
         ctx = $urandom % CTXS;
         for (int probe = 0; probe < CTXS; probe++) begin
@@ -450,6 +462,11 @@ module tb_egress_smoke #(
       if (credit_valid) credits_seen[credit_src][credit_prot] += int'(credit_count);
       if (rasm_ev[`ATQ_EV_RASM_DISC]) seen_discards++;
       if (rasm_ev[`ATQ_EV_RASM_CRC]) seen_crc_events++;
+      if (rasm_ev[`ATQ_EV_RASM_FLUSH]) seen_flush_events++;
+      if (credit_valid && flush_active) begin
+        $display("TEST FAILED credit return while flushed at cycle %0d", cycle);
+        errors++;
+      end
       if (egs_ev[`ATQ_EV_TX_CELLS]) seen_cells_ev++;
       if (|egs_ev[`ATQ_EV_TX_PKT_C0+:4]) seen_pkt_ev++;
 
@@ -466,8 +483,38 @@ module tb_egress_smoke #(
   bit         measuring = 1'b0;
   bit         burst_started = 1'b0;
 
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0]  keep;
+    logic         last;
+    logic [7:0]   user;
+  } beat_t;
+
+  beat_t      flush_beats[$];
+  int         flush_late_valid;
+  bit         flush_cut_seen;
+
+  // Beats taken while the egress is flushed, and anything presented after
+  // the cut beat
   always @(posedge clk) begin
-    if (!rst && m_axis_tvalid && m_axis_tready) begin
+    if (!rst && flush_active) begin
+      if (m_axis_tvalid && flush_cut_seen) flush_late_valid++;
+      if (m_axis_tvalid && m_axis_tready) begin
+        beat_t b;
+        b.data = m_axis_tdata;
+        b.keep = m_axis_tkeep;
+        b.last = m_axis_tlast;
+        b.user = m_axis_tuser;
+        flush_beats.push_back(b);
+        if (m_axis_tlast) flush_cut_seen = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && m_axis_tvalid && m_axis_tready && flush_active) begin
+      if (m_axis_tlast) got_bytes.delete();
+    end else if (!rst && m_axis_tvalid && m_axis_tready) begin
       for (int b = 0; b < 16; b++) begin
         if (m_axis_tkeep[b]) got_bytes.push_back(m_axis_tdata[8*b+:8]);
       end
@@ -706,6 +753,109 @@ module tb_egress_smoke #(
     cfg_out_disable <= 1'b0;
     wait_drained(20000);
     check_totals("disable");
+
+    // Egress flush: one packet is on the wire and held by tready, others are
+    // queued complete and one is open in its context
+    inject_on   = 1'b0;
+    tready_pct  = 0;
+    release_pct = 100;
+    repeat (50) @(posedge clk);
+    begin
+      int    released_before;
+      int    cells_before;
+      beat_t held;
+      released_before = 0;
+      foreach (cells_released[i, j]) released_before += cells_released[i][j];
+      cells_before = seen_cells_ev;
+      for (int p = 0; p < 3; p++) add_packet(1 * N_PORTS + 2, 1024, K_GOOD);
+      for (int p = 0; p < 2; p++) add_packet(2 * N_PORTS + 3, 512, K_GOOD);
+      add_packet(3 * N_PORTS + 4, 1024, K_OPEN);
+      add_packet(0 * N_PORTS + 5, 700, K_OPEN);
+      repeat (800) @(posedge clk);
+      tready_pct = 100;
+      repeat (12) @(posedge clk);
+      tready_pct = 0;
+      repeat (20) @(posedge clk);
+      if (!m_axis_tvalid || m_axis_tready || m_axis_tlast) begin
+        $display("TEST FAILED flush setup: no beat held inside a packet");
+        errors++;
+      end
+      held.data = m_axis_tdata;
+      held.keep = m_axis_tkeep;
+      held.last = m_axis_tlast;
+      held.user = m_axis_tuser;
+      flush_beats.delete();
+      flush_cut_seen   = 1'b0;
+      flush_late_valid = 0;
+      flush_active <= 1'b1;
+      repeat (60) @(posedge clk);
+      if (flush_beats.size() != 0 || !m_axis_tvalid || m_axis_tdata != held.data) begin
+        $display("TEST FAILED held beat changed or taken while tready was low");
+        errors++;
+      end
+      tready_pct = 100;
+      begin
+        int waited;
+        waited = 0;
+        while (!egr_flush_idle && waited < 5000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!egr_flush_idle) begin
+          $display("TEST FAILED flush did not reach idle");
+          errors++;
+        end
+      end
+      repeat (20) @(posedge clk);
+      if (flush_beats.size() != 2) begin
+        $display("TEST FAILED %0d beats taken during the flush, expected 2", flush_beats.size());
+        errors++;
+      end else begin
+        if (flush_beats[0].data != held.data || flush_beats[0].last || flush_beats[0].keep != held.keep
+            || flush_beats[0].user != held.user) begin
+          $display("TEST FAILED the held beat did not go out unchanged");
+          errors++;
+        end
+        if (!flush_beats[1].last || !flush_beats[1].user[`ATQ_TUSER_ERR]
+            || flush_beats[1].keep != 16'hFFFF || flush_beats[1].data != '0
+            || flush_beats[1].user[5:0] != held.user[5:0]) begin
+          $display("TEST FAILED cut beat last %0d user %02x keep %04x data %032x", flush_beats[1].last,
+                   flush_beats[1].user, flush_beats[1].keep, flush_beats[1].data);
+          errors++;
+        end
+      end
+      if (flush_late_valid != 0) begin
+        $display("TEST FAILED %0d valid cycles after the cut beat", flush_late_valid);
+        errors++;
+      end
+      if (free_list.size() != CELL_DEPTH) begin
+        $display("TEST FAILED %0d places free after the flush, expected %0d", free_list.size(),
+                 CELL_DEPTH);
+        errors++;
+      end
+      begin
+        int released_now;
+        released_now = 0;
+        foreach (cells_released[i, j]) released_now += cells_released[i][j];
+        if (seen_flush_events != released_now - released_before - (seen_cells_ev - cells_before)) begin
+          $display("TEST FAILED %0d flush events, %0d cells released and %0d sent",
+                   seen_flush_events, released_now - released_before, seen_cells_ev - cells_before);
+          errors++;
+        end
+        $display("flush: %0d cells discarded, %0d sent before the cut", seen_flush_events,
+                 seen_cells_ev - cells_before);
+      end
+      flush_active <= 1'b0;
+      @(posedge clk);
+      clear_model();
+      seen_flush_events = 0;
+    end
+    inject_on = 1'b1;
+    tready_pct = 70;
+    release_pct = 60;
+    for (int p = 0; p < 100; p++) random_packet();
+    wait_drained(50000);
+    check_totals("after flush");
 
     // Reset in mid-traffic, then a fresh run from clean state
     tready_pct = 70;
