@@ -721,7 +721,10 @@ reads only the records of the ingresses that can reach it.
 
 ``atq_twin`` takes the outlet verdicts of ``atq_pmon`` (3.5) at phase 0 and
 answers each one at phase 1 on the outlet's own signals. ``atq_rsq`` acts on
-a verdict together with this answer.
+a verdict together with this answer. It handles the cell of plane 0 at phase
+1 and the cell of plane 1 at phase 2 with its answer registered, so plane 0
+always goes first. A verdict without an answer is taken as that of an
+unpaired cell.
 
 .. list-table:: Outlet tags, per outlet link
    :header-rows: 1
@@ -821,4 +824,11 @@ of ``atq_twin`` for e (lag drops and cancelled copies) and every void for e.
 The flush of e restores when the count is zero, no replica is owed for e, no
 ingress is busy and the egress is idle, all in one cycle at least one whole
 slot after ``flush_active`` rose.
+
+Inside the egress, ``atq_rsq`` drives ``rsq_idle`` and ``atq_rasm`` drives
+``rasm_idle`` to ``atq_egs``, which drives ``egr_flush_idle`` as their AND
+with its own idle state. Each is registered from the state of the cycle
+before, and that state includes the outlet verdicts, so a cell that leaves an
+outlet of e holds ``egr_flush_idle`` low from the next cycle until it has
+been discarded.
 

@@ -706,6 +706,18 @@ the unit that discards it: FLUSH_ING or FLUSH_DC of the ingress, FLUSH_RSQ or
 FLUSH_RASM of egress e.
 Credit returns for e are ignored while the flush runs.
 
+At the egress, a beat already presented when the flush starts is held until
+it is accepted (2.3). If its packet is still open after it, the next beat is
+the cut beat: 16 zero bytes with ``tkeep`` all ones, ``tlast``, the error bit,
+and the source and class of the packet in ``tuser``. The port then stays idle
+until the flush completes. The cut packet counts in TX_PKT of its class, and
+its cells whose last beat was not accepted count in FLUSH_RASM, as do the
+cells of the open contexts and queued packets. Every cell that arrives from a
+plane while the flush runs counts in FLUSH_RSQ, whether it passed its outlet
+check or not, and so does every cell held or on its way out of the
+resequencer. A cell of unknown identity still arms every flow (8.1), because
+it may belong to another egress.
+
 The flush completes in three steps. It waits until no cell for e remains in
 any send schedule, either plane or the egress, counted by cells granted for e
 less cells that left an outlet of e, were dropped for lag, were cancelled or

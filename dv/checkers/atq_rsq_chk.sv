@@ -38,6 +38,8 @@ module atq_rsq_chk #(
     input logic                       list_free,
     input logic [`ATQ_ADDR_W-1:0]     list_addr,
     input logic                       disc_push,
+    input logic                       pick_valid,
+    input logic [2:0]                 flush_backlog,
     input logic                       arr_good,
     input logic [FLOW_W-1:0]          arr_flow,
     input logic                       store,
@@ -151,7 +153,7 @@ module atq_rsq_chk #(
       rel_go |-> held[rel_flow][rel_seq[WIN_W-1:0]]);
 
   a_release_not_arrival :
-  assert property (@(posedge clk) disable iff (rst) rel_go && arr_good |-> rel_flow != arr_flow);
+  assert property (@(posedge clk) disable iff (rst) pick_valid && arr_valid |-> rel_flow != arr_flow);
 
   a_settle_empty :
   assert property (@(posedge clk) disable iff (rst) rel_settle |-> held[rel_flow] == '0);
@@ -181,6 +183,9 @@ module atq_rsq_chk #(
 
   a_flush_no_credit :
   assert property (@(posedge clk) disable iff (rst) flush_active |-> !rsq_credit_valid);
+
+  a_flush_backlog :
+  assert property (@(posedge clk) disable iff (rst) flush_backlog < 3'd4);
 
   a_restore_in_flush :
   assert property (@(posedge clk) disable iff (rst) flush_restore |-> flush_active && rsq_idle);
@@ -325,6 +330,8 @@ bind atq_rsq atq_rsq_chk #(
     .list_free       (list_free),
     .list_addr       (list_addr),
     .disc_push       (disc_push),
+    .pick_valid      (pick_valid_reg),
+    .flush_backlog   (flush_pend_reg),
     .arr_good        (arr_good),
     .arr_flow        (arr_flow),
     .store           (store),

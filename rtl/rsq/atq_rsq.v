@@ -101,6 +101,9 @@ module atq_rsq #(
   // Outlet staging
   // ==========================================================================
   wire              staged;
+  wire              next_valid;
+  wire [`ATQ_PORT_W-1:0]  next_src;
+  wire [`ATQ_CLASS_W-1:0] next_class;
   wire              arr_valid;
   wire [CELL_W-1:0] arr_cell;
   wire              arr_crc_ok;
@@ -138,6 +141,9 @@ module atq_rsq #(
       .tw_p1_out_elim (tw_p1_out_elim),
       .tw_p1_out_sole (tw_p1_out_sole),
       .staged         (staged),
+      .next_valid     (next_valid),
+      .next_src       (next_src),
+      .next_class     (next_class),
       .arr_valid      (arr_valid),
       .arr_cell       (arr_cell),
       .arr_crc_ok     (arr_crc_ok),
@@ -257,7 +263,10 @@ module atq_rsq #(
   // A flow is a candidate when its expected cell is held, its gap timer has
   // expired, or it owns the forced gap. During a flush every flow that holds
   // a cell is a candidate. The pick is registered, and the flow state is read
-  // in the next cycle, which keeps the arbiter off the release path.
+  // in the next cycle, which keeps the arbiter off the release path. The flow
+  // that arrives in that cycle is not picked, so that an arrival and a
+  // release never update one flow in the same cycle.
+  wire [`ATQ_PORT_W+1:0] next_key = {next_src, next_class};
   wire [FLOWS-1:0]  candidate;
   wire [FLOWS-1:0]  grant;
   wire [DISC_CW-1:0] disc_count;
@@ -271,11 +280,13 @@ module atq_rsq #(
   genvar cand_index;
   generate
     for (cand_index = 0; cand_index < FLOWS; cand_index = cand_index + 1) begin : g_candidate
-      localparam [FLOW_W-1:0] FLOW_ID = cand_index;
+      localparam [FLOW_W-1:0]        FLOW_ID  = cand_index;
+      localparam [`ATQ_PORT_W+1:0] FLOW_KEY = cand_index;
 
-      assign candidate[cand_index] = flush_active ? held_any[cand_index]
-                                   : (ready_reg[cand_index] || (timer_reg[cand_index] == T_PEND)
-                                      || (force_reg && (force_flow_reg == FLOW_ID)));
+      assign candidate[cand_index] = !(next_valid && (next_key == FLOW_KEY))
+                                   && (flush_active ? held_any[cand_index]
+                                       : (ready_reg[cand_index] || (timer_reg[cand_index] == T_PEND)
+                                          || (force_reg && (force_flow_reg == FLOW_ID))));
     end
   endgenerate
 
@@ -314,11 +325,9 @@ module atq_rsq #(
   // ==========================================================================
   // Release engine, flow step
   // ==========================================================================
-  // The picked flow is evaluated from its state of this cycle. A pick that
-  // meets an arrival of its own flow is dropped, so the two never update one
-  // flow in the same cycle, and the flow is picked again later.
+  // The picked flow is evaluated from its state of this cycle
   wire [FLOW_W-1:0]       rel_flow   = pick_flow_reg;
-  wire                    rel_pick   = pick_valid_reg && !(arr_valid && (arr_flow == rel_flow));
+  wire                    rel_pick   = pick_valid_reg;
   wire [SEQ_WINDOW-1:0]   rel_held   = held_reg[rel_flow];
   wire [SEQ_W-1:0]        rel_exp    = exp_reg[rel_flow];
   wire [WIN_W:0]          rel_shift  = {1'b0, rel_exp[WIN_W-1:0]};

@@ -30,6 +30,9 @@ module atq_rsq_arrive #(
     input  wire                      tw_p1_out_elim,
     input  wire                      tw_p1_out_sole,
     output wire                      staged,
+    output wire                      next_valid,
+    output wire [`ATQ_PORT_W-1:0]    next_src,
+    output wire [`ATQ_CLASS_W-1:0]   next_class,
     output wire                      arr_valid,
     output wire [`ATQ_CELL_W-1:0]    arr_cell,
     output wire                      arr_crc_ok,
@@ -135,10 +138,16 @@ module atq_rsq_arrive #(
   // ==========================================================================
   // The two planes never meet here, because plane 0 arrives at phase 1 and
   // plane 1 at phase 2.
+  wire arr_plane1 = !v0_valid_reg;
+
   assign staged       = chk_p0_valid || chk_p1_valid || v0_valid_reg || wait1_valid_reg
                      || v1_valid_reg;
   assign arr_valid    = v0_valid_reg || v1_valid_reg;
-  wire   arr_plane1   = !v0_valid_reg;
+
+  // Flow of the arrival of the next cycle
+  assign next_valid   = chk_p0_valid || wait1_valid_reg;
+  assign next_src     = chk_p0_valid ? cell0_reg[`ATQ_HDR_SRC] : head1_reg[`ATQ_HDR_SRC];
+  assign next_class   = chk_p0_valid ? cell0_reg[`ATQ_HDR_CLASS] : head1_reg[`ATQ_HDR_CLASS];
 
   assign arr_cell     = arr_plane1 ? {cell1_reg[CELL_W-1:2*BEAT_W], body1_reg, head1_reg}
                                    : {cell0_reg[CELL_W-1:BEAT_W], head0_reg};
