@@ -77,20 +77,20 @@ module atq_rsq #(
     output wire [`ATQ_EV_W-1:0]      ev
 );
 
-  localparam BEAT_W  = `ATQ_BEAT_W;
-  localparam CELL_W  = `ATQ_CELL_W;
-  localparam SEQ_W   = `ATQ_SEQ_W;
-  localparam ADDR_W  = `ATQ_ADDR_W;
-  localparam SRC_W   = $clog2(N_PORTS);
-  localparam FLOWS   = N_PORTS * `ATQ_CLASSES;
-  localparam FLOW_W  = $clog2(FLOWS);
-  localparam WIN_W   = $clog2(SEQ_WINDOW);
-  localparam LOST_W  = SEQ_W;
-  localparam INFO_W  = 2 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W;
-  localparam ID_W    = 10;
-  localparam USED_W  = $clog2(CELL_DEPTH + 1);
+  localparam BEAT_W     = `ATQ_BEAT_W;
+  localparam CELL_W     = `ATQ_CELL_W;
+  localparam SEQ_W      = `ATQ_SEQ_W;
+  localparam ADDR_W     = `ATQ_ADDR_W;
+  localparam SRC_W      = $clog2(N_PORTS);
+  localparam FLOWS      = N_PORTS * `ATQ_CLASSES;
+  localparam FLOW_W     = $clog2(FLOWS);
+  localparam WIN_W      = $clog2(SEQ_WINDOW);
+  localparam LOST_W     = SEQ_W;
+  localparam INFO_W     = 2 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W;
+  localparam ID_W       = 10;
+  localparam USED_W     = $clog2(CELL_DEPTH + 1);
   localparam DISC_DEPTH = 4;
-  localparam DISC_CW = $clog2(DISC_DEPTH + 1);
+  localparam DISC_CW    = $clog2(DISC_DEPTH + 1);
 
   localparam [1:0] T_IDLE = 2'd0;
   localparam [1:0] T_RUN  = 2'd1;
@@ -100,19 +100,19 @@ module atq_rsq #(
   // ==========================================================================
   // Outlet staging
   // ==========================================================================
-  wire              staged;
-  wire              next_valid;
+  wire                    staged;
+  wire                    next_valid;
   wire [`ATQ_PORT_W-1:0]  next_src;
   wire [`ATQ_CLASS_W-1:0] next_class;
-  wire              arr_valid;
-  wire [CELL_W-1:0] arr_cell;
-  wire              arr_crc_ok;
-  wire              arr_sb_ok;
-  wire [ID_W-1:0]   arr_sb_id;
-  wire              arr_sb_unc;
-  wire              arr_tw_valid;
-  wire              arr_tw_elim;
-  wire              arr_tw_sole;
+  wire                    arr_valid;
+  wire [CELL_W-1:0]       arr_cell;
+  wire                    arr_crc_ok;
+  wire                    arr_sb_ok;
+  wire [ID_W-1:0]         arr_sb_id;
+  wire                    arr_sb_unc;
+  wire                    arr_tw_valid;
+  wire                    arr_tw_elim;
+  wire                    arr_tw_sole;
 
   atq_rsq_arrive #(
       .ID_W(ID_W)
@@ -267,20 +267,20 @@ module atq_rsq #(
   // that arrives in that cycle is not picked, so that an arrival and a
   // release never update one flow in the same cycle.
   wire [`ATQ_PORT_W+1:0] next_key = {next_src, next_class};
-  wire [FLOWS-1:0]  candidate;
-  wire [FLOWS-1:0]  grant;
-  wire [DISC_CW-1:0] disc_count;
-  reg               look_valid_reg;
-  reg               out_valid_reg;
-  wire              grant_valid;
-  reg  [FLOW_W-1:0] grant_flow;
-  reg               pick_valid_reg;
-  reg  [FLOW_W-1:0] pick_flow_reg;
+  wire [FLOWS-1:0]       candidate;
+  wire [FLOWS-1:0]       grant;
+  wire                   grant_valid;
+  reg  [FLOW_W-1:0]      grant_flow;
+  reg                    pick_valid_reg;
+  reg  [FLOW_W-1:0]      pick_flow_reg;
+  wire [DISC_CW-1:0]     disc_count;
+  reg                    look_valid_reg;
+  reg                    out_valid_reg;
 
   genvar cand_index;
   generate
     for (cand_index = 0; cand_index < FLOWS; cand_index = cand_index + 1) begin : g_candidate
-      localparam [FLOW_W-1:0]        FLOW_ID  = cand_index;
+      localparam [FLOW_W-1:0]      FLOW_ID  = cand_index;
       localparam [`ATQ_PORT_W+1:0] FLOW_KEY = cand_index;
 
       assign candidate[cand_index] = !(next_valid && (next_key == FLOW_KEY))

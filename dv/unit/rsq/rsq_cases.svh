@@ -194,6 +194,75 @@ task automatic case_random(int slots, int loss_per_mille);
   finish_case($sformatf("random_%0d", loss_per_mille), 20000);
 endtask
 
+// Random traffic with replicated protected cells. The twin answers follow
+// the arrival order and the losses, as the twin records give them.
+int rnd_next_seq [FLOWS];
+int rnd_sent     [FLOWS];
+
+task automatic random_reset();
+  for (int f = 0; f < FLOWS; f++) begin
+    rnd_next_seq[f] = 0;
+    rnd_sent[f] = 0;
+    freed[f] = 0;
+    failed[f] = 0;
+  end
+  twin_seen.delete();
+endtask
+
+task automatic random_traffic(int slots, int loss_per_mille);
+  int flows_used = 24;
+  for (int slot = 0; slot < slots; slot++) begin
+    for (int p = 0; p < 2; p++) begin
+      if (plane_queue[p].size() < 3 && ($urandom % 10) != 0) begin
+        int flow = $urandom % flows_used;
+        int src = flow / `ATQ_CLASSES;
+        int cls = flow % `ATQ_CLASSES;
+        int v0 = V_GOOD;
+        int v1 = V_GOOD;
+        if (rnd_sent[flow] - freed[flow] - failed[flow] < 24) begin
+          if (($urandom % 1000) < loss_per_mille) v0 = ($urandom % 2) ? V_CRC : V_SB;
+          if (($urandom % 1000) < loss_per_mille) v1 = ($urandom % 2) ? V_CRC : V_SB;
+          if (cls == 0 && plane_queue[1 - p].size() < 3) begin
+            send_pair(src, rnd_next_seq[flow], v0, v1, 0, 0);
+            rnd_sent[flow] += 2;
+          end else begin
+            send(p, src, cls, rnd_next_seq[flow], v0);
+            rnd_sent[flow]++;
+          end
+          rnd_next_seq[flow] = (rnd_next_seq[flow] + 1) & 16'hFFFF;
+        end
+      end
+    end
+    wait_slots(1);
+  end
+endtask
+
+task automatic case_random_pairs(int slots, int loss_per_mille);
+  auto_tags = 1;
+  random_reset();
+  random_traffic(slots, loss_per_mille);
+  finish_case($sformatf("random_pairs_%0d", loss_per_mille), 20000);
+  auto_tags = 0;
+endtask
+
+// Flushes in the middle of random traffic, with cells arriving during each
+// flush. Every source starts its flows again from 0 after the restore.
+task automatic case_random_flush(int rounds, int slots, int loss_per_mille);
+  auto_tags = 1;
+  random_reset();
+  for (int round = 0; round < rounds; round++) begin
+    random_traffic(slots, loss_per_mille);
+    flush_begin();
+    random_traffic(8, loss_per_mille);
+    flush_wait_idle();
+    restore_egress();
+    random_reset();
+  end
+  random_traffic(slots, loss_per_mille);
+  finish_case($sformatf("random_flush_%0d", loss_per_mille), 20000);
+  auto_tags = 0;
+endtask
+
 // Both copies in one cycle, the copy on plane 1 eliminated
 task automatic case_twins_same_cycle();
   for (int seq = 0; seq < 4; seq++) send_pair(2, seq, V_GOOD, V_GOOD, 0, 1);
@@ -338,6 +407,10 @@ task automatic run_cases();
   do_reset(4);
   case_flush_egress();
   case_flush_inflight();
+  do_reset(4);
+  case_random_pairs(4000, 10);
+  do_reset(4);
+  case_random_flush(4, 600, 10);
   do_reset(4);
   case_wrap_gap();
   do_reset(4);

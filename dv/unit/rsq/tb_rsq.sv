@@ -239,6 +239,7 @@ module tb_rsq;
   int      got_flush;
   bit      ref_flushing = 0;
   bit      ref_flush_moved = 0;
+  bit      credit_flush_seen = 0;
   int      exp_credit    [N_PORTS][2];
   int      got_failed;
   int      got_late;
@@ -447,6 +448,27 @@ module tb_rsq;
   bit    answer_due  [2];
   bit    flush_req = 0;
   bit    restore_req = 0;
+  bit    auto_tags = 0;
+  int    twin_seen [int];
+
+  // Twin answers as the twin records give them: the later good copy is
+  // eliminated, plane 1 after plane 0 in one cycle, and a failed copy is the
+  // sole copy only when its twin has failed too
+  function automatic void tag_copy(ref cell_t c);
+    int key = key_of(flow_of(c.src, c.cls), c.seq);
+    int seen = twin_seen.exists(key) ? twin_seen[key] : 0;
+    if (!auto_tags || !c.bits[`ATQ_HDR_PAIRED]) return;
+    if (c.verdict == V_GOOD) begin
+      c.elim = seen[0];
+      seen[0] = 1'b1;
+    end else begin
+      c.sole = seen[1];
+      seen[1] = 1'b1;
+    end
+    seen = seen + 4;
+    if (seen >= 8) twin_seen.delete(key);
+    else twin_seen[key] = seen;
+  endfunction
 
   wire [`ATQ_PHASE_W-1:0] next_phase = (slot_phase == 3'd4) ? 3'd0 : slot_phase + 3'd1;
 
@@ -476,6 +498,8 @@ module tb_rsq;
           chk_valid[p] <= on_link_valid[p];
           if (on_link_valid[p]) begin
             automatic cell_t c = on_link[p];
+            tag_copy(c);
+            on_link[p] = c;
             chk_crc_ok[p] <= (c.verdict == V_GOOD) || (c.verdict == V_SB);
             chk_sb_ok[p]  <= (c.verdict == V_GOOD);
             chk_sb_unc[p] <= (c.verdict == V_BLIND);
@@ -641,6 +665,14 @@ module tb_rsq;
       rsq_credit_ready <= 1'b0;
     end else begin
       rsq_credit_ready <= ($urandom % 4) != 0;
+      // credits still queued in the unit when a flush starts are never returned
+      if (flush_active && !credit_flush_seen) begin
+        for (int src = 0; src < N_PORTS; src++) begin
+          exp_credit[src][0] = got_credit[src][0];
+          exp_credit[src][1] = got_credit[src][1];
+        end
+      end
+      credit_flush_seen = flush_active;
       if (rsq_credit_valid && flush_active) begin
         $display("ERROR: cycle %0d credit offered while the egress is flushed", cycle);
         errors++;
