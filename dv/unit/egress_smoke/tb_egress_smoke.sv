@@ -109,6 +109,7 @@ module tb_egress_smoke #(
   logic                    flush_active = 1'b0;
   logic                    rasm_idle;
   logic                    egr_flush_idle;
+  logic                    rsq_idle = 1'b0;
   logic [N_PORTS*4-1:0]    cfg_in_weight = {N_PORTS{4'h1}};
 
   atq_rasm #(
@@ -169,7 +170,7 @@ module tb_egress_smoke #(
       .slot_start       (slot_start),
       .cfg_out_disable  (cfg_out_disable),
       .flush_active     (flush_active),
-      .rsq_idle         (1'b1),
+      .rsq_idle         (rsq_idle),
       .rasm_idle        (rasm_idle),
       .egr_flush_idle   (egr_flush_idle),
       .cfg_prot_bucket  (32'h0C000280),
@@ -368,6 +369,9 @@ module tb_egress_smoke #(
     rd_valid  <= 1'b0;
     if (rst) rsq_credit_valid <= 1'b0;
 
+    // The stand-in resequencer is idle when it offers no credit
+    rsq_idle <= !rst && !rsq_credit_valid;
+
     if (!rst) begin
       // Gap markers and cells, in order per flow. A flushed egress releases
       // nothing.
@@ -445,7 +449,12 @@ module tb_egress_smoke #(
 
       // Extra credit returns standing in for the resequencer
       if (rsq_credit_valid && rsq_credit_ready) rsq_credit_valid <= 1'b0;
-      if ((!rsq_credit_valid || rsq_credit_ready) && inject_on && ($urandom % 50) == 0) begin
+      if (rsq_credit_valid && flush_active) begin
+        // a flushed egress drops the returns it still holds
+        rsq_credit_valid <= 1'b0;
+        rsq_injected[rsq_credit_src][rsq_credit_prot] -= int'(rsq_credit_count);
+      end else if ((!rsq_credit_valid || rsq_credit_ready) && inject_on && !flush_active
+                   && ($urandom % 50) == 0) begin
         int src;
         int grp;
         int count;
@@ -856,6 +865,47 @@ module tb_egress_smoke #(
     for (int p = 0; p < 100; p++) random_packet();
     wait_drained(50000);
     check_totals("after flush");
+
+    // Flushes at random points of random traffic. Cells not yet released
+    // stand for cells that the resequencer discards.
+    for (int round = 0; round < 6; round++) begin
+      int waited;
+      inject_on   = 1'b1;
+      tready_pct  = 40 + 20 * (round % 3);
+      release_pct = 60;
+      for (int p = 0; p < 40; p++) random_packet();
+      repeat (200 + $urandom % 1500) @(posedge clk);
+      flush_cut_seen   = 1'b0;
+      flush_late_valid = 0;
+      flush_active <= 1'b1;
+      @(posedge clk);
+      for (int f = 0; f < CTXS; f++) begin
+        pend_cell[f].delete();
+        pend_ctl[f].delete();
+      end
+      repeat ($urandom % 100) @(posedge clk);
+      waited = 0;
+      while (!egr_flush_idle && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!egr_flush_idle || free_list.size() != CELL_DEPTH || flush_late_valid != 0) begin
+        $display("TEST FAILED flush round %0d: idle %0d, %0d places free, %0d late beats", round,
+                 egr_flush_idle, free_list.size(), flush_late_valid);
+        errors++;
+      end
+      flush_active <= 1'b0;
+      inject_on = 1'b0;
+      repeat (50) @(posedge clk);
+      clear_model();
+      seen_flush_events = 0;
+    end
+    inject_on   = 1'b1;
+    tready_pct  = 70;
+    release_pct = 60;
+    for (int p = 0; p < 100; p++) random_packet();
+    wait_drained(50000);
+    check_totals("after random flushes");
 
     // Reset in mid-traffic, then a fresh run from clean state
     tready_pct = 70;

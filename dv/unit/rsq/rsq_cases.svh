@@ -373,6 +373,20 @@ task automatic case_flush_inflight();
   finish_case("flush_inflight");
 endtask
 
+// The cell after a forced gap arrives in the cycle in which the flow would
+// settle on its target, so the arrival settles it and carries the gap
+task automatic case_settle_arrival();
+  send(0, 11, 2, 0, V_CRC);
+  send(1, 11, 2, 1);
+  send(1, 11, 2, 2);
+  send(1, 11, 2, 3);
+  wait_idle(4000, 0);
+  send(0, 11, 2, 70);
+  send(0, 11, 2, 71);
+  send(0, 11, 2, 72);
+  finish_case("settle_arrival");
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -390,6 +404,8 @@ task automatic run_cases();
   case_flush();
   do_reset(4);
   case_flush_reorder();
+  do_reset(4);
+  case_settle_arrival();
   do_reset(4);
   case_blind();
   do_reset(4);
