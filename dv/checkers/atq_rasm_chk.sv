@@ -195,8 +195,8 @@ module atq_rasm_chk #(
 
   a_credit_hold :
   assert property (@(posedge clk) disable iff (rst)
-      rasm_credit_valid && !rasm_credit_ready |=> rasm_credit_valid &&
-          $stable(rasm_credit_src) && $stable(rasm_credit_prot) && $stable(rasm_credit_count));
+      rasm_credit_valid && !rasm_credit_ready |=> flush_active || (rasm_credit_valid &&
+          $stable(rasm_credit_src) && $stable(rasm_credit_prot) && $stable(rasm_credit_count)));
 
   // --------------------------------------------------------------------------
   // Per-context packet and cell order

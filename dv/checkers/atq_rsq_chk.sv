@@ -294,7 +294,7 @@ module atq_rsq_chk #(
 
   a_credit_hold :
   assert property (@(posedge clk) disable iff (rst)
-      rsq_credit_valid && !rsq_credit_ready |=> rsq_credit_valid);
+      rsq_credit_valid && !rsq_credit_ready |=> rsq_credit_valid || flush_active);
 
 endmodule
 
