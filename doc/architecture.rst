@@ -727,7 +727,10 @@ reads only the records of the ingresses that can reach it.
 
 ``atq_twin`` takes the outlet verdicts of ``atq_pmon`` (3.5) at phase 0 and
 answers each one at phase 1 on the outlet's own signals. ``atq_rsq`` acts on
-a verdict together with this answer.
+a verdict together with this answer. It handles the cell of plane 0 at phase
+1 and the cell of plane 1 at phase 2 with its answer registered, so plane 0
+always goes first. A verdict without an answer is taken as that of an
+unpaired cell.
 
 .. list-table:: Outlet tags, per outlet link
    :header-rows: 1
@@ -833,4 +836,11 @@ cells of one egress in a cycle. It is updated two cycles after its events,
 so a restore also requires that no event for e was seen in its own cycle or
 the cycle before. A flush therefore restores up to two cycles after its last
 event, and several egresses can flush at the same time.
+
+Inside the egress, ``atq_rsq`` drives ``rsq_idle`` and ``atq_rasm`` drives
+``rasm_idle`` to ``atq_egs``, which drives ``egr_flush_idle`` as their AND
+with its own idle state. Each is registered from the state of the cycle
+before, and that state includes the outlet verdicts, so a cell that leaves an
+outlet of e holds ``egr_flush_idle`` low from the next cycle until it has
+been discarded.
 

@@ -194,6 +194,199 @@ task automatic case_random(int slots, int loss_per_mille);
   finish_case($sformatf("random_%0d", loss_per_mille), 20000);
 endtask
 
+// Random traffic with replicated protected cells. The twin answers follow
+// the arrival order and the losses, as the twin records give them.
+int rnd_next_seq [FLOWS];
+int rnd_sent     [FLOWS];
+
+task automatic random_reset();
+  for (int f = 0; f < FLOWS; f++) begin
+    rnd_next_seq[f] = 0;
+    rnd_sent[f] = 0;
+    freed[f] = 0;
+    failed[f] = 0;
+  end
+  twin_seen.delete();
+endtask
+
+task automatic random_traffic(int slots, int loss_per_mille);
+  int flows_used = 24;
+  for (int slot = 0; slot < slots; slot++) begin
+    for (int p = 0; p < 2; p++) begin
+      if (plane_queue[p].size() < 3 && ($urandom % 10) != 0) begin
+        int flow = $urandom % flows_used;
+        int src = flow / `ATQ_CLASSES;
+        int cls = flow % `ATQ_CLASSES;
+        int v0 = V_GOOD;
+        int v1 = V_GOOD;
+        if (rnd_sent[flow] - freed[flow] - failed[flow] < 24) begin
+          if (($urandom % 1000) < loss_per_mille) v0 = ($urandom % 2) ? V_CRC : V_SB;
+          if (($urandom % 1000) < loss_per_mille) v1 = ($urandom % 2) ? V_CRC : V_SB;
+          if (cls == 0 && plane_queue[1 - p].size() < 3) begin
+            send_pair(src, rnd_next_seq[flow], v0, v1, 0, 0);
+            rnd_sent[flow] += 2;
+          end else begin
+            send(p, src, cls, rnd_next_seq[flow], v0);
+            rnd_sent[flow]++;
+          end
+          rnd_next_seq[flow] = (rnd_next_seq[flow] + 1) & 16'hFFFF;
+        end
+      end
+    end
+    wait_slots(1);
+  end
+endtask
+
+task automatic case_random_pairs(int slots, int loss_per_mille);
+  auto_tags = 1;
+  random_reset();
+  random_traffic(slots, loss_per_mille);
+  finish_case($sformatf("random_pairs_%0d", loss_per_mille), 20000);
+  auto_tags = 0;
+endtask
+
+// Flushes in the middle of random traffic, with cells arriving during each
+// flush. Every source starts its flows again from 0 after the restore.
+task automatic case_random_flush(int rounds, int slots, int loss_per_mille);
+  auto_tags = 1;
+  random_reset();
+  for (int round = 0; round < rounds; round++) begin
+    random_traffic(slots, loss_per_mille);
+    flush_begin();
+    random_traffic(8, loss_per_mille);
+    flush_wait_idle();
+    restore_egress();
+    random_reset();
+  end
+  random_traffic(slots, loss_per_mille);
+  finish_case($sformatf("random_flush_%0d", loss_per_mille), 20000);
+  auto_tags = 0;
+endtask
+
+// Both copies in one cycle, the copy on plane 1 eliminated
+task automatic case_twins_same_cycle();
+  for (int seq = 0; seq < 4; seq++) send_pair(2, seq, V_GOOD, V_GOOD, 0, 1);
+  finish_case("twins_same_cycle");
+endtask
+
+// Each leader passes slots before its twin, which is eliminated and not
+// counted late, once with the leader on each plane
+task automatic case_twin_after_leader();
+  idle_slot[1] = 1;
+  for (int seq = 0; seq < 3; seq++) send_pair(3, seq, V_GOOD, V_GOOD, 0, 1);
+  wait_slots(6);
+  idle_slot[1] = 0;
+  wait_idle(4000, 0);
+  idle_slot[0] = 1;
+  send_pair(3, 3, V_GOOD, V_GOOD, 1, 0);
+  wait_slots(6);
+  idle_slot[0] = 0;
+  send(0, 3, 0, 4);
+  finish_case("twin_after_leader");
+endtask
+
+// A good cell behind the expected number and without a tag is late, also
+// when it is a copy of a pair
+task automatic case_untagged_late();
+  for (int seq = 0; seq < 3; seq++) send(0, 4, 1, seq);
+  send_pair(4, 0, V_GOOD, V_GOOD, 0, 1);
+  wait_idle(4000, 0);
+  send(1, 4, 1, 1);
+  send(0, 4, 0, 0);
+  send(0, 4, 0, 1);
+  finish_case("untagged_late");
+endtask
+
+// A failed copy whose twin can still deliver arms no timer. The cell held
+// behind it waits past the gap age, and the twin then releases both cells
+// without a gap.
+task automatic case_sole_clear();
+  idle_slot[1] = 1;
+  send_pair(5, 0, V_CRC, V_GOOD, 0, 0, 0, 1);
+  send(0, 5, 0, 1);
+  wait_slots(GAP_AGE + GAP_SLACK + 10);
+  if (got_gaps != exp_gaps || ref_queue[flow_of(5, 0)].size() != 0) begin
+    $display("ERROR: sole_clear: a cell was released before its twin arrived");
+    errors++;
+  end
+  idle_slot[1] = 0;
+  finish_case("sole_clear");
+endtask
+
+// A protected flow near 65,535 loses both copies of one cell. The second
+// failure is the sole copy, the timer runs out while the held cells sit
+// across the wrap, and later cells arrive in order.
+task automatic case_wrap_sole();
+  int flow = flow_of(9, 0);
+  for (int seq = 0; seq < 65534; seq += 2) begin
+    send(0, 9, 0, seq);
+    send(1, 9, 0, seq + 1);
+    while (plane_queue[0].size() > 2 || seq - freed[flow] > 60) @(posedge clk);
+  end
+  wait_idle(20000);
+  send(0, 9, 0, 65534);
+  send_pair(9, 65535, V_CRC, V_SB, 0, 0, 0, 1);
+  send(0, 9, 0, 0);
+  send(1, 9, 0, 1);
+  send(0, 9, 0, 2);
+  wait_idle(4000);
+  for (int seq = 3; seq < 8; seq++) send(seq % 2, 9, 0, seq);
+  finish_case("wrap_sole");
+endtask
+
+// A flush discards the held cells and every arrival, then the restore
+// leaves every flow expecting 0 with no lost cell and no timer
+task automatic case_flush_egress();
+  send(0, 6, 2, 0, V_CRC);
+  for (int seq = 1; seq <= 5; seq++) send(1, 6, 2, seq);
+  for (int seq = 0; seq < 10; seq++) send(0, 7, 1, seq);
+  wait_idle(4000, 0);
+  flush_begin();
+  send(0, 6, 2, 6);
+  send(0, 6, 2, 7);
+  send(1, 7, 1, 10);
+  send(1, 7, 1, 11, V_CRC);
+  flush_wait_idle();
+  restore_egress();
+  send(0, 7, 1, 0);
+  send(0, 7, 1, 1);
+  send(1, 6, 2, 1);
+  wait_slots(GAP_AGE + GAP_SLACK + 10);
+  send(1, 6, 2, 0);
+  finish_case("flush_egress");
+endtask
+
+// A flush that starts while a run of held cells is being released stops
+// the run at once and discards the cells already in the pipeline
+task automatic case_flush_inflight();
+  int base;
+  for (int seq = 1; seq <= 30; seq++) send(1, 10, 3, seq);
+  wait_idle(4000, 0);
+  base = got_released;
+  send(0, 10, 3, 0);
+  while (got_released == base) @(posedge clk);
+  flush_begin();
+  flush_wait_idle();
+  restore_egress();
+  send(0, 10, 3, 0);
+  send(1, 10, 3, 1);
+  finish_case("flush_inflight");
+endtask
+
+// The cell after a forced gap arrives in the cycle in which the flow would
+// settle on its target, so the arrival settles it and carries the gap
+task automatic case_settle_arrival();
+  send(0, 11, 2, 0, V_CRC);
+  send(1, 11, 2, 1);
+  send(1, 11, 2, 2);
+  send(1, 11, 2, 3);
+  wait_idle(4000, 0);
+  send(0, 11, 2, 70);
+  send(0, 11, 2, 71);
+  send(0, 11, 2, 72);
+  finish_case("settle_arrival");
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -212,6 +405,8 @@ task automatic run_cases();
   do_reset(4);
   case_flush_reorder();
   do_reset(4);
+  case_settle_arrival();
+  do_reset(4);
   case_blind();
   do_reset(4);
   case_reset_mid();
@@ -220,5 +415,20 @@ task automatic run_cases();
   do_reset(4);
   case_random(6000, 8);
   do_reset(4);
+  case_twins_same_cycle();
+  case_twin_after_leader();
+  case_untagged_late();
+  do_reset(4);
+  case_sole_clear();
+  do_reset(4);
+  case_flush_egress();
+  case_flush_inflight();
+  do_reset(4);
+  case_random_pairs(4000, 10);
+  do_reset(4);
+  case_random_flush(4, 600, 10);
+  do_reset(4);
   case_wrap_gap();
+  do_reset(4);
+  case_wrap_sole();
 endtask
