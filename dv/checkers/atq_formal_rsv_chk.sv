@@ -8,6 +8,10 @@ module atq_formal_rsv_chk #(
 ) (
     input logic                                   clk,
     input logic                                   rst,
+    input logic                                   pair_mode,
+    input logic                                   flush_active,
+    input logic                                   flush_restore,
+    input logic [N_PORTS-1:0]                     twin_hit,
     input logic                                   credit_valid,
     input logic [`ATQ_PORT_W-1:0]                 credit_src,
     input logic                                   credit_prot,
@@ -34,6 +38,13 @@ module atq_formal_rsv_chk #(
           ((grant_class[i*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (g == 1));
       wire                back    = credit_valid && (int'(credit_src) == i) &&
           (credit_prot == (g == 0));
+      wire                twin    = twin_hit[i] && (g == 0);
+
+      // A pair grant holds two credits. Returns under flush are dropped, and
+      // the restore gives every held credit back.
+      wire [CREDIT_W-1:0] taken    = !take ? '0 : (g == 0 && pair_mode) ? CREDIT_W'(2) : CREDIT_W'(1);
+      wire [CREDIT_W-1:0] returned = flush_active ? '0 :
+          (back ? CREDIT_W'(credit_count) : '0) + CREDIT_W'(twin);
 
       // Credits held by granted cells, rebuilt from grants and returns
       logic [CREDIT_W-1:0] held_reg;
@@ -46,7 +57,7 @@ module atq_formal_rsv_chk #(
           quota_last_reg <= quota;
           cut_reg        <= 1'b0;
         end else begin
-          held_reg       <= held_reg + CREDIT_W'(take) - (back ? CREDIT_W'(credit_count) : '0);
+          held_reg       <= flush_restore ? '0 : held_reg + taken - returned;
           quota_last_reg <= quota;
           cut_reg        <= cut_reg || (quota < quota_last_reg);
         end
@@ -77,7 +88,11 @@ bind atq_rsv_egress atq_formal_rsv_chk #(
     .N_PORTS(N_PORTS)
 ) u_atq_formal_rsv_chk (
     .clk         (clk),
-    .rst         (rst),
+    .rst          (rst),
+    .pair_mode    (pair_mode),
+    .flush_active (flush_active),
+    .flush_restore(flush_restore),
+    .twin_hit     (twin_hit),
     .credit_valid(credit_valid),
     .credit_src  (credit_src),
     .credit_prot (credit_prot),

@@ -14,6 +14,12 @@ module atq_rsv_chk #(
     input logic [N_PORTS*`ATQ_VOQS-1:0]        voq_pending,
     input logic [N_PORTS-1:0]                  grant_valid,
     input logic [N_PORTS*`ATQ_VOQ_W-1:0]       grant_voq,
+    input logic [N_PORTS-1:0]                  grant_pair,
+    input logic [N_PORTS-1:0]                  pick_valid,
+    input logic [N_PORTS*`ATQ_PORT_W-1:0]      pick_dest,
+    input logic [N_PORTS-1:0]                  replica_owed,
+    input logic [N_PORTS*N_PORTS-1:0]          replica_owed_by,
+    input logic [N_PORTS-1:0]                  flush_active,
     input logic [N_PORTS-1:0]                  sched_valid,
     input logic [N_PORTS-1:0]                  sched_two,
     input logic [N_PORTS*`ATQ_VOQ_W-1:0]       sched_voq_a,
@@ -56,15 +62,16 @@ module atq_rsv_chk #(
   logic [N_PORTS-1:0] grant_over_planes;
   logic [N_PORTS-1:0] picks_over;
 
+  // Every table grant counts, replica picks included
   always_comb begin
     for (int i = 0; i < N_PORTS; i++) begin
       automatic logic [INDEX_W-1:0] target = target_of(i);
-      automatic int egress = int'(grant_voq[i*VOQ_W+:PORT_W]);
-      grant_over_cap[i]    = grant_valid[i] && (egress < N_PORTS) &&
+      automatic int egress = int'(pick_dest[i*PORT_W+:PORT_W]);
+      grant_over_cap[i]    = pick_valid[i] && (egress < N_PORTS) &&
                              (target_cells[target][egress] >= target_cap[target]);
-      grant_over_planes[i] = grant_valid[i] && (egress < N_PORTS) &&
+      grant_over_planes[i] = pick_valid[i] && (egress < N_PORTS) &&
                              (target_cells[target][egress] >= 2'(`ATQ_PLANES));
-      picks_over[i]        = grant_valid[i] && (slot_picks[i] >= planes_up);
+      picks_over[i]        = pick_valid[i] && (slot_picks[i] >= planes_up);
     end
   end
 
@@ -83,13 +90,50 @@ module atq_rsv_chk #(
       end
       for (int i = 0; i < N_PORTS; i++) begin
         if (slot_start) slot_picks[i] <= 2'd0;
-        else if (grant_valid[i]) slot_picks[i] <= slot_picks[i] + 2'd1;
-        if (grant_valid[i] && (int'(grant_voq[i*VOQ_W+:PORT_W]) < N_PORTS)) begin
-          target_cells[target_of(i)][int'(grant_voq[i*VOQ_W+:PORT_W])] <=
-              target_cells[target_of(i)][int'(grant_voq[i*VOQ_W+:PORT_W])] + 2'd1;
+        else if (pick_valid[i]) slot_picks[i] <= slot_picks[i] + 2'd1;
+        if (pick_valid[i] && (int'(pick_dest[i*PORT_W+:PORT_W]) < N_PORTS)) begin
+          target_cells[target_of(i)][int'(pick_dest[i*PORT_W+:PORT_W])] <=
+              target_cells[target_of(i)][int'(pick_dest[i*PORT_W+:PORT_W])] + 2'd1;
         end
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Replica counts rebuilt from pair grants and replica picks
+  // --------------------------------------------------------------------------
+  logic [N_PORTS-1:0] replica_pick;
+  assign replica_pick = pick_valid & ~grant_valid;
+
+  for (genvar i = 0; i < N_PORTS; i++) begin : g_replica
+    for (genvar e = 0; e < N_PORTS; e++) begin : g_egress
+      wire pair_here    = grant_pair[i] && (int'(grant_voq[i*VOQ_W+:PORT_W]) == e);
+      wire replica_here = replica_pick[i] && (int'(pick_dest[i*PORT_W+:PORT_W]) == e);
+      int  owed;
+
+      always_ff @(posedge clk) begin
+        if (rst) owed <= 0;
+        else owed <= owed + int'(pair_here) - int'(replica_here);
+      end
+
+      a_replica_needs_owed :
+      assert property (@(posedge clk) disable iff (rst) replica_here |-> owed > 0)
+      else $error("ingress %0d made a replica pick for egress %0d with no pair grant owed", i, e);
+
+      // The design's count is nonzero exactly while pair grants wait
+      a_replica_count :
+      assert property (@(posedge clk) disable iff (rst)
+          replica_owed_by[e*N_PORTS+i] == (owed != 0))
+      else $error("ingress %0d replica count for egress %0d disagrees with %0d pair grants owed",
+                  i, e, owed);
+    end
+  end
+
+  for (genvar e = 0; e < N_PORTS; e++) begin : g_owed
+    a_replica_owed :
+    assert property (@(posedge clk) disable iff (rst)
+        replica_owed[e] == (|replica_owed_by[e*N_PORTS+:N_PORTS]))
+    else $error("replica_owed of egress %0d is wrong", e);
   end
 
   // --------------------------------------------------------------------------
@@ -143,6 +187,28 @@ module atq_rsv_chk #(
     assert property (@(posedge clk) disable iff (rst) !grant_over_planes[i])
     else $error("target slot %0d holds more cells to one egress than planes", target_of(i));
 
+    a_pair_grant :
+    assert property (@(posedge clk) disable iff (rst)
+        grant_pair[i] == (grant_valid[i] && (voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS) &&
+                          (planes_in_service == 2'b11)))
+    else $error("ingress %0d grant_pair does not match a class 0 grant with both planes", i);
+
+    a_replica_phase :
+    assert property (@(posedge clk) disable iff (rst)
+        replica_pick[i] |-> (slot_phase == 3'd1))
+    else $error("ingress %0d made a replica pick at phase %0d", i, slot_phase);
+
+    a_pick_grant :
+    assert property (@(posedge clk) disable iff (rst)
+        grant_valid[i] |-> pick_valid[i] && (pick_dest[i*PORT_W+:PORT_W] == voq[PORT_W-1:0]))
+    else $error("ingress %0d grant not reported as a pick", i);
+
+    a_flush_no_grant :
+    assert property (@(posedge clk) disable iff (rst)
+        grant_valid[i] && (int'(voq[PORT_W-1:0]) < N_PORTS) |->
+        !flush_active[int'(voq[PORT_W-1:0])])
+    else $error("ingress %0d granted a cell for egress %0d under flush", i, voq[PORT_W-1:0]);
+
     a_pop_valid :
     assert property (@(posedge clk) disable iff (rst) sched_pop[i] |-> sched_valid[i])
     else $error("ingress %0d popped with no entry offered", i);
@@ -171,6 +237,12 @@ bind atq_rsv atq_rsv_chk #(
     .voq_pending      (voq_pending),
     .grant_valid      (grant_valid),
     .grant_voq        (grant_voq),
+    .grant_pair       (grant_pair),
+    .pick_valid       (pick_valid),
+    .pick_dest        (pick_dest),
+    .replica_owed     (replica_owed),
+    .replica_owed_by  (replica_owed_by),
+    .flush_active     (flush_active),
     .sched_valid      (sched_valid),
     .sched_two        (sched_two),
     .sched_voq_a      (sched_voq_a),

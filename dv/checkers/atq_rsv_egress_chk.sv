@@ -8,6 +8,9 @@ module atq_rsv_egress_chk #(
 ) (
     input logic                                clk,
     input logic                                rst,
+    input logic                                pair_mode,
+    input logic                                flush_active,
+    input logic                                flush_restore,
     input logic [N_PORTS*2*`ATQ_CREDIT_W-1:0]  cfg_quota,
     input logic [N_PORTS-1:0]                  grant_hit,
     input logic [N_PORTS*`ATQ_CLASS_W-1:0]     grant_class,
@@ -26,6 +29,10 @@ module atq_rsv_egress_chk #(
   for (genvar i = 0; i < N_PORTS; i++) begin : g_ingress
     wire [CLASS_W-1:0] grant_cls = grant_class[i*CLASS_W+:CLASS_W];
     wire               grant_grp = grant_cls != `ATQ_PROT_CLASS;
+
+    a_flush_no_take :
+    assert property (@(posedge clk) disable iff (rst) grant_hit[i] |-> !flush_active)
+    else $error("ingress %0d took a credit of an egress under flush", i);
 
     // ------------------------------------------------------------------------
     // Credit counters, group 0 protected and group 1 other
@@ -53,10 +60,17 @@ module atq_rsv_egress_chk #(
       else $error("credit of ingress %0d group %0d fell to %0d without a quota decrease",
                   i, g, credit);
 
+      // A pair grant takes two protected credits
       a_take_positive :
       assert property (@(posedge clk) disable iff (rst)
-          grant_hit[i] && (grant_grp == g[0]) |-> credit > 0)
+          grant_hit[i] && (grant_grp == g[0]) |-> credit >= ((g == 0 && pair_mode) ? 2 : 1))
       else $error("ingress %0d group %0d granted with credit %0d", i, g, credit);
+
+      a_restore :
+      assert property (@(posedge clk) disable iff (rst)
+          flush_restore |=> credit == $signed({1'b0, applied}))
+      else $error("credit of ingress %0d group %0d is %0d after the flush restore, quota %0d",
+                  i, g, credit, applied);
 
       a_below_quota :
       assert property (@(posedge clk) disable iff (rst)
@@ -88,6 +102,9 @@ bind atq_rsv_egress atq_rsv_egress_chk #(
 ) u_atq_rsv_egress_chk (
     .clk            (clk),
     .rst            (rst),
+    .pair_mode      (pair_mode),
+    .flush_active   (flush_active),
+    .flush_restore  (flush_restore),
     .cfg_quota      (cfg_quota),
     .grant_hit      (grant_hit),
     .grant_class    (grant_class),

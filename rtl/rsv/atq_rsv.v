@@ -15,6 +15,7 @@ module atq_rsv #(
     input  wire [N_PORTS*`ATQ_VOQS-1:0]               voq_head_last,
     output wire [N_PORTS-1:0]                         grant_valid,
     output wire [N_PORTS*`ATQ_VOQ_W-1:0]              grant_voq,
+    output wire [N_PORTS-1:0]                         grant_pair,
     output wire [N_PORTS-1:0]                         sched_valid,
     output wire [N_PORTS-1:0]                         sched_two,
     output wire [N_PORTS*`ATQ_VOQ_W-1:0]              sched_voq_a,
@@ -24,6 +25,14 @@ module atq_rsv #(
     input  wire [N_PORTS*`ATQ_PORT_W-1:0]             credit_src,
     input  wire [N_PORTS-1:0]                         credit_prot,
     input  wire [N_PORTS*`ATQ_CREDIT_W-1:0]           credit_count,
+    input  wire [N_PORTS-1:0]                         tw_credit_valid,
+    input  wire [N_PORTS*`ATQ_PORT_W-1:0]             tw_credit_dest,
+    input  wire [N_PORTS-1:0]                         tw_credit_lag,
+    input  wire [N_PORTS-1:0]                         flush_active,
+    input  wire [N_PORTS-1:0]                         flush_restore,
+    output wire [N_PORTS-1:0]                         pick_valid,
+    output wire [N_PORTS*`ATQ_PORT_W-1:0]             pick_dest,
+    output wire [N_PORTS-1:0]                         replica_owed,
     input  wire [`ATQ_PLANES-1:0]                     planes_in_service,
     input  wire                                       cfg_sched_en,
     input  wire [3:0]                                 cfg_tau,
@@ -67,6 +76,7 @@ module atq_rsv #(
   // --------------------------------------------------------------------------
   wire [1:0]        planes_up  = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
   wire              pick_phase = (slot_phase == PHASE_PICK_A) || (slot_phase == PHASE_PICK_B);
+  wire              pair_mode  = &planes_in_service;
   wire [RING_W-1:0] tau        = cfg_tau[RING_W-1:0];
   wire [RING_W-1:0] ring_base  = tau * slot_count[RING_W-1:0];
 
@@ -96,69 +106,56 @@ module atq_rsv #(
   // Reservation tables, indexed by holding ingress
   // --------------------------------------------------------------------------
   reg  [N_PORTS*TABLE_W-1:0] table_count_reg;
-  reg  [N_PORTS*TABLE_W-1:0] table_count_next;
+  wire [N_PORTS*TABLE_W-1:0] table_count_next;
   reg  [N_PORTS*COUNT_W-1:0] table_cap_reg;
-  reg  [N_PORTS*COUNT_W-1:0] table_cap_next;
+  wire [N_PORTS*COUNT_W-1:0] table_cap_next;
   reg  [N_PORTS*PICKS_W-1:0] picks_reg;
-  reg  [N_PORTS*PICKS_W-1:0] picks_next;
+  wire [N_PORTS*PICKS_W-1:0] picks_next;
+  wire [N_PORTS*N_PORTS-1:0] table_room;
 
-  reg  [N_PORTS*N_PORTS-1:0] table_room;
-  reg  [RING_W-1:0]          source;
+  wire [TABLE_W-1:0]         table_held [0:N_PORTS-1];
+  wire [COUNT_W-1:0]         cap_held   [0:N_PORTS-1];
+
+  // Every table grant, ordinary or replica
+  wire [N_PORTS-1:0]         pick_valid_w;
+  wire [N_PORTS*PORT_W-1:0]  pick_dest_w;
 
   wire [N_PORTS-1:0]         grant_valid_w;
   wire [N_PORTS*VOQ_W-1:0]   grant_voq_w;
+  wire [N_PORTS*N_PORTS-1:0] replica_owed_by;
 
-  always @* begin : table_space
-    integer ingress;
-    integer egress;
+  genvar i;
+  genvar e;
+  genvar class_idx;
+  generate
+    for (i = 0; i < N_PORTS; i = i + 1) begin : g_table
+      wire [RING_W-1:0]  source   = ring_source[i*RING_W+:RING_W];
+      wire [TABLE_W-1:0] received = table_held[source];
+      wire [COUNT_W-1:0] cap      = table_cap_reg[i*COUNT_W+:COUNT_W];
 
-    for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      for (egress = 0; egress < N_PORTS; egress = egress + 1) begin
-        table_room[ingress*N_PORTS+egress] =
-            table_count_reg[ingress*TABLE_W+egress*COUNT_W+:COUNT_W] <
-            table_cap_reg[ingress*COUNT_W+:COUNT_W];
+      assign table_held[i] = table_count_reg[i*TABLE_W+:TABLE_W];
+      assign cap_held[i]   = cap;
+
+      // Ring step, then the first reserver clears what it received. The step
+      // in slot 0 moves identical reset tables, so it needs no exception.
+      assign table_cap_next[i*COUNT_W+:COUNT_W] =
+          !slot_start ? cap : first_reserver[i] ? planes_up : cap_held[source];
+
+      assign picks_next[i*PICKS_W+:PICKS_W] =
+          slot_start ? {PICKS_W{1'b0}} :
+          picks_reg[i*PICKS_W+:PICKS_W] + {{(PICKS_W - 1) {1'b0}}, pick_valid_w[i]};
+
+      for (e = 0; e < N_PORTS; e = e + 1) begin : g_entry
+        wire [COUNT_W-1:0] count = table_count_reg[i*TABLE_W+e*COUNT_W+:COUNT_W];
+        wire               hit   = pick_valid_w[i] && (pick_dest_w[i*PORT_W+:PORT_W] == e);
+
+        assign table_room[i*N_PORTS+e] = count < cap;
+        assign table_count_next[i*TABLE_W+e*COUNT_W+:COUNT_W] =
+            !slot_start     ? count + {{(COUNT_W - 1) {1'b0}}, hit} :
+            first_reserver[i] ? {COUNT_W{1'b0}} : received[e*COUNT_W+:COUNT_W];
       end
     end
-  end
-
-  always @* begin : table_update
-    integer ingress;
-    integer egress;
-
-    table_count_next = table_count_reg;
-    table_cap_next   = table_cap_reg;
-    picks_next       = picks_reg;
-    source           = {RING_W{1'b0}};
-
-    // Ring step, then the first reserver clears what it received. The step in
-    // slot 0 moves identical reset tables, so it needs no exception.
-    if (slot_start) begin
-      for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-        source = ring_source[ingress*RING_W+:RING_W];
-        table_count_next[ingress*TABLE_W+:TABLE_W] = table_count_reg[source*TABLE_W+:TABLE_W];
-        table_cap_next[ingress*COUNT_W+:COUNT_W]   = table_cap_reg[source*COUNT_W+:COUNT_W];
-        if (first_reserver[ingress]) begin
-          table_count_next[ingress*TABLE_W+:TABLE_W] = {TABLE_W{1'b0}};
-          table_cap_next[ingress*COUNT_W+:COUNT_W]   = planes_up;
-        end
-        picks_next[ingress*PICKS_W+:PICKS_W] = {PICKS_W{1'b0}};
-      end
-    end
-
-    // Grants
-    for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      if (grant_valid_w[ingress]) begin
-        picks_next[ingress*PICKS_W+:PICKS_W] = picks_reg[ingress*PICKS_W+:PICKS_W] + 1'b1;
-      end
-      for (egress = 0; egress < N_PORTS; egress = egress + 1) begin
-        if (grant_valid_w[ingress] &&
-            (grant_voq_w[ingress*VOQ_W+:PORT_W] == egress[PORT_W-1:0])) begin
-          table_count_next[ingress*TABLE_W+egress*COUNT_W+:COUNT_W] =
-              table_count_reg[ingress*TABLE_W+egress*COUNT_W+:COUNT_W] + 1'b1;
-        end
-      end
-    end
-  end
+  endgenerate
 
   // Tables out of reset are empty with a cap of both planes
   always @(posedge clk) begin
@@ -176,35 +173,34 @@ module atq_rsv #(
   // --------------------------------------------------------------------------
   // Per-egress credits, allowances and locks
   // --------------------------------------------------------------------------
-  reg  [N_PORTS*N_PORTS*CLASSES-1:0] egress_pending;
-  reg  [N_PORTS*N_PORTS-1:0]         egress_grant_hit;
-  reg  [N_PORTS*CLASS_W-1:0]         grant_class;
-  reg  [N_PORTS-1:0]                 grant_last;
-  reg  [VOQS-1:0]                    head_last;
+  wire [N_PORTS*N_PORTS*CLASSES-1:0] egress_pending;
+  wire [N_PORTS*N_PORTS-1:0]         egress_grant_hit;
+  wire [N_PORTS*N_PORTS-1:0]         egress_twin_hit;
+  wire [N_PORTS*CLASS_W-1:0]         grant_class;
+  wire [N_PORTS-1:0]                 grant_last;
   wire [N_PORTS*N_PORTS*CLASSES-1:0] egress_voq_ok;
 
-  always @* begin : egress_fanout
-    integer ingress;
-    integer egress;
-    integer class_idx;
+  generate
+    for (i = 0; i < N_PORTS; i = i + 1) begin : g_fanout
+      wire [VOQS-1:0]   head_last = voq_head_last[i*VOQS+:VOQS];
+      wire [VOQ_W-1:0]  voq       = grant_voq_w[i*VOQ_W+:VOQ_W];
+      wire [PORT_W-1:0] twin_dest = tw_credit_dest[i*PORT_W+:PORT_W];
 
-    for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      grant_class[ingress*CLASS_W+:CLASS_W] = grant_voq_w[ingress*VOQ_W+PORT_W+:CLASS_W];
-      head_last           = voq_head_last[ingress*VOQS+:VOQS];
-      grant_last[ingress] = head_last[grant_voq_w[ingress*VOQ_W+:VOQ_W]];
-      for (egress = 0; egress < N_PORTS; egress = egress + 1) begin
-        egress_grant_hit[egress*N_PORTS+ingress] = grant_valid_w[ingress] &&
-            (grant_voq_w[ingress*VOQ_W+:PORT_W] == egress[PORT_W-1:0]);
-        for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
-          egress_pending[(egress*N_PORTS+ingress)*CLASSES+class_idx] =
-              voq_pending[ingress*VOQS+class_idx*CLASS_VOQ+egress];
-        end
+      assign grant_class[i*CLASS_W+:CLASS_W] = voq[PORT_W+:CLASS_W];
+      assign grant_last[i]                   = head_last[voq];
+
+      for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
+        assign egress_grant_hit[e*N_PORTS+i] = grant_valid_w[i] && (voq[PORT_W-1:0] == e);
+        assign egress_twin_hit[e*N_PORTS+i]  = tw_credit_valid[i] && (twin_dest == e);
+        assign egress_pending[(e*N_PORTS+i)*CLASSES+:CLASSES] = {
+          voq_pending[i*VOQS+3*CLASS_VOQ+e],
+          voq_pending[i*VOQS+2*CLASS_VOQ+e],
+          voq_pending[i*VOQS+1*CLASS_VOQ+e],
+          voq_pending[i*VOQS+e]
+        };
       end
     end
-  end
 
-  genvar e;
-  generate
     for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
       atq_rsv_egress #(
           .N_PORTS(N_PORTS)
@@ -212,10 +208,14 @@ module atq_rsv #(
           .clk          (clk),
           .rst          (rst),
           .slot_start   (slot_start),
+          .pair_mode    (pair_mode),
+          .flush_active (flush_active[e]),
+          .flush_restore(flush_restore[e]),
           .credit_valid (credit_valid[e]),
           .credit_src   (credit_src[e*PORT_W+:PORT_W]),
           .credit_prot  (credit_prot[e]),
           .credit_count (credit_count[e*`ATQ_CREDIT_W+:`ATQ_CREDIT_W]),
+          .twin_hit     (egress_twin_hit[e*N_PORTS+:N_PORTS]),
           .cfg_quota    (cfg_quota[e*N_PORTS*QUOTA_W+:N_PORTS*QUOTA_W]),
           .cfg_in_weight(cfg_in_weight[e*N_PORTS*WEIGHT_W+:N_PORTS*WEIGHT_W]),
           .grant_hit    (egress_grant_hit[e*N_PORTS+:N_PORTS]),
@@ -231,53 +231,78 @@ module atq_rsv #(
   // --------------------------------------------------------------------------
   // Eligibility
   // --------------------------------------------------------------------------
-  reg [N_PORTS*VOQS-1:0] voq_eligible;
-  reg [N_PORTS*VOQS-1:0] voq_candidate;
+  wire [N_PORTS*VOQS-1:0] voq_eligible;
+  wire [N_PORTS*VOQS-1:0] voq_candidate;
 
-  always @* begin : eligibility
-    integer ingress;
-    integer egress;
-    integer class_idx;
+  generate
+    for (i = 0; i < N_PORTS; i = i + 1) begin : g_eligible
+      for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin : g_class
+        for (e = 0; e < CLASS_VOQ; e = e + 1) begin : g_voq
+          localparam V = i * VOQS + class_idx * CLASS_VOQ + e;
 
-    voq_eligible  = {N_PORTS * VOQS{1'b0}};
-    voq_candidate = {N_PORTS * VOQS{1'b0}};
-    for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
-        for (egress = 0; egress < N_PORTS; egress = egress + 1) begin
-          voq_candidate[ingress*VOQS+class_idx*CLASS_VOQ+egress] =
-              voq_pending[ingress*VOQS+class_idx*CLASS_VOQ+egress] &&
-              egress_voq_ok[(egress*N_PORTS+ingress)*CLASSES+class_idx];
-          voq_eligible[ingress*VOQS+class_idx*CLASS_VOQ+egress] =
-              voq_candidate[ingress*VOQS+class_idx*CLASS_VOQ+egress] &&
-              table_room[ingress*N_PORTS+egress];
+          // Egress numbers above the port count are never candidates
+          if (e < N_PORTS) begin : g_port
+            assign voq_candidate[V] = voq_pending[V] &&
+                egress_voq_ok[(e*N_PORTS+i)*CLASSES+class_idx];
+            assign voq_eligible[V] = voq_candidate[V] && table_room[i*N_PORTS+e];
+          end else begin : g_none
+            assign voq_candidate[V] = 1'b0;
+            assign voq_eligible[V]  = 1'b0;
+          end
         end
       end
     end
-  end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Per-ingress pick and send schedule
   // --------------------------------------------------------------------------
-  genvar i;
   generate
     for (i = 0; i < N_PORTS; i = i + 1) begin : g_ingress
       wire [1:0]         target_fill;
       wire               sched_behind;
       wire [PICKS_W-1:0] picks_made = picks_reg[i*PICKS_W+:PICKS_W];
+      wire               replica_valid;
+      wire [PORT_W-1:0]  replica_egress;
+      wire [N_PORTS-1:0] owed;
+      wire               ordinary_en;
+      wire               pair_grant;
 
       // An entry holding more cells than this slot's grants is left from a lap
       // that the data path has not sent yet.
-      wire pick_en = cfg_sched_en && pick_phase &&
-                     (picks_made < planes_up) &&
-                     (target_fill <= picks_made) &&
-                     !sched_behind;
+      wire pick_allowed = pick_phase &&
+                          (picks_made < planes_up) &&
+                          (target_fill <= picks_made) &&
+                          !sched_behind;
+
+      // Replica picks go on with SCHED_EN clear, so that a cell already
+      // granted always gets its second grant.
+      wire replica_en = pick_allowed && (slot_phase == PHASE_PICK_A);
+
+      atq_rsv_replica #(
+          .N_PORTS(N_PORTS)
+      ) u_replica (
+          .clk           (clk),
+          .rst           (rst),
+          .replica_en    (replica_en),
+          .table_room    (table_room[i*N_PORTS+:N_PORTS]),
+          .pair_grant    (pair_grant),
+          .pair_egress   (grant_voq_w[i*VOQ_W+:PORT_W]),
+          .replica_valid (replica_valid),
+          .replica_egress(replica_egress),
+          .replica_owed  (owed)
+      );
+
+      assign ordinary_en = cfg_sched_en && pick_allowed && !replica_valid;
+      assign pair_grant  = grant_valid_w[i] && pair_mode &&
+                           (grant_voq_w[i*VOQ_W+PORT_W+:CLASS_W] == `ATQ_PROT_CLASS);
 
       atq_rsv_pick #(
           .N_PORTS(N_PORTS)
       ) u_pick (
           .clk         (clk),
           .rst         (rst),
-          .pick_en     (pick_en),
+          .pick_en     (ordinary_en),
           .voq_pending (voq_candidate[i*VOQS+:VOQS]),
           .voq_eligible(voq_eligible[i*VOQS+:VOQS]),
           .cfg_depth   (cfg_depth),
@@ -285,6 +310,14 @@ module atq_rsv #(
           .grant_valid (grant_valid_w[i]),
           .grant_voq   (grant_voq_w[i*VOQ_W+:VOQ_W])
       );
+
+      assign pick_valid_w[i] = grant_valid_w[i] || replica_valid;
+      assign pick_dest_w[i*PORT_W+:PORT_W] =
+          replica_valid ? replica_egress : grant_voq_w[i*VOQ_W+:PORT_W];
+
+      // A replica pick sends VOQ (e, 0)
+      wire [VOQ_W-1:0] pick_voq = replica_valid ?
+          {`ATQ_PROT_CLASS, replica_egress} : grant_voq_w[i*VOQ_W+:VOQ_W];
 
       atq_rsv_sched #(
           .N_PORTS(N_PORTS)
@@ -295,14 +328,24 @@ module atq_rsv #(
           .target_slot(target_slot[i*SLOT_W+:SLOT_W]),
           .target_fill(target_fill),
           .behind     (sched_behind),
-          .write_valid(grant_valid_w[i]),
-          .write_voq  (grant_voq_w[i*VOQ_W+:VOQ_W]),
+          .write_valid(pick_valid_w[i]),
+          .write_voq  (pick_voq),
           .sched_valid(sched_valid[i]),
           .sched_two  (sched_two[i]),
           .sched_voq_a(sched_voq_a[i*VOQ_W+:VOQ_W]),
           .sched_voq_b(sched_voq_b[i*VOQ_W+:VOQ_W]),
           .sched_pop  (sched_pop[i])
       );
+
+      assign grant_pair[i] = pair_grant;
+
+      for (e = 0; e < N_PORTS; e = e + 1) begin : g_owed
+        assign replica_owed_by[e*N_PORTS+i] = owed[e];
+      end
+    end
+
+    for (e = 0; e < N_PORTS; e = e + 1) begin : g_replica_owed
+      assign replica_owed[e] = |replica_owed_by[e*N_PORTS+:N_PORTS];
     end
   endgenerate
 
@@ -310,8 +353,11 @@ module atq_rsv #(
   // their effect two cycles later for the next pick.
   assign grant_valid = grant_valid_w;
   assign grant_voq   = grant_voq_w;
+  assign pick_valid  = pick_valid_w;
+  assign pick_dest   = pick_dest_w;
 
-  // Ring arithmetic uses tau modulo N
-  wire unused_cfg = &{1'b0, cfg_tau};
+  // Ring arithmetic uses tau modulo N. A lag drop and a cancelled copy return
+  // their credit alike.
+  wire unused_in = &{1'b0, cfg_tau, tw_credit_lag};
 
 endmodule

@@ -9,10 +9,14 @@ module atq_rsv_egress #(
     input  wire                               clk,
     input  wire                               rst,
     input  wire                               slot_start,
+    input  wire                               pair_mode,
+    input  wire                               flush_active,
+    input  wire                               flush_restore,
     input  wire                               credit_valid,
     input  wire [`ATQ_PORT_W-1:0]             credit_src,
     input  wire                               credit_prot,
     input  wire [`ATQ_CREDIT_W-1:0]           credit_count,
+    input  wire [N_PORTS-1:0]                 twin_hit,
     input  wire [N_PORTS*2*`ATQ_CREDIT_W-1:0] cfg_quota,
     input  wire [N_PORTS*4-1:0]               cfg_in_weight,
     input  wire [N_PORTS-1:0]                 grant_hit,
@@ -20,7 +24,7 @@ module atq_rsv_egress #(
     input  wire [N_PORTS-1:0]                 grant_last,
     input  wire [N_PORTS*`ATQ_CLASSES-1:0]    voq_pending,
     output reg  [N_PORTS*`ATQ_CLASSES-1:0]    voq_ok,
-    output reg                                quota_full
+    output wire                               quota_full
 );
 
   localparam QUOTA_W   = `ATQ_CREDIT_W;
@@ -36,13 +40,16 @@ module atq_rsv_egress #(
   localparam GROUP_PROT  = 0;
   localparam GROUP_OTHER = 1;
 
+  localparam [CREDIT_W-1:0] TAKE_SINGLE = 1;
+  localparam [CREDIT_W-1:0] TAKE_PAIR   = 2;
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
   reg [COUNTERS*CREDIT_W-1:0] credit_reg;
-  reg [COUNTERS*CREDIT_W-1:0] credit_next;
+  wire [COUNTERS*CREDIT_W-1:0] credit_next;
   reg [COUNTERS*QUOTA_W-1:0]  applied_reg;
-  reg [COUNTERS*QUOTA_W-1:0]  applied_next;
+  wire [COUNTERS*QUOTA_W-1:0] applied_next;
   reg [N_PORTS*ALLOW_W-1:0]   allowance_reg;
   reg [N_PORTS*ALLOW_W-1:0]   allowance_next;
   reg [N_PORTS-1:0]           lock_active_reg;
@@ -73,24 +80,15 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   // Eligibility terms and demand
   // --------------------------------------------------------------------------
-  reg [COUNTERS-1:0]         credit_ok;
-  reg [COUNTERS-1:0]         credit_neg;
+  wire [COUNTERS-1:0]        credit_ok;
   reg [N_PORTS-1:0]          allowance_ok;
   reg [N_PORTS*CLASSES-1:0]  lock_free;
   reg [N_PORTS-1:0]          demand;
   reg                        group_of_class;
-  reg [CREDIT_W-1:0]         credit_now;
 
   always @* begin : eligibility_terms
     integer ingress;
     integer class_idx;
-    integer counter;
-
-    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-      credit_now          = credit_reg[counter*CREDIT_W+:CREDIT_W];
-      credit_neg[counter] = credit_now[CREDIT_W-1];
-      credit_ok[counter]  = !credit_now[CREDIT_W-1] && (credit_now != {CREDIT_W{1'b0}});
-    end
 
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
       allowance_ok[ingress] = allowance_reg[ingress*ALLOW_W+:ALLOW_W] != {ALLOW_W{1'b0}};
@@ -101,9 +99,9 @@ module atq_rsv_egress #(
             !lock_active_reg[ingress] ||
             (lock_class_reg[ingress*CLASS_W+:CLASS_W] == class_idx[CLASS_W-1:0]);
         voq_ok[ingress*CLASSES+class_idx] = credit_ok[ingress*GROUPS+group_of_class] &&
-            lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress];
+            lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress] && !flush_active;
         demand[ingress] = demand[ingress] ||
-            (voq_pending[ingress*CLASSES+class_idx] &&
+            (voq_pending[ingress*CLASSES+class_idx] && !flush_active &&
              credit_ok[ingress*GROUPS+group_of_class] &&
              lock_free[ingress*CLASSES+class_idx]);
       end
@@ -113,60 +111,61 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   // Credit counters and quota changes
   // --------------------------------------------------------------------------
-  reg                 any_negative;
-  reg [QUOTA_W-1:0]   quota_new;
-  reg [QUOTA_W-1:0]   quota_old;
-  reg                 quota_lower;
-  reg                 quota_raise;
-  reg [CREDIT_W-1:0]  quota_delta;
-  reg                 credit_return;
-  reg                 credit_take;
-  reg [CREDIT_W-1:0]  return_amount;
-  reg [COUNTERS-1:0]  quota_apply;
-  reg                 grant_group;
+  wire [COUNTERS-1:0] base_negative;
+  wire [COUNTERS-1:0] counter_full;
 
-  always @* begin : credit_update
-    integer ingress;
-    integer group;
-    integer counter;
+  // Grants, returns and decreases come first. An increase is applied only when
+  // no counter of this egress is negative after them, so that a quota moved
+  // between two ingresses adds no space before the lowered one has drained.
+  wire                raise_allowed = !(|base_negative);
 
-    any_negative = |credit_neg;
-    credit_next  = credit_reg;
-    applied_next = applied_reg;
-    quota_full   = 1'b1;
+  genvar counter;
+  generate
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
+      localparam INGRESS = counter / GROUPS;
+      localparam GROUP = counter % GROUPS;
+      localparam [`ATQ_PORT_W-1:0] SOURCE = INGRESS[`ATQ_PORT_W-1:0];
 
-    for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      grant_group = grant_class[ingress*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS;
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        counter   = ingress * GROUPS + group;
-        quota_new = cfg_quota[counter*QUOTA_W+:QUOTA_W];
-        quota_old = applied_reg[counter*QUOTA_W+:QUOTA_W];
+      wire [CREDIT_W-1:0] credit_now  = credit_reg[counter*CREDIT_W+:CREDIT_W];
+      wire [QUOTA_W-1:0]  quota_new   = cfg_quota[counter*QUOTA_W+:QUOTA_W];
+      wire [QUOTA_W-1:0]  quota_old   = applied_reg[counter*QUOTA_W+:QUOTA_W];
+      wire                quota_lower = quota_new < quota_old;
+      wire                quota_raise = (quota_new > quota_old) && raise_allowed;
+      wire [CREDIT_W-1:0] quota_delta = {1'b0, quota_new} - {1'b0, quota_old};
 
-        // Increases wait until no counter of this egress is negative
-        quota_lower          = quota_new < quota_old;
-        quota_raise          = (quota_new > quota_old) && !any_negative;
-        quota_apply[counter] = quota_lower || quota_raise;
-        quota_delta          = quota_apply[counter] ? {1'b0, quota_new} - {1'b0, quota_old} :
-                                                      {CREDIT_W{1'b0}};
+      // Returns for an egress under flush are dropped
+      wire returned = credit_valid && !flush_active &&
+                      (credit_src == SOURCE) && (credit_prot == (GROUP == GROUP_PROT));
+      wire twin     = twin_hit[INGRESS] && !flush_active && (GROUP == GROUP_PROT);
+      wire take     = grant_hit[INGRESS] &&
+          ((grant_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
 
-        credit_return = credit_valid &&
-                        (credit_src == ingress[`ATQ_PORT_W-1:0]) &&
-                        (credit_prot == (group == GROUP_PROT));
-        return_amount = credit_return ? {1'b0, credit_count} : {CREDIT_W{1'b0}};
-        credit_take   = grant_hit[ingress] && (grant_group == (group == GROUP_OTHER));
+      wire [CREDIT_W-1:0] return_amount = returned ? {1'b0, credit_count} : {CREDIT_W{1'b0}};
+      wire [CREDIT_W-1:0] twin_amount = {{(CREDIT_W - 1) {1'b0}}, twin};
+      wire [CREDIT_W-1:0] lower_amount = quota_lower ? quota_delta : {CREDIT_W{1'b0}};
+      wire [CREDIT_W-1:0] take_amount = !take ? {CREDIT_W{1'b0}} :
+          ((GROUP == GROUP_PROT) && pair_mode) ? TAKE_PAIR : TAKE_SINGLE;
+      wire [CREDIT_W-1:0] credit_base = credit_now + return_amount + twin_amount +
+          lower_amount - take_amount;
 
-        credit_next[counter*CREDIT_W+:CREDIT_W] = credit_reg[counter*CREDIT_W+:CREDIT_W] +
-            return_amount + quota_delta - {{(CREDIT_W - 1) {1'b0}}, credit_take};
-        if (quota_apply[counter]) begin
-          applied_next[counter*QUOTA_W+:QUOTA_W] = quota_new;
-        end
+      assign base_negative[counter] = credit_base[CREDIT_W-1];
+      assign counter_full[counter]  = credit_now == {1'b0, quota_old};
 
-        if (credit_reg[counter*CREDIT_W+:CREDIT_W] != {1'b0, quota_old}) begin
-          quota_full = 1'b0;
-        end
-      end
+      // A pair grant takes two protected credits, so its VOQ needs two
+      assign credit_ok[counter] = !credit_now[CREDIT_W-1] &&
+          (credit_now != {CREDIT_W{1'b0}}) &&
+          !((GROUP == GROUP_PROT) && pair_mode && (credit_now == TAKE_SINGLE));
+
+      // The restore also applies an increase that was still held
+      assign credit_next[counter*CREDIT_W+:CREDIT_W] =
+          flush_restore ? {1'b0, quota_new} :
+          quota_raise   ? credit_base + quota_delta : credit_base;
+      assign applied_next[counter*QUOTA_W+:QUOTA_W] =
+          (flush_restore || quota_lower || quota_raise) ? quota_new : quota_old;
     end
-  end
+  endgenerate
+
+  assign quota_full = &counter_full;
 
   // --------------------------------------------------------------------------
   // Allowances and in-progress locks
@@ -192,6 +191,11 @@ module atq_rsv_egress #(
 
     if (allowance_reload) begin
       allowance_next = allowance_full;
+    end
+
+    // A packet cut short by the flush never has its last cell granted
+    if (flush_restore) begin
+      lock_active_next = {N_PORTS{1'b0}};
     end
   end
 
