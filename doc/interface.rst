@@ -358,7 +358,8 @@ The following details are part of the rule:
 - Tables reset to count 0 and cap 2. The ring step and the first reserver's
   clear take effect at phase 0, and the cap is set from the planes in service
   in that cycle.
-- The picks already made in a slot are counted as grants.
+- The picks already made in a slot are counted as grants, replica picks
+  included.
 - A send-schedule entry holds a cell not yet sent when it holds more cells
   than this slot's own grants. An entry taken by the data path in the pick
   cycle still counts as holding cells in that cycle.
@@ -393,6 +394,12 @@ egress qualifies, pick A is an ordinary pick. Replica picks obey every
 condition of a pick above except SCHED_EN, so that a cell already granted
 always receives its second grant.
 
+Whether a class 0 grant is a pair grant, and whether its VOQ needs two
+credits, is decided from the planes in service in the pick cycle. The replica
+candidates are taken from the counts R and the table at the start of the
+cycle, so a pair grant made at pick A is replicated at the earliest at pick A
+of the next slot.
+
 6.3 Allowances
 --------------
 
@@ -401,7 +408,9 @@ Every (ingress i, egress e) has an allowance, reset and reloaded to
 no ingress both has a demand for e and an allowance above zero, every
 allowance for e is reloaded. Ingress i has a demand for e when some VOQ
 (e, c) holds an ungranted cell, has credit, and is free of the in-progress
-lock. The allowance makes shares of a congested egress follow the weights
+lock. Its credit is the candidate's credit condition of 6.2, so a class 0 VOQ
+with both planes in service needs two protected credits, and a VOQ of an
+egress under flush gives no demand. The allowance makes shares of a congested egress follow the weights
 rather than the table order, because with tau even the first reserver is
 always an ingress of the parity of N-1.
 
@@ -419,13 +428,24 @@ back-pressures a plane.
 While an egress flush of e is in progress (8.4), no VOQ of egress e is a
 candidate and every return for e is ignored. Replica picks for e go on, so
 that every half-sent cell reaches its send slot. When the flush restores the
-credits, every counter of e is set to its applied quota.
+credits (``flush_restore``), every counter of e is set to its applied quota,
+and every in-progress lock of e is cleared, because the rest of a packet cut
+short by the flush is never granted. A quota written in the restore cycle
+counts, and an increase still held is applied with the restore, because no
+counter of e is negative after it. The counter and its applied quota
+therefore both equal the quota register from the next cycle on. Returns in
+the restore cycle are ignored.
 
 A quota write changes the live counter by the new quota minus the applied
 quota. A decrease is applied at once and may make the counter negative, and a
 negative counter grants nothing. An increase is held until no credit counter
-of that egress is negative, and then applied. A grant and a return on one
-counter in one cycle are both applied.
+of that egress is negative, and then applied. The test is made on the values
+after the grants, returns and decreases of the cycle, so an increase written
+in the same cycle as a decrease that makes another counter of the egress
+negative is held, and a return that brings the last negative counter to zero
+or above lets a held increase apply in that same cycle. A grant and a return
+on one counter in one cycle are both applied, and so are an egress return and
+an ``atq_twin`` return.
 
 6.5 Sending
 -----------

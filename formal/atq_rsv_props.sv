@@ -17,6 +17,11 @@ module atq_rsv_props #(
     input wire [N_PORTS*`ATQ_PORT_W-1:0]             credit_src,
     input wire [N_PORTS-1:0]                         credit_prot,
     input wire [N_PORTS*`ATQ_CREDIT_W-1:0]           credit_count,
+    input wire [N_PORTS-1:0]                         tw_credit_valid,
+    input wire [N_PORTS*`ATQ_PORT_W-1:0]             tw_credit_dest,
+    input wire [N_PORTS-1:0]                         tw_credit_lag,
+    input wire [N_PORTS-1:0]                         flush_active,
+    input wire [N_PORTS-1:0]                         flush_restore,
     input wire [`ATQ_PLANES-1:0]                     planes_in_service,
     input wire                                       cfg_sched_en,
     input wire [3:0]                                 cfg_tau,
@@ -55,9 +60,12 @@ module atq_rsv_props #(
   // --------------------------------------------------------------------------
   // Scheduler under proof
   // --------------------------------------------------------------------------
-  wire [      N_PORTS-1:0] grant_valid;
-  wire [N_PORTS*VOQ_W-1:0] grant_voq;
-  wire [      N_PORTS-1:0] sched_valid;
+  wire [       N_PORTS-1:0] grant_valid;
+  wire [ N_PORTS*VOQ_W-1:0] grant_voq;
+  wire [       N_PORTS-1:0] grant_pair;
+  wire [       N_PORTS-1:0] sched_valid;
+  wire [       N_PORTS-1:0] pick_valid;
+  wire [N_PORTS*PORT_W-1:0] pick_dest;
 
   atq_rsv #(
       .N_PORTS(N_PORTS)
@@ -71,6 +79,7 @@ module atq_rsv_props #(
       .voq_head_last    (voq_head_last),
       .grant_valid      (grant_valid),
       .grant_voq        (grant_voq),
+      .grant_pair       (grant_pair),
       .sched_valid      (sched_valid),
       .sched_two        (),
       .sched_voq_a      (),
@@ -80,6 +89,14 @@ module atq_rsv_props #(
       .credit_src       (credit_src),
       .credit_prot      (credit_prot),
       .credit_count     (credit_count),
+      .tw_credit_valid  (tw_credit_valid),
+      .tw_credit_dest   (tw_credit_dest),
+      .tw_credit_lag    (tw_credit_lag),
+      .flush_active     (flush_active),
+      .flush_restore    (flush_restore),
+      .pick_valid       (pick_valid),
+      .pick_dest        (pick_dest),
+      .replica_owed     (),
       .planes_in_service(planes_in_service),
       .cfg_sched_en     (cfg_sched_en),
       .cfg_tau          (cfg_tau),
@@ -121,6 +138,12 @@ module atq_rsv_props #(
           wire [QUOTA_W-1:0] quota_last = quota_last_reg[C*QUOTA_W+:QUOTA_W];
           wire [CREDIT_W-1:0] held = held_reg[C*CREDIT_W+:CREDIT_W];
           wire [CREDIT_W-1:0] amount = {1'b0, credit_count[egress*QUOTA_W+:QUOTA_W]};
+          wire twin = tw_credit_valid[ingress] && (group == 0) &&
+              (tw_credit_dest[ingress*PORT_W+:PORT_W] == egress);
+          wire [CREDIT_W-1:0] back_total = (give_back[C] ? amount : {CREDIT_W{1'b0}}) +
+              {{(CREDIT_W - 1) {1'b0}}, twin};
+          wire [CREDIT_W-1:0] taken = !take[C] ? {CREDIT_W{1'b0}} :
+              (group == 0 && planes_in_service == 2'b11) ? 2 : 1;
           wire [CREDIT_W-1:0] credit =
               u_rsv.g_egress[egress].u_egress.credit_reg[LOCAL*CREDIT_W+:CREDIT_W];
           wire [QUOTA_W-1:0] applied =
@@ -131,7 +154,9 @@ module atq_rsv_props #(
           assign give_back[C] = credit_valid[egress] &&
               (credit_src[egress*PORT_W+:PORT_W] == ingress) &&
               (credit_prot[egress] == (group == 0));
-          assign return_fits[C] = !give_back[C] || (amount != 0 && amount <= held);
+          // Returns under flush are dropped, so they need not fit
+          assign return_fits[C] = flush_active[egress] ||
+              ((!give_back[C] || amount != 0) && back_total <= held);
 
           always @(posedge clk) begin
             if (rst) begin
@@ -139,8 +164,8 @@ module atq_rsv_props #(
               cut_reg[C]                       <= 1'b0;
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
             end else begin
-              held_reg[C*CREDIT_W+:CREDIT_W] <= held + {{(CREDIT_W - 1) {1'b0}}, take[C]} -
-                  (give_back[C] ? amount : {CREDIT_W{1'b0}});
+              held_reg[C*CREDIT_W+:CREDIT_W] <= flush_restore[egress] ? {CREDIT_W{1'b0}} :
+                  held + taken - (flush_active[egress] ? {CREDIT_W{1'b0}} : back_total);
               cut_reg[C]                     <= cut_reg[C] || (quota < quota_last);
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
             end
@@ -169,13 +194,13 @@ module atq_rsv_props #(
 
   generate
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin : g_picks
-      assign picks_ok[ingress] = !grant_valid[ingress] || picks_now[ingress*2+:2] < planes_up;
+      assign picks_ok[ingress] = !pick_valid[ingress] || picks_now[ingress*2+:2] < planes_up;
       assign picks_match[ingress] = rst || slot_start ||
           picks_reg[ingress*2+:2] == u_rsv.picks_reg[ingress*2+:2];
 
       always @(posedge clk) begin
         if (rst) picks_reg[ingress*2+:2] <= 2'd0;
-        else picks_reg[ingress*2+:2] <= picks_now[ingress*2+:2] + {1'b0, grant_valid[ingress]};
+        else picks_reg[ingress*2+:2] <= picks_now[ingress*2+:2] + {1'b0, pick_valid[ingress]};
       end
     end
   endgenerate
@@ -194,6 +219,46 @@ module atq_rsv_props #(
       for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_entry
         assign count_ok[ingress*N_PORTS+egress] =
             table_count[(ingress*N_PORTS+egress)*2+:2] <= table_cap[ingress*2+:2];
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Replica counts rebuilt from pair grants and replica picks
+  // --------------------------------------------------------------------------
+  localparam REPLICA_W = `ATQ_CREDIT_W;
+
+  reg  [N_PORTS*N_PORTS*REPLICA_W-1:0] owed_reg;
+  wire [N_PORTS*N_PORTS-1:0]           owed_match;
+  wire [N_PORTS*N_PORTS-1:0]           replica_from_owed;
+  wire [N_PORTS-1:0]                   replica_pick = pick_valid & ~grant_valid;
+  wire [N_PORTS-1:0]                   replica_phase_ok;
+  wire [N_PORTS-1:0]                   pair_ok;
+
+  generate
+    for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin : g_replica
+      wire [VOQ_W-1:0] voq = grant_voq[ingress*VOQ_W+:VOQ_W];
+
+      assign replica_phase_ok[ingress] = !replica_pick[ingress] || slot_phase == 3'd1;
+      assign pair_ok[ingress] = grant_pair[ingress] == (grant_valid[ingress] &&
+          voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS && planes_in_service == 2'b11);
+
+      for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_egress
+        localparam R = ingress * N_PORTS + egress;
+
+        wire [REPLICA_W-1:0] owed = owed_reg[R*REPLICA_W+:REPLICA_W];
+        wire [REPLICA_W-1:0] count =
+            u_rsv.g_ingress[ingress].u_replica.replicas_reg[egress*REPLICA_W+:REPLICA_W];
+        wire add = grant_pair[ingress] && voq[PORT_W-1:0] == egress;
+        wire sub = replica_pick[ingress] && pick_dest[ingress*PORT_W+:PORT_W] == egress;
+
+        always @(posedge clk) begin
+          if (rst) owed_reg[R*REPLICA_W+:REPLICA_W] <= {REPLICA_W{1'b0}};
+          else owed_reg[R*REPLICA_W+:REPLICA_W] <= owed + add - sub;
+        end
+
+        assign owed_match[R]        = rst || count == owed;
+        assign replica_from_owed[R] = !sub || owed != {REPLICA_W{1'b0}};
       end
     end
   endgenerate
@@ -239,8 +304,10 @@ module atq_rsv_props #(
       assume (cfg_depth == depth_reg);
       if (!slot_start) assume (planes_in_service == planes_reg);
     end
+    assume ((flush_restore & ~flush_active) == {N_PORTS{1'b0}});
     for (port = 0; port < N_PORTS; port = port + 1) begin
       assume (credit_src[port*PORT_W+:PORT_W] < N_PORTS);
+      assume (tw_credit_dest[port*PORT_W+:PORT_W] < N_PORTS);
     end
     if (PART == 1) assume (grant_ok == {N_PORTS{1'b1}});
   end
@@ -267,6 +334,18 @@ module atq_rsv_props #(
 
       a_picks_match :
       assert property (@(posedge clk) picks_match == {N_PORTS{1'b1}});
+
+      a_replica_count :
+      assert property (@(posedge clk) owed_match == {N_PORTS * N_PORTS{1'b1}});
+
+      a_replica_from_owed :
+      assert property (@(posedge clk) rst || replica_from_owed == {N_PORTS * N_PORTS{1'b1}});
+
+      a_replica_phase :
+      assert property (@(posedge clk) rst || replica_phase_ok == {N_PORTS{1'b1}});
+
+      a_pair_grant :
+      assert property (@(posedge clk) rst || pair_ok == {N_PORTS{1'b1}});
     end else begin : g_credits
       // Immediate forms check the current state, so that one step of
       // induction is enough
@@ -285,12 +364,20 @@ module atq_rsv_props #(
       wire [COUNTERS-1:0] held_ok = held_in_quota | skip;
       wire [COUNTERS-1:0] applied_ok = applied_in_quota | skip;
 
+      // An egress under flush offers no candidate
+      wire [N_PORTS-1:0] flush_ok;
+      for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_flush
+        assign flush_ok[egress] = (EGRESS >= 0 && EGRESS != egress) || !flush_active[egress] ||
+            u_rsv.egress_voq_ok[egress*N_PORTS*`ATQ_CLASSES+:N_PORTS*`ATQ_CLASSES] == 0;
+      end
+
       always @* begin
         if (!rst) begin
           a_credit_negative_after_cut : assert (negative_ok == {COUNTERS{1'b1}});
           a_credit_matches : assert (matches_ok == {COUNTERS{1'b1}});
           a_held_in_quota : assert (held_ok == {COUNTERS{1'b1}});
           a_applied_in_quota : assert (applied_ok == {COUNTERS{1'b1}});
+          a_flush_no_candidate : assert (flush_ok == {N_PORTS{1'b1}});
         end
       end
     end

@@ -143,10 +143,14 @@ module atq_rsv_egress #(
       wire [CREDIT_W-1:0] return_amount = returned ? {1'b0, credit_count} : {CREDIT_W{1'b0}};
       wire [CREDIT_W-1:0] twin_amount = {{(CREDIT_W - 1) {1'b0}}, twin};
       wire [CREDIT_W-1:0] lower_amount = quota_lower ? quota_delta : {CREDIT_W{1'b0}};
-      wire [CREDIT_W-1:0] take_amount = !take ? {CREDIT_W{1'b0}} :
+      wire [CREDIT_W-1:0] take_amount =
           ((GROUP == GROUP_PROT) && pair_mode) ? TAKE_PAIR : TAKE_SINGLE;
-      wire [CREDIT_W-1:0] credit_base = credit_now + return_amount + twin_amount +
-          lower_amount - take_amount;
+
+      // Both outcomes of the pick are summed ahead of it, so that the grant
+      // only selects and the pick path gains no adder
+      wire [CREDIT_W-1:0] credit_kept = credit_now + return_amount + twin_amount + lower_amount;
+      wire [CREDIT_W-1:0] credit_taken = credit_kept - take_amount;
+      wire [CREDIT_W-1:0] credit_base = take ? credit_taken : credit_kept;
 
       assign base_negative[counter] = credit_base[CREDIT_W-1];
       assign counter_full[counter]  = credit_now == {1'b0, quota_old};
