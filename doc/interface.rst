@@ -410,9 +410,9 @@ allowance for e is reloaded. Ingress i has a demand for e when some VOQ
 (e, c) holds an ungranted cell, has credit, and is free of the in-progress
 lock. Its credit is the candidate's credit condition of 6.2, so a class 0 VOQ
 with both planes in service needs two protected credits, and a VOQ of an
-egress under flush gives no demand. The allowance makes shares of a congested egress follow the weights
-rather than the table order, because with tau even the first reserver is
-always an ingress of the parity of N-1.
+egress under flush gives no demand. The allowance makes shares of a congested
+egress follow the weights rather than the table order, because with tau even
+the first reserver is always an ingress of the parity of N-1.
 
 6.4 Credits
 -----------

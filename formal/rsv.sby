@@ -12,7 +12,8 @@ credits: mode prove
 credits: depth 1
 
 [engines]
-smtbmc yices
+tables: smtbmc yices
+credits: smtbmc bitwuzla
 
 [script]
 tables: read_slang -G N_PORTS=4 -G PART=0 --top atq_rsv_props atq_slot.v atq_rsv_pick.v atq_rsv_replica.v atq_rsv_sched.v atq_rsv_egress.v atq_rsv.v atq_rsv_props.sv
