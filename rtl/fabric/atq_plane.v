@@ -5,7 +5,10 @@
 
 module atq_plane #(
     parameter N_PORTS = 16,
-    parameter PLANE   = 0
+    parameter PLANE = 0,
+    // Derived, not to be overridden
+    parameter STAGES = $clog2(N_PORTS),
+    parameter SE_COUNT = STAGES * N_PORTS / 2
 ) (
     input wire                    clk,
     input wire                    rst,
@@ -24,28 +27,27 @@ module atq_plane #(
     input  wire [`ATQ_AGE_W-1:0] cfg_aging,
     output wire                  plane_empty,
     output reg  [           7:0] sb_cor_count,
-    output reg  [           7:0] sb_unc_count
+    output reg  [           7:0] sb_unc_count,
+
+    // Twin lookups, moves and drops, four offers and two outputs per element
+    output wire [             SE_COUNT*4-1:0] tw_offer_paired,
+    output wire [SE_COUNT*4*`ATQ_TW_ID_W-1:0] tw_offer_id,
+    input  wire [ SE_COUNT*4*`ATQ_ROLE_W-1:0] tw_offer_role,
+    input  wire [  SE_COUNT*4*`ATQ_LAG_W-1:0] tw_offer_dist,
+    input  wire [             SE_COUNT*4-1:0] tw_offer_lag,
+    output wire [             SE_COUNT*2-1:0] tw_move_valid,
+    output wire [SE_COUNT*2*`ATQ_TW_ID_W-1:0] tw_move_id,
+    output wire [             SE_COUNT*4-1:0] tw_drop_valid,
+    output wire [SE_COUNT*4*`ATQ_TW_ID_W-1:0] tw_drop_id
 );
 
-  function integer log2;
-    input integer value;
-    integer remaining;
-    begin
-      log2      = 0;
-      remaining = value;
-      while (remaining > 1) begin
-        log2      = log2 + 1;
-        remaining = remaining >> 1;
-      end
-    end
-  endfunction
-
-  localparam STAGES = log2(N_PORTS);
   localparam ELEMENTS = N_PORTS / 2;
   localparam BEAT_W = `ATQ_BEAT_W;
   localparam SB_W = `ATQ_SB_CODE_W;
   localparam LINKS = (STAGES + 1) * N_PORTS;
-  localparam SE_COUNT = STAGES * ELEMENTS;
+  localparam ID_W = `ATQ_TW_ID_W;
+  localparam ROLE_W = `ATQ_ROLE_W;
+  localparam LAG_W = `ATQ_LAG_W;
 
   // --------------------------------------------------------------------------
   // Inter-stage wiring
@@ -105,34 +107,40 @@ module atq_plane #(
             .STAGES(STAGES),
             .LAST  (stage == STAGES - 1)
         ) u_se (
-            .clk        (clk),
-            .rst        (rst),
-            .slot_phase (slot_phase),
-            .slot_start (slot_start),
-            .s0_valid   (link_valid[IN0]),
-            .s0_data    (link_data[IN0*BEAT_W+:BEAT_W]),
-            .s0_sb      (link_sb[IN0*SB_W+:SB_W]),
-            .s0_credit  (link_credit[IN0]),
-            .s1_valid   (link_valid[IN1]),
-            .s1_data    (link_data[IN1*BEAT_W+:BEAT_W]),
-            .s1_sb      (link_sb[IN1*SB_W+:SB_W]),
-            .s1_credit  (link_credit[IN1]),
-            .m0_valid   (link_valid[OUT0]),
-            .m0_data    (link_data[OUT0*BEAT_W+:BEAT_W]),
-            .m0_sb      (link_sb[OUT0*SB_W+:SB_W]),
-            .m0_credit  (link_credit[OUT0]),
-            .m1_valid   (link_valid[OUT1]),
-            .m1_data    (link_data[OUT1*BEAT_W+:BEAT_W]),
-            .m1_sb      (link_sb[OUT1*SB_W+:SB_W]),
-            .m1_credit  (link_credit[OUT1]),
-            .cfg_aging  (cfg_aging),
-            .offer_valid(),
-            .offer_pair (),
-            .offer_role ({4{2'd0}}),
-            .offer_dist ({4 * `ATQ_LAG_W{1'b0}}),
-            .sb_cor     (se_sb_cor[SE*2+:2]),
-            .sb_unc     (se_sb_unc[SE*2+:2]),
-            .empty      (se_empty[SE])
+            .clk            (clk),
+            .rst            (rst),
+            .slot_phase     (slot_phase),
+            .slot_start     (slot_start),
+            .s0_valid       (link_valid[IN0]),
+            .s0_data        (link_data[IN0*BEAT_W+:BEAT_W]),
+            .s0_sb          (link_sb[IN0*SB_W+:SB_W]),
+            .s0_credit      (link_credit[IN0]),
+            .s1_valid       (link_valid[IN1]),
+            .s1_data        (link_data[IN1*BEAT_W+:BEAT_W]),
+            .s1_sb          (link_sb[IN1*SB_W+:SB_W]),
+            .s1_credit      (link_credit[IN1]),
+            .m0_valid       (link_valid[OUT0]),
+            .m0_data        (link_data[OUT0*BEAT_W+:BEAT_W]),
+            .m0_sb          (link_sb[OUT0*SB_W+:SB_W]),
+            .m0_credit      (link_credit[OUT0]),
+            .m1_valid       (link_valid[OUT1]),
+            .m1_data        (link_data[OUT1*BEAT_W+:BEAT_W]),
+            .m1_sb          (link_sb[OUT1*SB_W+:SB_W]),
+            .m1_credit      (link_credit[OUT1]),
+            .cfg_aging      (cfg_aging),
+            .offer_valid    (),
+            .tw_offer_paired(tw_offer_paired[SE*4+:4]),
+            .tw_offer_id    (tw_offer_id[SE*4*ID_W+:4*ID_W]),
+            .tw_offer_role  (tw_offer_role[SE*4*ROLE_W+:4*ROLE_W]),
+            .tw_offer_dist  (tw_offer_dist[SE*4*LAG_W+:4*LAG_W]),
+            .tw_offer_lag   (tw_offer_lag[SE*4+:4]),
+            .tw_move_valid  (tw_move_valid[SE*2+:2]),
+            .tw_move_id     (tw_move_id[SE*2*ID_W+:2*ID_W]),
+            .tw_drop_valid  (tw_drop_valid[SE*4+:4]),
+            .tw_drop_id     (tw_drop_id[SE*4*ID_W+:4*ID_W]),
+            .sb_cor         (se_sb_cor[SE*2+:2]),
+            .sb_unc         (se_sb_unc[SE*2+:2]),
+            .empty          (se_empty[SE])
         );
       end
     end

@@ -33,12 +33,18 @@ module atq_se #(
 
     input wire [`ATQ_AGE_W-1:0] cfg_aging,
 
-    // Offer k is queue k/2 for output k%2. Role and distance are sampled at
-    // phase 4 with the decision: role 0 single, 1 original, 2 replica.
-    output wire [                3:0] offer_valid,
-    output wire [4*2*`ATQ_PAIR_W-1:0] offer_pair,
-    input  wire [            4*2-1:0] offer_role,
-    input  wire [   4*`ATQ_LAG_W-1:0] offer_dist,
+    // Offer k is queue k/2 for output k%2. Role, distance and lag mark are
+    // sampled at phase 4 with the decision.
+    output wire [               3:0] offer_valid,
+    output wire [               3:0] tw_offer_paired,
+    output wire [4*`ATQ_TW_ID_W-1:0] tw_offer_id,
+    input  wire [ 4*`ATQ_ROLE_W-1:0] tw_offer_role,
+    input  wire [  4*`ATQ_LAG_W-1:0] tw_offer_dist,
+    input  wire [               3:0] tw_offer_lag,
+    output wire [               1:0] tw_move_valid,
+    output wire [2*`ATQ_TW_ID_W-1:0] tw_move_id,
+    output wire [               3:0] tw_drop_valid,
+    output wire [4*`ATQ_TW_ID_W-1:0] tw_drop_id,
 
     output wire [1:0] sb_cor,
     output wire [1:0] sb_unc,
@@ -50,6 +56,8 @@ module atq_se #(
   localparam SB_W = `ATQ_SB_CODE_W;
   localparam AGE_W = `ATQ_AGE_W;
   localparam LAG_W = `ATQ_LAG_W;
+  localparam ID_W = `ATQ_TW_ID_W;
+  localparam ROLE_W = `ATQ_ROLE_W;
   localparam DEPTH = `ATQ_SE_QUEUE_DEPTH;
   localparam SPACE_W = $clog2(DEPTH + 1);
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
@@ -62,6 +70,10 @@ module atq_se #(
   wire [              1:0] queue_offer_valid                   [0:1];
   wire [      2*AGE_W-1:0] queue_offer_count                   [0:1];
   wire [4*`ATQ_PAIR_W-1:0] queue_offer_pair                    [0:1];
+  wire [              1:0] queue_offer_paired                  [0:1];
+  wire [              1:0] queue_drop                          [0:1];
+  wire [              1:0] queue_send_paired                   [0:1];
+  wire [4*`ATQ_PAIR_W-1:0] queue_send_pair                     [0:1];
   wire [     2*BEAT_W-1:0] queue_data                          [0:1];
   wire [       2*SB_W-1:0] queue_sb                            [0:1];
   wire [              1:0] queue_busy;
@@ -71,60 +83,104 @@ module atq_se #(
   atq_se_queue #(
       .ROUTE_BIT(ROUTE_BIT)
   ) u_queue0 (
-      .clk        (clk),
-      .rst        (rst),
-      .slot_phase (slot_phase),
-      .slot_start (slot_start),
-      .s_valid    (s0_valid),
-      .s_data     (s0_data),
-      .s_sb       (s0_sb),
-      .s_credit   (s0_credit),
-      .sb_cor     (sb_cor[0]),
-      .sb_unc     (sb_unc[0]),
-      .offer_valid(queue_offer_valid[0]),
-      .offer_count(queue_offer_count[0]),
-      .offer_pair (queue_offer_pair[0]),
-      .send       (queue_send[0]),
-      .lose       (queue_lose[0]),
-      .m_data     (queue_data[0]),
-      .m_sb       (queue_sb[0]),
-      .busy       (queue_busy[0])
+      .clk         (clk),
+      .rst         (rst),
+      .slot_phase  (slot_phase),
+      .slot_start  (slot_start),
+      .s_valid     (s0_valid),
+      .s_data      (s0_data),
+      .s_sb        (s0_sb),
+      .s_credit    (s0_credit),
+      .sb_cor      (sb_cor[0]),
+      .sb_unc      (sb_unc[0]),
+      .offer_valid (queue_offer_valid[0]),
+      .offer_count (queue_offer_count[0]),
+      .offer_pair  (queue_offer_pair[0]),
+      .offer_paired(queue_offer_paired[0]),
+      .send        (queue_send[0]),
+      .lose        (queue_lose[0]),
+      .drop        (queue_drop[0]),
+      .send_paired (queue_send_paired[0]),
+      .send_pair   (queue_send_pair[0]),
+      .m_data      (queue_data[0]),
+      .m_sb        (queue_sb[0]),
+      .busy        (queue_busy[0])
   );
 
   atq_se_queue #(
       .ROUTE_BIT(ROUTE_BIT)
   ) u_queue1 (
-      .clk        (clk),
-      .rst        (rst),
-      .slot_phase (slot_phase),
-      .slot_start (slot_start),
-      .s_valid    (s1_valid),
-      .s_data     (s1_data),
-      .s_sb       (s1_sb),
-      .s_credit   (s1_credit),
-      .sb_cor     (sb_cor[1]),
-      .sb_unc     (sb_unc[1]),
-      .offer_valid(queue_offer_valid[1]),
-      .offer_count(queue_offer_count[1]),
-      .offer_pair (queue_offer_pair[1]),
-      .send       (queue_send[1]),
-      .lose       (queue_lose[1]),
-      .m_data     (queue_data[1]),
-      .m_sb       (queue_sb[1]),
-      .busy       (queue_busy[1])
+      .clk         (clk),
+      .rst         (rst),
+      .slot_phase  (slot_phase),
+      .slot_start  (slot_start),
+      .s_valid     (s1_valid),
+      .s_data      (s1_data),
+      .s_sb        (s1_sb),
+      .s_credit    (s1_credit),
+      .sb_cor      (sb_cor[1]),
+      .sb_unc      (sb_unc[1]),
+      .offer_valid (queue_offer_valid[1]),
+      .offer_count (queue_offer_count[1]),
+      .offer_pair  (queue_offer_pair[1]),
+      .offer_paired(queue_offer_paired[1]),
+      .send        (queue_send[1]),
+      .lose        (queue_lose[1]),
+      .drop        (queue_drop[1]),
+      .send_paired (queue_send_paired[1]),
+      .send_pair   (queue_send_pair[1]),
+      .m_data      (queue_data[1]),
+      .m_sb        (queue_sb[1]),
+      .busy        (queue_busy[1])
   );
 
   // --------------------------------------------------------------------------
   // Offers to the twin unit
   // --------------------------------------------------------------------------
+  // A paired offer with the lag mark is dropped at the end of the slot and
+  // takes no part in the decision.
+  wire [3:0] lag_mark;
+  wire [3:0] lag_drop;
+
   genvar offer;
   generate
     for (offer = 0; offer < 4; offer = offer + 1) begin : g_offer
       assign offer_valid[offer] = queue_offer_valid[offer/2][offer%2];
-      assign offer_pair[offer*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W] =
-          queue_offer_pair[offer/2][(offer%2)*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W];
+      assign tw_offer_paired[offer] = queue_offer_paired[offer/2][offer%2];
+      assign tw_offer_id[offer*ID_W+:ID_W] = queue_offer_pair[offer/2][(offer%2)*ID_W+:ID_W];
+      assign lag_mark[offer] = tw_offer_paired[offer] && tw_offer_lag[offer];
+      assign lag_drop[offer] = slot_end && lag_mark[offer];
     end
   endgenerate
+
+  assign queue_drop[0] = lag_drop[1:0];
+  assign queue_drop[1] = lag_drop[3:2];
+
+  // --------------------------------------------------------------------------
+  // Drop reports
+  // --------------------------------------------------------------------------
+  reg [       3:0] drop_valid_reg;
+  reg [       3:0] drop_valid_next;
+  reg [4*ID_W-1:0] drop_id_reg;
+  reg [4*ID_W-1:0] drop_id_next;
+
+  always @* begin
+    drop_valid_next = slot_end ? lag_drop : 4'b0000;
+    drop_id_next    = slot_end ? tw_offer_id : drop_id_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drop_valid_reg <= 4'b0000;
+      drop_id_reg    <= {4 * ID_W{1'b0}};
+    end else begin
+      drop_valid_reg <= drop_valid_next;
+      drop_id_reg    <= drop_id_next;
+    end
+  end
+
+  assign tw_drop_valid = drop_valid_reg;
+  assign tw_drop_id    = drop_id_reg;
 
   // --------------------------------------------------------------------------
   // Output arbitration
@@ -151,9 +207,12 @@ module atq_se #(
           .clk(clk),
           .rst(rst),
           .decide(slot_end && has_space[out]),
-          .offer_valid({queue_offer_valid[1][out], queue_offer_valid[0][out]}),
-          .offer_role({offer_role[(2+out)*2+:2], offer_role[out*2+:2]}),
-          .offer_dist({offer_dist[(2+out)*LAG_W+:LAG_W], offer_dist[out*LAG_W+:LAG_W]}),
+          .offer_valid({
+            queue_offer_valid[1][out] && !lag_mark[2+out],
+            queue_offer_valid[0][out] && !lag_mark[out]
+          }),
+          .offer_role({tw_offer_role[(2+out)*ROLE_W+:ROLE_W], tw_offer_role[out*ROLE_W+:ROLE_W]}),
+          .offer_dist({tw_offer_dist[(2+out)*LAG_W+:LAG_W], tw_offer_dist[out*LAG_W+:LAG_W]}),
           .offer_count({
             queue_offer_count[1][out*AGE_W+:AGE_W], queue_offer_count[0][out*AGE_W+:AGE_W]
           }),
@@ -208,6 +267,19 @@ module atq_se #(
   assign m1_valid = out_valid_reg[1];
   assign m1_data  = queue_data[out_queue_reg[1]][BEAT_W+:BEAT_W];
   assign m1_sb    = queue_sb[out_queue_reg[1]][SB_W+:SB_W];
+
+  // --------------------------------------------------------------------------
+  // Move reports
+  // --------------------------------------------------------------------------
+  // The last stage reports no move, because the copy keeps its position
+  // until the outlet verdict.
+  generate
+    for (out = 0; out < 2; out = out + 1) begin : g_move
+      assign tw_move_valid[out] = (LAST == 0) && slot_start && out_valid_reg[out] &&
+          queue_send_paired[out_queue_reg[out]][out];
+      assign tw_move_id[out*ID_W+:ID_W] = queue_send_pair[out_queue_reg[out]][out*ID_W+:ID_W];
+    end
+  endgenerate
 
   assign empty = !(|queue_busy) && !s0_valid && !s1_valid;
 

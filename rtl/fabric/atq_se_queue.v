@@ -19,8 +19,12 @@ module atq_se_queue #(
     output wire [                 1:0] offer_valid,
     output wire [    2*`ATQ_AGE_W-1:0] offer_count,
     output wire [   4*`ATQ_PAIR_W-1:0] offer_pair,
+    output wire [                 1:0] offer_paired,
     input  wire [                 1:0] send,
     input  wire [                 1:0] lose,
+    input  wire [                 1:0] drop,
+    output wire [                 1:0] send_paired,
+    output wire [   4*`ATQ_PAIR_W-1:0] send_pair,
     output wire [   2*`ATQ_BEAT_W-1:0] m_data,
     output wire [2*`ATQ_SB_CODE_W-1:0] m_sb,
     output wire                        busy
@@ -34,10 +38,7 @@ module atq_se_queue #(
   localparam AGE_W = `ATQ_AGE_W;
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
-
-  // Low bits of the ATQ_SB_SRC and ATQ_SB_PAIR fields
-  localparam SB_SRC_LSB = 4;
-  localparam SB_PAIR_LSB = 11;
+  localparam OWED_W = 2;
 
   integer                      place;
   integer                      other;
@@ -79,6 +80,7 @@ module atq_se_queue #(
   wire [`ATQ_PORT_W-1:0] dest = sb_uncorrectable ? s_data[`ATQ_HDR_DEST] : sb_fixed[`ATQ_SB_DEST];
   wire                   route_in = dest[ROUTE_BIT];
   wire                   arrival = s_valid && header_beat;
+  wire                   paired_in = !sb_uncorrectable && sb_fixed[`ATQ_SB_PAIRED];
 
   assign sb_cor = arrival && sb_corrected;
   assign sb_unc = arrival && sb_uncorrectable;
@@ -90,6 +92,8 @@ module atq_se_queue #(
   reg [       PLACES-1:0] valid_next;
   reg [       PLACES-1:0] route_reg;
   reg [       PLACES-1:0] route_next;
+  reg [       PLACES-1:0] paired_reg;
+  reg [       PLACES-1:0] paired_next;
   reg [PLACES*PLACES-1:0] older_reg;
   reg [PLACES*PLACES-1:0] older_next;
   reg [ PLACES*AGE_W-1:0] count_reg;
@@ -106,8 +110,8 @@ module atq_se_queue #(
   reg [    2*PLACE_W-1:0] send_place_next;
   reg                     credit_reg;
   reg                     credit_next;
-  reg                     credit_owed_reg;
-  reg                     credit_owed_next;
+  reg [       OWED_W-1:0] credit_owed_reg;
+  reg [       OWED_W-1:0] credit_owed_next;
 
   // --------------------------------------------------------------------------
   // Free place for an arrival
@@ -178,6 +182,20 @@ module atq_se_queue #(
   end
 
   // --------------------------------------------------------------------------
+  // Lag drops
+  // --------------------------------------------------------------------------
+  reg [PLACES-1:0] drop_place;
+
+  always @* begin
+    drop_place = {PLACES{1'b0}};
+    for (output_index = 0; output_index < 2; output_index = output_index + 1) begin
+      if (slot_end && drop[output_index] && oldest_valid[output_index]) begin
+        drop_place[oldest_place[output_index*PLACE_W+:PLACE_W]] = 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
   reg [PLACE_W-1:0] offered;
@@ -185,8 +203,9 @@ module atq_se_queue #(
   always @* begin
     arrival_other     = 0;
     departure_output  = 0;
-    valid_next        = valid_reg & ~release_place;
+    valid_next        = valid_reg & ~release_place & ~drop_place;
     route_next        = route_reg;
+    paired_next       = paired_reg;
     older_next        = older_reg;
     count_next        = count_reg;
     sb_next           = sb_reg;
@@ -200,6 +219,7 @@ module atq_se_queue #(
     if (allocate) begin
       valid_next[free_place]              = 1'b1;
       route_next[free_place]              = route_in;
+      paired_next[free_place]             = paired_in;
       count_next[free_place*AGE_W+:AGE_W] = {AGE_W{1'b0}};
       sb_next[free_place*SB_W+:SB_W]      = sb_store;
       for (arrival_other = 0; arrival_other < PLACES; arrival_other = arrival_other + 1) begin
@@ -214,7 +234,9 @@ module atq_se_queue #(
 
     // contention counters and departures
     if (slot_end) begin
-      for (departure_output = 0; departure_output < 2; departure_output = departure_output + 1) begin
+      for (
+          departure_output = 0; departure_output < 2; departure_output = departure_output + 1
+      ) begin
         offered = oldest_place[departure_output*PLACE_W+:PLACE_W];
         if (send[departure_output]) begin
           count_next[offered*AGE_W+:AGE_W] = {AGE_W{1'b0}};
@@ -227,17 +249,28 @@ module atq_se_queue #(
     end
   end
 
-  // Two places can be released in one cycle, so the second credit pulse is
-  // owed and sent one cycle later.
+  // Up to four places can be released in one cycle (two departures and two
+  // lag drops), so every pulse after the first is owed and sent one cycle
+  // after the one before.
+  wire [2:0] released = {2'd0, send_valid_reg[0]} + {2'd0, send_valid_reg[1]} +
+      {2'd0, drop_place[0]} + {2'd0, drop_place[1]} + {2'd0, drop_place[2]} + {2'd0, drop_place[3]};
+
   always @* begin
-    credit_next      = (slot_end && |send_valid_reg) || credit_owed_reg;
-    credit_owed_next = slot_end && &send_valid_reg;
+    if (slot_end) begin
+      credit_next      = released != 3'd0;
+      credit_owed_next = (released == 3'd0) ? {OWED_W{1'b0}} : released[OWED_W-1:0] - 1'b1;
+    end else begin
+      credit_next = credit_owed_reg != {OWED_W{1'b0}};
+      credit_owed_next = (credit_owed_reg == {OWED_W{1'b0}}) ? {OWED_W{1'b0}} :
+          credit_owed_reg - 1'b1;
+    end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg        <= {PLACES{1'b0}};
       route_reg        <= {PLACES{1'b0}};
+      paired_reg       <= {PLACES{1'b0}};
       older_reg        <= {PLACES * PLACES{1'b0}};
       count_reg        <= {PLACES * AGE_W{1'b0}};
       sb_reg           <= {PLACES * SB_W{1'b0}};
@@ -246,10 +279,11 @@ module atq_se_queue #(
       send_valid_reg   <= 2'b00;
       send_place_reg   <= {2 * PLACE_W{1'b0}};
       credit_reg       <= 1'b0;
-      credit_owed_reg  <= 1'b0;
+      credit_owed_reg  <= {OWED_W{1'b0}};
     end else begin
       valid_reg        <= valid_next;
       route_reg        <= route_next;
+      paired_reg       <= paired_next;
       older_reg        <= older_next;
       count_reg        <= count_next;
       sb_reg           <= sb_next;
@@ -288,8 +322,14 @@ module atq_se_queue #(
       assign m_sb[output_slot*SB_W+:SB_W] = sb_reg[read_place*SB_W+:SB_W];
       assign offer_count[output_slot*AGE_W+:AGE_W] = count_reg[offer_at*AGE_W+:AGE_W];
       assign offer_pair[output_slot*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W] = {
-        sb_reg[offer_at*SB_W+SB_SRC_LSB+:`ATQ_PORT_W],
-        sb_reg[offer_at*SB_W+SB_PAIR_LSB+:`ATQ_PAIR_W]
+        sb_reg[offer_at*SB_W+`ATQ_SB_SRC_LSB+:`ATQ_PORT_W],
+        sb_reg[offer_at*SB_W+`ATQ_SB_PAIR_LSB+:`ATQ_PAIR_W]
+      };
+      assign offer_paired[output_slot] = oldest_valid[output_slot] && paired_reg[offer_at];
+      assign send_paired[output_slot] = send_valid_reg[output_slot] && paired_reg[read_place];
+      assign send_pair[output_slot*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W] = {
+        sb_reg[read_place*SB_W+`ATQ_SB_SRC_LSB+:`ATQ_PORT_W],
+        sb_reg[read_place*SB_W+`ATQ_SB_PAIR_LSB+:`ATQ_PAIR_W]
       };
     end
   endgenerate
