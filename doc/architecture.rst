@@ -661,6 +661,11 @@ Two copies of one ingress never enter the planes in the same cycle on the
 same plane, and the first and second copy of one record are never reported
 in one cycle.
 
+A take and the sent report of the same record may fall in one cycle, in
+which case the sent report applies to the record just reserved. The free
+index and the query answers change only at clock edges, so a take always
+reserves the index that ``tw_free_pair`` shows in its own cycle.
+
 3.13 Planes and atq_twin (per plane)
 ------------------------------------
 
@@ -716,12 +721,44 @@ mark. The lookups may be spread over phases 1 to 3 and registered, because
 moves and outlet verdicts update the records at phase 0, and each element
 reads only the records of the ingresses that can reach it.
 
+``atq_twin`` takes the vectors of plane 0 with the prefix ``p0_`` and those
+of plane 1 with ``p1_`` (for example ``p1_tw_move_id``). An element of stage
+s is reached from the 2^(s+1) inlets of block e mod (N/2^(s+1)) of the
+baseline wiring, so its lookups read 16 x 2^(s+1) records. Each record
+offers one view per plane, made of the role of the copy held in that plane
+and the position of its twin. At phase 1 each offer narrows every reachable
+ingress to the record of its pair index, at phase 2 it picks its ingress,
+and at phase 3 it forms the role, the distance (the absolute difference
+between the element's stage and the twin's position) and the lag mark (twin
+at position P and P - s at least LAG). All three stages are registered. A
+move names the new position directly as the element's stage plus one. Move
+and drop reports are decoded per report into a one-hot vector over the
+records of the ingresses that reach the element and ORed per plane, so each
+record sees at most one move and one drop per plane per cycle.
+
+The roles swap at the end of the cycle in which the replica's position
+becomes greater than the original's, after every report of that cycle is
+applied. Two copies that reach the same position keep their roles.
+
 3.14 atq_twin to atq_rsq (per outlet)
 -------------------------------------
 
 ``atq_twin`` takes the outlet verdicts of ``atq_pmon`` (3.5) at phase 0 and
 answers each one at phase 1 on the outlet's own signals. ``atq_rsq`` acts on
 a verdict together with this answer.
+
+The identity of a verdict comes from the header of the cell, which
+``atq_twin`` keeps from the outlet links (``s_p0_valid``, ``s_p0_data``,
+``s_p1_valid``, ``s_p1_data``, N and N x 128 bits each) at phase 0 of the
+slot in which the cell leaves. It takes the source, pair index, paired flag
+and sequence number from the header when ``chk_crc_ok`` is set, and the
+source, pair index and paired flag from ``chk_sb_id`` when only the sideband
+decoded. The sequence number of the cell on each outlet is compared with
+that of the record of its egress over phases 1 to 4, a nibble per phase. A
+verdict updates only a record whose egress is the outlet's and whose copy on
+that plane is in flight. A good copy updates it to passed (position P) and a
+failed copy to failed. A failed paired copy that names no such record is
+answered as a sole copy.
 
 .. list-table:: Outlet tags, per outlet link
    :header-rows: 1
@@ -754,6 +791,41 @@ set for a lag drop and clear for a cancelled second copy. ``atq_rsv`` adds
 it to the protected counter of (ingress, ``tw_credit_dest``) in the next
 cycle and has no ready. The lag-drop events of counter 32 are pulsed on the
 ingress's event vector in the cycle of the drop.
+
+The credits owed by the records of one ingress are returned lowest record
+first, one per cycle, in the cycle after the drop report or the cancel at
+the earliest. Several copies of one ingress can be dropped in the same
+cycle, so event 32 of the ingress is pulsed with the credit return of each
+lag drop (``tw_credit_valid`` and ``tw_credit_lag`` both set). Every drop is
+therefore counted exactly once, at most 16 cycles after it.
+
+A record is released at the clock edge that accounts for its last copy or,
+with credits owed, at the edge that takes the last of them for return. The record timer counts ticks of a slot
+counter that wraps every GAP_AGE slots, once both copies have been sent or
+cancelled, and releases the record at its second tick.
+
+The remaining ports of ``atq_twin`` are listed in the following table.
+
+.. list-table:: Other ports of atq_twin
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - ``cfg_lag``, ``cfg_gap_age``
+     - 3, 16
+     - in
+     - The LAG and GAP_AGE register fields.
+   * - ``ev``
+     - N x 40
+     - out
+     - Per-ingress event vector (3.9). Only bit 32 is driven.
+   * - ``tw_busy``
+     - N x 16
+     - out
+     - Record k of ingress i is busy, bit ``i*16+k``. It is read by the
+       checker and may be left open.
 
 3.16 Egress flush control
 -------------------------

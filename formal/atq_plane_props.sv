@@ -11,7 +11,11 @@ module atq_plane_props #(
     input wire                        rst,
     input wire [         N_PORTS-1:0] in_request,
     input wire [N_PORTS*`ATQ_PORT_W-1:0] in_dest,
-    input wire [    `ATQ_AGE_W-1:0]   aging
+    input wire [         N_PORTS-1:0] in_paired,
+    input wire [    `ATQ_AGE_W-1:0]   aging,
+    input wire [$clog2(N_PORTS)*N_PORTS*2*`ATQ_ROLE_W-1:0] role,
+    input wire [$clog2(N_PORTS)*N_PORTS*2*`ATQ_LAG_W-1:0] distance,
+    input wire [$clog2(N_PORTS)*N_PORTS*2-1:0] lag
 );
 
   localparam STAGES = $clog2(N_PORTS);
@@ -46,8 +50,9 @@ module atq_plane_props #(
   // --------------------------------------------------------------------------
   // Inlet senders
   // --------------------------------------------------------------------------
-  // The sideband carries the destination alone, so that routing is the only
-  // header content the plane sees. Payload is held at zero.
+  // The sideband carries the destination and the paired flag, so that routing
+  // and lag drops are the only header content the plane sees. Roles,
+  // distances and lag marks are free. Payload is held at zero.
   reg  [      3*N_PORTS-1:0] inlet_credit_reg;
   reg  [        N_PORTS-1:0] in_valid_reg;
   wire [        N_PORTS-1:0] in_header;
@@ -64,7 +69,12 @@ module atq_plane_props #(
       atq_secded_enc #(
           .DATA_W(SB_DATA_W)
       ) u_enc (
-          .data({{(SB_DATA_W - PORT_W) {1'b0}}, in_dest[port*PORT_W+:PORT_W]}),
+          .data({
+            {(SB_DATA_W - `ATQ_SB_PAIRED - 1) {1'b0}},
+            in_paired[port],
+            {(`ATQ_SB_PAIRED - PORT_W) {1'b0}},
+            in_dest[port*PORT_W+:PORT_W]
+          }),
           .code(s_sb[port*SB_W+:SB_W])
       );
 
@@ -108,7 +118,16 @@ module atq_plane_props #(
       .cfg_aging   (aging),
       .plane_empty (),
       .sb_cor_count(),
-      .sb_unc_count()
+      .sb_unc_count(),
+      .tw_offer_paired(),
+      .tw_offer_id(),
+      .tw_offer_role(role),
+      .tw_offer_dist(distance),
+      .tw_offer_lag(lag),
+      .tw_move_valid(),
+      .tw_move_id(),
+      .tw_drop_valid(),
+      .tw_drop_id()
   );
 
   // --------------------------------------------------------------------------
@@ -141,6 +160,7 @@ module atq_plane_props #(
 
   wire [SE_COUNT*4-1:0] se_held;
   wire [SE_COUNT*2-1:0] queue_full;
+  wire [SE_COUNT*4-1:0] se_drop;
 
   genvar stage;
   genvar element;
@@ -157,6 +177,7 @@ module atq_plane_props #(
         wire [3:0] q1_held = q1_valid & ~(q1_sending & {4{!slot_start}});
 
         assign se_held[SE*4+:4]    = ones(q0_held) + ones(q1_held);
+        assign se_drop[SE*4+:4]    = ones(u_plane.g_stage[stage].g_element[element].u_se.lag_drop);
         assign queue_full[SE*2+:2] = {q1_valid == 4'hf, q0_valid == 4'hf};
       end
     end
@@ -180,11 +201,15 @@ module atq_plane_props #(
   reg     [COUNT_W-1:0] inside_next;
   integer               link_index;
 
+  // A lag drop leaves the plane at the end of its slot
   always @* begin
     inside_next = inside_reg;
     for (link_index = 0; link_index < N_PORTS; link_index = link_index + 1) begin
       inside_next = inside_next + {{(COUNT_W - 1) {1'b0}}, in_header[link_index]} -
           {{(COUNT_W - 1) {1'b0}}, out_header[link_index]};
+    end
+    for (link_index = 0; link_index < SE_COUNT; link_index = link_index + 1) begin
+      inside_next = inside_next - {{(COUNT_W - 4) {1'b0}}, se_drop[link_index*4+:4]};
     end
   end
 
@@ -283,7 +308,7 @@ module atq_plane_props #(
           u_plane.g_stage[stage].g_element[element].u_se.u_queue1.credit_reg,
           u_plane.g_stage[stage].g_element[element].u_se.u_queue0.credit_reg
         };
-        wire [1:0] credit_owed = {
+        wire [3:0] credit_owed = {
           u_plane.g_stage[stage].g_element[element].u_se.u_queue1.credit_owed_reg,
           u_plane.g_stage[stage].g_element[element].u_se.u_queue0.credit_owed_reg
         };
@@ -320,17 +345,17 @@ module atq_plane_props #(
         for (side = 0; side < 2; side = side + 1) begin : g_side
           wire [PLACES-1:0] next_valid;
           wire next_credit;
-          wire next_owed;
+          wire [1:0] next_owed;
 
           if (stage < STAGES - 1) begin : g_inner
             localparam NEXT = (side == 0) ? NEXT0 : NEXT1;
             assign next_valid = g_stage_inv[stage+1].g_element_inv[NEXT/2].valid[(NEXT%2)*PLACES+:PLACES];
             assign next_credit = g_stage_inv[stage+1].g_element_inv[NEXT/2].credit_now[NEXT%2];
-            assign next_owed = g_stage_inv[stage+1].g_element_inv[NEXT/2].credit_owed[NEXT%2];
+            assign next_owed = g_stage_inv[stage+1].g_element_inv[NEXT/2].credit_owed[(NEXT%2)*2+:2];
           end else begin : g_last
             assign next_valid = {PLACES{1'b0}};
             assign next_credit = 1'b0;
-            assign next_owed = 1'b0;
+            assign next_owed = 2'd0;
           end
 
           assign send_ok[side] =
@@ -343,17 +368,19 @@ module atq_plane_props #(
 
           assign space_ok[side] = (stage == STAGES - 1 ||
                ({3'd0, space[side*SPACE_W+:SPACE_W]} + {2'd0, ones(next_valid)} +
-                {5'd0, next_credit} + {5'd0, next_owed} +
+                {5'd0, next_credit} + {4'd0, next_owed} +
                 {5'd0, slot_start && out_valid[side]}) == DEPTH);
         end
 
         wire [1:0] queue_ok;
         for (queue = 0; queue < 2; queue = queue + 1) begin : g_queue_ok
           wire [2:0] upstream = (stage == 0) ? inlet_credit_reg[(2*element+queue)*3+:3] : 3'd0;
-          assign queue_ok[queue] = (!credit_owed[queue] || slot_phase == 3'd0) &&
-              (!credit_now[queue] || slot_phase <= 3'd1) &&
+          wire [1:0] owed = credit_owed[queue*2+:2];
+          assign queue_ok[queue] = (owed == 2'd0 || {1'b0, owed} + slot_phase <= 3'd3) &&
+              (!credit_now[queue] || slot_phase <= 3'd3) &&
+              (credit_now[queue] || owed == 2'd0) &&
               (stage != 0 || ({1'b0, upstream} + ones(valid[queue*PLACES+:PLACES]) +
-                {3'd0, credit_now[queue]} + {3'd0, credit_owed[queue]}) == DEPTH);
+                {3'd0, credit_now[queue]} + {2'd0, owed}) == DEPTH);
         end
 
         assign se_route_ok[SE] = place_ok == {2 * PLACES{1'b1}} && send_ok == 2'b11;

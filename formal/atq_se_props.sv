@@ -16,7 +16,8 @@ module atq_se_props #(
     input wire [               1:0] out_free,
     input wire [  `ATQ_AGE_W-1:0]   aging,
     input wire [             4*2-1:0] role,
-    input wire [  4*`ATQ_LAG_W-1:0] distance
+    input wire [  4*`ATQ_LAG_W-1:0] distance,
+    input wire [               3:0] lag
 );
 
   localparam DEPTH = `ATQ_SE_QUEUE_DEPTH;
@@ -108,9 +109,15 @@ module atq_se_props #(
       .m1_credit  (m_credit[1]),
       .cfg_aging  (aging),
       .offer_valid(offer_valid),
-      .offer_pair (),
-      .offer_role (role),
-      .offer_dist (distance),
+      .tw_offer_paired(),
+      .tw_offer_id(),
+      .tw_offer_role(role),
+      .tw_offer_dist(distance),
+      .tw_offer_lag(lag),
+      .tw_move_valid(),
+      .tw_move_id(),
+      .tw_drop_valid(),
+      .tw_drop_id(),
       .sb_cor     (),
       .sb_unc     (),
       .empty      ()
@@ -152,6 +159,8 @@ module atq_se_props #(
   // --------------------------------------------------------------------------
   // Cell count
   // --------------------------------------------------------------------------
+  // Roles, distances and lag marks are free at every cycle. A lag drop is a
+  // legal exit, counted with the departures.
   wire [3:0] q0_valid = u_se.u_queue0.valid_reg;
   wire [3:0] q1_valid = u_se.u_queue1.valid_reg;
   wire [3:0] q0_held = q0_valid & ~(u_se.u_queue0.sending & {4{!slot_start}});
@@ -172,7 +181,7 @@ module atq_se_props #(
     if (rst) inside_reg <= 4'd0;
     else
       inside_reg <= inside_reg + {3'd0, in_header[0]} + {3'd0, in_header[1]} -
-          {3'd0, out_header[0]} - {3'd0, out_header[1]};
+          {3'd0, out_header[0]} - {3'd0, out_header[1]} - ones(u_se.lag_drop);
   end
 
   // --------------------------------------------------------------------------
@@ -182,6 +191,7 @@ module atq_se_props #(
   // offered cell loses at most max(aging, 1) of them and wins the next, so with
   // space at every slot end it leaves within max(aging, 1) + 1 slots.
   wire [3:0] taken = {u_se.queue_send[1], u_se.queue_send[0]};
+  wire [3:0] dropped = u_se.lag_drop;
   wire [1:0] has_space = u_se.has_space;
 
   localparam WAIT_W = AGE_W + 1;
@@ -197,7 +207,7 @@ module atq_se_props #(
         if (rst) begin
           wait_reg <= {WAIT_W{1'b0}};
         end else if (slot_end) begin
-          if (!offer_valid[offer] || taken[offer]) wait_reg <= {WAIT_W{1'b0}};
+          if (!offer_valid[offer] || taken[offer] || dropped[offer]) wait_reg <= {WAIT_W{1'b0}};
           else if (has_space[offer%2]) wait_reg <= wait_reg + 1'b1;
         end
       end
@@ -261,7 +271,7 @@ module atq_se_props #(
   wire [3:0]                 oldest_valid = {u_se.u_queue1.oldest_valid, u_se.u_queue0.oldest_valid};
   wire [7:0]                 oldest_place = {u_se.u_queue1.oldest_place, u_se.u_queue0.oldest_place};
   wire [1:0]                 credit_now = {u_se.u_queue1.credit_reg, u_se.u_queue0.credit_reg};
-  wire [1:0]                 credit_owed = {u_se.u_queue1.credit_owed_reg, u_se.u_queue0.credit_owed_reg};
+  wire [3:0]                 credit_owed = {u_se.u_queue1.credit_owed_reg, u_se.u_queue0.credit_owed_reg};
   wire [1:0]                 out_valid = u_se.out_valid_reg;
   wire [1:0]                 out_queue = u_se.out_queue_reg;
   wire [2*SPACE_W-1:0]       space = u_se.space_reg;
@@ -332,9 +342,11 @@ module atq_se_props #(
       assign queue_ok[queue] = order_ok == {PLACES * PLACES{1'b1}} && transitive(valid, older) &&
           count_ok == {PLACES{1'b1}} && send_ok == 2'b11 &&
           ({1'b0, upstream} + {1'b0, ones(valid)} + {3'd0, credit_now[queue]} +
-           {3'd0, credit_owed[queue]}) == DEPTH &&
-          (!credit_owed[queue] || slot_phase == 3'd0) &&
-          (!credit_now[queue] || slot_phase <= 3'd1);
+           {2'd0, credit_owed[queue*2+:2]}) == DEPTH &&
+          ({1'b0, credit_owed[queue*2+:2]} + slot_phase <= 3'd3 ||
+           credit_owed[queue*2+:2] == 2'd0) &&
+          (!credit_now[queue] || slot_phase <= 3'd3) &&
+          (credit_now[queue] || credit_owed[queue*2+:2] == 2'd0);
     end
 
     for (side = 0; side < 2; side = side + 1) begin : g_output_inv

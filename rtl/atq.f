@@ -5,6 +5,7 @@
 -f rtl/dc/dc.f
 -f rtl/pmon/pmon.f
 -f rtl/fabric/fabric.f
+-f rtl/twin/twin.f
 -f rtl/rsq/rsq.f
 -f rtl/egress/egress.f
 -f rtl/csr/csr.f

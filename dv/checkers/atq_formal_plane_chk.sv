@@ -12,7 +12,8 @@ module atq_formal_plane_chk #(
     input logic [N_PORTS-1:0]                 s_valid,
     input logic [N_PORTS-1:0]                 m_valid,
     input logic [N_PORTS*`ATQ_BEAT_W-1:0]     m_data,
-    input logic [N_PORTS*`ATQ_SB_CODE_W-1:0]  m_sb
+    input logic [N_PORTS*`ATQ_SB_CODE_W-1:0]  m_sb,
+    input logic [$clog2(N_PORTS)*N_PORTS*2-1:0] tw_drop_valid
 );
 
   localparam int STAGES   = $clog2(N_PORTS);
@@ -62,7 +63,9 @@ module atq_formal_plane_chk #(
 
   always_ff @(posedge clk) begin
     if (rst) inside_reg <= '0;
-    else inside_reg <= inside_reg + 32'($countones(in_header)) - 32'($countones(out_header));
+    else
+      inside_reg <= inside_reg + 32'($countones(in_header)) - 32'($countones(out_header)) -
+          32'($countones(tw_drop_valid));
   end
 
   a_occupancy_bound :
@@ -93,5 +96,6 @@ bind atq_plane atq_formal_plane_chk #(
     .s_valid   (s_valid),
     .m_valid   (m_valid),
     .m_data    (m_data),
-    .m_sb      (m_sb)
+    .m_sb      (m_sb),
+    .tw_drop_valid(tw_drop_valid)
 );

@@ -4,7 +4,8 @@
 `include "atq_defs.vh"
 
 module atq_plane_chk #(
-    parameter N_PORTS = 16
+    parameter N_PORTS = 16,
+    parameter STAGES  = $clog2(N_PORTS)
 ) (
     input logic                               clk,
     input logic                               rst,
@@ -16,10 +17,10 @@ module atq_plane_chk #(
     input logic [N_PORTS*`ATQ_SB_CODE_W-1:0]  m_sb,
     input logic                               plane_empty,
     input logic [7:0]                         sb_cor_count,
-    input logic [7:0]                         sb_unc_count
+    input logic [7:0]                         sb_unc_count,
+    input logic [STAGES*N_PORTS*2-1:0]        tw_drop_valid
 );
 
-  localparam int STAGES   = $clog2(N_PORTS);
   localparam int ELEMENTS = N_PORTS / 2;
   localparam int DEPTH    = `ATQ_SE_QUEUE_DEPTH;
   localparam int SB_W     = `ATQ_SB_CODE_W;
@@ -71,8 +72,11 @@ module atq_plane_chk #(
   // --------------------------------------------------------------------------
   // No cell lost or duplicated
   // --------------------------------------------------------------------------
+  // A lag drop leaves its element at the end of a slot and is reported in
+  // the next cycle, so a report still in flight counts as gone.
   logic [31:0] cells_in_reg;
   logic [31:0] cells_out_reg;
+  wire  [31:0] drops_now = 32'($countones(tw_drop_valid));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -80,7 +84,7 @@ module atq_plane_chk #(
       cells_out_reg <= '0;
     end else begin
       cells_in_reg  <= cells_in_reg + 32'($countones(in_header));
-      cells_out_reg <= cells_out_reg + 32'($countones(out_header));
+      cells_out_reg <= cells_out_reg + 32'($countones(out_header)) + drops_now;
     end
   end
 
@@ -105,7 +109,7 @@ module atq_plane_chk #(
 
   a_cells_conserved :
   assert property (@(posedge clk) disable iff (rst)
-      cells_in_reg - cells_out_reg == occupancy);
+      cells_in_reg - cells_out_reg - drops_now == occupancy);
 
   a_empty_means_none_inside :
   assert property (@(posedge clk) disable iff (rst)
@@ -134,5 +138,6 @@ bind atq_plane atq_plane_chk #(
     .m_sb        (m_sb),
     .plane_empty (plane_empty),
     .sb_cor_count(sb_cor_count),
-    .sb_unc_count(sb_unc_count)
+    .sb_unc_count(sb_unc_count),
+    .tw_drop_valid(tw_drop_valid)
 );

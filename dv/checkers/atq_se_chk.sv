@@ -31,7 +31,13 @@ module atq_se_chk #(
     input logic [3:0]                q1_sending,
     input logic [1:0]                q0_send,
     input logic [1:0]                q1_send,
-    input logic [1:0]                has_space
+    input logic [1:0]                has_space,
+    input logic [3:0]                offer_paired,
+    input logic [3:0]                lag_drop,
+    input logic [1:0]                move_valid,
+    input logic [3:0]                drop_valid,
+    input logic [3:0]                q0_drop_place,
+    input logic [3:0]                q1_drop_place
 );
 
   localparam int DEPTH = `ATQ_SE_QUEUE_DEPTH;
@@ -107,6 +113,7 @@ module atq_se_chk #(
   // --------------------------------------------------------------------------
   // A cell counts from the cycle after its header enters until the cycle
   // after its header leaves.
+  // A lag drop leaves at the end of its slot.
   logic [15:0] cells_in_reg;
   logic [15:0] cells_out_reg;
 
@@ -116,7 +123,7 @@ module atq_se_chk #(
       cells_out_reg <= '0;
     end else begin
       cells_in_reg  <= cells_in_reg + 16'($countones(in_header));
-      cells_out_reg <= cells_out_reg + 16'($countones(out_header));
+      cells_out_reg <= cells_out_reg + 16'($countones(out_header)) + 16'($countones(lag_drop));
     end
   end
 
@@ -157,6 +164,54 @@ module atq_se_chk #(
   assert property (@(posedge clk) disable iff (rst)
       (q0_send != 2'b00 || q1_send != 2'b00) |-> slot_end);
 
+  // --------------------------------------------------------------------------
+  // Lag drops and twin reports
+  // --------------------------------------------------------------------------
+  for (genvar offer = 0; offer < 4; offer++) begin : g_lag
+    a_drop_is_paired_offer :
+    assert property (@(posedge clk) disable iff (rst)
+        lag_drop[offer] |-> offer_valid[offer] && offer_paired[offer] && slot_end);
+
+    a_dropped_not_sent :
+    assert property (@(posedge clk) disable iff (rst) lag_drop[offer] |-> !taken[offer]);
+
+    a_drop_reported :
+    assert property (@(posedge clk) disable iff (rst) lag_drop[offer] |=> drop_valid[offer]);
+
+    a_drop_report_at_phase0 :
+    assert property (@(posedge clk) disable iff (rst) drop_valid[offer] |-> slot_start);
+  end
+
+  // A lag-dropped cell frees exactly one place of its own queue
+  a_drop_frees_one_place0 :
+  assert property (@(posedge clk) disable iff (rst)
+      $countones(q0_drop_place) == $countones(lag_drop[1:0]) &&
+      (q0_drop_place & q0_sending & {4{slot_end}}) == 4'd0 &&
+      (q0_drop_place & ~q0_place_valid) == 4'd0);
+
+  a_drop_frees_one_place1 :
+  assert property (@(posedge clk) disable iff (rst)
+      $countones(q1_drop_place) == $countones(lag_drop[3:2]) &&
+      (q1_drop_place & q1_sending & {4{slot_end}}) == 4'd0 &&
+      (q1_drop_place & ~q1_place_valid) == 4'd0);
+
+  a_drop_place_freed0 :
+  assert property (@(posedge clk) disable iff (rst)
+      q0_drop_place != 4'd0 |=> (q0_place_valid & $past(q0_drop_place)) == 4'd0);
+
+  a_drop_place_freed1 :
+  assert property (@(posedge clk) disable iff (rst)
+      q1_drop_place != 4'd0 |=> (q1_place_valid & $past(q1_drop_place)) == 4'd0);
+
+  for (genvar out = 0; out < 2; out++) begin : g_move
+    a_move_at_phase0 :
+    assert property (@(posedge clk) disable iff (rst) move_valid[out] |-> slot_start);
+
+    a_move_with_departure :
+    assert property (@(posedge clk) disable iff (rst)
+        move_valid[out] |-> out_header[out] && LAST == 0);
+  end
+
 endmodule
 
 bind atq_se atq_se_chk #(
@@ -186,5 +241,11 @@ bind atq_se atq_se_chk #(
     .q1_sending    (u_queue1.sending),
     .q0_send       (queue_send[0]),
     .q1_send       (queue_send[1]),
-    .has_space     (has_space)
+    .has_space     (has_space),
+    .offer_paired  (tw_offer_paired),
+    .lag_drop      (lag_drop),
+    .move_valid    (tw_move_valid),
+    .drop_valid    (tw_drop_valid),
+    .q0_drop_place (u_queue0.drop_place),
+    .q1_drop_place (u_queue1.drop_place)
 );

@@ -13,7 +13,8 @@ module atq_se_wait_chk (
     input logic [             1:0] q1_send,
     input logic [             1:0] has_space,
     input logic [2*`ATQ_AGE_W-1:0] q0_count,
-    input logic [2*`ATQ_AGE_W-1:0] q1_count
+    input logic [2*`ATQ_AGE_W-1:0] q1_count,
+    input logic [             3:0] lag_drop
 );
 
   localparam int AGE_W = `ATQ_AGE_W;
@@ -25,7 +26,8 @@ module atq_se_wait_chk (
   // offer of its queue starts at zero, so two offers for one output never
   // both hold a loss. A cell is therefore aged after cfg_aging losses while
   // its rival is not, and wins the next decision. With cfg_aging at zero
-  // every pair is a full tie, and the tie memory alternates.
+  // every pair is a full tie, and the tie memory alternates. A lag drop takes
+  // no part in the decision and leaves the rival's counter as it was.
   logic [8:0] wait_reg[4];
 
   wire  [3:0] taken = {q1_send[1], q1_send[0], q0_send[1], q0_send[0]};
@@ -35,7 +37,7 @@ module atq_se_wait_chk (
       for (int offer = 0; offer < 4; offer++) wait_reg[offer] <= '0;
     end else if (slot_phase == LAST_PHASE) begin
       for (int offer = 0; offer < 4; offer++) begin
-        if (!offer_valid[offer] || taken[offer]) begin
+        if (!offer_valid[offer] || taken[offer] || lag_drop[offer]) begin
           wait_reg[offer] <= '0;
         end else if (has_space[offer%2]) begin
           wait_reg[offer] <= wait_reg[offer] + 9'd1;
@@ -82,5 +84,6 @@ bind atq_se atq_se_wait_chk u_se_wait_chk (
     .q1_send    (queue_send[1]),
     .has_space  (has_space),
     .q0_count   (queue_offer_count[0]),
-    .q1_count   (queue_offer_count[1])
+    .q1_count   (queue_offer_count[1]),
+    .lag_drop   (lag_drop)
 );

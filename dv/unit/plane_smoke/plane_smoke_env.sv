@@ -61,7 +61,16 @@ module plane_smoke_env #(
       .cfg_aging   (AGING),
       .plane_empty (plane_empty),
       .sb_cor_count(sb_cor_count),
-      .sb_unc_count(sb_unc_count)
+      .sb_unc_count(sb_unc_count),
+      .tw_offer_paired(),
+      .tw_offer_id(),
+      .tw_offer_role('0),
+      .tw_offer_dist('0),
+      .tw_offer_lag('0),
+      .tw_move_valid(),
+      .tw_move_id(),
+      .tw_drop_valid(),
+      .tw_drop_id()
   );
 
   // --------------------------------------------------------------------------

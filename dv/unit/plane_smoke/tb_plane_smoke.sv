@@ -41,8 +41,8 @@ module tb_plane_smoke;
   // --------------------------------------------------------------------------
   // One plane per build size
   // --------------------------------------------------------------------------
-  logic [4:0] done;
-  int         errors[5];
+  logic [6:0] done;
+  int         errors[7];
 
   plane_smoke_env #(
       .N_PORTS(16),
@@ -110,6 +110,36 @@ module tb_plane_smoke;
       .slot_start(slot_start),
       .done      (done[4]),
       .errors    (errors[4])
+  );
+
+  twin_pair_env #(
+      .N_PORTS(4),
+      .CELLS  (600),
+      .SEED   (32'h7a11_0004),
+      .AGING  (8'd4),
+      .LAG    (3'd1)
+  ) u_pairs4 (
+      .clk       (clk),
+      .rst       (rst),
+      .slot_phase(slot_phase),
+      .slot_start(slot_start),
+      .done      (done[5]),
+      .errors    (errors[5])
+  );
+
+  twin_pair_env #(
+      .N_PORTS(8),
+      .CELLS  (800),
+      .SEED   (32'h7a11_0008),
+      .AGING  (8'd8),
+      .LAG    (3'd2)
+  ) u_pairs8 (
+      .clk       (clk),
+      .rst       (rst),
+      .slot_phase(slot_phase),
+      .slot_start(slot_start),
+      .done      (done[6]),
+      .errors    (errors[6])
   );
 
   // Reset once more in mid-traffic; every driver sends in the first cycle

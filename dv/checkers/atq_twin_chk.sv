@@ -1,0 +1,319 @@
+// ============================================================================
+// atq_twin_chk.sv : twin record, credit and lookup checks
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_twin_chk #(
+    parameter N_PORTS = 16,
+    parameter STAGES  = $clog2(N_PORTS)
+) (
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic                                 slot_start,
+    input logic [N_PORTS-1:0]                   tw_free_valid,
+    input logic [N_PORTS*4-1:0]                 tw_free_pair,
+    input logic [N_PORTS-1:0]                   tw_take_valid,
+    input logic [N_PORTS-1:0]                   tw_cancel_valid,
+    input logic [N_PORTS-1:0]                   tw_credit_valid,
+    input logic [N_PORTS*4-1:0]                 tw_credit_dest,
+    input logic [N_PORTS-1:0]                   tw_credit_lag,
+    input logic [N_PORTS*`ATQ_EV_W-1:0]         ev,
+    input logic [2*N_PORTS-1:0]                 chk_valid,
+    input logic [2*N_PORTS-1:0]                 chk_crc_ok,
+    input logic [2*N_PORTS-1:0]                 chk_sb_ok,
+    input logic [2*N_PORTS-1:0]                 tw_out_valid,
+    input logic [2*N_PORTS-1:0]                 tw_out_elim,
+    input logic [2*N_PORTS-1:0]                 tw_out_sole,
+    input logic [STAGES*N_PORTS*2-1:0]          p0_tw_offer_paired,
+    input logic [STAGES*N_PORTS*2*8-1:0]        p0_tw_offer_id,
+    input logic [STAGES*N_PORTS*2-1:0]          p1_tw_offer_paired,
+    input logic [STAGES*N_PORTS*2*8-1:0]        p1_tw_offer_id,
+    input logic [N_PORTS*`ATQ_TWIN_RECORDS-1:0] tw_busy,
+    input logic [2*N_PORTS-1:0]                 header_paired_in,
+    input logic [2*N_PORTS*8-1:0]               header_id_in,
+    input logic [2*N_PORTS*16-1:0]              header_seq_in
+);
+
+  localparam int RECORDS  = `ATQ_TWIN_RECORDS;
+  localparam int ALL      = N_PORTS * RECORDS;
+  localparam int ELEMENTS = N_PORTS / 2;
+  localparam int POS_W    = `ATQ_POS_W;
+
+  // Copy states, as held by the records
+  localparam logic [2:0] UNSENT = 3'd0;
+  localparam logic [2:0] FLIGHT = 3'd1;
+  localparam logic [2:0] PASSED = 3'd2;
+  localparam logic [2:0] FAILED = 3'd3;
+  localparam logic [2:0] DROPPED = 3'd4;
+  localparam logic [2:0] CANCELLED = 3'd5;
+
+  function automatic logic lost(logic [2:0] state);
+    return state == FAILED || state == DROPPED || state == CANCELLED;
+  endfunction
+
+  function automatic logic accounted(logic [2:0] state);
+    return state != UNSENT && state != FLIGHT;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Record state, read from the bound unit
+  // --------------------------------------------------------------------------
+  logic [ALL-1:0][5:0]         state;
+  logic [ALL-1:0][2*POS_W-1:0] pos;
+  logic [ALL-1:0]              original;
+  logic [ALL-1:0][1:0]         owed;
+  logic [ALL-1:0][1:0]         timer;
+  logic [ALL-1:0][3:0]         egress;
+  logic [ALL-1:0]              take;
+  logic [2*N_PORTS-1:0]        header_paired;
+  logic [2*N_PORTS-1:0][7:0]   header_id;
+  logic [2*N_PORTS-1:0][15:0]  header_seq;
+
+  assign header_paired = header_paired_in;
+  assign header_id     = header_id_in;
+  assign header_seq    = header_seq_in;
+
+  for (genvar ingress = 0; ingress < N_PORTS; ingress++) begin : g_read
+    for (genvar index = 0; index < RECORDS; index++) begin : g_read_record
+      localparam int R = ingress * RECORDS + index;
+      assign state[R]    = g_ingress[ingress].g_record[index].u_record.state_reg;
+      assign pos[R]      = g_ingress[ingress].g_record[index].u_record.pos_reg;
+      assign original[R] = g_ingress[ingress].g_record[index].u_record.original_reg;
+      assign owed[R]     = g_ingress[ingress].g_record[index].u_record.owed_reg;
+      assign timer[R]    = g_ingress[ingress].g_record[index].u_record.timer_reg;
+      assign egress[R]   = g_ingress[ingress].g_record[index].u_record.egress_reg;
+      assign take[R]     = g_ingress[ingress].g_record[index].u_record.take;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Records in use equal live pairs
+  // --------------------------------------------------------------------------
+  // A pair is live from its take until both copies are accounted for, or the
+  // record timer has expired, and every credit owed for it has gone back.
+  logic [ALL-1:0]      taken_reg;
+  logic [ALL-1:0]      live;
+  logic [ALL-1:0][1:0] owed_past_reg;
+  logic [ALL-1:0][3:0] egress_past_reg;
+  logic [ALL-1:0][2*POS_W-1:0] pos_past_reg;
+  logic [ALL-1:0]      take_past_reg;
+  logic                slot_start_past_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      taken_reg       <= '0;
+      owed_past_reg   <= '0;
+      egress_past_reg <= '0;
+      pos_past_reg    <= '0;
+      take_past_reg   <= '0;
+      slot_start_past_reg <= 1'b0;
+    end else begin
+      pos_past_reg    <= pos;
+      take_past_reg   <= take;
+      slot_start_past_reg <= slot_start;
+      taken_reg       <= take | live;
+      owed_past_reg   <= owed;
+      egress_past_reg <= egress;
+    end
+  end
+
+  for (genvar r = 0; r < ALL; r++) begin : g_live
+    wire [2:0] state0 = state[r][2:0];
+    wire [2:0] state1 = state[r][5:3];
+    wire signed [POS_W-1:0] pos0 = pos[r][0+:POS_W];
+    wire signed [POS_W-1:0] pos1 = pos[r][POS_W+:POS_W];
+    wire finished = (accounted(state0) && accounted(state1)) || timer[r] == 2'd2;
+
+    assign live[r] = taken_reg[r] && !(finished && owed[r] == 2'b00);
+
+    a_busy_is_live :
+    assert property (@(posedge clk) disable iff (rst) tw_busy[r] == live[r])
+    else $error("record %0d busy %0d, live %0d", r, tw_busy[r], live[r]);
+
+    a_take_when_free :
+    assert property (@(posedge clk) disable iff (rst) take[r] |-> !tw_busy[r]);
+
+    a_idle_owes_nothing :
+    assert property (@(posedge clk) disable iff (rst) !tw_busy[r] |-> owed[r] == 2'b00);
+
+    // Positions move by one stage at phase 0, the last step being the verdict
+    for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+      wire [POS_W-1:0] now = pos[r][copy*POS_W+:POS_W];
+      wire [POS_W-1:0] previous = pos_past_reg[r][copy*POS_W+:POS_W];
+      wire [POS_W-1:0] step = now - previous;
+      wire [2:0] own = state[r][copy*3+:3];
+      wire [2:0] twin = state[r][(1-copy)*3+:3];
+      wire step_ok = !tw_busy[r] || take_past_reg[r] || now == previous ||
+          (slot_start_past_reg && step == POS_W'(1));
+
+      a_position_step :
+      assert property (@(posedge clk) disable iff (rst) step_ok)
+      else $error("record %0d copy %0d moved from %0d to %0d", r, copy, $signed(previous), $signed(now));
+
+      a_lag_drop_after_twin :
+      assert property (@(posedge clk) disable iff (rst)
+          own == DROPPED && $past(own) == FLIGHT && !$past(take[r]) |-> twin == PASSED)
+      else $error("record %0d copy %0d dropped for lag before its twin passed", r, copy);
+    end
+
+    // The copy in front is the original
+    a_original_in_front :
+    assert property (@(posedge clk) disable iff (rst)
+        tw_busy[r] && !lost(state0) && !lost(state1) |->
+        (original[r] ? pos1 >= pos0 : pos0 >= pos1))
+    else $error("record %0d original %0d behind its replica (%0d, %0d)", r, original[r], pos0, pos1);
+  end
+
+  // --------------------------------------------------------------------------
+  // Credits owed are returned exactly once
+  // --------------------------------------------------------------------------
+  // Every owed credit that is cleared shows on the return of the same cycle,
+  // one per cycle, with the egress of its record.
+  for (genvar ingress = 0; ingress < N_PORTS; ingress++) begin : g_credit
+    logic [31:0] set_reg;
+    logic [31:0] back_reg;
+    logic [31:0] owed_now;
+    logic [31:0] owed_new;
+    logic [31:0] cleared;
+    logic [3:0]  cleared_dest;
+
+    always_comb begin
+      owed_now     = '0;
+      owed_new     = '0;
+      cleared      = '0;
+      cleared_dest = '0;
+      for (int index = 0; index < RECORDS; index++) begin
+        automatic int r = ingress * RECORDS + index;
+        owed_now += 32'($countones(owed[r]));
+        owed_new += 32'($countones(owed[r] & ~owed_past_reg[r]));
+        cleared  += 32'($countones(owed_past_reg[r] & ~owed[r]));
+        if ((owed_past_reg[r] & ~owed[r]) != 2'b00) cleared_dest = egress_past_reg[r];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        set_reg  <= '0;
+        back_reg <= '0;
+      end else begin
+        set_reg  <= set_reg + owed_new;
+        back_reg <= back_reg + 32'(tw_credit_valid[ingress]);
+      end
+    end
+
+    a_credit_count :
+    assert property (@(posedge clk) disable iff (rst)
+        set_reg + owed_new == owed_now + back_reg + 32'(tw_credit_valid[ingress]))
+    else $error("ingress %0d: %0d credits owed, %0d held, %0d returned", ingress, set_reg + owed_new,
+                owed_now, back_reg);
+
+    a_one_return_per_clear :
+    assert property (@(posedge clk) disable iff (rst)
+        !$past(rst) |-> cleared <= 32'd1 && tw_credit_valid[ingress] == (cleared == 32'd1))
+    else $error("ingress %0d: %0d owed credits cleared, return %0d", ingress, cleared,
+                tw_credit_valid[ingress]);
+
+    a_return_dest :
+    assert property (@(posedge clk) disable iff (rst)
+        tw_credit_valid[ingress] |-> tw_credit_dest[ingress*4+:4] == cleared_dest);
+
+    a_lag_event_with_credit :
+    assert property (@(posedge clk) disable iff (rst)
+        ev[ingress*`ATQ_EV_W+`ATQ_EV_LAG_DROP] == (tw_credit_valid[ingress] && tw_credit_lag[ingress]));
+
+    a_no_other_events :
+    assert property (@(posedge clk) disable iff (rst)
+        (ev[ingress*`ATQ_EV_W+:`ATQ_EV_W] & ~(`ATQ_EV_W'(1) << `ATQ_EV_LAG_DROP)) == '0);
+
+    a_take_needs_free :
+    assert property (@(posedge clk) disable iff (rst)
+        tw_take_valid[ingress] |-> tw_free_valid[ingress]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Outlet tags
+  // --------------------------------------------------------------------------
+  for (genvar link = 0; link < 2 * N_PORTS; link++) begin : g_tag
+    wire good = chk_crc_ok[link] && chk_sb_ok[link];
+
+    a_tag_follows_verdict :
+    assert property (@(posedge clk) disable iff (rst) tw_out_valid[link] == $past(chk_valid[link]));
+
+    a_elim_only_good :
+    assert property (@(posedge clk) disable iff (rst)
+        tw_out_elim[link] |-> tw_out_valid[link] && $past(good));
+
+    a_sole_only_failed :
+    assert property (@(posedge clk) disable iff (rst)
+        tw_out_sole[link] |-> tw_out_valid[link] && !$past(good));
+  end
+
+  // Both twins good at one egress in one cycle: the copy on plane 1 goes
+  for (genvar port = 0; port < N_PORTS; port++) begin : g_pair_outlets
+    wire both_good = chk_valid[port] && chk_valid[N_PORTS+port] && chk_crc_ok[port] &&
+        chk_sb_ok[port] && chk_crc_ok[N_PORTS+port] && chk_sb_ok[N_PORTS+port];
+    wire same_cell = header_paired[port] && header_paired[N_PORTS+port] &&
+        header_id[port] == header_id[N_PORTS+port] && header_seq[port] == header_seq[N_PORTS+port];
+
+    a_plane1_twin_eliminated :
+    assert property (@(posedge clk) disable iff (rst)
+        both_good && same_cell |=> tw_out_elim[N_PORTS+port])
+    else $error("egress %0d: both twins kept in one cycle", port);
+  end
+
+  // --------------------------------------------------------------------------
+  // Lookups reach only the ingresses wired to each element
+  // --------------------------------------------------------------------------
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    localparam int SPAN = 2 << stage;
+    for (genvar element = 0; element < ELEMENTS; element++) begin : g_element
+      localparam int SE = stage * ELEMENTS + element;
+      localparam int BASE = (element % (N_PORTS / SPAN)) * SPAN;
+      for (genvar offer = 0; offer < 4; offer++) begin : g_offer
+        wire [3:0] src0 = p0_tw_offer_id[(SE*4+offer)*8+4+:4];
+        wire [3:0] src1 = p1_tw_offer_id[(SE*4+offer)*8+4+:4];
+
+        a_reach0 :
+        assert property (@(posedge clk) disable iff (rst)
+            p0_tw_offer_paired[SE*4+offer] |-> int'(src0) >= BASE && int'(src0) < BASE + SPAN)
+        else $error("plane 0 element %0d offer from ingress %0d", SE, src0);
+
+        a_reach1 :
+        assert property (@(posedge clk) disable iff (rst)
+            p1_tw_offer_paired[SE*4+offer] |-> int'(src1) >= BASE && int'(src1) < BASE + SPAN)
+        else $error("plane 1 element %0d offer from ingress %0d", SE, src1);
+      end
+    end
+  end
+
+endmodule
+
+bind atq_twin atq_twin_chk #(
+    .N_PORTS(N_PORTS)
+) u_twin_chk (
+    .clk               (clk),
+    .rst               (rst),
+    .slot_start        (slot_start),
+    .tw_free_valid     (tw_free_valid),
+    .tw_free_pair      (tw_free_pair),
+    .tw_take_valid     (tw_take_valid),
+    .tw_cancel_valid   (tw_cancel_valid),
+    .tw_credit_valid   (tw_credit_valid),
+    .tw_credit_dest    (tw_credit_dest),
+    .tw_credit_lag     (tw_credit_lag),
+    .ev                (ev),
+    .chk_valid         (chk_valid),
+    .chk_crc_ok        (chk_crc_ok),
+    .chk_sb_ok         (chk_sb_ok),
+    .tw_out_valid      (tw_out_valid),
+    .tw_out_elim       (tw_out_elim),
+    .tw_out_sole       (tw_out_sole),
+    .p0_tw_offer_paired(p0_tw_offer_paired),
+    .p0_tw_offer_id    (p0_tw_offer_id),
+    .p1_tw_offer_paired(p1_tw_offer_paired),
+    .p1_tw_offer_id    (p1_tw_offer_id),
+    .tw_busy           (tw_busy),
+    .header_paired_in  (header_paired_reg),
+    .header_id_in      (header_id_reg),
+    .header_seq_in     (header_seq_reg)
+);

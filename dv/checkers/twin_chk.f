@@ -1,0 +1,1 @@
+dv/checkers/atq_twin_chk.sv

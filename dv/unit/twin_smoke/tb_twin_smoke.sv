@@ -1,0 +1,564 @@
+// ============================================================================
+// tb_twin_smoke.sv : directed twin record testbench
+// ============================================================================
+`timescale 1ns / 1ps
+`include "atq_defs.vh"
+
+module tb_twin_smoke;
+
+  localparam int N_PORTS  = 4;
+  localparam int STAGES   = 2;
+  localparam int ELEMENTS = N_PORTS / 2;
+  localparam int SE_COUNT = STAGES * ELEMENTS;
+  localparam int RECORDS  = `ATQ_TWIN_RECORDS;
+  localparam int BEAT_W   = `ATQ_BEAT_W;
+  localparam int EV_W     = `ATQ_EV_W;
+  localparam int GAP_AGE  = 8;
+  localparam int LAG      = 2;
+
+  localparam int SINGLE   = 0;
+  localparam int ORIGINAL = 1;
+  localparam int REPLICA  = 2;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and slot
+  // --------------------------------------------------------------------------
+  logic clk;
+  logic rst;
+
+  initial clk = 1'b0;
+  always #6.25 clk = ~clk;
+
+  logic [`ATQ_PHASE_W-1:0] slot_phase;
+  logic                    slot_start;
+
+  atq_slot u_slot (
+      .clk       (clk),
+      .rst       (rst),
+      .slot_phase(slot_phase),
+      .slot_start(slot_start),
+      .slot_count()
+  );
+
+  // --------------------------------------------------------------------------
+  // Unit under test
+  // --------------------------------------------------------------------------
+  logic [N_PORTS-1:0]          free_valid;
+  logic [N_PORTS*4-1:0]        free_pair;
+  logic [N_PORTS-1:0]          take_valid;
+  logic [N_PORTS*4-1:0]        take_dest;
+  logic [N_PORTS*16-1:0]       take_seq;
+  logic [N_PORTS-1:0]          sent_valid;
+  logic [N_PORTS*4-1:0]        sent_pair;
+  logic [N_PORTS-1:0]          sent_plane;
+  logic [N_PORTS-1:0]          sent_second;
+  logic [N_PORTS-1:0]          cancel_valid;
+  logic [N_PORTS*4-1:0]        cancel_pair;
+  logic [N_PORTS*4-1:0]        query_pair;
+  logic [N_PORTS-1:0]          query_passed;
+  logic [N_PORTS-1:0]          query_failed;
+  logic [1:0][SE_COUNT*4-1:0]  offer_paired;
+  logic [1:0][SE_COUNT*32-1:0] offer_id;
+  logic [1:0][SE_COUNT*8-1:0]  offer_role;
+  logic [1:0][SE_COUNT*12-1:0] offer_dist;
+  logic [1:0][SE_COUNT*4-1:0]  offer_lag;
+  logic [1:0][SE_COUNT*2-1:0]  move_valid;
+  logic [1:0][SE_COUNT*16-1:0] move_id;
+  logic [1:0][SE_COUNT*4-1:0]  drop_valid;
+  logic [1:0][SE_COUNT*32-1:0] drop_id;
+  logic [1:0][N_PORTS-1:0]     outlet_valid;
+  logic [1:0][N_PORTS*BEAT_W-1:0] outlet_data;
+  logic [2*N_PORTS-1:0]        chk_valid;
+  logic [2*N_PORTS-1:0]        chk_crc_ok;
+  logic [2*N_PORTS-1:0]        chk_sb_ok;
+  logic [2*N_PORTS*16-1:0]     chk_sb_id;
+  logic [2*N_PORTS-1:0]        chk_sb_unc;
+  logic [2*N_PORTS-1:0]        out_valid;
+  logic [2*N_PORTS-1:0]        out_elim;
+  logic [2*N_PORTS-1:0]        out_sole;
+  logic [N_PORTS-1:0]          credit_valid;
+  logic [N_PORTS*4-1:0]        credit_dest;
+  logic [N_PORTS-1:0]          credit_lag;
+  logic [N_PORTS*EV_W-1:0]     ev;
+  logic [N_PORTS*RECORDS-1:0]  busy;
+
+  atq_twin #(
+      .N_PORTS(N_PORTS)
+  ) u_twin (
+      .clk               (clk),
+      .rst               (rst),
+      .slot_phase        (slot_phase),
+      .slot_start        (slot_start),
+      .cfg_lag           (3'(LAG)),
+      .cfg_gap_age       (16'(GAP_AGE)),
+      .tw_free_valid     (free_valid),
+      .tw_free_pair      (free_pair),
+      .tw_take_valid     (take_valid),
+      .tw_take_dest      (take_dest),
+      .tw_take_seq       (take_seq),
+      .tw_sent_valid     (sent_valid),
+      .tw_sent_pair      (sent_pair),
+      .tw_sent_plane     (sent_plane),
+      .tw_sent_second    (sent_second),
+      .tw_cancel_valid   (cancel_valid),
+      .tw_cancel_pair    (cancel_pair),
+      .tw_query_pair     (query_pair),
+      .tw_query_passed   (query_passed),
+      .tw_query_failed   (query_failed),
+      .p0_tw_offer_paired(offer_paired[0]),
+      .p0_tw_offer_id    (offer_id[0]),
+      .p0_tw_offer_role  (offer_role[0]),
+      .p0_tw_offer_dist  (offer_dist[0]),
+      .p0_tw_offer_lag   (offer_lag[0]),
+      .p0_tw_move_valid  (move_valid[0]),
+      .p0_tw_move_id     (move_id[0]),
+      .p0_tw_drop_valid  (drop_valid[0]),
+      .p0_tw_drop_id     (drop_id[0]),
+      .p1_tw_offer_paired(offer_paired[1]),
+      .p1_tw_offer_id    (offer_id[1]),
+      .p1_tw_offer_role  (offer_role[1]),
+      .p1_tw_offer_dist  (offer_dist[1]),
+      .p1_tw_offer_lag   (offer_lag[1]),
+      .p1_tw_move_valid  (move_valid[1]),
+      .p1_tw_move_id     (move_id[1]),
+      .p1_tw_drop_valid  (drop_valid[1]),
+      .p1_tw_drop_id     (drop_id[1]),
+      .s_p0_valid        (outlet_valid[0]),
+      .s_p0_data         (outlet_data[0]),
+      .s_p1_valid        (outlet_valid[1]),
+      .s_p1_data         (outlet_data[1]),
+      .chk_valid         (chk_valid),
+      .chk_crc_ok        (chk_crc_ok),
+      .chk_sb_ok         (chk_sb_ok),
+      .chk_sb_id         (chk_sb_id),
+      .chk_sb_unc        (chk_sb_unc),
+      .tw_out_valid      (out_valid),
+      .tw_out_elim       (out_elim),
+      .tw_out_sole       (out_sole),
+      .tw_credit_valid   (credit_valid),
+      .tw_credit_dest    (credit_dest),
+      .tw_credit_lag     (credit_lag),
+      .ev                (ev),
+      .tw_busy           (busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Checking
+  // --------------------------------------------------------------------------
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void expect_eq(string what, int seen, int expected);
+    checks++;
+    if (seen != expected) begin
+      $display("time %0t: %s is %0d, expected %0d", $time, what, seen, expected);
+      errors++;
+    end
+  endfunction
+
+  // Credit returns seen, as {ingress, dest, lag}
+  int credits[$];
+  int lag_events;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int ingress = 0; ingress < N_PORTS; ingress++) begin
+        if (credit_valid[ingress])
+          credits.push_back(ingress * 100 + int'(credit_dest[ingress*4+:4]) * 10 + int'(credit_lag[ingress]));
+        if (ev[ingress*EV_W+`ATQ_EV_LAG_DROP]) lag_events++;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot driver
+  // --------------------------------------------------------------------------
+  // Events queued for the next slot are driven at phase 0, lookups from
+  // phase 1 and checked at phase 4, outlet tags checked at phase 1.
+  typedef struct {
+    int plane;
+    int se;
+    int offer;
+    int src;
+    int pair;
+    int role;
+    int distance;
+    int lag;
+  } lookup_t;
+
+  typedef struct {
+    int link;
+    int elim;
+    int sole;
+  } tag_t;
+
+  lookup_t lookups[$];
+  tag_t    tags[$];
+
+  // Wait for the clock edge that ends the given phase
+  bit at_slot_end = 1'b0;
+
+  task automatic end_of(int phase);
+    do @(posedge clk); while (int'(slot_phase) != phase);
+    at_slot_end = phase == 4;
+  endtask
+
+  // Events of the next slot are set at the edge that ends phase 4
+  task automatic prepare();
+    if (!at_slot_end) end_of(4);
+    at_slot_end = 1'b0;
+  endtask
+
+  task automatic clear_pulses();
+    sent_valid   <= '0;
+    cancel_valid <= '0;
+    move_valid   <= '0;
+    drop_valid   <= '0;
+    chk_valid    <= '0;
+    take_valid   <= '0;
+  endtask
+
+  // Run one slot: phase-0 events must already be set up by the caller
+  // through the queue_* tasks, which assign at the end of phase 4.
+  task automatic run_slot();
+    end_of(0);
+    clear_pulses();
+    for (int index = 0; index < lookups.size(); index++) begin
+      automatic lookup_t item = lookups[index];
+      automatic int k = item.se * 4 + item.offer;
+      offer_paired[item.plane][k] <= 1'b1;
+      offer_id[item.plane][k*8+:8] <= {4'(item.src), 4'(item.pair)};
+    end
+    end_of(1);
+    foreach (tags[index]) begin
+      automatic tag_t item = tags[index];
+      expect_eq($sformatf("tag valid of link %0d", item.link), int'(out_valid[item.link]), 1);
+      expect_eq($sformatf("elim of link %0d", item.link), int'(out_elim[item.link]), item.elim);
+      expect_eq($sformatf("sole of link %0d", item.link), int'(out_sole[item.link]), item.sole);
+    end
+    tags.delete();
+    end_of(3);
+    outlet_valid <= '0;
+    end_of(4);
+    foreach (lookups[index]) begin
+      automatic lookup_t item = lookups[index];
+      automatic int k = item.se * 4 + item.offer;
+      string where = $sformatf("plane %0d element %0d offer %0d", item.plane, item.se, item.offer);
+      expect_eq({where, " role"}, int'(offer_role[item.plane][k*2+:2]), item.role);
+      expect_eq({where, " dist"}, int'(offer_dist[item.plane][k*3+:3]), item.distance);
+      expect_eq({where, " lag"}, int'(offer_lag[item.plane][k]), item.lag);
+    end
+    lookups.delete();
+    offer_paired <= '0;
+  endtask
+
+  // Take a record at phase 3 of the current slot; returns its index
+  task automatic take(input int ingress, input int dest, input int seq, output int pair);
+    end_of(2);
+    take_valid[ingress]          <= 1'b1;
+    take_dest[ingress*4+:4]      <= 4'(dest);
+    take_seq[ingress*16+:16]     <= 16'(seq);
+    end_of(3);
+    pair = int'(free_pair[ingress*4+:4]);
+    expect_eq("free record", int'(free_valid[ingress]), 1);
+    take_valid <= '0;
+  endtask
+
+  // Phase-0 events of the next slot, set at the end of phase 4
+  task automatic sent(int ingress, int pair, int plane, int second);
+    sent_valid[ingress]       <= 1'b1;
+    sent_pair[ingress*4+:4]   <= 4'(pair);
+    sent_plane[ingress]       <= 1'(plane);
+    sent_second[ingress]      <= 1'(second);
+  endtask
+
+  task automatic cancel(int ingress, int pair);
+    cancel_valid[ingress]     <= 1'b1;
+    cancel_pair[ingress*4+:4] <= 4'(pair);
+  endtask
+
+  task automatic move(int plane, int se, int out, int src, int pair);
+    move_valid[plane][se*2+out]       <= 1'b1;
+    move_id[plane][(se*2+out)*8+:8]   <= {4'(src), 4'(pair)};
+  endtask
+
+  task automatic drop(int plane, int se, int offer, int src, int pair);
+    drop_valid[plane][se*4+offer]     <= 1'b1;
+    drop_id[plane][(se*4+offer)*8+:8] <= {4'(src), 4'(pair)};
+  endtask
+
+  task automatic header(int plane, int port, int src, int pair, int seq, bit paired);
+    logic [BEAT_W-1:0] beat = '0;
+    beat[`ATQ_HDR_DEST]   = 4'(port);
+    beat[`ATQ_HDR_SRC]    = 4'(src);
+    beat[`ATQ_HDR_PAIRED] = paired;
+    beat[`ATQ_HDR_PAIR]   = 4'(pair);
+    beat[`ATQ_HDR_SEQ]    = 16'(seq);
+    outlet_valid[plane][port]               <= 1'b1;
+    outlet_data[plane][port*BEAT_W+:BEAT_W] <= beat;
+  endtask
+
+  // Verdict of the header given in the slot before; kind 0 good, 1 failed
+  // with a decoded sideband, 2 failed with no identity
+  task automatic verdict(int plane, int port, int src, int pair, int kind, int elim, int sole);
+    int link = plane * N_PORTS + port;
+    tag_t item;
+    chk_valid[link]        <= 1'b1;
+    chk_crc_ok[link]       <= kind == 0;
+    chk_sb_ok[link]        <= kind == 0;
+    chk_sb_unc[link]       <= kind == 2;
+    chk_sb_id[link*16+:16] <= {1'b1, 4'(pair), 1'b1, 2'd0, 4'(src), 4'(port)};
+    item.link = link;
+    item.elim = elim;
+    item.sole = sole;
+    tags.push_back(item);
+  endtask
+
+  task automatic lookup(int plane, int stage, int element, int offer, int src, int pair, int role,
+                        int distance, int lag);
+    lookup_t item;
+    item.plane = plane;
+    item.se    = stage * ELEMENTS + element;
+    item.offer = offer;
+    item.src   = src;
+    item.pair  = pair;
+    item.role  = role;
+    item.distance = distance;
+    item.lag   = lag;
+    lookups.push_back(item);
+  endtask
+
+  function automatic int record_busy(int ingress, int pair);
+    return int'(busy[ingress*RECORDS+pair]);
+  endfunction
+
+  task automatic expect_credit(int ingress, int dest, int lag);
+    repeat (3) @(posedge clk);
+    expect_eq($sformatf("credit returns of ingress %0d", ingress), credits.size(), 1);
+    if (credits.size() != 0) expect_eq("credit return", credits.pop_front(), ingress * 100 + dest * 10 + lag);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Cases
+  // --------------------------------------------------------------------------
+  int pair_a;
+  int pair_b;
+  int pair_c;
+
+  initial begin
+    rst          = 1'b1;
+    take_valid   = '0;
+    take_dest    = '0;
+    take_seq     = '0;
+    sent_valid   = '0;
+    sent_pair    = '0;
+    sent_plane   = '0;
+    sent_second  = '0;
+    cancel_valid = '0;
+    cancel_pair  = '0;
+    query_pair   = '0;
+    offer_paired = '0;
+    offer_id     = '0;
+    move_valid   = '0;
+    move_id      = '0;
+    drop_valid   = '0;
+    drop_id      = '0;
+    outlet_valid = '0;
+    outlet_data  = '0;
+    chk_valid    = '0;
+    chk_crc_ok   = '0;
+    chk_sb_ok    = '0;
+    chk_sb_id    = '0;
+    chk_sb_unc   = '0;
+    lag_events   = 0;
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+
+    // Take, replica behind, outlet pass and lag drop of the replica
+    take(1, 2, 100, pair_a);
+    expect_eq("first free record", pair_a, 0);
+    prepare();
+    sent(1, pair_a, 0, 0);
+    lookup(0, 0, 0, 2, 1, pair_a, ORIGINAL, 1, 0);
+    run_slot();
+    expect_eq("record busy after take", record_busy(1, pair_a), 1);
+    query_pair[4+:4] = 4'(pair_a);
+    expect_eq("first copy passed", int'(query_passed[1]), 0);
+    prepare();
+    move(0, 0, 1, 1, pair_a);
+    sent(1, pair_a, 1, 1);
+    lookup(1, 0, 0, 2, 1, pair_a, REPLICA, 1, 0);
+    lookup(0, 1, 1, 0, 1, pair_a, ORIGINAL, 1, 0);
+    run_slot();
+    prepare();
+    header(0, 2, 1, pair_a, 100, 1'b1);
+    lookup(1, 0, 0, 2, 1, pair_a, REPLICA, 1, 0);
+    run_slot();
+    prepare();
+    verdict(0, 2, 1, pair_a, 0, 0, 0);
+    lookup(1, 0, 0, 2, 1, pair_a, REPLICA, 2, 1);
+    run_slot();
+    expect_eq("first copy passed", int'(query_passed[1]), 1);
+    prepare();
+    drop(1, 0, 2, 1, pair_a);
+    run_slot();
+    expect_eq("lag credit returns", credits.size(), 1);
+    if (credits.size() != 0) expect_eq("lag credit", credits.pop_front(), 100 + 20 + 1);
+    expect_eq("lag events", lag_events, 1);
+    expect_eq("record released after lag drop", record_busy(1, pair_a), 0);
+
+    // Roles swap when the replica overtakes, then both twins pass in one cycle
+    take(0, 3, 7, pair_b);
+    prepare();
+    sent(0, pair_b, 0, 0);
+    run_slot();
+    prepare();
+    sent(0, pair_b, 1, 1);
+    lookup(0, 0, 0, 0, 0, pair_b, ORIGINAL, 0, 0);
+    run_slot();
+    prepare();
+    move(1, 0, 1, 0, pair_b);
+    lookup(1, 1, 1, 1, 0, pair_b, ORIGINAL, 1, 0);
+    lookup(0, 0, 0, 1, 0, pair_b, REPLICA, 1, 0);
+    run_slot();
+    prepare();
+    move(0, 0, 1, 0, pair_b);
+    lookup(1, 1, 1, 1, 0, pair_b, ORIGINAL, 0, 0);
+    lookup(0, 1, 1, 0, 0, pair_b, REPLICA, 0, 0);
+    run_slot();
+    prepare();
+    header(0, 3, 0, pair_b, 7, 1'b1);
+    header(1, 3, 0, pair_b, 7, 1'b1);
+    run_slot();
+    prepare();
+    verdict(0, 3, 0, pair_b, 0, 0, 0);
+    verdict(1, 3, 0, pair_b, 0, 1, 0);
+    run_slot();
+    expect_eq("record released after both passed", record_busy(0, pair_b), 0);
+    expect_eq("no credit for eliminated twins", credits.size(), 0);
+
+    // A copy of a released record is stale
+    prepare();
+    header(1, 3, 0, pair_b, 7, 1'b1);
+    run_slot();
+    prepare();
+    verdict(1, 3, 0, pair_b, 0, 1, 0);
+    run_slot();
+
+    // A copy whose record now holds another sequence number is stale
+    take(0, 3, 8, pair_b);
+    prepare();
+    sent(0, pair_b, 0, 0);
+    header(0, 3, 0, pair_b, 7, 1'b1);
+    run_slot();
+    prepare();
+    verdict(0, 3, 0, pair_b, 0, 1, 0);
+    header(0, 3, 0, pair_b, 8, 1'b1);
+    run_slot();
+    expect_eq("record kept after a stale copy", record_busy(0, pair_b), 1);
+    prepare();
+    verdict(0, 3, 0, pair_b, 0, 0, 0);
+    run_slot();
+    query_pair[0+:4] = 4'(pair_b);
+    expect_eq("first copy passed", int'(query_passed[0]), 1);
+    prepare();
+    cancel(0, pair_b);
+    run_slot();
+    expect_eq("cancel credit returns", credits.size(), 1);
+    if (credits.size() != 0) expect_eq("cancel credit", credits.pop_front(), 0 + 30 + 0);
+    expect_eq("record released after cancel", record_busy(0, pair_b), 0);
+
+    // Failed first copy with its twin in flight, then the twin fails too
+    take(2, 1, 55, pair_c);
+    prepare();
+    sent(2, pair_c, 0, 0);
+    run_slot();
+    prepare();
+    sent(2, pair_c, 1, 1);
+    header(0, 1, 2, pair_c, 55, 1'b1);
+    run_slot();
+    prepare();
+    verdict(0, 1, 2, pair_c, 1, 0, 0);
+    header(1, 1, 2, pair_c, 55, 1'b1);
+    run_slot();
+    query_pair[8+:4] = 4'(pair_c);
+    expect_eq("first copy failed", int'(query_failed[2]), 1);
+    prepare();
+    verdict(1, 1, 2, pair_c, 1, 0, 1);
+    run_slot();
+    expect_eq("record released after both failed", record_busy(2, pair_c), 0);
+
+    // Both copies lost with no identity: the record timer releases the record
+    take(3, 0, 9, pair_c);
+    prepare();
+    sent(3, pair_c, 1, 0);
+    header(1, 0, 3, pair_c, 9, 1'b1);
+    run_slot();
+    prepare();
+    sent(3, pair_c, 0, 1);
+    verdict(1, 0, 3, pair_c, 2, 0, 1);
+    header(0, 0, 3, pair_c, 9, 1'b1);
+    run_slot();
+    prepare();
+    verdict(0, 0, 3, pair_c, 2, 0, 1);
+    run_slot();
+    for (int slot = 0; slot < GAP_AGE - 2; slot++) begin
+      expect_eq("record held while its timer runs", record_busy(3, pair_c), 1);
+      prepare();
+      run_slot();
+    end
+    for (int slot = 0; slot < GAP_AGE + 2 && record_busy(3, pair_c) == 1; slot++) begin
+      prepare();
+      run_slot();
+    end
+    expect_eq("record released by its timer", record_busy(3, pair_c), 0);
+
+    // Two credits owed in one cycle come back lowest record first
+    take(0, 1, 20, pair_a);
+    prepare();
+    sent(0, pair_a, 0, 0);
+    header(0, 1, 0, pair_a, 20, 1'b1);
+    run_slot();
+    take(0, 2, 21, pair_b);
+    prepare();
+    sent(0, pair_b, 1, 0);
+    verdict(0, 1, 0, pair_a, 0, 0, 0);
+    header(1, 2, 0, pair_b, 21, 1'b1);
+    run_slot();
+    prepare();
+    sent(0, pair_a, 1, 1);
+    verdict(1, 2, 0, pair_b, 0, 0, 0);
+    run_slot();
+    prepare();
+    sent(0, pair_b, 0, 1);
+    run_slot();
+    prepare();
+    drop(1, 0, 0, 0, pair_a);
+    drop(0, 0, 0, 0, pair_b);
+    run_slot();
+    expect_eq("credits of two drops", credits.size(), 2);
+    if (credits.size() == 2) begin
+      expect_eq("lower record first", credits[0], pair_a < pair_b ? 11 : 21);
+      expect_eq("higher record second", credits[1], pair_a < pair_b ? 21 : 11);
+    end
+    credits.delete();
+    expect_eq("lag events", lag_events, 3);
+    expect_eq("records free at the end", int'(busy != '0), 0);
+
+    repeat (10) @(posedge clk);
+    $display("%0d checks", checks);
+    if (errors != 0) begin
+      $display("TEST FAILED %0d errors", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("TEST FAILED watchdog");
+    $fatal(1);
+  end
+
+endmodule
