@@ -800,9 +800,10 @@ lag drop (``tw_credit_valid`` and ``tw_credit_lag`` both set). Every drop is
 therefore counted exactly once, at most 16 cycles after it.
 
 A record is released at the clock edge that accounts for its last copy or,
-with credits owed, at the edge that takes the last of them for return. The record timer counts ticks of a slot
-counter that wraps every GAP_AGE slots, once both copies have been sent or
-cancelled, and releases the record at its second tick.
+with credits owed, at the edge that takes the last of them for return. The
+record timer counts the ticks of a slot counter that wraps every GAP_AGE
+slots, once both copies have been sent or cancelled, and releases the record
+at its second tick.
 
 The remaining ports of ``atq_twin`` are listed in the following table.
 

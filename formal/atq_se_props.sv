@@ -254,6 +254,18 @@ module atq_se_props #(
   a_credit_to_sender1 :
   assert property (@(posedge clk) rst || upstream_reg[5:3] <= DEPTH);
 
+  // A lag drop frees exactly the place of its own offer, which is not sent
+  wire [3:0] drop_place0 = u_se.u_queue0.drop_place;
+  wire [3:0] drop_place1 = u_se.u_queue1.drop_place;
+
+  a_drop_frees_one_place0 :
+  assert property (@(posedge clk) rst || (ones(drop_place0) == ones({2'b00, dropped[1:0]}) &&
+      (drop_place0 & ~q0_valid) == 4'd0 && (dropped[1:0] & taken[1:0]) == 2'b00));
+
+  a_drop_frees_one_place1 :
+  assert property (@(posedge clk) rst || (ones(drop_place1) == ones({2'b00, dropped[3:2]}) &&
+      (drop_place1 & ~q1_valid) == 4'd0 && (dropped[3:2] & taken[3:2]) == 2'b00));
+
   // --------------------------------------------------------------------------
   // Strengthening invariants
   // --------------------------------------------------------------------------

@@ -76,13 +76,13 @@ module atq_twin_chk #(
   for (genvar ingress = 0; ingress < N_PORTS; ingress++) begin : g_read
     for (genvar index = 0; index < RECORDS; index++) begin : g_read_record
       localparam int R = ingress * RECORDS + index;
-      assign state[R]    = g_ingress[ingress].g_record[index].u_record.state_reg;
-      assign pos[R]      = g_ingress[ingress].g_record[index].u_record.pos_reg;
-      assign original[R] = g_ingress[ingress].g_record[index].u_record.original_reg;
-      assign owed[R]     = g_ingress[ingress].g_record[index].u_record.owed_reg;
-      assign timer[R]    = g_ingress[ingress].g_record[index].u_record.timer_reg;
-      assign egress[R]   = g_ingress[ingress].g_record[index].u_record.egress_reg;
-      assign take[R]     = g_ingress[ingress].g_record[index].u_record.take;
+      assign state[R]    = g_ingress[ingress].u_ingress.g_record[index].u_record.state_reg;
+      assign pos[R]      = g_ingress[ingress].u_ingress.g_record[index].u_record.pos_reg;
+      assign original[R] = g_ingress[ingress].u_ingress.g_record[index].u_record.original_reg;
+      assign owed[R]     = g_ingress[ingress].u_ingress.g_record[index].u_record.owed_reg;
+      assign timer[R]    = g_ingress[ingress].u_ingress.g_record[index].u_record.timer_reg;
+      assign egress[R]   = g_ingress[ingress].u_ingress.g_record[index].u_record.egress_reg;
+      assign take[R]     = g_ingress[ingress].u_ingress.g_record[index].u_record.take;
     end
   end
 
@@ -234,18 +234,18 @@ module atq_twin_chk #(
   // Outlet tags
   // --------------------------------------------------------------------------
   for (genvar link = 0; link < 2 * N_PORTS; link++) begin : g_tag
-    wire good = chk_crc_ok[link] && chk_sb_ok[link];
-
     a_tag_follows_verdict :
     assert property (@(posedge clk) disable iff (rst) tw_out_valid[link] == $past(chk_valid[link]));
 
     a_elim_only_good :
     assert property (@(posedge clk) disable iff (rst)
-        tw_out_elim[link] |-> tw_out_valid[link] && $past(good));
+        tw_out_elim[link] |-> tw_out_valid[link] && $past(chk_crc_ok[link] && chk_sb_ok[link]))
+    else $error("link %0d eliminated: tag %0d, crc %0d, sideband %0d", link, tw_out_valid[link],
+                $past(chk_crc_ok[link]), $past(chk_sb_ok[link]));
 
     a_sole_only_failed :
     assert property (@(posedge clk) disable iff (rst)
-        tw_out_sole[link] |-> tw_out_valid[link] && !$past(good));
+        tw_out_sole[link] |-> tw_out_valid[link] && !$past(chk_crc_ok[link] && chk_sb_ok[link]));
   end
 
   // Both twins good at one egress in one cycle: the copy on plane 1 goes

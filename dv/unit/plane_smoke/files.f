@@ -3,6 +3,7 @@
 -f rtl/fabric/fabric.f
 -f rtl/twin/twin.f
 -f dv/checkers/fabric_chk.f
+-f dv/checkers/twin_chk.f
 dv/unit/plane_smoke/plane_smoke_env.sv
 dv/unit/plane_smoke/se_stress_env.sv
 dv/unit/plane_smoke/twin_pair_env.sv

@@ -195,6 +195,29 @@ module tb_twin_smoke;
   lookup_t lookups[$];
   tag_t    tags[$];
 
+  // The tasks below fill these copies with blocking writes, and run_slot
+  // drives them all at once, because nonblocking writes indexed by task
+  // arguments are not reliable when a task runs twice at one edge.
+  logic [N_PORTS-1:0]             n_sent_valid = '0;
+  logic [N_PORTS*4-1:0]           n_sent_pair = '0;
+  logic [N_PORTS-1:0]             n_sent_plane = '0;
+  logic [N_PORTS-1:0]             n_sent_second = '0;
+  logic [N_PORTS-1:0]             n_cancel_valid = '0;
+  logic [N_PORTS*4-1:0]           n_cancel_pair = '0;
+  logic [1:0][SE_COUNT*2-1:0]     n_move_valid = '0;
+  logic [1:0][SE_COUNT*16-1:0]    n_move_id = '0;
+  logic [1:0][SE_COUNT*4-1:0]     n_drop_valid = '0;
+  logic [1:0][SE_COUNT*32-1:0]    n_drop_id = '0;
+  logic [1:0][N_PORTS-1:0]        n_outlet_valid = '0;
+  logic [1:0][N_PORTS*BEAT_W-1:0] n_outlet_data = '0;
+  logic [2*N_PORTS-1:0]           n_chk_valid = '0;
+  logic [2*N_PORTS-1:0]           n_chk_crc_ok = '0;
+  logic [2*N_PORTS-1:0]           n_chk_sb_ok = '0;
+  logic [2*N_PORTS-1:0]           n_chk_sb_unc = '0;
+  logic [2*N_PORTS*16-1:0]        n_chk_sb_id = '0;
+  logic [1:0][SE_COUNT*4-1:0]     n_offer_paired = '0;
+  logic [1:0][SE_COUNT*32-1:0]    n_offer_id = '0;
+
   // Wait for the clock edge that ends the given phase
   bit at_slot_end = 1'b0;
 
@@ -221,17 +244,43 @@ module tb_twin_smoke;
   // Run one slot: phase-0 events must already be set up by the caller
   // through the queue_* tasks, which assign at the end of phase 4.
   task automatic run_slot();
+    sent_valid     <= n_sent_valid;
+    sent_pair      <= n_sent_pair;
+    sent_plane     <= n_sent_plane;
+    sent_second    <= n_sent_second;
+    cancel_valid   <= n_cancel_valid;
+    cancel_pair    <= n_cancel_pair;
+    move_valid     <= n_move_valid;
+    move_id        <= n_move_id;
+    drop_valid     <= n_drop_valid;
+    drop_id        <= n_drop_id;
+    outlet_valid   <= n_outlet_valid;
+    outlet_data    <= n_outlet_data;
+    chk_valid      <= n_chk_valid;
+    chk_crc_ok     <= n_chk_crc_ok;
+    chk_sb_ok      <= n_chk_sb_ok;
+    chk_sb_unc     <= n_chk_sb_unc;
+    chk_sb_id      <= n_chk_sb_id;
+    n_sent_valid   = '0;
+    n_cancel_valid = '0;
+    n_move_valid   = '0;
+    n_drop_valid   = '0;
+    n_outlet_valid = '0;
+    n_chk_valid    = '0;
+    n_offer_paired = '0;
+    foreach (lookups[index]) begin
+      n_offer_paired[lookups[index].plane][lookups[index].se*4+lookups[index].offer] = 1'b1;
+      n_offer_id[lookups[index].plane][(lookups[index].se*4+lookups[index].offer)*8+:8] =
+          {4'(lookups[index].src), 4'(lookups[index].pair)};
+    end
     end_of(0);
     clear_pulses();
-    for (int index = 0; index < lookups.size(); index++) begin
-      automatic lookup_t item = lookups[index];
-      automatic int k = item.se * 4 + item.offer;
-      offer_paired[item.plane][k] <= 1'b1;
-      offer_id[item.plane][k*8+:8] <= {4'(item.src), 4'(item.pair)};
-    end
+    offer_paired <= n_offer_paired;
+    offer_id     <= n_offer_id;
     end_of(1);
     foreach (tags[index]) begin
-      automatic tag_t item = tags[index];
+      tag_t item;
+      item = tags[index];
       expect_eq($sformatf("tag valid of link %0d", item.link), int'(out_valid[item.link]), 1);
       expect_eq($sformatf("elim of link %0d", item.link), int'(out_elim[item.link]), item.elim);
       expect_eq($sformatf("sole of link %0d", item.link), int'(out_sole[item.link]), item.sole);
@@ -241,9 +290,12 @@ module tb_twin_smoke;
     outlet_valid <= '0;
     end_of(4);
     foreach (lookups[index]) begin
-      automatic lookup_t item = lookups[index];
-      automatic int k = item.se * 4 + item.offer;
-      string where = $sformatf("plane %0d element %0d offer %0d", item.plane, item.se, item.offer);
+      lookup_t item;
+      int k;
+      string where;
+      item  = lookups[index];
+      k     = item.se * 4 + item.offer;
+      where = $sformatf("plane %0d element %0d offer %0d", item.plane, item.se, item.offer);
       expect_eq({where, " role"}, int'(offer_role[item.plane][k*2+:2]), item.role);
       expect_eq({where, " dist"}, int'(offer_dist[item.plane][k*3+:3]), item.distance);
       expect_eq({where, " lag"}, int'(offer_lag[item.plane][k]), item.lag);
@@ -266,25 +318,25 @@ module tb_twin_smoke;
 
   // Phase-0 events of the next slot, set at the end of phase 4
   task automatic sent(int ingress, int pair, int plane, int second);
-    sent_valid[ingress]       <= 1'b1;
-    sent_pair[ingress*4+:4]   <= 4'(pair);
-    sent_plane[ingress]       <= 1'(plane);
-    sent_second[ingress]      <= 1'(second);
+    n_sent_valid[ingress]     = 1'b1;
+    n_sent_pair[ingress*4+:4] = 4'(pair);
+    n_sent_plane[ingress]     = 1'(plane);
+    n_sent_second[ingress]    = 1'(second);
   endtask
 
   task automatic cancel(int ingress, int pair);
-    cancel_valid[ingress]     <= 1'b1;
-    cancel_pair[ingress*4+:4] <= 4'(pair);
+    n_cancel_valid[ingress]     = 1'b1;
+    n_cancel_pair[ingress*4+:4] = 4'(pair);
   endtask
 
   task automatic move(int plane, int se, int out, int src, int pair);
-    move_valid[plane][se*2+out]       <= 1'b1;
-    move_id[plane][(se*2+out)*8+:8]   <= {4'(src), 4'(pair)};
+    n_move_valid[plane][se*2+out]     = 1'b1;
+    n_move_id[plane][(se*2+out)*8+:8] = {4'(src), 4'(pair)};
   endtask
 
   task automatic drop(int plane, int se, int offer, int src, int pair);
-    drop_valid[plane][se*4+offer]     <= 1'b1;
-    drop_id[plane][(se*4+offer)*8+:8] <= {4'(src), 4'(pair)};
+    n_drop_valid[plane][se*4+offer]     = 1'b1;
+    n_drop_id[plane][(se*4+offer)*8+:8] = {4'(src), 4'(pair)};
   endtask
 
   task automatic header(int plane, int port, int src, int pair, int seq, bit paired);
@@ -294,8 +346,8 @@ module tb_twin_smoke;
     beat[`ATQ_HDR_PAIRED] = paired;
     beat[`ATQ_HDR_PAIR]   = 4'(pair);
     beat[`ATQ_HDR_SEQ]    = 16'(seq);
-    outlet_valid[plane][port]               <= 1'b1;
-    outlet_data[plane][port*BEAT_W+:BEAT_W] <= beat;
+    n_outlet_valid[plane][port]               = 1'b1;
+    n_outlet_data[plane][port*BEAT_W+:BEAT_W] = beat;
   endtask
 
   // Verdict of the header given in the slot before; kind 0 good, 1 failed
@@ -303,11 +355,11 @@ module tb_twin_smoke;
   task automatic verdict(int plane, int port, int src, int pair, int kind, int elim, int sole);
     int link = plane * N_PORTS + port;
     tag_t item;
-    chk_valid[link]        <= 1'b1;
-    chk_crc_ok[link]       <= kind == 0;
-    chk_sb_ok[link]        <= kind == 0;
-    chk_sb_unc[link]       <= kind == 2;
-    chk_sb_id[link*16+:16] <= {1'b1, 4'(pair), 1'b1, 2'd0, 4'(src), 4'(port)};
+    n_chk_valid[link]        = 1'b1;
+    n_chk_crc_ok[link]       = kind == 0;
+    n_chk_sb_ok[link]        = kind == 0;
+    n_chk_sb_unc[link]       = kind == 2;
+    n_chk_sb_id[link*16+:16] = {1'b1, 4'(pair), 1'b1, 2'd0, 4'(src), 4'(port)};
     item.link = link;
     item.elim = elim;
     item.sole = sole;
@@ -453,9 +505,12 @@ module tb_twin_smoke;
     run_slot();
     prepare();
     verdict(0, 3, 0, pair_b, 0, 1, 0);
-    header(0, 3, 0, pair_b, 8, 1'b1);
+    move(0, 0, 1, 0, pair_b);
     run_slot();
     expect_eq("record kept after a stale copy", record_busy(0, pair_b), 1);
+    prepare();
+    header(0, 3, 0, pair_b, 8, 1'b1);
+    run_slot();
     prepare();
     verdict(0, 3, 0, pair_b, 0, 0, 0);
     run_slot();
@@ -517,20 +572,24 @@ module tb_twin_smoke;
     take(0, 1, 20, pair_a);
     prepare();
     sent(0, pair_a, 0, 0);
-    header(0, 1, 0, pair_a, 20, 1'b1);
     run_slot();
     take(0, 2, 21, pair_b);
     prepare();
     sent(0, pair_b, 1, 0);
+    move(0, 0, 0, 0, pair_a);
+    run_slot();
+    prepare();
+    header(0, 1, 0, pair_a, 20, 1'b1);
+    move(1, 0, 0, 0, pair_b);
+    sent(0, pair_a, 1, 1);
+    run_slot();
+    prepare();
     verdict(0, 1, 0, pair_a, 0, 0, 0);
     header(1, 2, 0, pair_b, 21, 1'b1);
-    run_slot();
-    prepare();
-    sent(0, pair_a, 1, 1);
-    verdict(1, 2, 0, pair_b, 0, 0, 0);
-    run_slot();
-    prepare();
     sent(0, pair_b, 0, 1);
+    run_slot();
+    prepare();
+    verdict(1, 2, 0, pair_b, 0, 0, 0);
     run_slot();
     prepare();
     drop(1, 0, 0, 0, pair_a);
