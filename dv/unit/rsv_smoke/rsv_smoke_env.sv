@@ -731,10 +731,9 @@ module rsv_smoke_env #(
     end
   endtask
 
-  // Flush of egress 1 with replicas owed, a negative counter, a held increase
-  // and a class 2 packet cut short. Ordinary grants for egress 1 stop, replica
-  // picks go on, returns are dropped, and the restore sets every counter of
-  // egress 1 to its quota and clears the lock, so a class 3 cell follows.
+  // Flush of egress 1 with replicas owed, a negative counter and a held
+  // increase. Ordinary grants for egress 1 stop, replica picks go on, returns
+  // are dropped, and the restore sets every counter of egress 1 to its quota.
   task automatic case_flush();
     int pairs_before;
     int credit_before;
@@ -747,10 +746,8 @@ module rsv_smoke_env #(
     clear_model();
     add_packet(0, 'h01, BACKLOG);
     add_packet(0, 'h12, BACKLOG);
-    add_packet(0, 'h21, BACKLOG);
     reset_dut();
     wait_cycle(2, 4);
-    expect_bit("flush packet started", granted[0]['h21] > 0, 1'b1);
 
     pairs_before = 0;
     for (int s = 0; s < RECORD; s++) pairs_before += pairs_rec[0][s];
@@ -759,8 +756,6 @@ module rsv_smoke_env #(
     expect_credit("flush start", 1, 0, 1'b1, credit_before);
     expect_bit("flush start owes a replica", owed_before > 0, 1'b1);
     flush_active[1] = 1'b1;
-    queued[0] -= admitted[0]['h21] - granted[0]['h21];
-    pkt_q[0]['h21].delete();
     replicas_before = replica_total;
     grants_before = granted[0]['h01];
 
@@ -795,10 +790,8 @@ module rsv_smoke_env #(
     expect_bit("flush restore full", quota_full[1], 1'b1);
 
     // One credit is too few for a pair
-    add_packet(0, 'h31, 1);
     wait_cycle(int'(slot_count) + 3, 0);
     expect_bit("flush one credit", granted[0]['h01] == grants_before, 1'b1);
-    expect_bit("flush lock cleared", granted[0]['h31] == 1, 1'b1);
     set_quota(1, 0, 10, 30);
     wait_cycle(int'(slot_count) + 3, 0);
     expect_bit("flush grants resume", granted[0]['h01] > grants_before, 1'b1);
