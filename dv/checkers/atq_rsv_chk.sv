@@ -29,7 +29,8 @@ module atq_rsv_chk #(
     input logic                                cfg_sched_en,
     input logic [3:0]                          cfg_tau,
     input logic [N_PORTS*N_PORTS*2-1:0]        table_count_reg,
-    input logic [N_PORTS*2-1:0]                table_cap_reg
+    input logic [N_PORTS*2-1:0]                table_cap_reg,
+    input logic [N_PORTS*5-1:0]                pair_send_reg
 );
 
   localparam int ENTRIES = 2 * N_PORTS;
@@ -224,6 +225,20 @@ module atq_rsv_chk #(
     else $error("ingress %0d withdrew or changed an offered entry", i);
   end
 
+  // --------------------------------------------------------------------------
+  // Outstanding pair sends
+  // --------------------------------------------------------------------------
+  // The count stays within the limit plus one pair grant, and a pair grant
+  // is never made above the limit.
+  for (genvar ingress = 0; ingress < N_PORTS; ingress++) begin : g_pair_send
+    wire [4:0] pair_sends = pair_send_reg[ingress*5+:5];
+    assert property (@(posedge clk) disable iff (rst) pair_sends <= 5'd14)
+    else $error("ingress %0d has %0d outstanding pair sends", ingress, pair_sends);
+    assert property (@(posedge clk) disable iff (rst)
+        grant_pair[ingress] |-> pair_sends <= 5'd12)
+    else $error("pair grant at ingress %0d with %0d outstanding pair sends", ingress, pair_sends);
+  end
+
 endmodule
 
 bind atq_rsv atq_rsv_chk #(
@@ -252,5 +267,6 @@ bind atq_rsv atq_rsv_chk #(
     .cfg_sched_en     (cfg_sched_en),
     .cfg_tau          (cfg_tau),
     .table_count_reg  (table_count_reg),
-    .table_cap_reg    (table_cap_reg)
+    .table_cap_reg    (table_cap_reg),
+    .pair_send_reg    (pair_send_reg)
 );

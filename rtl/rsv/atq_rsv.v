@@ -229,6 +229,40 @@ module atq_rsv #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Outstanding pair sends
+  // --------------------------------------------------------------------------
+  // Each pair grant adds two cells to the send schedule, its own and its
+  // replica pick, and each pair cell taken by the data path removes one. A
+  // pair grant waits while more than PAIR_SEND_MAX are outstanding, so that
+  // a first copy waiting for a twin record never holds back the second
+  // copies of every record.
+  localparam PAIR_SEND_W = 5;
+  localparam [PAIR_SEND_W-1:0] PAIR_SEND_MAX = 5'd12;
+
+  wire [           N_PORTS-1:0] pair_room;
+  wire [           N_PORTS-1:0] pair_grant_w;
+  wire [       2*N_PORTS-1:0] pop_pairs_w;
+  reg  [N_PORTS*PAIR_SEND_W-1:0] pair_send_reg;
+
+  generate
+    for (i = 0; i < N_PORTS; i = i + 1) begin : g_pair_send
+      wire [PAIR_SEND_W-1:0] count = pair_send_reg[i*PAIR_SEND_W+:PAIR_SEND_W];
+      wire [PAIR_SEND_W-1:0] count_next = count +
+          (pair_grant_w[i] ? 5'd2 : 5'd0) - {3'd0, pop_pairs_w[i*2+:2]};
+
+      assign pair_room[i] = count <= PAIR_SEND_MAX;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          pair_send_reg[i*PAIR_SEND_W+:PAIR_SEND_W] <= {PAIR_SEND_W{1'b0}};
+        end else begin
+          pair_send_reg[i*PAIR_SEND_W+:PAIR_SEND_W] <= count_next;
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Eligibility
   // --------------------------------------------------------------------------
   wire [N_PORTS*VOQS-1:0] voq_eligible;
@@ -243,7 +277,8 @@ module atq_rsv #(
           // Egress numbers above the port count are never candidates
           if (e < N_PORTS) begin : g_port
             assign voq_candidate[V] = voq_pending[V] &&
-                egress_voq_ok[(e*N_PORTS+i)*CLASSES+class_idx];
+                egress_voq_ok[(e*N_PORTS+i)*CLASSES+class_idx] &&
+                ((class_idx != 0) || !pair_mode || pair_room[i]);
             assign voq_eligible[V] = voq_candidate[V] && table_room[i*N_PORTS+e];
           end else begin : g_none
             assign voq_candidate[V] = 1'b0;
@@ -330,14 +365,17 @@ module atq_rsv #(
           .behind     (sched_behind),
           .write_valid(pick_valid_w[i]),
           .write_voq  (pick_voq),
+          .write_pair (pair_grant || replica_valid),
           .sched_valid(sched_valid[i]),
           .sched_two  (sched_two[i]),
           .sched_voq_a(sched_voq_a[i*VOQ_W+:VOQ_W]),
           .sched_voq_b(sched_voq_b[i*VOQ_W+:VOQ_W]),
-          .sched_pop  (sched_pop[i])
+          .sched_pop  (sched_pop[i]),
+          .pop_pairs  (pop_pairs_w[i*2+:2])
       );
 
-      assign grant_pair[i] = pair_grant;
+      assign grant_pair[i]   = pair_grant;
+      assign pair_grant_w[i] = pair_grant;
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_owed
         assign replica_owed_by[e*N_PORTS+i] = owed[e];

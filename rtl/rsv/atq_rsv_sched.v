@@ -14,11 +14,13 @@ module atq_rsv_sched #(
     output wire                  behind,
     input  wire                  write_valid,
     input  wire [`ATQ_VOQ_W-1:0] write_voq,
+    input  wire                  write_pair,
     output wire                  sched_valid,
     output wire                  sched_two,
     output wire [`ATQ_VOQ_W-1:0] sched_voq_a,
     output wire [`ATQ_VOQ_W-1:0] sched_voq_b,
-    input  wire                  sched_pop
+    input  wire                  sched_pop,
+    output wire [1:0]            pop_pairs
 );
 
   function integer log2;
@@ -51,6 +53,10 @@ module atq_rsv_sched #(
   reg [ENTRIES*VOQ_W-1:0]  voq_a_next;
   reg [ENTRIES*VOQ_W-1:0]  voq_b_reg;
   reg [ENTRIES*VOQ_W-1:0]  voq_b_next;
+  reg [ENTRIES-1:0]        pair_a_reg;
+  reg [ENTRIES-1:0]        pair_a_next;
+  reg [ENTRIES-1:0]        pair_b_reg;
+  reg [ENTRIES-1:0]        pair_b_next;
   reg [SLOT_W-1:0]         read_slot_reg;
   reg [SLOT_W-1:0]         read_slot_next;
 
@@ -77,6 +83,11 @@ module atq_rsv_sched #(
   assign sched_voq_b = sched_two ? voq_b_reg[read_index*VOQ_W+:VOQ_W] : {VOQ_W{1'b0}};
   assign target_fill = write_fill;
 
+  // Pair cells taken by the data path
+  wire               pop_a       = sched_valid && sched_pop && pair_a_reg[read_index];
+  wire               pop_b       = sched_two && sched_pop && pair_b_reg[read_index];
+  assign pop_pairs   = {1'b0, pop_a} + {1'b0, pop_b};
+
   // Grants stop while the data path is N slots or more behind, so that a new
   // entry can never alias an older lap that is still unread.
   assign behind      = read_due && ({16'd0, read_lag} >= N_PORTS);
@@ -89,6 +100,8 @@ module atq_rsv_sched #(
     lap_next       = lap_reg;
     voq_a_next     = voq_a_reg;
     voq_b_next     = voq_b_reg;
+    pair_a_next    = pair_a_reg;
+    pair_b_next    = pair_b_reg;
     read_slot_next = read_slot_reg;
 
     if (sched_valid && sched_pop) begin
@@ -103,9 +116,11 @@ module atq_rsv_sched #(
         fill_next[write_index*FILL_W+:FILL_W] = FILL_ONE;
         lap_next[write_index]                 = target_slot[INDEX_W];
         voq_a_next[write_index*VOQ_W+:VOQ_W]  = write_voq;
+        pair_a_next[write_index]              = write_pair;
       end else begin
         fill_next[write_index*FILL_W+:FILL_W] = FILL_TWO;
         voq_b_next[write_index*VOQ_W+:VOQ_W]  = write_voq;
+        pair_b_next[write_index]              = write_pair;
       end
     end
   end
@@ -116,12 +131,16 @@ module atq_rsv_sched #(
       lap_reg       <= {ENTRIES{1'b0}};
       voq_a_reg     <= {ENTRIES * VOQ_W{1'b0}};
       voq_b_reg     <= {ENTRIES * VOQ_W{1'b0}};
+      pair_a_reg    <= {ENTRIES{1'b0}};
+      pair_b_reg    <= {ENTRIES{1'b0}};
       read_slot_reg <= {SLOT_W{1'b0}};
     end else begin
       fill_reg      <= fill_next;
       lap_reg       <= lap_next;
       voq_a_reg     <= voq_a_next;
       voq_b_reg     <= voq_b_next;
+      pair_a_reg    <= pair_a_next;
+      pair_b_reg    <= pair_b_next;
       read_slot_reg <= read_slot_next;
     end
   end
