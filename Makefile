@@ -73,10 +73,12 @@ model:
 # Top-level tests and measurements
 # ----------------------------------------------------------------------------
 TOP_PORTS      ?= 8 16
-TOP_TESTS      ?= smoke regs counters drops reset crc plane gap_hold shaped uniform hotspot
+TOP_TESTS      ?= smoke regs counters drops reset crc plane gap_hold shaped uniform hotspot \
+                  repl twins_same_cycle lag_drop twin_exhaust pair_aging sb_flip failover \
+                  dr14 out_flush flush_unid in_flush_disable
 TOP_SEEDS      ?= 1
 MEASURE_PORTS  ?= 16
-MEASURE_TESTS  ?= m_load85 m_hotspot m_latency m_single
+MEASURE_TESTS  ?= m_load85 m_hotspot m_latency m_single m_failover seq_wrap
 MEASURE_SEEDS  ?= 1
 TOP_RESULTS    := $(BUILD)/top_results.txt
 TOP_VFLAGS     := $(VFLAGS) -f dv/top/files.f --top-module tb_top -o sim

@@ -71,6 +71,21 @@ static long long   prot_cells_out[REF_MAX_PORTS];
 static ref_range_t forced[REF_MAX_PORTS][REF_COUNTERS];
 static int         loss_budget[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
 
+/* Losses allowed on any flow of the classes in class_loss_mask, cells of
+ * lossy packets that went missing per ingress, and the upper bounds of the
+ * flush counters (34 to 37) per port */
+static int         class_loss_budget;
+static int         class_loss_mask;
+static long long   lossy_missing_cells[REF_MAX_PORTS];
+static long long   flush_hi[REF_MAX_PORTS][4];
+static long long   prot_cells_in[REF_MAX_PORTS];
+
+/* While the scheduler is stopped no cell is granted, so queued cells are the
+ * cells admitted since the stop (the test stops it with every VOQ empty) */
+static int         sched_stopped;
+static int         stop_adm_lo[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+static int         stop_adm_hi[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+
 static int         n_uncertain;
 static int         n_lost;
 static int         n_delivered;
@@ -131,6 +146,10 @@ static void voq_bounds(int i, int e, int c, int *lo, int *hi) {
   int quota = (c == 0) ? quota_prot[i][e] : quota_other[i][e];
   int upper = adm_hi[i][e][c] - cells_out[i][e][c];
   int lower = adm_lo[i][e][c] - cells_out[i][e][c] - quota - 2;
+  if (sched_stopped) {
+    upper = adm_hi[i][e][c] - stop_adm_lo[i][e][c];
+    lower = adm_lo[i][e][c] - stop_adm_hi[i][e][c];
+  }
   *hi = upper < 0 ? 0 : upper;
   *lo = lower < 0 ? 0 : lower;
 }
@@ -144,14 +163,15 @@ static void buffer_bounds(int i, int e, int *lo, int *hi) {
   int vlo;
   int vhi;
   int c;
-  int other = -quota_other[i][e] - 2;
+  int other = sched_stopped ? 0 : -quota_other[i][e] - 2;
 
   voq_bounds(i, e, 0, &plo, &phi);
   *hi = phi;
   for (c = 1; c < REF_CLASSES; c++) {
     voq_bounds(i, e, c, &vlo, &vhi);
     *hi += vhi;
-    other += adm_lo[i][e][c] - cells_out[i][e][c];
+    other += sched_stopped ? adm_lo[i][e][c] - stop_adm_hi[i][e][c]
+                           : adm_lo[i][e][c] - cells_out[i][e][c];
   }
   *lo = plo + (other < 0 ? 0 : other);
 }
@@ -213,6 +233,14 @@ void ref_init(int ports) {
   memset(prot_cells_out, 0, sizeof(prot_cells_out));
   memset(forced, 0, sizeof(forced));
   memset(loss_budget, 0, sizeof(loss_budget));
+  memset(lossy_missing_cells, 0, sizeof(lossy_missing_cells));
+  memset(flush_hi, 0, sizeof(flush_hi));
+  memset(prot_cells_in, 0, sizeof(prot_cells_in));
+  memset(stop_adm_lo, 0, sizeof(stop_adm_lo));
+  memset(stop_adm_hi, 0, sizeof(stop_adm_hi));
+  class_loss_budget = 0;
+  class_loss_mask   = 0;
+  sched_stopped     = 0;
   n_uncertain = 0;
   n_lost      = 0;
   n_delivered = 0;
@@ -348,6 +376,9 @@ int ref_pkt_in(int ingress, int dest, int cls, int len, int keep_bad,
     pkt->kind     = (outcomes == REF_ADMIT) ? REF_PKT_MUST : REF_PKT_MAYBE;
     flow_push(&flows[ingress][dest][cls], pkt);
     adm_hi[ingress][dest][cls] += cells;
+    if (cls == 0) {
+      prot_cells_in[ingress] += cells;
+    }
     admit_hi[ingress][cls]++;
     if (pkt->kind == REF_PKT_MUST) {
       adm_lo[ingress][dest][cls] += cells;
@@ -404,6 +435,9 @@ static void settle_missing(int i, int e, ref_pkt_t *pkt) {
   if (pkt->kind == REF_PKT_MUST) {
     adm_lo[i][e][pkt->cls] -= pkt->cells;
     n_lost++;
+    if (pkt->lossy) {
+      lossy_missing_cells[i] += pkt->cells;
+    }
   } else if (!pkt->lossy) {
     admit_hi[i][pkt->cls]--;
     if (bits_set(pkt->outcomes & ~REF_ADMIT) == 1) {
@@ -413,6 +447,24 @@ static void settle_missing(int i, int e, ref_pkt_t *pkt) {
         }
       }
     }
+  }
+}
+
+/* Packets a flow may still lose: its own budget plus the shared budget of
+ * its class */
+static int loss_allowed(int i, int e, int c) {
+  int n = loss_budget[i][e][c];
+  if (class_loss_mask & (1 << c)) {
+    n += class_loss_budget;
+  }
+  return n;
+}
+
+static void loss_take(int i, int e, int c) {
+  if (loss_budget[i][e][c] > 0) {
+    loss_budget[i][e][c]--;
+  } else if (class_loss_budget > 0) {
+    class_loss_budget--;
   }
 }
 
@@ -440,7 +492,7 @@ int ref_pkt_out(int egress, int src, int cls, int len, int hash, int err,
       break;
     }
     if (pkt->kind == REF_PKT_MUST && !pkt->lossy &&
-        must_skips >= loss_budget[src][egress][cls]) {
+        must_skips >= loss_allowed(src, egress, cls)) {
       ref_pkt_t *later;
       ref_pkt_t *before = pkt;
       snprintf(last_msg, sizeof(last_msg),
@@ -486,7 +538,7 @@ int ref_pkt_out(int egress, int src, int cls, int len, int hash, int err,
     flow->head = gone->next;
     flow->count--;
     if (gone->kind == REF_PKT_MUST && !gone->lossy) {
-      loss_budget[src][egress][cls]--;
+      loss_take(src, egress, cls);
     }
     settle_missing(src, egress, gone);
     free(gone);
@@ -553,6 +605,95 @@ void ref_allow_loss(int ingress, int egress, int cls) {
   }
 }
 
+void ref_allow_class_loss(int cls_mask, int packets) {
+  class_loss_mask |= cls_mask & 0xf;
+  class_loss_budget += packets;
+}
+
+/* Cells of one ingress not yet out of its egress, -1 for any */
+long long ref_pending_cells(int ingress, int egress, int cls) {
+  int       i;
+  int       e;
+  int       c;
+  long long n = 0;
+  for (i = 0; i < n_ports; i++) {
+    for (e = 0; e < n_ports; e++) {
+      for (c = 0; c < REF_CLASSES; c++) {
+        if ((ingress >= 0 && i != ingress) || (egress >= 0 && e != egress) ||
+            (cls >= 0 && c != cls)) {
+          continue;
+        }
+        n += adm_hi[i][e][c] - cells_out[i][e][c];
+      }
+    }
+  }
+  return n;
+}
+
+/* An egress flush may discard every cell for the egress that has not left
+ * it. A protected cell can count once per copy at the send slot and at the
+ * egress, and a cell of the packet on the wire is counted by none. */
+void ref_flush_egress(int egress) {
+  int i;
+  if (!valid_port(egress)) {
+    return;
+  }
+  ref_allow_loss(-1, egress, -1);
+  for (i = 0; i < n_ports; i++) {
+    long long prot  = ref_pending_cells(i, egress, 0);
+    long long cells = ref_pending_cells(i, egress, -1);
+    flush_hi[i][0] += cells;
+    flush_hi[i][1] += cells + prot;
+    flush_hi[egress][2] += cells + prot;
+    flush_hi[egress][3] += cells;
+  }
+}
+
+void ref_flush_ingress(int ingress) {
+  if (!valid_port(ingress)) {
+    return;
+  }
+  ref_allow_loss(ingress, -1, -1);
+  flush_hi[ingress][0] += ref_pending_cells(ingress, -1, -1);
+}
+
+long long ref_lossy_missing_cells(int ingress) {
+  return valid_port(ingress) ? lossy_missing_cells[ingress] : 0;
+}
+
+void ref_set_sched_en(int enable) {
+  if (!enable && !sched_stopped) {
+    memcpy(stop_adm_lo, adm_lo, sizeof(adm_lo));
+    memcpy(stop_adm_hi, adm_hi, sizeof(adm_hi));
+  }
+  sched_stopped = !enable;
+}
+
+/* Protected cells that left an egress (-1 for all), or that came from one
+ * ingress */
+long long ref_prot_cells_out(int egress) {
+  long long n = 0;
+  int       e;
+  for (e = 0; e < n_ports; e++) {
+    if (egress < 0 || e == egress) {
+      n += prot_cells_out[e];
+    }
+  }
+  return n;
+}
+
+long long ref_prot_cells_from(int ingress) {
+  long long n = 0;
+  int       e;
+  if (!valid_port(ingress)) {
+    return 0;
+  }
+  for (e = 0; e < n_ports; e++) {
+    n += cells_out[ingress][e][0];
+  }
+  return n;
+}
+
 /* ==========================================================================
  * Queries
  * ========================================================================== */
@@ -569,6 +710,35 @@ int ref_pending_must(void) {
         for (pkt = flows[i][e][c].head; pkt; pkt = pkt->next) {
           n += (pkt->kind == REF_PKT_MUST && !pkt->lossy);
         }
+      }
+    }
+  }
+  return n;
+}
+
+/* Pending packets that must still arrive, after the loss budgets of their
+ * flows and classes have excused as many as they can */
+int ref_pending_unexcused(void) {
+  int i;
+  int e;
+  int c;
+  int n     = 0;
+  int class_left = class_loss_budget;
+  for (i = 0; i < n_ports; i++) {
+    for (e = 0; e < n_ports; e++) {
+      for (c = 0; c < REF_CLASSES; c++) {
+        ref_pkt_t *pkt;
+        int        must = 0;
+        for (pkt = flows[i][e][c].head; pkt; pkt = pkt->next) {
+          must += (pkt->kind == REF_PKT_MUST && !pkt->lossy);
+        }
+        must -= loss_budget[i][e][c];
+        if (must > 0 && (class_loss_mask & (1 << c))) {
+          int take = must < class_left ? must : class_left;
+          must -= take;
+          class_left -= take;
+        }
+        n += must > 0 ? must : 0;
       }
     }
   }
@@ -676,6 +846,12 @@ static ref_range_t counter_range(int port, int index) {
   } else if (index == 31) {
     r.lo = rx_pkts[port];
     r.hi = rx_pkts[port];
+  } else if (index == 32 || index == 33) {
+    /* Lag drops and cancelled second copies, at most one per protected
+     * cell that this ingress may have admitted */
+    r.hi = prot_cells_in[port];
+  } else if (index >= 34 && index <= 37) {
+    r.hi = flush_hi[port][index - 34];
   }
   return r;
 }

@@ -16,7 +16,7 @@ extern "C" {
 #define REF_MAX_PORTS     16
 #define REF_CLASSES       4
 #define REF_REASONS       9
-#define REF_COUNTERS      32
+#define REF_COUNTERS      40
 #define REF_BUFFER_CELLS  1024
 #define REF_MAX_PKT_BYTES 1536
 #define REF_CELL_BYTES    64
@@ -68,7 +68,30 @@ void        ref_allow_loss(int ingress, int egress, int cls);
  * counted in ref_lost_count. */
 void        ref_allow_flow_loss(int ingress, int egress, int cls, int packets);
 
+/* Allow a number of packets of the classes in a mask (bit c for class c)
+ * to go missing on any flow, for faults whose victims are not known. */
+void        ref_allow_class_loss(int cls_mask, int packets);
+
+/* Egress and ingress flushes: every pending packet of the port becomes one
+ * that may be lost, and the flush counters (34 to 37) are allowed up to the
+ * cells that can be discarded. ref_lossy_missing_cells returns the cells of
+ * such packets of an ingress that went missing. */
+void        ref_flush_egress(int egress);
+void        ref_flush_ingress(int ingress);
+long long   ref_lossy_missing_cells(int ingress);
+long long   ref_pending_cells(int ingress, int egress, int cls);
+
+/* SCHED_EN as written by the test. A test clears it only while no admitted
+ * cell is ungranted, and queued cells are then known exactly. */
+void        ref_set_sched_en(int enable);
+
+/* Protected cells that left an egress (-1 for every egress), and protected
+ * cells of one ingress that left their egress. */
+long long   ref_prot_cells_out(int egress);
+long long   ref_prot_cells_from(int ingress);
+
 int         ref_pending_must(void);
+int         ref_pending_unexcused(void);
 int         ref_pending_all(void);
 int         ref_flow_pending(int ingress, int egress, int cls);
 int         ref_uncertain_count(void);

@@ -42,7 +42,17 @@ package atq_ref_pkg;
                                               input int cls);
   import "DPI-C" function void ref_allow_flow_loss(input int ingress, input int egress,
                                                    input int cls, input int packets);
+  import "DPI-C" function void ref_allow_class_loss(input int cls_mask, input int packets);
+  import "DPI-C" function void ref_flush_egress(input int egress);
+  import "DPI-C" function void ref_flush_ingress(input int ingress);
+  import "DPI-C" function longint ref_lossy_missing_cells(input int ingress);
+  import "DPI-C" function longint ref_pending_cells(input int ingress, input int egress,
+                                                    input int cls);
+  import "DPI-C" function void ref_set_sched_en(input int enable);
+  import "DPI-C" function longint ref_prot_cells_out(input int egress);
+  import "DPI-C" function longint ref_prot_cells_from(input int ingress);
   import "DPI-C" function int ref_pending_must();
+  import "DPI-C" function int ref_pending_unexcused();
   import "DPI-C" function int ref_pending_all();
   import "DPI-C" function int ref_flow_pending(input int ingress, input int egress,
                                                input int cls);

@@ -11,6 +11,7 @@ package atq_tb_pkg;
   // Shared state
   // --------------------------------------------------------------------------
   int          n_ports = 16;
+  longint      now_cycle;
   int          errors;
   int          max_errors = 20;
 
@@ -34,6 +35,38 @@ package atq_tb_pkg;
   bit          measure_latency;
 
   atq_axis_pkt in_flight[int];
+
+  // --------------------------------------------------------------------------
+  // Probes bound into the fabric (atq_tb_probes.sv)
+  // --------------------------------------------------------------------------
+  // Outlet events: a paired cell on both outlets of one egress in the same
+  // slot, with the same source and pair index
+  int          twin_same_slot;
+  int          twin_same_slot_egress[16];
+
+  // Outlet log for directed cases, one entry per cell header
+  typedef struct {
+    longint      cycle;
+    int          plane;
+    int          egress;
+    logic [15:0] sb;
+  } outlet_event_t;
+
+  bit            outlet_log_on;
+  outlet_event_t outlet_log[$];
+
+  // Sideband and payload flips on the input links of last-stage elements.
+  // A flip is armed for the next cell whose sideband names flip_src and
+  // flip_dest (and the paired flag when flip_paired), and flip_done counts
+  // the cells that were flipped.
+  bit            flip_armed;
+  int            flip_src;
+  int            flip_dest;
+  bit            flip_paired;
+  logic [21:0]   flip_sb_mask;
+  logic [127:0]  flip_data_mask;
+  int            flip_done;
+  longint        flip_cycle;
 
   function automatic void fail(string msg);
     errors++;
@@ -67,6 +100,12 @@ package atq_tb_pkg;
     cell_latency.delete();
     pkt_latency.delete();
     in_flight.delete();
+    twin_same_slot = 0;
+    foreach (twin_same_slot_egress[e]) twin_same_slot_egress[e] = 0;
+    outlet_log_on = 1'b0;
+    outlet_log.delete();
+    flip_armed = 1'b0;
+    flip_done  = 0;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -165,12 +165,11 @@
     send(3, 2, 1, 300, 0);
     drain(50000);
 
-    // Thresholds and buffer full, against held sinks so the queues are known
-    sink[e_full].hold   = 1'b1;
-    sink[e_class0].hold = 1'b1;
-    sink[e_class1].hold = 1'b1;
-    sink[e_voq].hold    = 1'b1;
-    cycles(10);
+    // Thresholds and buffer full with the scheduler stopped, so that no cell
+    // leaves the ingress and the queued cells are the admitted cells. Held
+    // sinks alone leave the queues unknown by up to the credit quota.
+    reg_write(`ATQ_REG_CTRL, 32'h0);
+    ref_set_sched_en(0);
     set_voq_thresh(5, 60);
     set_class_thresh(6, 2, 100);
     set_voq_thresh(7, 2047);
@@ -179,11 +178,9 @@
     for (int k = 0; k < 14; k++) send(6, (k % 2) ? e_class1 : e_class0, 2, 1536, 0);
     for (int k = 0; k < 50; k++) send(7, e_full, 1 + k % 3, 1536, 0);
     wait_sources_idle(20000);
-    cycles(500);
-    sink[e_full].hold   = 1'b0;
-    sink[e_class0].hold = 1'b0;
-    sink[e_class1].hold = 1'b0;
-    sink[e_voq].hold    = 1'b0;
+    cycles(50);
+    reg_write(`ATQ_REG_CTRL, 32'h1);
+    ref_set_sched_en(1);
     drain();
 
     // Egress flush with a stalled packet on the wire
@@ -197,7 +194,7 @@
     wait_sources_idle(10000);
     cycles(500);
     if (!sink[3].mid_packet()) fail("no packet on the wire of egress 3 before the flush");
-    ref_allow_loss(-1, 3, -1);
+    ref_flush_egress(3);
     allow_fault_counters(3);
     src[4].defer = 1'b1;
     reg_write(`ATQ_REG_OUT_FLUSH, 32'h8);
@@ -260,6 +257,7 @@
     apb.read_expect(`ATQ_REG_PMON_THRESH, 32'd4);
     apb.read_expect(`ATQ_REG_SB_COR, 32'h0);
     apb.read_expect(`ATQ_REG_SB_UNC, 32'h0);
+    apb.read_expect(`ATQ_REG_UNID_STAT, 32'h0);
     for (int p = 0; p < N; p++) begin
       apb.read_expect(port_reg(p, `ATQ_P_VOQ_THRESH), 32'd256);
       for (int c = 0; c < 4; c++) apb.read_expect(port_reg(p, `ATQ_P_CLASS_THRESH + 4 * c), 32'd512);
@@ -274,9 +272,9 @@
 
     // Unmapped addresses
     apb.read_expect(16'h003C, 0, 1'b1);
-    apb.read_expect(16'h0060, 0, 1'b1);
+    apb.read_expect(16'h0064, 0, 1'b1);
     apb.read_expect(16'h0800, 0, 1'b1);
-    apb.write_expect(16'h0060, 32'h1, 1'b1);
+    apb.write_expect(16'h0064, 32'h1, 1'b1);
     apb.read_expect(port_reg(0, 8'h28), 0, 1'b1);
     apb.read_expect(port_reg(N - 1, 8'h3C), 0, 1'b1);
     apb.write_expect(port_reg(1, 8'h30), 32'h1, 1'b1);
@@ -285,8 +283,17 @@
       apb.read_expect(port_reg(0, `ATQ_P_QUOTA + 4 * N), 0, 1'b1);
       apb.read_expect(counter_reg(N, 0), 0, 1'b1);
     end
-    apb.read_expect(16'h9000, 0, 1'b1);
+    apb.read_expect(counter_reg(N, 0), 0, 1'b1);
+    apb.read_expect(counter_reg(0, `ATQ_EV_W), 0, 1'b1);
+    apb.read_expect(counter_reg(N - 1, `ATQ_CNT_PER_PORT - 1) + 16'd4, 0, 1'b1);
     apb.read_expect(16'h4000, 0, 1'b1);
+
+    // Counters 38 and 39 have no event and read zero
+    for (int p = 0; p < N; p++)
+      for (int j = `ATQ_EV_RASM_FLUSH + 1; j < `ATQ_EV_W; j++) begin
+        apb.read_expect(counter_reg(p, j), 32'h0);
+        apb.read_expect(counter_reg(p, j) + 16'd4, 32'h0);
+      end
 
     // Read-only registers and counters
     apb.write_expect(`ATQ_REG_ID, 32'h0, 1'b1);
@@ -316,7 +323,7 @@
     apb.read_expect(`ATQ_REG_INJ_CTRL, 32'hFFFF01F2);
     apb.write_expect(`ATQ_REG_INJ_CTRL, 32'h0, 1'b0);
     apb.write_expect(`ATQ_REG_IRQ_ENABLE, 32'hFFFFFFFF, 1'b0);
-    apb.read_expect(`ATQ_REG_IRQ_ENABLE, 32'h1FF);
+    apb.read_expect(`ATQ_REG_IRQ_ENABLE, 32'((1 << `ATQ_IRQ_W) - 1));
     apb.write_expect(`ATQ_REG_IRQ_ENABLE, 32'h0, 1'b0);
     apb.write_expect(`ATQ_REG_IN_DISABLE, 32'hFFFFFFFF, 1'b0);
     apb.read_expect(`ATQ_REG_IN_DISABLE, port_mask);
@@ -394,6 +401,11 @@
     apb.write_expect(port_reg(4, `ATQ_P_QUOTA + 8), quota_rst + 32'h2, 1'b1);
     apb.write_expect(port_reg(4, `ATQ_P_QUOTA + 8), quota_rst, 1'b0);
     apb.write_expect(port_reg(4, `ATQ_P_QUOTA + 4), quota_rst, 1'b0);
+
+    // UNID_STAT is write-one-to-clear and no hardware set has happened
+    apb.write_expect(`ATQ_REG_UNID_STAT, 32'hFFFFFFFF, 1'b0);
+    apb.read_expect(`ATQ_REG_UNID_STAT, 32'h0);
+    apb.write_expect(counter_reg(0, `ATQ_EV_LAG_DROP), 32'h1, 1'b1);
 
     // Write-to-clear sideband counters
     apb.write_expect(`ATQ_REG_SB_COR, 32'h0, 1'b0);
@@ -476,6 +488,8 @@
     bit          slverr;
     longint      rise;
     longint      first_accept = -1;
+    logic [N-1:0] first_ready;
+    logic [N-1:0] first_valid;
 
     @(negedge clk);
     rst_n = 1'b0;
@@ -501,13 +515,18 @@
       begin
         while (s_axis_tready === '0 && cycle - rise < 50) @(posedge clk);
         first_accept = cycle;
+        first_ready  = s_axis_tready;
+        first_valid  = s_axis_tvalid;
       end
     join
     $display("tready first high at rising edge %0d with rst_n high", first_accept - rise + 2);
+
+    // The ports are judged in that first cycle, because a short packet can
+    // be over before the APB access completes
     for (int i = 0; i < N; i++)
-      if (s_axis_tready[i] !== 1'b1 || s_axis_tvalid[i] !== 1'b1)
+      if (first_ready[i] !== 1'b1 || first_valid[i] !== 1'b1)
         fail($sformatf("ingress %0d: tready %b tvalid %b in the first cycle after reset", i,
-                       s_axis_tready[i], s_axis_tvalid[i]));
+                       first_ready[i], first_valid[i]));
   endtask
 
   task automatic test_reset();
@@ -707,6 +726,7 @@
     if (fraction < 0.995) fail($sformatf("delivered fraction %.4f below 0.995", fraction));
     if (lost != 0) fail($sformatf("%0d cells lost in the fabric", lost));
     check_counters();
+    check_copies("load85", 1'b1);
   endtask
 
   task automatic test_m_hotspot();
@@ -772,14 +792,33 @@
     if (cell_latency.size() == 0) fail("no protected cells sampled");
     else if (p999 > 320) fail($sformatf("protected latency %0d cycles above 320", p999));
     check_counters();
+    check_copies("latency80", 1'b1);
   endtask
 
-  task automatic test_m_single();
+  // One flow of back-to-back 1536-byte packets, first at the default quota
+  // and then at the quota that the credit loop needs for line rate. A cell's
+  // credit is held from its grant until its last beat leaves the egress.
+  // The packet's last cell is granted 92 cycles after its first at line
+  // rate, reaches its outlet at most 5 (N - 1 + 3 + P + 1) cycles after its
+  // grant, and the packet then starts after the egress pipeline (10 cycles)
+  // and sends cell k at 4k cycles. Every cell therefore holds its credit for
+  // at most 92 + 5 (N + 3 + P) + 10 cycles, and line rate (one cell per 4
+  // cycles) needs that divided by 4, plus one credit for the next grant.
+  function automatic int line_rate_quota();
+    int hold = 92 + 5 * (N + 3 + STAGES) + 10;
+    return (hold + 3) / 4 + 1;
+  endfunction
+
+  task automatic single_flow(int quota, string tag);
     longint span = duration_or(10000);
     longint beats0;
     longint beats1;
     longint t0;
     longint t1;
+    real    fraction;
+
+    reg_write(port_reg(1, `ATQ_P_QUOTA), (32'(quota) << 16) | 32'(quota_prot_default()));
+    ref_set_quota(0, 1, quota_prot_default(), quota);
     for (longint t = 0; t < span; t += 96) send(0, 1, 1, 1536, 0);
     cycles(span / 4);
     beats0 = sink[1].beats_taken;
@@ -787,9 +826,20 @@
     cycles(span / 2);
     beats1 = sink[1].beats_taken;
     t1     = cycle;
-    measure_line("single_flow_throughput_fraction_of_line",
-                 $sformatf("%.4f", real'(beats1 - beats0) / real'(t1 - t0)));
+    fraction = real'(beats1 - beats0) / real'(t1 - t0);
+    measure_line($sformatf("single_flow_%s_quota", tag), $sformatf("%0d", quota));
+    measure_line($sformatf("single_flow_%s_throughput_fraction_of_line", tag),
+                 $sformatf("%.4f", fraction));
     drain();
+    if (tag == "line_rate" && fraction < 0.95)
+      fail($sformatf("single flow at quota %0d reaches %.4f of line rate", quota, fraction));
+  endtask
+
+  task automatic test_m_single();
+    single_flow(quota_other_default(), "default");
+    if (line_rate_quota() > 1024 / N)
+      fail($sformatf("line-rate quota %0d exceeds the largest quota %0d", line_rate_quota(), 1024 / N));
+    else single_flow(line_rate_quota(), "line_rate");
     check_counters();
   endtask
 
@@ -813,6 +863,19 @@
       "m_hotspot": test_m_hotspot();
       "m_latency": test_m_latency();
       "m_single":  test_m_single();
+      "repl":             test_repl();
+      "twins_same_cycle": test_twins_same_cycle();
+      "lag_drop":         test_lag_drop();
+      "twin_exhaust":     test_twin_exhaust();
+      "pair_aging":       test_pair_aging();
+      "sb_flip":          test_sb_flip();
+      "failover":         test_failover();
+      "m_failover":       test_m_failover();
+      "dr14":             test_dr14();
+      "seq_wrap":         test_seq_wrap();
+      "out_flush":        test_out_flush();
+      "flush_unid":       test_flush_unid();
+      "in_flush_disable": test_in_flush_disable();
       default:     fail($sformatf("unknown test %s", name));
     endcase
   endtask

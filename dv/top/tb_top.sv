@@ -32,6 +32,7 @@ module tb_top;
   longint cycle = 0;
   longint max_cycles = 400000;
   longint rise_cycle = -1;
+  longint slot0_cycle = -1;
 
   always #6.25 clk = ~clk;
 
@@ -41,6 +42,7 @@ module tb_top;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    now_cycle = cycle + 1;
     if (cycle >= max_cycles) begin
       $display("TEST FAILED watchdog at cycle %0d", cycle);
       $fatal(1);
@@ -138,6 +140,8 @@ module tb_top;
   // rst_n is driven on the falling edge, so a rising edge sees its new value.
   always @(posedge clk) begin
     longint since;
+    if (!rst_n) slot0_cycle <= -1;
+    else if (slot0_cycle < 0 && s_axis_tready !== '0) slot0_cycle <= cycle;
     if (!rst_n) begin
       rise_cycle <= -1;
       if (s_axis_tready !== '0) fail($sformatf("tready %h while rst_n is low", s_axis_tready));
@@ -275,16 +279,16 @@ module tb_top;
         if (sink[k].mid_packet()) quiet = 1'b0;
       end
       if (newest + quiet_cycles > sink[0].cycle) quiet = 1'b0;
-      if (ref_pending_must() == 0 && quiet) break;
+      if (ref_pending_unexcused() == 0 && quiet) break;
       if (total_errors() > 0 && quiet) begin
         report_pending();
         fail($sformatf("drain stopped after errors: %0d packets still expected",
-                       ref_pending_must()));
+                       ref_pending_unexcused()));
         break;
       end
       if (cycle - start > limit) begin
         report_pending();
-        fail($sformatf("drain timeout: %0d packets still expected", ref_pending_must()));
+        fail($sformatf("drain timeout: %0d packets still expected", ref_pending_unexcused()));
         break;
       end
     end
@@ -367,7 +371,7 @@ module tb_top;
     ref_finalize();
     for (int p = 0; p < N; p++) begin
       sum = 0;
-      for (int j = 0; j < 32; j++) begin
+      for (int j = 0; j < `ATQ_EV_W; j++) begin
         longint lo = ref_counter_lo(p, j);
         longint hi = ref_counter_hi(p, j);
         read_counter(p, j, value);
@@ -396,6 +400,7 @@ module tb_top;
   endtask
 
   `include "atq_top_tests.svh"
+  `include "atq_repl_tests.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
