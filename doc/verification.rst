@@ -16,6 +16,26 @@ state (``+verilator+rand+reset+2``), on fixed seeds, under a cycle watchdog.
 Bound SystemVerilog checkers sit on every unit. They hold the handshake,
 FIFO and invariant assertions and are compiled into every simulation.
 
+Two testbench probes are bound into the fabric by module name and use only
+port names of the fabric links and outlets. The outlet probe, bound into
+``atq_pmon``, watches the sidebands of both outlet links of every egress and
+counts the slots in which copies of one pair reach both outlets together. The
+link flip, bound into every ``atq_se`` and active in the last stage only,
+forces chosen sideband and payload bits of one selected cell on an element
+input link, so that a flipped sideband is seen by exactly one element before
+the outlet check.
+
+At cell level the model predicts, for every flow (ingress, egress, class),
+the packets that must arrive, in order and exactly once, and the range of
+every counter. Replication does not change the delivered packets. For the
+counters it adds the copy rule: every protected cell sent as a pair leaves
+one copy at its egress, and its other copy is eliminated (RSQ_ELIM), dropped
+for lag (LAG_DROP) or cancelled (TWIN_CANCEL). With both planes in service
+and no failed outlet check, the sum of these three counters over all ports
+equals the protected cells delivered, and a failed copy takes the place of
+one term. Flushes make the pending packets of the flushed port uncertain and
+bound the flush counters (34 to 37) by the cells that can be discarded.
+
 The hardest units have testbenches of their own: the common library, the
 ingress (``atq_ing``), the resequencer (``atq_rsq``), and the scheduler
 (``atq_rsv``) and switch element (``atq_se``), whose testbenches compare the
@@ -103,6 +123,25 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - top-level reset test; atq_ing unit test
      - reset in mid-packet; AXI4-Stream and APB access in the first cycle
        after reset
+   * - Replication and elimination
+     - repl, twins_same_cycle, lag_drop, sb_flip
+     - copy sum rule; both copies at their outlets in one slot; lag drop
+       with the leader held at the egress; single and double sideband flips
+   * - Twin records and pair contention
+     - twin_exhaust, pair_aging
+     - TWIN_WAIT above zero; pair wins by aging within the stated bound
+   * - Failover of second copies
+     - failover, dr14, m_failover
+     - first copy failed on the plane then quarantined with its second copy
+       unsent; each plane quarantined and re-admitted
+   * - Sequence wrap during a gap
+     - seq_wrap
+     - sole copy lost at sequence number 65,535
+   * - Egress and ingress flush, disable
+     - out_flush, flush_unid, in_flush_disable, drops
+     - flush with grants, schedules, planes and wire busy; full quota after
+       the flush; credit lost with a cell of no identity and recovered;
+       ingress flush with a partly granted packet; ingress disable
 
 4 Measurements
 ==============
@@ -125,6 +164,28 @@ The measured values and any miss are listed in the README.
      - at most 320 cycles at the 99.9th percentile
    * - One plane quarantined by injected CRC errors at 70 percent load
      - no protected packet lost, duplicated or misordered
+   * - Single-flow throughput, 1,536-byte packets, at the default quota and
+       at the line-rate quota below
+     - no requirement, stated for design review DR-05
+
+Each measurement prints ``MEASURE`` lines that name ``make measure``.
+``m_load85`` and ``m_latency`` run with replication on, which is the normal
+state with both planes in service, and also check the copy sum rule.
+``m_failover`` reports the unprotected packets lost with the corrupted cells.
+
+The line-rate quota of ``m_single`` comes from the credit loop. A cell's
+credit is taken at its grant and returns when its last beat leaves the
+egress. At line rate the last cell of a 1,536-byte packet is granted 92
+cycles after its first. It reaches its outlet at most 5(N + 3 + P) cycles
+after its grant (reservation interval up to N - 1 slots, pipeline delay 3,
+P stages and the outlet). The packet then starts after the egress pipeline
+(10 cycles) and sends cell k at 4k cycles, so every cell holds its credit
+for at most 92 + 5(N + 3 + P) + 10 cycles. One cell per 4 cycles needs that
+time divided by 4, plus one credit for the next grant: 56 for N = 16 and 44
+for N = 8. The 8-port default (80) is above it. The 16-port default (36) is
+below it, and because the default quotas of one egress already sum to 1,024,
+the test lowers the OTHER quota of the other ingresses to 24 before it
+raises the flow's quota.
 
 5 Test list and status
 ======================

@@ -30,6 +30,28 @@
     return (N == 16) ? 28 : 48;
   endfunction
 
+  task automatic set_quota(int ingress, int egress, int prot, int other);
+    reg_write(port_reg(egress, `ATQ_P_QUOTA + 4 * ingress), (32'(other) << 16) | 32'(prot));
+    ref_set_quota(ingress, egress, prot, other);
+  endtask
+
+  // The default quotas of one egress already sum to 1024, so a raised quota
+  // first takes room from the other ingresses, down to the smallest OTHER
+  // quota (24). restore_quotas puts every default back, raised ones first.
+  task automatic raise_quotas(logic [15:0] mask, int egress, int other);
+    for (int i = 0; i < N; i++)
+      if (!mask[i]) set_quota(i, egress, quota_prot_default(), 24);
+    for (int i = 0; i < N; i++)
+      if (mask[i]) set_quota(i, egress, quota_prot_default(), other);
+  endtask
+
+  task automatic restore_quotas(logic [15:0] mask, int egress);
+    for (int i = 0; i < N; i++)
+      if (mask[i]) set_quota(i, egress, quota_prot_default(), quota_other_default());
+    for (int i = 0; i < N; i++)
+      if (!mask[i]) set_quota(i, egress, quota_prot_default(), quota_other_default());
+  endtask
+
   // Every protected cell sent as a pair leaves one copy at its egress, and
   // its other copy is eliminated, dropped for lag or cancelled. The sum is
   // exact when both planes stayed in service and no copy failed, and
@@ -278,13 +300,10 @@
     int     quota = 1024 / N;
     int     bound = 5 * ((N + 3) + 16 + STAGES * (aging + 2) + 2) + 96 + 36;
     int     worst;
-    logic [31:0] quota_word;
 
     reg_write(`ATQ_REG_AGING, 32'(aging));
+    raise_quotas(16'h0006, e, quota);
     for (int i = 1; i <= 2; i++) begin
-      quota_word = (32'(quota) << 16) | 32'(quota_prot_default());
-      reg_write(port_reg(e, `ATQ_P_QUOTA + 4 * i), quota_word);
-      ref_set_quota(i, e, quota_prot_default(), quota);
       set_voq_thresh(i, 2047);
       set_class_thresh(i, 1, 2047);
     end
@@ -319,11 +338,7 @@
       fail($sformatf("pair_aging: protected latency %0d cycles above the bound %0d", worst, bound));
 
     reg_write(`ATQ_REG_AGING, 32'd16);
-    for (int i = 1; i <= 2; i++) begin
-      quota_word = (32'(quota_other_default()) << 16) | 32'(quota_prot_default());
-      reg_write(port_reg(e, `ATQ_P_QUOTA + 4 * i), quota_word);
-      ref_set_quota(i, e, quota_prot_default(), quota_other_default());
-    end
+    restore_quotas(16'h0006, e);
   endtask
 
   // --------------------------------------------------------------------------

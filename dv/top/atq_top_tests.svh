@@ -817,8 +817,7 @@
     longint t1;
     real    fraction;
 
-    reg_write(port_reg(1, `ATQ_P_QUOTA), (32'(quota) << 16) | 32'(quota_prot_default()));
-    ref_set_quota(0, 1, quota_prot_default(), quota);
+    if (quota > quota_other_default()) raise_quotas(16'h0001, 1, quota);
     for (longint t = 0; t < span; t += 96) send(0, 1, 1, 1536, 0);
     cycles(span / 4);
     beats0 = sink[1].beats_taken;
