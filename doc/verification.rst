@@ -187,6 +187,14 @@ below it, and because the default quotas of one egress already sum to 1,024,
 the test lowers the OTHER quota of the other ingresses to 24 before it
 raises the flow's quota.
 
+The pair_aging test bounds the latency of each protected one-cell packet,
+first beat in to first beat out, behind singles from two busy ingresses by
+5((N + 3) + 16 + P(AGING + 2) + 2) + 132 cycles: the reservation interval
+and pipeline delay, one allowance round of each busy ingress (8 slots
+each), AGING + 2 slots at each stage, two slots at the outlet, a class-1
+packet of 96 beats already on the wire and 36 cycles of ingress
+store-and-forward. With AGING 4 this is 367 cycles on 8 ports and 437 on 16.
+
 5 Test list and status
 ======================
 
@@ -219,23 +227,74 @@ with seed 1.
      - designer smoke tests with testbench-side expectations
      - pass
    * - smoke, regs, counters, reset, crc, plane, gap_hold, shaped, uniform,
-       hotspot
+       hotspot, drops
      - top level against the C model (``dv/top/tests.txt``)
-     - pass on 8 ports; on 16 ports every test but reset passes
-   * - drops
-     - top-level admission drops
-     - fails on both builds (known issue)
+     - see below
+   * - repl, twins_same_cycle, lag_drop, twin_exhaust, pair_aging, sb_flip,
+       failover, dr14, out_flush, flush_unid, in_flush_disable
+     - top level against the C model, replication and flushes
+     - written, not yet run against an RTL with replication
+
+The register map of the interface specification now has a counter stride
+of 0x200, counters 0 to 39, UNID_STAT and status bit 9, and the RTL that
+implements them is not merged yet. Against the present RTL, which still
+packs 32 events per port, the testbench was built twice on 8 ports. With
+the new map every test fails at its first counter check beyond port 0,
+because counter j of port k reads the event of word 40k + j, and the
+top-level checker fires on its own 32-bit event slices. With the previous
+map (a build-only copy of the header with 32 counters, stride 0x100 and 9
+status bits, not committed) the results were as follows.
+
+.. list-table:: Top-level results on 8 ports, previous register map, seed 1
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Note
+   * - smoke, counters, crc, reset
+     - pass
+     - reset passes with the testbench fix below
+   * - repl
+     - fails
+     - 1,062 protected cells delivered, RSQ_ELIM 0: replication is not built,
+       and counters 32 and 33 do not exist in the previous map
+   * - in_flush_disable
+     - fails
+     - FLUSH_ING (counter 34) does not exist in the previous map; delivery of
+       the other flows was exact
+   * - drops, regs, plane, gap_hold, shaped, uniform, hotspot and the other
+       new tests
+     - not completed
+     - the shared machine ran at a load of 30 to 50, and the runs did not
+       finish in the time available
+
+The simulations took 7 to 18 s of processor time each at -O0, but 8 to 10
+minutes of wall time on the loaded machine, so the CI time of each new test
+has not been measured under normal load.
+
+``drops`` now stops the scheduler while it fills the ingress queues, so that
+queued cells equal admitted cells and every threshold and buffer-full drop
+is certain. Held sinks alone left the queues unknown by up to the credit
+quota, and the model then kept those drops in the uncertain band (the
+testbench was at fault). ``reset`` now judges the ports in the first cycle
+in which ``tready`` is high. It judged them after the APB access had
+completed, by which time a short packet could be over (the testbench was at
+fault, which explains ingresses 10 and 13 on the 16-port build). Neither has
+been re-run on 16 ports, because the 16-port build ran out of memory on the
+shared machine.
 
 6 Not yet verified
 ==================
 
-Replication, twin records, elimination and egress flush are not built, so
-their tests, the failover target and the corner cases on twins are not run.
-When replication is built, the planned top-level cases include a protected
-cell whose first copy fails on a plane that is then quarantined, with its
-second copy due on the good plane (design review DR-14), and a send with a
-sideband made uncorrectable inside a plane (DR-09, DR-19).
-The cover points of section 3 are not collected yet, because coverage is not
-run. The mutation table ``dv/mutants/mutants.tsv`` is drawn and committed but
-has not been run. The SymbiYosys proofs of ``make formal`` pass (section 4 of
-the README) and are not in CI.
+The replication, failover and flush tests have not been run against an RTL
+that implements those features. The 16-port build of the new testbench and
+``make measure`` have not been run. The twins_same_cycle test confirms with
+the outlet probe that both copies reached their outlets in one slot and
+that the egress eliminated at least one copy per such slot, but it does not
+observe which plane's copy was eliminated, because the answer of
+``atq_twin`` to ``atq_rsq`` has no documented port name per plane. The
+pair_aging bound is the testbench's own (section 4), because the
+specification states a wait bound per element only. The cover points of section 3 are not collected yet, because
+coverage is not run. The mutation table ``dv/mutants/mutants.tsv`` is drawn
+and committed but has not been run. The SymbiYosys proofs of ``make
+formal`` pass (section 4 of the README) and are not in CI.

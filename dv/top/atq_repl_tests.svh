@@ -140,7 +140,7 @@
       end
     end
     wait_sources_idle(20000);
-    cycles(2000);
+    cycles(3000);
     for (int i = 0; i < N; i++) begin
       if (!mask[i]) continue;
       read_count(i, `ATQ_EV_DROP_BASE + `ATQ_DROP_VOQ, drops_before[i]);
