@@ -251,19 +251,18 @@ status bits, not committed) the results were as follows.
    * - Test
      - Result
      - Note
-   * - smoke, counters, crc, reset
+   * - smoke, counters, crc, reset, drops, plane, uniform
      - pass
-     - reset passes with the testbench fix below
-   * - repl
-     - fails
-     - 1,062 protected cells delivered, RSQ_ELIM 0: replication is not built,
-       and counters 32 and 33 do not exist in the previous map
-   * - in_flush_disable
-     - fails
-     - FLUSH_ING (counter 34) does not exist in the previous map; delivery of
-       the other flows was exact
-   * - drops, regs, plane, gap_hold, shaped, uniform, hotspot and the other
-       new tests
+     - reset and drops pass with the testbench fixes below
+   * - repl, twins_same_cycle
+     - fail
+     - delivery exact; RSQ_ELIM 0 because replication is not built, and
+       counters 32 and 33 do not exist in the previous map
+   * - out_flush, in_flush_disable
+     - fail
+     - counters 34 to 37 do not exist in the previous map; delivery of the
+       other flows was exact
+   * - regs, gap_hold, shaped, hotspot and the other new tests
      - not completed
      - the shared machine ran at a load of 30 to 50, and the runs did not
        finish in the time available
