@@ -254,7 +254,7 @@ status bits, not committed) the results were as follows.
    * - smoke, counters, crc, reset, drops, plane, uniform
      - pass
      - reset and drops pass with the testbench fixes below
-   * - repl, twins_same_cycle
+   * - repl, twins_same_cycle, lag_drop
      - fail
      - delivery exact; RSQ_ELIM 0 because replication is not built, and
        counters 32 and 33 do not exist in the previous map
@@ -262,7 +262,8 @@ status bits, not committed) the results were as follows.
      - fail
      - counters 34 to 37 do not exist in the previous map; delivery of the
        other flows was exact
-   * - regs, gap_hold, shaped, hotspot and the other new tests
+   * - regs, gap_hold, shaped, hotspot, sb_flip, failover, dr14,
+       flush_unid, twin_exhaust, pair_aging
      - not completed
      - the shared machine ran at a load of 30 to 50, and the runs did not
        finish in the time available
