@@ -268,7 +268,7 @@ status bits, not committed) the results were as follows.
      - the shared machine ran at a load of 30 to 50, and the runs did not
        finish in the time available
 
-The simulations took 7 to 18 s of processor time each at -O0, but 8 to 10
+The simulations took 7 to 40 s of processor time each at -O0, but 8 to 18
 minutes of wall time on the loaded machine, so the CI time of each new test
 has not been measured under normal load.
 
