@@ -16,6 +16,26 @@ state (``+verilator+rand+reset+2``), on fixed seeds, under a cycle watchdog.
 Bound SystemVerilog checkers sit on every unit. They hold the handshake,
 FIFO and invariant assertions and are compiled into every simulation.
 
+Two testbench probes are bound into the fabric by module name and use only
+port names of the fabric links and outlets. The outlet probe, bound into
+``atq_pmon``, watches the sidebands of both outlet links of every egress and
+counts the slots in which copies of one pair reach both outlets together. The
+link flip, bound into every ``atq_se`` and active in the last stage only,
+forces chosen sideband and payload bits of one selected cell on an element
+input link, so that a flipped sideband is seen by exactly one element before
+the outlet check.
+
+At cell level the model predicts, for every flow (ingress, egress, class),
+the packets that must arrive, in order and exactly once, and the range of
+every counter. Replication does not change the delivered packets. For the
+counters it adds the copy rule: every protected cell sent as a pair leaves
+one copy at its egress, and its other copy is eliminated (RSQ_ELIM), dropped
+for lag (LAG_DROP) or cancelled (TWIN_CANCEL). With both planes in service
+and no failed outlet check, the sum of these three counters over all ports
+equals the protected cells delivered, and a failed copy takes the place of
+one term. Flushes make the pending packets of the flushed port uncertain and
+bound the flush counters (34 to 37) by the cells that can be discarded.
+
 The hardest units have testbenches of their own: the common library, the
 ingress (``atq_ing``), the resequencer (``atq_rsq``), and the scheduler
 (``atq_rsv``) and switch element (``atq_se``), whose testbenches compare the
@@ -103,6 +123,25 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - top-level reset test; atq_ing unit test
      - reset in mid-packet; AXI4-Stream and APB access in the first cycle
        after reset
+   * - Replication and elimination
+     - repl, twins_same_cycle, lag_drop, sb_flip
+     - copy sum rule; both copies at their outlets in one slot; lag drop
+       with the leader held at the egress; single and double sideband flips
+   * - Twin records and pair contention
+     - twin_exhaust, pair_aging
+     - TWIN_WAIT above zero; pair wins by aging within the stated bound
+   * - Failover of second copies
+     - failover, dr14, m_failover
+     - first copy failed on the plane then quarantined with its second copy
+       unsent; each plane quarantined and re-admitted
+   * - Sequence wrap during a gap
+     - seq_wrap
+     - sole copy lost at sequence number 65,535
+   * - Egress and ingress flush, disable
+     - out_flush, flush_unid, in_flush_disable, drops
+     - flush with grants, schedules, planes and wire busy; full quota after
+       the flush; credit lost with a cell of no identity and recovered;
+       ingress flush with a partly granted packet; ingress disable
 
 4 Measurements
 ==============
@@ -125,6 +164,36 @@ The measured values and any miss are listed in the README.
      - at most 320 cycles at the 99.9th percentile
    * - One plane quarantined by injected CRC errors at 70 percent load
      - no protected packet lost, duplicated or misordered
+   * - Single-flow throughput, 1,536-byte packets, at the default quota and
+       at the line-rate quota below
+     - no requirement, stated for design review DR-05
+
+Each measurement prints ``MEASURE`` lines that name ``make measure``.
+``m_load85`` and ``m_latency`` run with replication on, which is the normal
+state with both planes in service, and also check the copy sum rule.
+``m_failover`` reports the unprotected packets lost with the corrupted cells.
+
+The line-rate quota of ``m_single`` comes from the credit loop. A cell's
+credit is taken at its grant and returns when its last beat leaves the
+egress. At line rate the last cell of a 1,536-byte packet is granted 92
+cycles after its first. It reaches its outlet at most 5(N + 3 + P) cycles
+after its grant (reservation interval up to N - 1 slots, pipeline delay 3,
+P stages and the outlet). The packet then starts after the egress pipeline
+(10 cycles) and sends cell k at 4k cycles, so every cell holds its credit
+for at most 92 + 5(N + 3 + P) + 10 cycles. One cell per 4 cycles needs that
+time divided by 4, plus one credit for the next grant: 56 for N = 16 and 44
+for N = 8. The 8-port default (80) is above it. The 16-port default (36) is
+below it, and because the default quotas of one egress already sum to 1,024,
+the test lowers the OTHER quota of the other ingresses to 24 before it
+raises the flow's quota.
+
+The pair_aging test bounds the latency of each protected one-cell packet,
+first beat in to first beat out, behind singles from two busy ingresses by
+5((N + 3) + 16 + P(AGING + 2) + 2) + 132 cycles: the reservation interval
+and pipeline delay, one allowance round of each busy ingress (8 slots
+each), AGING + 2 slots at each stage, two slots at the outlet, a class-1
+packet of 96 beats already on the wire and 36 cycles of ingress
+store-and-forward. With AGING 4 this is 367 cycles on 8 ports and 437 on 16.
 
 5 Test list and status
 ======================
@@ -158,23 +227,74 @@ with seed 1.
      - designer smoke tests with testbench-side expectations
      - pass
    * - smoke, regs, counters, reset, crc, plane, gap_hold, shaped, uniform,
-       hotspot
+       hotspot, drops
      - top level against the C model (``dv/top/tests.txt``)
-     - pass on 8 ports; on 16 ports every test but reset passes
-   * - drops
-     - top-level admission drops
-     - fails on both builds (known issue)
+     - see below
+   * - repl, twins_same_cycle, lag_drop, twin_exhaust, pair_aging, sb_flip,
+       failover, dr14, out_flush, flush_unid, in_flush_disable
+     - top level against the C model, replication and flushes
+     - written, not yet run against an RTL with replication
+
+The register map of the interface specification now has a counter stride
+of 0x200, counters 0 to 39, UNID_STAT and status bit 9, and the RTL that
+implements them is not merged yet. Against the present RTL, which still
+packs 32 events per port, the testbench was built twice on 8 ports. With
+the new map every test fails at its first counter check beyond port 0,
+because counter j of port k reads the event of word 40k + j, and the
+top-level checker fires on its own 32-bit event slices. With the previous
+map (a build-only copy of the header with 32 counters, stride 0x100 and 9
+status bits, not committed) the results were as follows.
+
+.. list-table:: Top-level results on 8 ports, previous register map, seed 1
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Note
+   * - smoke, counters, crc, reset, drops, plane, uniform
+     - pass
+     - reset and drops pass with the testbench fixes below
+   * - repl, twins_same_cycle, lag_drop
+     - fail
+     - delivery exact; RSQ_ELIM 0 because replication is not built, and
+       counters 32 and 33 do not exist in the previous map
+   * - out_flush, in_flush_disable
+     - fail
+     - counters 34 to 37 do not exist in the previous map; delivery of the
+       other flows was exact
+   * - regs, gap_hold, shaped, hotspot, sb_flip, failover, dr14,
+       flush_unid, twin_exhaust, pair_aging
+     - not completed
+     - the shared machine ran at a load of 30 to 50, and the runs did not
+       finish in the time available
+
+The simulations took 7 to 40 s of processor time each at -O0, but 8 to 18
+minutes of wall time on the loaded machine, so the CI time of each new test
+has not been measured under normal load.
+
+``drops`` now stops the scheduler while it fills the ingress queues, so that
+queued cells equal admitted cells and every threshold and buffer-full drop
+is certain. Held sinks alone left the queues unknown by up to the credit
+quota, and the model then kept those drops in the uncertain band (the
+testbench was at fault). ``reset`` now judges the ports in the first cycle
+in which ``tready`` is high. It judged them after the APB access had
+completed, by which time a short packet could be over (the testbench was at
+fault, which explains ingresses 10 and 13 on the 16-port build). Neither has
+been re-run on 16 ports, because the 16-port build ran out of memory on the
+shared machine.
 
 6 Not yet verified
 ==================
 
-Replication, twin records, elimination and egress flush are not built, so
-their tests, the failover target and the corner cases on twins are not run.
-When replication is built, the planned top-level cases include a protected
-cell whose first copy fails on a plane that is then quarantined, with its
-second copy due on the good plane (design review DR-14), and a send with a
-sideband made uncorrectable inside a plane (DR-09, DR-19).
-The cover points of section 3 are not collected yet, because coverage is not
-run. The mutation table ``dv/mutants/mutants.tsv`` is drawn and committed but
-has not been run. The SymbiYosys proofs of ``make formal`` pass (section 4 of
-the README) and are not in CI.
+The replication, failover and flush tests have not been run against an RTL
+that implements those features. The 16-port build of the new testbench and
+``make measure`` have not been run. The twins_same_cycle test confirms with
+the outlet probe that both copies reached their outlets in one slot and
+that the egress eliminated at least one copy per such slot, but it does not
+observe which plane's copy was eliminated, because the answer of
+``atq_twin`` to ``atq_rsq`` has no documented port name per plane. The
+pair_aging bound is the testbench's own (section 4), because the
+specification states a wait bound per element only. The cover points of section 3 are not collected yet, because
+coverage is not run. The mutation table ``dv/mutants/mutants.tsv`` is drawn
+and committed but has not been run. The SymbiYosys proofs of ``make
+formal`` pass (section 4 of the README) and are not in CI.
