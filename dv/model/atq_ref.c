@@ -1057,12 +1057,23 @@ int ref_rsv_class_ptr(int ingress) {
  * Switch-element contention
  * ========================================================================== */
 
+/* Role code 3 is not assigned and counts as a single */
+static int se_role(int role) {
+  return (role == REF_ROLE_ORIGINAL || role == REF_ROLE_REPLICA) ? role
+                                                                 : REF_ROLE_SINGLE;
+}
+
+/* Steps 1 to 6 of the contention table, after the flowchart of the
+ * contention resolution algorithm in RCES (section 3, Figure 9), with the
+ * aging step ahead of the role */
 int ref_se_decide(int valid0, int role0, int dist0, int count0, int valid1,
                   int role1, int dist1, int count1, int aging,
                   int tie_winner) {
   int aged0 = count0 >= aging;
   int aged1 = count1 >= aging;
 
+  role0 = se_role(role0);
+  role1 = se_role(role1);
   if (!valid0 && !valid1) {
     return -1;
   }
@@ -1096,9 +1107,41 @@ int ref_se_decide(int valid0, int role0, int dist0, int count0, int valid1,
   return (tie_winner & 1) + 2;
 }
 
+/* A lag-marked offer takes no part, so the other offer decides alone */
+int ref_se_decide_lag(int valid0, int role0, int dist0, int count0, int lag0,
+                      int valid1, int role1, int dist1, int count1, int lag1,
+                      int aging, int tie_winner) {
+  return ref_se_decide(valid0 && !lag0, role0, dist0, count0, valid1 && !lag1,
+                       role1, dist1, count1, aging, tie_winner);
+}
+
 int ref_se_count_next(int count, int won) {
   if (won) {
     return 0;
   }
   return count >= REF_SE_COUNT_MAX ? REF_SE_COUNT_MAX : count + 1;
+}
+
+int ref_se_dist(int own_pos, int twin_pos) {
+  return own_pos > twin_pos ? own_pos - twin_pos : twin_pos - own_pos;
+}
+
+/* Priority swap of RCES (section 2.2, Table 1): the copy in front is the
+ * original. Equal positions keep the roles. */
+int ref_se_role_next(int role, int own_pos, int twin_pos) {
+  if (role == REF_ROLE_REPLICA && own_pos > twin_pos) {
+    return REF_ROLE_ORIGINAL;
+  }
+  if (role == REF_ROLE_ORIGINAL && twin_pos > own_pos) {
+    return REF_ROLE_REPLICA;
+  }
+  return role;
+}
+
+/* Lag drop of RCES (section 2.2, Table 1, distance at least LD), made only
+ * once the twin has passed its outlet check at position stages */
+int ref_se_lag_drop(int paired, int own_pos, int twin_pos, int stages,
+                    int lag) {
+  return paired && twin_pos == stages &&
+         ref_se_dist(own_pos, twin_pos) >= lag;
 }

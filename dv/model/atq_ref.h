@@ -164,6 +164,22 @@ int         ref_se_decide(int valid0, int role0, int dist0, int count0,
  * and saturated at 255 for the loser. */
 int         ref_se_count_next(int count, int won);
 
+/* Decision with lag marks: a marked offer is dropped, takes no part, and
+ * leaves both counters unchanged. Role code 3 counts as a single. */
+int         ref_se_decide_lag(int valid0, int role0, int dist0, int count0,
+                              int lag0, int valid1, int role1, int dist1,
+                              int count1, int lag1, int aging,
+                              int tie_winner);
+
+/* Twin record rules of one paired copy. Positions run from -1 (not sent)
+ * to stages (passed its outlet check). ref_se_role_next swaps the roles
+ * when the replica passes the original, and ref_se_lag_drop marks a copy
+ * whose twin has passed and which lags it by at least lag stages. */
+int         ref_se_dist(int own_pos, int twin_pos);
+int         ref_se_role_next(int role, int own_pos, int twin_pos);
+int         ref_se_lag_drop(int paired, int own_pos, int twin_pos, int stages,
+                            int lag);
+
 #ifdef __cplusplus
 }
 #endif

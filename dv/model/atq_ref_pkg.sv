@@ -100,5 +100,17 @@ package atq_ref_pkg;
                                             input int dist1, input int count1, input int aging,
                                             input int tie_winner);
   import "DPI-C" function int ref_se_count_next(input int count, input int won);
+  import "DPI-C" function int ref_se_decide_lag(input int valid0, input int role0,
+                                                input int dist0, input int count0,
+                                                input int lag0, input int valid1,
+                                                input int role1, input int dist1,
+                                                input int count1, input int lag1,
+                                                input int aging, input int tie_winner);
+  import "DPI-C" function int ref_se_dist(input int own_pos, input int twin_pos);
+  import "DPI-C" function int ref_se_role_next(input int role, input int own_pos,
+                                               input int twin_pos);
+  import "DPI-C" function int ref_se_lag_drop(input int paired, input int own_pos,
+                                              input int twin_pos, input int stages,
+                                              input int lag);
 
 endpackage
