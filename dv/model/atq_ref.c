@@ -769,6 +769,11 @@ typedef struct {
   int       cls_ptr[REF_MAX_PORTS];
   int       cls_cnt[REF_MAX_PORTS][REF_CLASSES];
   int       voq_ptr[REF_MAX_PORTS][REF_CLASSES];
+  int       replica[REF_MAX_PORTS][REF_MAX_PORTS];
+  int       replica_ptr[REF_MAX_PORTS];
+  int       pair_sends[REF_MAX_PORTS];
+  int       flushing[REF_MAX_PORTS];
+  int       pair_limit;
 } ref_rsv_t;
 
 static ref_rsv_t rsv;
@@ -792,6 +797,7 @@ void ref_rsv_init(int ports, int tau, int depth, int class_wt, int planes) {
   rsv.depth    = depth;
   rsv.planes   = planes;
   rsv.sched_en = 1;
+  rsv.pair_limit = REF_RSV_PAIR_LIMIT;
   for (c = 0; c < REF_CLASSES; c++) {
     rsv.class_wt[c] = (class_wt >> (4 * c)) & 0xf;
   }
@@ -857,12 +863,24 @@ int ref_rsv_target(int ingress, int slot) {
   return slot + ref_rsv_cri(ingress, slot) + 3;
 }
 
-static int rsv_has_credit(int i, int e, int c) {
-  return rsv.credit[i][e][c == 0 ? RSV_PROT : RSV_OTHER] >= 1;
-}
-
 static int rsv_lock_free(int i, int e, int c) {
   return c == 0 || rsv.lock[i][e] == 0 || rsv.lock[i][e] == c;
+}
+
+/* A pair grant needs two protected credits, and a flushing egress has no
+ * candidate */
+static int rsv_has_credit(int i, int e, int c) {
+  int need = (c == 0 && rsv.planes == 2) ? 2 : 1;
+  return !rsv.flushing[e] &&
+         rsv.credit[i][e][c == 0 ? RSV_PROT : RSV_OTHER] >= need;
+}
+
+static int rsv_candidate(int i, int e, int c) {
+  if (c == 0 && rsv.planes == 2 && rsv.pair_sends[i] > rsv.pair_limit) {
+    return 0;
+  }
+  return rsv_voq_bit(rsv.pending[i], e, c) && rsv_has_credit(i, e, c) &&
+         rsv_lock_free(i, e, c) && rsv.allowance[i][e] > 0;
 }
 
 static int rsv_demand(int i, int e) {
@@ -923,7 +941,7 @@ void ref_rsv_slot(int slot) {
   }
 }
 
-int ref_rsv_pick(int ingress, int entry_blocked) {
+int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
   int i = ingress;
   int n = rsv.n;
   int cand[REF_CLASSES];
@@ -931,7 +949,24 @@ int ref_rsv_pick(int ingress, int entry_blocked) {
   int c;
   int k;
 
-  if (!rsv.sched_en || rsv.picks[i] >= rsv.planes || entry_blocked) {
+  if (rsv.picks[i] >= rsv.planes || entry_blocked) {
+    return -1;
+  }
+
+  /* Replica pick, which does not need SCHED_EN */
+  if (pick_a) {
+    for (k = 0; k < n; k++) {
+      int e = (rsv.replica_ptr[i] + k) % n;
+      if (rsv.replica[i][e] > 0 && rsv.count[i][e] < rsv.cap[i]) {
+        rsv.count[i][e]++;
+        rsv.replica[i][e]--;
+        rsv.replica_ptr[i] = (e + 1) % n;
+        rsv.picks[i]++;
+        return REF_RSV_REPLICA | e;
+      }
+    }
+  }
+  if (!rsv.sched_en) {
     return -1;
   }
 
@@ -943,8 +978,7 @@ int ref_rsv_pick(int ingress, int entry_blocked) {
       int e = (rsv.voq_ptr[i][c] + k) % n;
       /* The window counts candidates: pending, with credit, lock and
          allowance. Only the table match is limited by the depth. */
-      if (!rsv_voq_bit(rsv.pending[i], e, c) || !rsv_has_credit(i, e, c) ||
-          !rsv_lock_free(i, e, c) || rsv.allowance[i][e] <= 0) {
+      if (!rsv_candidate(i, e, c)) {
         continue;
       }
       seen++;
@@ -981,21 +1015,64 @@ int ref_rsv_pick(int ingress, int entry_blocked) {
 
   /* Grant */
   {
-    int e = cand[chosen];
+    int e    = cand[chosen];
+    int pair = chosen == 0 && rsv.planes == 2;
     rsv.count[i][e]++;
-    rsv.credit[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER]--;
+    rsv.credit[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER] -= pair ? 2 : 1;
     rsv.allowance[i][e]--;
     if (chosen != 0) {
       rsv.lock[i][e] = rsv_voq_bit(rsv.head_last[i], e, chosen) ? 0 : chosen;
     }
+    if (pair) {
+      rsv.replica[i][e]++;
+      rsv.pair_sends[i] += 2;
+    }
     rsv.voq_ptr[i][chosen] = (e + 1) % n;
     rsv.picks[i]++;
-    return (chosen << 4) | e;
+    return (pair ? REF_RSV_PAIR : 0) | (chosen << 4) | e;
   }
 }
 
+/* Returns for a flushing egress are ignored */
 void ref_rsv_credit(int ingress, int egress, int prot, int count) {
+  if (rsv.flushing[egress]) {
+    return;
+  }
   rsv.credit[ingress][egress][prot ? RSV_PROT : RSV_OTHER] += count;
+}
+
+void ref_rsv_set_pair_limit(int limit) {
+  rsv.pair_limit = limit;
+}
+
+void ref_rsv_pop(int ingress, int pair_cells) {
+  rsv.pair_sends[ingress] -= pair_cells;
+}
+
+void ref_rsv_flush(int egress, int active) {
+  rsv.flushing[egress] = active;
+}
+
+/* Every counter of the egress takes its quota as last written, which also
+ * applies a held increase, and every lock of the egress is cleared */
+void ref_rsv_flush_restore(int egress) {
+  int i;
+  int g;
+  for (i = 0; i < rsv.n; i++) {
+    for (g = 0; g < 2; g++) {
+      rsv.quota_applied[i][egress][g] = rsv.quota_target[i][egress][g];
+      rsv.credit[i][egress][g]        = rsv.quota_target[i][egress][g];
+    }
+    rsv.lock[i][egress] = 0;
+  }
+}
+
+int ref_rsv_replica(int ingress, int egress) {
+  return rsv.replica[ingress][egress];
+}
+
+int ref_rsv_pair_sends(int ingress) {
+  return rsv.pair_sends[ingress];
 }
 
 void ref_rsv_tick(void) {

@@ -109,7 +109,10 @@ int         ref_secded_check(unsigned long long data, int width);
  *   3. at phase 1 (pick A) and phase 3 (pick B), ref_rsv_pick per ingress;
  *   4. ref_rsv_credit for each credit return seen in the cycle;
  *   5. ref_rsv_tick once, which applies held quota increases.
- * A pick returns the granted VOQ {class, egress} or -1. The grant's send
+ * A pick returns the granted VOQ {class, egress} or -1, with REF_RSV_PAIR
+ * set for a pair grant. Pick A (pick_a set) is a replica pick when a
+ * replica is owed to an egress whose table count is below the cap, and
+ * then returns REF_RSV_REPLICA with the egress. The grant's send
  * slot is ref_rsv_target(ingress, slot). Pick B must be given the VOQ state
  * after pick A. The caller reports whether the send-schedule entry of the
  * target slot still holds an unsent cell of an earlier grant slot, because
@@ -119,6 +122,10 @@ int         ref_secded_check(unsigned long long data, int width);
  * count stays above zero the pointer is set to c, and after a pick that
  * takes the count to zero it is set to c + 1 (mod 4).
  * -------------------------------------------------------------------------- */
+#define REF_RSV_PAIR       0x100
+#define REF_RSV_REPLICA    0x200
+#define REF_RSV_PAIR_LIMIT 12
+
 void        ref_rsv_init(int n_ports, int tau, int depth, int class_wt,
                          int planes);
 void        ref_rsv_set_sched_en(int enable);
@@ -128,8 +135,18 @@ void        ref_rsv_set_quota(int ingress, int egress, int prot, int other);
 void        ref_rsv_voq(int ingress, long long pending,
                         long long head_last);
 void        ref_rsv_slot(int slot);
-int         ref_rsv_pick(int ingress, int entry_blocked);
+int         ref_rsv_pick(int ingress, int entry_blocked, int pick_a);
 void        ref_rsv_credit(int ingress, int egress, int prot, int count);
+
+/* Cells of pair grants and replica picks taken from the send schedule, an
+ * egress flush starting or ending (returns for it are ignored meanwhile),
+ * and the restore of its counters to the quotas */
+void        ref_rsv_pop(int ingress, int pair_cells);
+void        ref_rsv_set_pair_limit(int limit);
+void        ref_rsv_flush(int egress, int active);
+void        ref_rsv_flush_restore(int egress);
+int         ref_rsv_replica(int ingress, int egress);
+int         ref_rsv_pair_sends(int ingress);
 void        ref_rsv_tick(void);
 int         ref_rsv_target(int ingress, int slot);
 int         ref_rsv_cri(int ingress, int slot);

@@ -19,6 +19,8 @@ package atq_ref_pkg;
   localparam int REF_ROLE_SINGLE    = 0;
   localparam int REF_ROLE_ORIGINAL  = 1;
   localparam int REF_ROLE_REPLICA   = 2;
+  localparam int REF_RSV_PAIR       = 'h100;
+  localparam int REF_RSV_REPLICA    = 'h200;
 
   // --------------------------------------------------------------------------
   // Admission, delivery and counters
@@ -77,7 +79,14 @@ package atq_ref_pkg;
   import "DPI-C" function void ref_rsv_voq(input int ingress, input longint pending,
                                            input longint head_last);
   import "DPI-C" function void ref_rsv_slot(input int slot);
-  import "DPI-C" function int ref_rsv_pick(input int ingress, input int entry_blocked);
+  import "DPI-C" function int ref_rsv_pick(input int ingress, input int entry_blocked,
+                                           input int pick_a);
+  import "DPI-C" function void ref_rsv_pop(input int ingress, input int pair_cells);
+  import "DPI-C" function void ref_rsv_set_pair_limit(input int limit);
+  import "DPI-C" function void ref_rsv_flush(input int egress, input int active);
+  import "DPI-C" function void ref_rsv_flush_restore(input int egress);
+  import "DPI-C" function int ref_rsv_replica(input int ingress, input int egress);
+  import "DPI-C" function int ref_rsv_pair_sends(input int ingress);
   import "DPI-C" function void ref_rsv_credit(input int ingress, input int egress,
                                               input int prot, input int count);
   import "DPI-C" function void ref_rsv_tick();

@@ -64,6 +64,15 @@ module rsv_env #(
   logic [       N_PORTS*N_PORTS*4-1:0]  cfg_in_weight;
   logic [ N_PORTS*N_PORTS*QUOTA_W-1:0]  cfg_quota;
   wire  [               N_PORTS-1:0]    quota_full;
+  wire  [               N_PORTS-1:0]    grant_pair;
+  wire  [               N_PORTS-1:0]    pick_valid;
+  wire  [        N_PORTS*PORT_W-1:0]    pick_dest;
+  wire  [               N_PORTS-1:0]    replica_owed;
+  logic [               N_PORTS-1:0]    tw_credit_valid;
+  logic [        N_PORTS*PORT_W-1:0]    tw_credit_dest;
+  logic [               N_PORTS-1:0]    tw_credit_lag;
+  logic [               N_PORTS-1:0]    flush_active;
+  logic [               N_PORTS-1:0]    flush_restore;
 
   // The data path takes an offered entry in the cycle it is offered
   assign sched_pop = sched_valid & pop_enable;
@@ -80,7 +89,7 @@ module rsv_env #(
       .voq_head_last    (voq_head_last),
       .grant_valid      (grant_valid),
       .grant_voq        (grant_voq),
-      .grant_pair       (),
+      .grant_pair       (grant_pair),
       .sched_valid      (sched_valid),
       .sched_two        (sched_two),
       .sched_voq_a      (sched_voq_a),
@@ -90,14 +99,14 @@ module rsv_env #(
       .credit_src       (credit_src),
       .credit_prot      (credit_prot),
       .credit_count     (credit_count),
-      .tw_credit_valid  ('0),
-      .tw_credit_dest   ('0),
-      .tw_credit_lag    ('0),
-      .flush_active     ('0),
-      .flush_restore    ('0),
-      .pick_valid       (),
-      .pick_dest        (),
-      .replica_owed     (),
+      .tw_credit_valid  (tw_credit_valid),
+      .tw_credit_dest   (tw_credit_dest),
+      .tw_credit_lag    (tw_credit_lag),
+      .flush_active     (flush_active),
+      .flush_restore    (flush_restore),
+      .pick_valid       (pick_valid),
+      .pick_dest        (pick_dest),
+      .replica_owed     (replica_owed),
       .planes_in_service(planes_in_service),
       .cfg_sched_en     (cfg_sched_en),
       .cfg_tau          (cfg_tau),
@@ -137,6 +146,10 @@ module rsv_env #(
   int      entry_slot  [N_PORTS][RING];
   int      entry_fill  [N_PORTS][RING];
   int      entry_voq   [N_PORTS][RING][2];
+  bit      entry_pair  [N_PORTS][RING][2];
+
+  // Credit returns of atq_twin, per ingress, for pair and replica cells
+  return_t tw_q        [N_PORTS][$];
 
   // Credit returns waiting at each egress
   return_t ret_q       [N_PORTS][$];
@@ -162,6 +175,8 @@ module rsv_env #(
   // Expected grants of the cycle in flight
   bit      exp_valid   [N_PORTS];
   int      exp_voq     [N_PORTS];
+  bit      exp_pair    [N_PORTS];
+  bit      exp_replica [N_PORTS];
   bit      popped_last [N_PORTS];
 
   // Loop bounds kept in variables so that the loops are not unrolled
@@ -201,6 +216,20 @@ module rsv_env #(
   int      held_seen;
   int      neg_blocked;
 
+  // Replication and flush evidence
+  int      pair_grants;
+  int      replica_picks;
+  int      replica_one_plane;
+  int      twin_returns;
+  int      ring_replica_hits;
+  int      flush_egress;
+  int      flush_start;
+  int      flushes_done;
+  int      flush_replicas;
+  int      flush_ignored;
+  int      pair_limit;
+  bit      flush_restore_on;
+
   // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
@@ -236,8 +265,12 @@ module rsv_env #(
   endtask
 
   function automatic bit idle();
+    if (flush_egress >= 0) return 1'b0;
     for (int i = 0; i < np; i++) begin
-      if (ret_q[i].size() != 0) return 1'b0;
+      if (ret_q[i].size() != 0 || tw_q[i].size() != 0) return 1'b0;
+      for (int e = 0; e < np; e++) begin
+        if (ref_rsv_replica(i, e) != 0) return 1'b0;
+      end
       for (int v = 0; v < nv; v++) begin
         if (voq_cells[i][v] != 0) return 1'b0;
       end
@@ -288,70 +321,100 @@ module rsv_env #(
     for (int i = 0; i < np; i++) begin
       automatic int v = int'(grant_voq[i*VOQ_W+:VOQ_W]);
       automatic int e = v % 16;
-      automatic int target;
-      automatic int r;
-      automatic int t;
+      automatic int d = int'(pick_dest[i*PORT_W+:PORT_W]);
+      automatic bit replica = pick_valid[i] === 1'b1 && grant_valid[i] === 1'b0;
+      automatic bit pair;
 
       held_valid[i] = 1'b0;
-      if (grant_valid[i] !== exp_valid[i] || (exp_valid[i] && v != exp_voq[i])) begin
+      if (grant_valid[i] !== exp_valid[i] || (exp_valid[i] && v != exp_voq[i]) ||
+          (exp_valid[i] && grant_pair[i] !== exp_pair[i])) begin
         fail($sformatf("ingress %0d grant expected %0s seen %0s", i,
-                       exp_valid[i] ? $sformatf("voq %0d (class %0d egress %0d)", exp_voq[i],
-                                                exp_voq[i] / 16, exp_voq[i] % 16) : "none",
-                       grant_valid[i] ? $sformatf("voq %0d (class %0d egress %0d)", v, v / 16,
-                                                  v % 16) : "none"));
+                       exp_valid[i] ? $sformatf("voq %0d (class %0d egress %0d) pair %0b", exp_voq[i],
+                                                exp_voq[i] / 16, exp_voq[i] % 16, exp_pair[i]) : "none",
+                       grant_valid[i] ? $sformatf("voq %0d (class %0d egress %0d) pair %b", v, v / 16,
+                                                  v % 16, grant_pair[i]) : "none"));
         if (errors <= MAX_ERR) show_state(i, exp_valid[i] ? exp_voq[i] : v);
       end
-      if (grant_valid[i] !== 1'b1) continue;
-
-      if (voq_cells[i][v] == 0 || e >= N_PORTS) begin
-        fail($sformatf("ingress %0d granted VOQ %0d with no ungranted cell", i, v));
-        continue;
+      if (replica !== exp_replica[i] || (exp_replica[i] && d != exp_voq[i])) begin
+        fail($sformatf("ingress %0d replica pick expected %0s seen %0s", i,
+                       exp_replica[i] ? $sformatf("egress %0d", exp_voq[i]) : "none",
+                       replica ? $sformatf("egress %0d", d) : "none"));
+        if (errors <= MAX_ERR) show_state(i, exp_replica[i] ? exp_voq[i] : d);
       end
-      held_valid[i] = 1'b1;
-      held_voq[i]   = v;
-      voq_ptr[i][v/16] = (e + 1) % N_PORTS;
-      last_grant[i] = abs_slot;
+      if (grant_valid[i] === 1'b1 && (pick_valid[i] !== 1'b1 || d != e)) begin
+        fail($sformatf("ingress %0d grant of egress %0d shown as pick valid %b egress %0d", i, e,
+                       pick_valid[i], d));
+      end
+      if (pick_valid[i] !== 1'b1) continue;
 
-      // Send schedule entry
-      // The entry is due two slots before its cells are sent
-      target = abs_slot + cri(i, abs_slot) + `ATQ_SEND_DELAY - 2;
-      r = target % RING;
-      if (entry_fill[i][r] != 0 && entry_slot[i][r] != target) begin
-        fail($sformatf("ingress %0d testbench ring place %0d still busy", i, r));
-      end else if (entry_fill[i][r] == 2) begin
-        fail($sformatf("ingress %0d third grant for send slot %0d", i, target + 2));
+      if (replica) begin
+        v    = d;
+        e    = d;
+        pair = 1'b1;
+        replica_picks++;
+        if (planes == 1) replica_one_plane++;
+        if (flush_active[e]) flush_replicas++;
       end else begin
-        entry_slot[i][r] = target;
-        entry_voq[i][r][entry_fill[i][r]] = v;
-        entry_fill[i][r]++;
+        if (voq_cells[i][v] == 0 || e >= N_PORTS) begin
+          fail($sformatf("ingress %0d granted VOQ %0d with no ungranted cell", i, v));
+          continue;
+        end
+        pair = grant_pair[i] === 1'b1;
+        if (pair) pair_grants++;
+        held_valid[i] = 1'b1;
+        held_voq[i]   = v;
+        voq_ptr[i][v/16] = (e + 1) % N_PORTS;
+        outstanding[i][e][v < 16] += pair ? 2 : 1;
       end
-      outstanding[i][e][v < 16]++;
-
-      // Table and send-slot invariants
-      t = table_of[i];
-      table_cnt[t][e]++;
-      if (table_cnt[t][e] > table_cap[t]) begin
-        fail($sformatf("table %0d egress %0d count %0d above cap %0d", t, e, table_cnt[t][e],
-                       table_cap[t]));
-      end
-      if (send_stamp[r] != target) begin
-        send_stamp[r] = target;
-        for (int k = 0; k < np; k++) send_cnt[r][k] = 0;
-      end
-      send_cnt[r][e]++;
-      if (send_cnt[r][e] > `ATQ_PLANES) begin
-        fail($sformatf("egress %0d granted %0d cells for send slot %0d", e, send_cnt[r][e],
-                       target + 2));
-      end
+      last_grant[i] = abs_slot;
+      add_entry(i, v, pair);
 
       if (e == hot_egress) begin
+        automatic int t = table_of[i];
         hot_grants[i]++;
         if (cri(i, abs_slot) == 0 && table_cnt[t][e] == table_cap[t]) last_cnt = 2;
         if (cri(i, abs_slot) == N_PORTS - 1) begin
           first_cnt++;
-          if (first_cnt == 1 && last_prev == 2) ring_hits++;
+          if (first_cnt == 1 && last_prev == 2) begin
+            ring_hits++;
+            if (replica) ring_replica_hits++;
+          end
         end
       end
+    end
+  endtask
+
+  // Send schedule entry and table invariants of one pick
+  task automatic add_entry(int i, int v, bit pair);
+    automatic int e = v % 16;
+    // The entry is due two slots before its cells are sent
+    automatic int target = abs_slot + cri(i, abs_slot) + `ATQ_SEND_DELAY - 2;
+    automatic int r = target % RING;
+    automatic int t = table_of[i];
+    if (entry_fill[i][r] != 0 && entry_slot[i][r] != target) begin
+      fail($sformatf("ingress %0d testbench ring place %0d still busy", i, r));
+    end else if (entry_fill[i][r] == 2) begin
+      fail($sformatf("ingress %0d third grant for send slot %0d", i, target + 2));
+    end else begin
+      entry_slot[i][r] = target;
+      entry_voq[i][r][entry_fill[i][r]] = v;
+      entry_pair[i][r][entry_fill[i][r]] = pair;
+      entry_fill[i][r]++;
+    end
+
+    table_cnt[t][e]++;
+    if (table_cnt[t][e] > table_cap[t]) begin
+      fail($sformatf("table %0d egress %0d count %0d above cap %0d", t, e, table_cnt[t][e],
+                     table_cap[t]));
+    end
+    if (send_stamp[r] != target) begin
+      send_stamp[r] = target;
+      for (int k = 0; k < np; k++) send_cnt[r][k] = 0;
+    end
+    send_cnt[r][e]++;
+    if (send_cnt[r][e] > `ATQ_PLANES) begin
+      fail($sformatf("egress %0d granted %0d cells for send slot %0d", e, send_cnt[r][e],
+                     target + 2));
     end
   endtask
 
@@ -379,14 +442,25 @@ module rsv_env #(
                          entry_voq[i][best][1], sched_two[i], a, b));
         end
         if (sched_pop[i] && best >= 0) begin
+          automatic int pair_cells = 0;
           for (int k = 0; k < entry_fill[i][best]; k++) begin
             automatic return_t ret;
             automatic int e = entry_voq[i][best][k] % 16;
             ret.due  = cycle + return_min + draw(return_span);
             ret.src  = i;
             ret.prot = entry_voq[i][best][k] < 16;
+            // A copy of a pair may come back from atq_twin instead
+            if (entry_pair[i][best][k]) begin
+              pair_cells++;
+              if (draw(4) == 0) begin
+                ret.src = e;
+                tw_q[i].push_back(ret);
+                continue;
+              end
+            end
             ret_q[e].push_back(ret);
           end
+          ref_rsv_pop(i, pair_cells);
           entry_fill[i][best] = 0;
         end
       end else if (sched_valid[i] !== 1'b0) begin
@@ -403,6 +477,8 @@ module rsv_env #(
   // --------------------------------------------------------------------------
   task automatic apply_held();
     for (int i = 0; i < np; i++) begin
+      // A flush may have discarded the VOQ since the grant
+      if (held_valid[i] && pkt_q[i][held_voq[i]].size() == 0) held_valid[i] = 1'b0;
       if (held_valid[i]) begin
         automatic int v = held_voq[i];
         pkt_q[i][v][0] = pkt_q[i][v][0] - 1;
@@ -419,7 +495,12 @@ module rsv_env #(
       automatic int e = draw(N_PORTS);
       automatic int rate = 20;
       case (kind)
-        EP_RING, EP_HOT_ONE: begin
+        EP_RING: begin
+          e = hot_egress;
+          if (draw(2) == 0) cls = 0;
+          rate = 40;
+        end
+        EP_HOT_ONE: begin
           e = hot_egress;
           rate = 40;
         end
@@ -433,6 +514,7 @@ module rsv_env #(
           if (episode % 2 == 1 && draw(2) == 0) e = hot_egress;
         end
       endcase
+      if (e == flush_egress) continue;
       if (draw(100) < rate && voq_cells[i][cls*16+e] < (kind == EP_RANDOM ? 40 : 10)) begin
         add_packet(i, cls * 16 + e, 1 + draw(kind == EP_RANDOM ? 6 : 3));
       end
@@ -488,6 +570,20 @@ module rsv_env #(
       ref_rsv_set_planes(planes);
     end
 
+    // Egress flush, with the ingress discarding its ungranted cells
+    if (kind == EP_RANDOM && flush_egress < 0 && draw(1000) < 3) begin
+      flush_egress = draw(N_PORTS);
+      flush_start  = abs_slot;
+      for (int k = 0; k < np; k++) begin
+        for (int c = 0; c < 4; c++) begin
+          pkt_q[k][c*16+flush_egress].delete();
+          voq_cells[k][c*16+flush_egress] = 0;
+        end
+      end
+      flush_active <= N_PORTS'(1) << flush_egress;
+      ref_rsv_flush(flush_egress, 1);
+    end
+
     // Scheduler enable
     if (kind == EP_RANDOM && draw(1000) < 4) begin
       cfg_sched_en <= ~cfg_sched_en;
@@ -532,6 +628,67 @@ module rsv_env #(
     credit_src   <= src_vec;
     credit_prot  <= prot_vec;
     credit_count <= count_vec;
+    if (flush_egress >= 0) begin
+      for (int e = 0; e < np; e++) if (valid[e] && e == flush_egress) flush_ignored++;
+    end
+  endtask
+
+  // One return of atq_twin per ingress and cycle, lag drop or cancel
+  task automatic drive_twin_credits();
+    automatic logic [N_PORTS-1:0] tw_valid = '0;
+    automatic logic [N_PORTS*PORT_W-1:0] tw_dest = '0;
+    automatic logic [N_PORTS-1:0] tw_lag = '0;
+    for (int i = 0; i < np; i++) begin
+      if (tw_q[i].size() == 0 || tw_q[i][0].due > cycle || draw(3) == 0) continue;
+      begin
+        automatic int e = tw_q[i][0].src;
+        void'(tw_q[i].pop_front());
+        tw_valid[i] = 1'b1;
+        tw_dest[i*PORT_W+:PORT_W] = PORT_W'(e);
+        tw_lag[i] = draw(2) == 0;
+        outstanding[i][e][1]--;
+        return_cycle[i][e][1] = cycle;
+        twin_returns++;
+        if (e == flush_egress) flush_ignored++;
+        ref_rsv_credit(i, e, 1, 1);
+      end
+    end
+    tw_credit_valid <= tw_valid;
+    tw_credit_dest  <= tw_dest;
+    tw_credit_lag   <= tw_lag;
+  endtask
+
+  // The flush restores once nothing for its egress is granted, owed or
+  // still to be returned, at least one whole slot after it began
+  task automatic step_flush();
+    automatic bit busy = 1'b0;
+    flush_restore <= '0;
+    if (flush_egress < 0) return;
+    if (flush_restore_on) begin
+      flush_active <= '0;
+      flush_egress = -1;
+      flush_restore_on = 1'b0;
+      return;
+    end
+    if (abs_slot < flush_start + 2) return;
+    busy = ret_q[flush_egress].size() != 0;
+    for (int i = 0; i < np; i++) begin
+      busy |= ref_rsv_replica(i, flush_egress) != 0;
+      foreach (tw_q[i][k]) busy |= tw_q[i][k].src == flush_egress;
+      for (int r = 0; r < nr; r++) begin
+        for (int k = 0; k < entry_fill[i][r]; k++) busy |= entry_voq[i][r][k] % 16 == flush_egress;
+      end
+    end
+    if (busy) return;
+    flush_restore <= N_PORTS'(1) << flush_egress;
+    flush_restore_on = 1'b1;
+    ref_rsv_flush_restore(flush_egress);
+    ref_rsv_flush(flush_egress, 0);
+    for (int i = 0; i < np; i++) begin
+      outstanding[i][flush_egress][0] = 0;
+      outstanding[i][flush_egress][1] = 0;
+    end
+    flushes_done++;
   endtask
 
   // Ring rotation and clearing, from the ring rule alone
@@ -568,12 +725,16 @@ module rsv_env #(
     end
     if (phase == 0) ref_rsv_slot(abs_slot);
     for (int i = 0; i < np; i++) begin
-      exp_valid[i] = 1'b0;
+      exp_valid[i]   = 1'b0;
+      exp_replica[i] = 1'b0;
+      exp_pair[i]    = 1'b0;
       if (phase == 1 || phase == 3) begin
-        automatic int g = ref_rsv_pick(i, 0);
+        automatic int g = ref_rsv_pick(i, 0, int'(phase == 1));
         if (g >= 0) begin
-          exp_valid[i] = 1'b1;
-          exp_voq[i]   = g;
+          exp_valid[i]   = (g & REF_RSV_REPLICA) == 0;
+          exp_replica[i] = (g & REF_RSV_REPLICA) != 0;
+          exp_pair[i]    = (g & REF_RSV_PAIR) != 0;
+          exp_voq[i]     = g & 'h3f;
         end
       end
     end
@@ -657,6 +818,8 @@ module rsv_env #(
     step_model(pending, last);
     if (phase == 4 && arrivals_on) reconfigure();
     drive_credits(valid);
+    drive_twin_credits();
+    step_flush();
     ref_rsv_tick();
     if (kind == EP_DECREASE || kind == EP_MOVE) collect_quota_evidence();
     if (phase == 0) check_progress();
@@ -682,8 +845,24 @@ module rsv_env #(
     cfg_tau           <= 4'(tau);
     cfg_depth         <= 5'(depth);
     cfg_class_wt      <= 16'(class_wt);
+    tw_credit_valid   <= '0;
+    tw_credit_dest    <= '0;
+    tw_credit_lag     <= '0;
+    flush_active      <= '0;
+    flush_restore     <= '0;
+    flush_egress      = -1;
+    flush_restore_on  = 1'b0;
+    pair_grants       = 0;
+    replica_picks     = 0;
+    replica_one_plane = 0;
+    twin_returns      = 0;
+    ring_replica_hits = 0;
+    flushes_done      = 0;
+    flush_replicas    = 0;
+    flush_ignored     = 0;
     for (int e = 0; e < np; e++) begin
       ret_q[e].delete();
+      tw_q[e].delete();
       for (int i = 0; i < np; i++) begin
         weight_vec[(e*N_PORTS+i)*4+:4] = 4'd1;
         quota_vec[(e*N_PORTS+i)*QUOTA_W+:QUOTA_W] = {CREDIT_W'(OTHR_DEF), CREDIT_W'(PROT_DEF)};
@@ -726,6 +905,7 @@ module rsv_env #(
     neg_blocked    = 0;
     ref_rsv_init(N_PORTS, tau, depth, class_wt, 2);
     ref_rsv_set_sched_en(0);
+    if (pair_limit >= 0) ref_rsv_set_pair_limit(pair_limit);
     repeat (4) @(posedge clk);
 
     // First cycle after reset is phase 0 of slot 0
@@ -831,11 +1011,14 @@ module rsv_env #(
   endtask
 
   task automatic check_evidence();
+    $display("N=%0d pairs: %0d pair grants, %0d replica picks (%0d with one plane, %0d under flush), %0d twin returns, %0d flushes, %0d returns ignored",
+             N_PORTS, pair_grants, replica_picks, replica_one_plane, flush_replicas, twin_returns,
+             flushes_done, flush_ignored);
     case (kind)
       EP_RING: begin
-        $display("N=%0d ring: %0d slots with the first reserver granting in a table the last reserver filled",
-                 N_PORTS, ring_hits);
-        if (ring_hits == 0) fail("ring case not reached");
+        $display("N=%0d ring: %0d slots with the first reserver granting in a table the last reserver filled, %0d of them a replica pick",
+                 N_PORTS, ring_hits, ring_replica_hits);
+        if (ring_hits == 0 || ring_replica_hits == 0) fail("ring case not reached");
       end
       EP_DECREASE, EP_MOVE: begin
         $display("N=%0d quota: %0d negative counter cycles, %0d with protected backlog, %0d held increase cycles",
@@ -854,7 +1037,10 @@ module rsv_env #(
         $display("N=%0d hot egress with one plane: %0d grants, ingress 0 %0d, ingress 1 %0d",
                  N_PORTS, total, hot_grants[0], hot_grants[1]);
       end
-      default: ;
+      default: begin
+        if (pair_grants == 0 || replica_picks == 0 || replica_one_plane == 0 || twin_returns == 0)
+          fail("replication cases not reached");
+      end
     endcase
   endtask
 
@@ -865,6 +1051,9 @@ module rsv_env #(
     if (rng == 0) rng = 32'h1;
     rst = 1'b1;
     tau = 2;
+    pair_limit = -1;
+    if ($value$plusargs("pair_limit=%d", pair_limit))
+      $display("N=%0d pair-send limit of the model set to %0d", N_PORTS, pair_limit);
     wait (start === 1'b1);
     rng = 32'(seed) ^ 32'h9e37_79b9;
     if (rng == 0) rng = 32'h1;
