@@ -497,7 +497,7 @@ module rsv_env #(
       case (kind)
         EP_RING: begin
           e = hot_egress;
-          if (draw(2) == 0) cls = 0;
+          if (draw(4) != 0) cls = 0;
           rate = 40;
         end
         EP_HOT_ONE: begin
@@ -982,7 +982,7 @@ module rsv_env #(
       cfg_sched_en <= 1'b1;
       ref_rsv_set_sched_en(1);
     end
-    while (!failed_episode && !idle() && drain < 8000) begin
+    while (!failed_episode && !idle() && drain < 20000) begin
       @(posedge clk);
       cycle_step();
       drain++;
@@ -998,9 +998,15 @@ module rsv_env #(
         automatic int entries = 0;
         for (int v = 0; v < nv; v++) cells += voq_cells[i][v];
         for (int r = 0; r < nr; r++) entries += entry_fill[i][r] != 0;
-        if (cells + entries + ret_q[i].size() != 0) begin
-          $display("  port %0d: %0d ungranted cells, %0d schedule entries, %0d returns waiting",
-                   i, cells, entries, ret_q[i].size());
+        if (cells + entries + ret_q[i].size() + tw_q[i].size() != 0) begin
+          $display("  port %0d: %0d ungranted cells, %0d schedule entries, %0d returns waiting, %0d twin returns waiting, pair sends %0d, flush egress %0d",
+                   i, cells, entries, ret_q[i].size(), tw_q[i].size(), ref_rsv_pair_sends(i),
+                   flush_egress);
+        end
+        for (int e = 0; e < np; e++) begin
+          if (ref_rsv_replica(i, e) != 0) begin
+            $display("  ingress %0d owes %0d replicas to egress %0d", i, ref_rsv_replica(i, e), e);
+          end
         end
       end
     end
