@@ -945,6 +945,11 @@ typedef struct {
   int       cls_ptr[REF_MAX_PORTS];
   int       cls_cnt[REF_MAX_PORTS][REF_CLASSES];
   int       voq_ptr[REF_MAX_PORTS][REF_CLASSES];
+  int       replica[REF_MAX_PORTS][REF_MAX_PORTS];
+  int       replica_ptr[REF_MAX_PORTS];
+  int       pair_sends[REF_MAX_PORTS];
+  int       flushing[REF_MAX_PORTS];
+  int       pair_limit;
 } ref_rsv_t;
 
 static ref_rsv_t rsv;
@@ -968,6 +973,7 @@ void ref_rsv_init(int ports, int tau, int depth, int class_wt, int planes) {
   rsv.depth    = depth;
   rsv.planes   = planes;
   rsv.sched_en = 1;
+  rsv.pair_limit = REF_RSV_PAIR_LIMIT;
   for (c = 0; c < REF_CLASSES; c++) {
     rsv.class_wt[c] = (class_wt >> (4 * c)) & 0xf;
   }
@@ -1033,12 +1039,24 @@ int ref_rsv_target(int ingress, int slot) {
   return slot + ref_rsv_cri(ingress, slot) + 3;
 }
 
-static int rsv_has_credit(int i, int e, int c) {
-  return rsv.credit[i][e][c == 0 ? RSV_PROT : RSV_OTHER] >= 1;
-}
-
 static int rsv_lock_free(int i, int e, int c) {
   return c == 0 || rsv.lock[i][e] == 0 || rsv.lock[i][e] == c;
+}
+
+/* A pair grant needs two protected credits, and a flushing egress has no
+ * candidate */
+static int rsv_has_credit(int i, int e, int c) {
+  int need = (c == 0 && rsv.planes == 2) ? 2 : 1;
+  return !rsv.flushing[e] &&
+         rsv.credit[i][e][c == 0 ? RSV_PROT : RSV_OTHER] >= need;
+}
+
+static int rsv_candidate(int i, int e, int c) {
+  if (c == 0 && rsv.planes == 2 && rsv.pair_sends[i] > rsv.pair_limit) {
+    return 0;
+  }
+  return rsv_voq_bit(rsv.pending[i], e, c) && rsv_has_credit(i, e, c) &&
+         rsv_lock_free(i, e, c) && rsv.allowance[i][e] > 0;
 }
 
 static int rsv_demand(int i, int e) {
@@ -1099,7 +1117,7 @@ void ref_rsv_slot(int slot) {
   }
 }
 
-int ref_rsv_pick(int ingress, int entry_blocked) {
+int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
   int i = ingress;
   int n = rsv.n;
   int cand[REF_CLASSES];
@@ -1107,7 +1125,24 @@ int ref_rsv_pick(int ingress, int entry_blocked) {
   int c;
   int k;
 
-  if (!rsv.sched_en || rsv.picks[i] >= rsv.planes || entry_blocked) {
+  if (rsv.picks[i] >= rsv.planes || entry_blocked) {
+    return -1;
+  }
+
+  /* Replica pick, which does not need SCHED_EN */
+  if (pick_a) {
+    for (k = 0; k < n; k++) {
+      int e = (rsv.replica_ptr[i] + k) % n;
+      if (rsv.replica[i][e] > 0 && rsv.count[i][e] < rsv.cap[i]) {
+        rsv.count[i][e]++;
+        rsv.replica[i][e]--;
+        rsv.replica_ptr[i] = (e + 1) % n;
+        rsv.picks[i]++;
+        return REF_RSV_REPLICA | e;
+      }
+    }
+  }
+  if (!rsv.sched_en) {
     return -1;
   }
 
@@ -1119,8 +1154,7 @@ int ref_rsv_pick(int ingress, int entry_blocked) {
       int e = (rsv.voq_ptr[i][c] + k) % n;
       /* The window counts candidates: pending, with credit, lock and
          allowance. Only the table match is limited by the depth. */
-      if (!rsv_voq_bit(rsv.pending[i], e, c) || !rsv_has_credit(i, e, c) ||
-          !rsv_lock_free(i, e, c) || rsv.allowance[i][e] <= 0) {
+      if (!rsv_candidate(i, e, c)) {
         continue;
       }
       seen++;
@@ -1157,21 +1191,64 @@ int ref_rsv_pick(int ingress, int entry_blocked) {
 
   /* Grant */
   {
-    int e = cand[chosen];
+    int e    = cand[chosen];
+    int pair = chosen == 0 && rsv.planes == 2;
     rsv.count[i][e]++;
-    rsv.credit[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER]--;
+    rsv.credit[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER] -= pair ? 2 : 1;
     rsv.allowance[i][e]--;
     if (chosen != 0) {
       rsv.lock[i][e] = rsv_voq_bit(rsv.head_last[i], e, chosen) ? 0 : chosen;
     }
+    if (pair) {
+      rsv.replica[i][e]++;
+      rsv.pair_sends[i] += 2;
+    }
     rsv.voq_ptr[i][chosen] = (e + 1) % n;
     rsv.picks[i]++;
-    return (chosen << 4) | e;
+    return (pair ? REF_RSV_PAIR : 0) | (chosen << 4) | e;
   }
 }
 
+/* Returns for a flushing egress are ignored */
 void ref_rsv_credit(int ingress, int egress, int prot, int count) {
+  if (rsv.flushing[egress]) {
+    return;
+  }
   rsv.credit[ingress][egress][prot ? RSV_PROT : RSV_OTHER] += count;
+}
+
+void ref_rsv_set_pair_limit(int limit) {
+  rsv.pair_limit = limit;
+}
+
+void ref_rsv_pop(int ingress, int pair_cells) {
+  rsv.pair_sends[ingress] -= pair_cells;
+}
+
+void ref_rsv_flush(int egress, int active) {
+  rsv.flushing[egress] = active;
+}
+
+/* Every counter of the egress takes its quota as last written, which also
+ * applies a held increase, and every lock of the egress is cleared */
+void ref_rsv_flush_restore(int egress) {
+  int i;
+  int g;
+  for (i = 0; i < rsv.n; i++) {
+    for (g = 0; g < 2; g++) {
+      rsv.quota_applied[i][egress][g] = rsv.quota_target[i][egress][g];
+      rsv.credit[i][egress][g]        = rsv.quota_target[i][egress][g];
+    }
+    rsv.lock[i][egress] = 0;
+  }
+}
+
+int ref_rsv_replica(int ingress, int egress) {
+  return rsv.replica[ingress][egress];
+}
+
+int ref_rsv_pair_sends(int ingress) {
+  return rsv.pair_sends[ingress];
 }
 
 void ref_rsv_tick(void) {
@@ -1233,12 +1310,23 @@ int ref_rsv_class_ptr(int ingress) {
  * Switch-element contention
  * ========================================================================== */
 
+/* Role code 3 is not assigned and counts as a single */
+static int se_role(int role) {
+  return (role == REF_ROLE_ORIGINAL || role == REF_ROLE_REPLICA) ? role
+                                                                 : REF_ROLE_SINGLE;
+}
+
+/* Steps 1 to 6 of the contention table, after the flowchart of the
+ * contention resolution algorithm in RCES (section 3, Figure 9), with the
+ * aging step ahead of the role */
 int ref_se_decide(int valid0, int role0, int dist0, int count0, int valid1,
                   int role1, int dist1, int count1, int aging,
                   int tie_winner) {
   int aged0 = count0 >= aging;
   int aged1 = count1 >= aging;
 
+  role0 = se_role(role0);
+  role1 = se_role(role1);
   if (!valid0 && !valid1) {
     return -1;
   }
@@ -1272,9 +1360,41 @@ int ref_se_decide(int valid0, int role0, int dist0, int count0, int valid1,
   return (tie_winner & 1) + 2;
 }
 
+/* A lag-marked offer takes no part, so the other offer decides alone */
+int ref_se_decide_lag(int valid0, int role0, int dist0, int count0, int lag0,
+                      int valid1, int role1, int dist1, int count1, int lag1,
+                      int aging, int tie_winner) {
+  return ref_se_decide(valid0 && !lag0, role0, dist0, count0, valid1 && !lag1,
+                       role1, dist1, count1, aging, tie_winner);
+}
+
 int ref_se_count_next(int count, int won) {
   if (won) {
     return 0;
   }
   return count >= REF_SE_COUNT_MAX ? REF_SE_COUNT_MAX : count + 1;
+}
+
+int ref_se_dist(int own_pos, int twin_pos) {
+  return own_pos > twin_pos ? own_pos - twin_pos : twin_pos - own_pos;
+}
+
+/* Priority swap of RCES (section 2.2, Table 1): the copy in front is the
+ * original. Equal positions keep the roles. */
+int ref_se_role_next(int role, int own_pos, int twin_pos) {
+  if (role == REF_ROLE_REPLICA && own_pos > twin_pos) {
+    return REF_ROLE_ORIGINAL;
+  }
+  if (role == REF_ROLE_ORIGINAL && twin_pos > own_pos) {
+    return REF_ROLE_REPLICA;
+  }
+  return role;
+}
+
+/* Lag drop of RCES (section 2.2, Table 1, distance at least LD), made only
+ * once the twin has passed its outlet check at position stages */
+int ref_se_lag_drop(int paired, int own_pos, int twin_pos, int stages,
+                    int lag) {
+  return paired && twin_pos == stages &&
+         ref_se_dist(own_pos, twin_pos) >= lag;
 }
