@@ -810,9 +810,9 @@ therefore counted exactly once, at most 16 cycles after it.
 
 A record is released at the clock edge that accounts for its last copy or,
 with credits owed, at the edge that takes the last of them for return. The
-record timer counts the ticks of a slot counter that wraps every GAP_AGE
-slots, once both copies have been sent or cancelled, and releases the record
-at its second tick.
+record timer counts the ticks of a slot counter that wraps every
+``TIMER_SLOTS`` slots (parameter, 8,192), once both copies have been sent or
+cancelled, and releases the record at its second tick.
 
 The remaining ports of ``atq_twin`` are listed in the following table.
 
@@ -823,10 +823,10 @@ The remaining ports of ``atq_twin`` are listed in the following table.
      - Width
      - Direction
      - Meaning
-   * - ``cfg_lag``, ``cfg_gap_age``
-     - 3, 16
+   * - ``cfg_lag``
+     - 3
      - in
-     - The LAG and GAP_AGE register fields.
+     - The LAG register field.
    * - ``ev``
      - N x 40
      - out

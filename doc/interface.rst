@@ -639,9 +639,10 @@ A record is released when both copies are accounted for and any credit that
 ``atq_twin`` owes for them has been returned. A copy lost with no identity
 (7.3) is never accounted for, so a record whose two copies have both been
 sent or cancelled is also released at the second tick of a record timer that
-ticks every GAP_AGE slots after that, that is between GAP_AGE and 2 GAP_AGE
-slots later. GAP_AGE must therefore also exceed the largest fabric delay of
-one cell.
+ticks every 8,192 slots, that is between 8,192 and 16,384 slots later. The
+timer is not GAP_AGE, which can be small, because it runs for every pair and
+not only after a loss. A copy still in a plane when its record is released
+is stale at its outlet.
 
 8 Egress
 ========

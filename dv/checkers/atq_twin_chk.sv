@@ -249,15 +249,22 @@ module atq_twin_chk #(
   end
 
   // Both twins good at one egress in one cycle: the copy on plane 1 goes
-  for (genvar port = 0; port < N_PORTS; port++) begin : g_pair_outlets
-    wire both_good = chk_valid[port] && chk_valid[N_PORTS+port] && chk_crc_ok[port] &&
-        chk_sb_ok[port] && chk_crc_ok[N_PORTS+port] && chk_sb_ok[N_PORTS+port];
-    wire same_cell = header_paired[port] && header_paired[N_PORTS+port] &&
-        header_id[port] == header_id[N_PORTS+port] && header_seq[port] == header_seq[N_PORTS+port];
+  logic [N_PORTS-1:0] same_cell_good;
 
+  always_comb begin
+    for (int port = 0; port < N_PORTS; port++) begin
+      same_cell_good[port] = chk_valid[port] && chk_valid[N_PORTS+port] &&
+          chk_crc_ok[port] && chk_sb_ok[port] && chk_crc_ok[N_PORTS+port] &&
+          chk_sb_ok[N_PORTS+port] && header_paired[port] && header_paired[N_PORTS+port] &&
+          header_id[port] == header_id[N_PORTS+port] &&
+          header_seq[port] == header_seq[N_PORTS+port];
+    end
+  end
+
+  for (genvar port = 0; port < N_PORTS; port++) begin : g_pair_outlets
     a_plane1_twin_eliminated :
     assert property (@(posedge clk) disable iff (rst)
-        both_good && same_cell |=> tw_out_elim[N_PORTS+port])
+        same_cell_good[port] |=> tw_out_elim[N_PORTS+port])
     else $error("egress %0d: both twins kept in one cycle", port);
   end
 

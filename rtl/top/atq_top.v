@@ -517,7 +517,6 @@ module atq_top #(
       .slot_phase        (slot_phase),
       .slot_start        (slot_start),
       .cfg_lag           (cfg_lag),
-      .cfg_gap_age       (cfg_gap_age),
       .tw_free_valid     (tw_free_valid),
       .tw_free_pair      (tw_free_pair),
       .tw_take_valid     (tw_take_valid),

@@ -4,7 +4,9 @@
 `include "atq_defs.vh"
 
 module atq_twin #(
-    parameter N_PORTS  = 16,
+    parameter N_PORTS      = 16,
+    // Record timer period in slots, a power of two
+    parameter TIMER_SLOTS  = 8192,
     // Derived, not to be overridden
     parameter STAGES   = $clog2(N_PORTS),
     parameter SE_COUNT = STAGES * N_PORTS / 2
@@ -14,7 +16,6 @@ module atq_twin #(
     input wire [`ATQ_PHASE_W-1:0] slot_phase,
     input wire                    slot_start,
     input wire [  `ATQ_LAG_W-1:0] cfg_lag,
-    input wire [            15:0] cfg_gap_age,
 
     // Record requests of atq_dc, per ingress
     output wire [            N_PORTS-1:0] tw_free_valid,
@@ -99,9 +100,13 @@ module atq_twin #(
   // --------------------------------------------------------------------------
   // Record timer tick
   // --------------------------------------------------------------------------
+  // The timer is not GAP_AGE, because a small GAP_AGE is legal and the
+  // record timer runs for every pair, not only after a loss.
+  localparam [15:0] TIMER_LAST = TIMER_SLOTS - 1;
+
   reg  [15:0] age_slot_reg;
   reg  [15:0] age_slot_next;
-  wire        age_wrap = age_slot_reg + 16'd1 >= cfg_gap_age;
+  wire        age_wrap = age_slot_reg == TIMER_LAST;
   wire        timer_tick = slot_start && age_wrap;
 
   always @* begin

@@ -83,14 +83,14 @@ module tb_twin_smoke;
   logic [N_PORTS*RECORDS-1:0]  busy;
 
   atq_twin #(
-      .N_PORTS(N_PORTS)
+      .N_PORTS    (N_PORTS),
+      .TIMER_SLOTS(GAP_AGE)
   ) u_twin (
       .clk               (clk),
       .rst               (rst),
       .slot_phase        (slot_phase),
       .slot_start        (slot_start),
       .cfg_lag           (3'(LAG)),
-      .cfg_gap_age       (16'(GAP_AGE)),
       .tw_free_valid     (free_valid),
       .tw_free_pair      (free_pair),
       .tw_take_valid     (take_valid),
