@@ -52,19 +52,23 @@ The findings are listed in the following table.
      - Eight pair identifiers per ingress committed at reservation are too
        few, and identifiers of pairs later sent single or discarded leak.
      - high
-     - Twin records are taken at the first copy's send and released when
-       both copies are accounted for.
-     - Replication not built yet
-     - not built
+     - Twin records, 16 per ingress, are taken when the first copy's header
+       is built and released when both copies are accounted for (interface
+       7.5). A first send that finds none waits and counts in TWIN_WAIT.
+     - atq_dc unit test (all 16 records busy: one wait, nothing lost);
+       atq_twin unit test (take, release, timer release); twin checker
+       (records in use equal live pairs); top-level twin_exhaust
+     - unit tests pass; twin_exhaust fails (no wait produced at top level)
    * - DR-04
      - A protected pair that needs two units of one table entry waits for an
        empty entry, which misses the latency budget.
      - high
-     - Original and replica are granted in different tables of the same
-       ingress.
-     - Replication not built yet; protected latency measured with single
-       cells
-     - not built
+     - A pair grant and its replica pick are made in different tables of
+       the same ingress, the replica as pick A of a later slot (interface
+       6.2).
+     - atq_rsv unit test against the model (pair grants, replica picks);
+       protected latency measurement m_latency
+     - model agrees; m_latency not run at full length
    * - DR-05
      - A shaped egress with a class-2 backlog holds every credit of an
        ingress, so protected cells cannot enter the egress buffer.
@@ -130,9 +134,11 @@ The findings are listed in the following table.
      - An egress flush waits for the packet on the wire, which never ends
        while the sink holds ``tready`` low.
      - low
-     - The packet on the wire is cut short with ``tlast`` and the error bit.
-     - Egress flush not built yet
-     - not built
+     - The packet on the wire is cut short with ``tlast`` and the error bit
+       (interface 8.4).
+     - Egress smoke test (cut-short beat with ``tready`` held low, then
+       released); top-level out_flush
+     - pass
    * - DR-14
      - A protected cell's first copy fails on plane 1, plane 1 is
        quarantined, and the rule that a second copy not yet sent is not sent
@@ -141,11 +147,12 @@ The findings are listed in the following table.
      - After a quarantine an unsent second copy is cancelled only if its
        first copy has passed the outlet check, or if it was bound for the
        quarantined plane and its first copy has not failed. Otherwise it is
-       sent on the good plane. The message model showed that the simpler
-       rule (cancel when bound for the quarantined plane) still loses the
-       cell when the first copy fails on the good plane.
-     - Message model (make model); top-level test once replication is built
-     - model passes; not built
+       sent on the good plane (interface 7.5). The message model showed that
+       the simpler rule still loses the cell when the first copy fails on
+       the good plane.
+     - Message model (make model); atq_dc unit test (all three one-plane
+       outcomes); top-level dr14 and failover
+     - pass on 8 ports
    * - DR-15
      - With tau even the first reserver always has the parity of N-1. With
        one plane and a hot egress the even ingresses never get a grant.
@@ -185,12 +192,13 @@ The findings are listed in the following table.
      - A cell whose sideband is uncorrectable is discarded and its credit,
        owned by an unknown flow, leaks until an egress flush never ends.
      - medium
-     - Identity is taken from the header when its CRC passes. A cell with
-       neither a good CRC nor a decodable sideband still leaks its credit,
-       which is a known issue.
-     - None yet
-     - open
-
+     - A failure with no identity sets its egress bit in UNID_STAT and
+       status bit 9. An egress flush restores every credit counter of that
+       egress to its quota once nothing for it is in flight, so the lost
+       credit is recovered (interface 8.4).
+     - Top-level flush_unid
+     - fails (a packet of the flushed egress delivered that the model
+       did not expect)
    * - DR-20
      - Sixteen protected cells of one ingress are half sent, each holding a
        twin record, and their second copies sit in the send schedule behind
@@ -199,9 +207,9 @@ The findings are listed in the following table.
      - A pair grant is made only while the ingress has at most 12
        outstanding pair sends, so a waiting first copy leaves at least one
        record with both copies in the planes (interface 6.2).
-     - Top-level test twin_exhaust; scheduler checker on the count
-     - open
-
+     - Scheduler checker on the count; atq_rsv unit test against the model;
+       top-level twin_exhaust
+     - checker and model agree
    * - DR-21
      - During an egress flush a pair cell is fetched new and discarded, and
        the send slot of its replica pick then fetches a VOQ that holds no
@@ -209,8 +217,9 @@ The findings are listed in the following table.
      - medium
      - The ingress owes a void send slot for that egress and the replica's
        slot uses it without a fetch (interface 8.4).
-     - Top-level test out_flush with protected traffic
-     - open
+     - atq_dc unit test (flush voids); top-level out_flush with protected
+       traffic
+     - pass
 
 3 Status
 ========

@@ -67,6 +67,8 @@ def shuf(lines, count, seed):
 
 def test_for(path):
     unit = path.split("/")[1]
+    if path.endswith("atq_flush.v"):
+        return "unit_flush_smoke"
     return {
         "common": "unit_common",
         "ing": "unit_ing",
@@ -77,6 +79,7 @@ def test_for(path):
         "rsq": "unit_rsq",
         "egress": "unit_egress_smoke",
         "csr": "top8_regs",
+        "twin": "unit_twin_smoke",
     }.get(unit, "top8_smoke")
 
 
@@ -95,7 +98,7 @@ def main():
         "id\tfile\tline\tkind\told\tnew\ttest"]
     rows_in = [r for r in existing if r and not r.startswith("#")][1:]
     taken = {(r.split("\t")[1], r.split("\t")[2]) for r in rows_in}
-    next_id = len(rows_in) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows_in), default=0) + 1
 
     pool = [r for r in candidates(root) if (r[0], str(r[1])) not in taken]
     keyed = {f"{r[0]}:{r[1]}": r for r in pool}
