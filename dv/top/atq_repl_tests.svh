@@ -712,7 +712,10 @@
   // Ingress a queues packets for a held egress and is flushed while the
   // other ingresses run. Its source is paused around the flush so that no
   // packet of it ends during the flush, which makes the discarded cells
-  // exactly the cells of its queued packets that never arrive. Ingress b is
+  // exactly the cells of its queued packets that never arrive. The held
+  // egress is released once the flush is written, because the packets behind
+  // a partly granted packet are discarded only after its last cell is granted,
+  // and that needs credits of the held egress. Ingress b is
   // disabled and enabled again, with its packets uncertain for 200 cycles
   // around each write.
   task automatic test_in_flush_disable();
@@ -733,11 +736,11 @@
     // Ingress flush of a
     ref_flush_ingress(a);
     reg_write(`ATQ_REG_IN_FLUSH, 32'(1 << a));
+    sink[held].hold = 1'b0;
     poll_bits(`ATQ_REG_IN_FLUSH, 32'(1 << a), 32'h0, 20000, "ingress flush", seen);
     expect_irq_bit(`ATQ_IRQ_FLUSH_DONE, 1'b1);
     reg_write(`ATQ_REG_IRQ_STATUS, 32'(1 << `ATQ_IRQ_FLUSH_DONE));
     traffic(16'(1 << a), span / 2, 0.5, 3, 25);
-    sink[held].hold = 1'b0;
 
     // Ingress disable of b
     in_dis_state[b] = REF_UNKNOWN;
