@@ -57,6 +57,10 @@ static int         adm_lo[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
 static int         adm_hi[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
 static int         cells_out[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
 
+/* Cells of pending packets admitted for certain and then made lossy. A flush
+ * can discard them anywhere, so they are left out of every lower bound. */
+static int         lossy_lo[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+
 /* Counter bookkeeping */
 static long long   rx_pkts[REF_MAX_PORTS];
 static long long   admit_lo[REF_MAX_PORTS][REF_CLASSES];
@@ -145,7 +149,8 @@ static int bits_set(int mask) {
 static void voq_bounds(int i, int e, int c, int *lo, int *hi) {
   int quota = (c == 0) ? quota_prot[i][e] : quota_other[i][e];
   int upper = adm_hi[i][e][c] - cells_out[i][e][c];
-  int lower = adm_lo[i][e][c] - cells_out[i][e][c] - quota - 2;
+  int lower =
+      adm_lo[i][e][c] - lossy_lo[i][e][c] - cells_out[i][e][c] - quota - 2;
   if (sched_stopped) {
     upper = adm_hi[i][e][c] - stop_adm_lo[i][e][c];
     lower = adm_lo[i][e][c] - stop_adm_hi[i][e][c];
@@ -170,8 +175,9 @@ static void buffer_bounds(int i, int e, int *lo, int *hi) {
   for (c = 1; c < REF_CLASSES; c++) {
     voq_bounds(i, e, c, &vlo, &vhi);
     *hi += vhi;
-    other += sched_stopped ? adm_lo[i][e][c] - stop_adm_hi[i][e][c]
-                           : adm_lo[i][e][c] - cells_out[i][e][c];
+    other += sched_stopped
+                 ? adm_lo[i][e][c] - stop_adm_hi[i][e][c]
+                 : adm_lo[i][e][c] - lossy_lo[i][e][c] - cells_out[i][e][c];
   }
   *lo = plo + (other < 0 ? 0 : other);
 }
@@ -221,6 +227,7 @@ void ref_init(int ports) {
   memset(adm_lo, 0, sizeof(adm_lo));
   memset(adm_hi, 0, sizeof(adm_hi));
   memset(cells_out, 0, sizeof(cells_out));
+  memset(lossy_lo, 0, sizeof(lossy_lo));
   memset(rx_pkts, 0, sizeof(rx_pkts));
   memset(admit_lo, 0, sizeof(admit_lo));
   memset(admit_hi, 0, sizeof(admit_hi));
@@ -412,6 +419,9 @@ void ref_cell_out(int egress, int src, int cls) {
 /* An uncertain packet that arrives was admitted */
 static void settle_delivered(int i, int e, ref_pkt_t *pkt) {
   int k;
+  if (pkt->kind == REF_PKT_MUST && pkt->lossy) {
+    lossy_lo[i][e][pkt->cls] -= pkt->cells;
+  }
   if (pkt->kind != REF_PKT_MAYBE) {
     return;
   }
@@ -436,6 +446,7 @@ static void settle_missing(int i, int e, ref_pkt_t *pkt) {
     adm_lo[i][e][pkt->cls] -= pkt->cells;
     n_lost++;
     if (pkt->lossy) {
+      lossy_lo[i][e][pkt->cls] -= pkt->cells;
       lossy_missing_cells[i] += pkt->cells;
     }
   } else if (!pkt->lossy) {
@@ -598,6 +609,9 @@ void ref_allow_loss(int ingress, int egress, int cls) {
           continue;
         }
         for (pkt = flows[i][e][c].head; pkt; pkt = pkt->next) {
+          if (pkt->kind == REF_PKT_MUST && !pkt->lossy) {
+            lossy_lo[i][e][c] += pkt->cells;
+          }
           pkt->lossy = 1;
         }
       }
