@@ -21,34 +21,30 @@ module atq_secded_dec #(
   // --------------------------------------------------------------------------
   // Code geometry
   // --------------------------------------------------------------------------
-  function integer data_position;
-    input integer index;
-    integer position;
-    integer count;
+  // Hamming positions of the data bits, eight bits each, skipping powers
+  // of two
+  function [8*DATA_W-1:0] position_list;
+    input integer count;
+    integer index;
+    reg [7:0] position;
     begin
-      count    = -1;
-      position = 2;
-      while (count < index) begin
-        position = position + 1;
-        if ((position & (position - 1)) != 0) count = count + 1;
+      position_list = {8 * DATA_W{1'b0}};
+      position      = 8'd2;
+      for (index = 0; index < count; index = index + 1) begin
+        position = position + 8'd1;
+        if ((position & (position - 8'd1)) == 8'd0) position = position + 8'd1;
+        position_list[index*8+:8] = position;
       end
-      data_position = position;
     end
   endfunction
 
-  localparam LAST_POS = data_position(DATA_W - 1);
+  // The table is a parameter so that the loops below fold to fixed parity
+  // trees when elaborated, rather than a test of every bit in simulation.
+  localparam [8*DATA_W-1:0] POSITION_TABLE = position_list(DATA_W);
+  localparam [7:0] LAST_POS = POSITION_TABLE[8*DATA_W-1-:8];
 
   wire [DATA_W-1:0]  data_in   = code[DATA_W-1:0];
   wire [CHECK_W-1:0] check_in  = code[DATA_W+CHECK_W-1:DATA_W];
-
-  wire [8*DATA_W-1:0] position_table;
-  genvar table_index;
-  generate
-    for (table_index = 0; table_index < DATA_W; table_index = table_index + 1) begin : g_position
-      localparam integer POSITION = data_position(table_index);
-      assign position_table[table_index*8+:8] = POSITION[7:0];
-    end
-  endgenerate
 
   // --------------------------------------------------------------------------
   // Syndrome
@@ -63,7 +59,7 @@ module atq_secded_dec #(
     syndrome = check_in;
     for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin
       for (check_index = 0; check_index < CHECK_W; check_index = check_index + 1) begin
-        if (position_table[bit_index*8+check_index]) begin
+        if (POSITION_TABLE[bit_index*8+check_index]) begin
           syndrome[check_index] = syndrome[check_index] ^ data_in[bit_index];
         end
       end
@@ -75,19 +71,25 @@ module atq_secded_dec #(
   // --------------------------------------------------------------------------
   // Correction
   // --------------------------------------------------------------------------
-  integer fix_index;
+  // The syndrome names the Hamming position of a single flipped bit
+  wire    [(1<<CHECK_W)-1:0] position_hit = {{((1 << CHECK_W) - 1) {1'b0}}, 1'b1} << syndrome;
+  reg     [      DATA_W-1:0] flip;
+  integer                    fix_index;
 
   always @* begin
-    fix_index     = 0;
+    for (fix_index = 0; fix_index < DATA_W; fix_index = fix_index + 1) begin
+      flip[fix_index] = position_hit[POSITION_TABLE[fix_index*8+:CHECK_W]];
+    end
+  end
+
+  always @* begin
     data          = data_in;
     corrected     = 1'b0;
     uncorrectable = 1'b0;
     if (parity_error) begin
-      if (syndrome_is_check || {{(32 - CHECK_W) {1'b0}}, syndrome} <= LAST_POS) begin
+      if (syndrome_is_check || {{(32 - CHECK_W) {1'b0}}, syndrome} <= {24'd0, LAST_POS}) begin
         corrected = 1'b1;
-        for (fix_index = 0; fix_index < DATA_W; fix_index = fix_index + 1) begin
-          if ({{(32 - CHECK_W) {1'b0}}, syndrome} == {24'd0, position_table[fix_index*8+:8]}) data[fix_index] = ~data_in[fix_index];
-        end
+        data      = data_in ^ flip;
       end else begin
         uncorrectable = 1'b1;
       end

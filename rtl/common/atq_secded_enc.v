@@ -19,30 +19,26 @@ module atq_secded_enc #(
   // --------------------------------------------------------------------------
   // Code geometry
   // --------------------------------------------------------------------------
-  // Hamming position of data bit index, skipping powers of two
-  function integer data_position;
-    input integer index;
-    integer position;
-    integer count;
+  // Hamming positions of the data bits, eight bits each, skipping powers
+  // of two
+  function [8*DATA_W-1:0] position_list;
+    input integer count;
+    integer index;
+    reg [7:0] position;
     begin
-      count    = -1;
-      position = 2;
-      while (count < index) begin
-        position = position + 1;
-        if ((position & (position - 1)) != 0) count = count + 1;
+      position_list = {8 * DATA_W{1'b0}};
+      position      = 8'd2;
+      for (index = 0; index < count; index = index + 1) begin
+        position = position + 8'd1;
+        if ((position & (position - 8'd1)) == 8'd0) position = position + 8'd1;
+        position_list[index*8+:8] = position;
       end
-      data_position = position;
     end
   endfunction
 
-  wire [8*DATA_W-1:0] position_table;
-  genvar table_index;
-  generate
-    for (table_index = 0; table_index < DATA_W; table_index = table_index + 1) begin : g_position
-      localparam integer POSITION = data_position(table_index);
-      assign position_table[table_index*8+:8] = POSITION[7:0];
-    end
-  endgenerate
+  // The table is a parameter so that the loops below fold to fixed parity
+  // trees when elaborated, rather than a test of every bit in simulation.
+  localparam [8*DATA_W-1:0] POSITION_TABLE = position_list(DATA_W);
 
   // --------------------------------------------------------------------------
   // Check bits and overall parity
@@ -56,7 +52,7 @@ module atq_secded_enc #(
     check = {CHECK_W{1'b0}};
     for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin
       for (check_index = 0; check_index < CHECK_W; check_index = check_index + 1) begin
-        if (position_table[bit_index*8+check_index]) begin
+        if (POSITION_TABLE[bit_index*8+check_index]) begin
           check[check_index] = check[check_index] ^ data[bit_index];
         end
       end
