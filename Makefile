@@ -8,29 +8,58 @@ YOSYS       ?= yosys
 BUILD       ?= build
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
+CCACHE      ?= $(shell command -v ccache 2>/dev/null)
 
-VFLAGS      := --binary --timing --assert -Wall -Wno-fatal \
+# Models are verilated here and compiled by a recursive make, so that every
+# C++ compile takes a job slot of the calling make. A make started without
+# job slots compiles with JOBS jobs.
+VFLAGS      := --cc --exe --main --timing --assert -Wall -Wno-fatal \
                --x-assign unique --x-initial unique --timescale 1ns/1ps \
                -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
-               +incdir+rtl/include +incdir+dv/include -j $(JOBS)
+               +incdir+rtl/include +incdir+dv/include
+
+# The generated model code is compiled at -O1 rather than Verilator's -Os,
+# which builds several times faster on the large functions and runs as fast.
+VMAKEFLAGS  := OPT_FAST=-O1
 RUNFLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# The compiler cache, where installed, shares the Verilator runtime objects
+# between the models of one run.
+CXXCACHE    := $(if $(CCACHE),OBJCACHE=$(CCACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache \
+               CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime)
 
 UNITS       := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint test elab unit test-units test-top test-top8 test-top16 measure formal model clean
+.PHONY: all ci lint test elab unit test-units test-top test-top8 test-top16 measure formal model clean FORCE
 
 RESULTS     := $(BUILD)/results.txt
 
 all: lint test elab
 
-# The checks of continuous integration run side by side, and the verdict
-# lines of every test are counted once at the end.
+# The checks of continuous integration share the job slots of one make, so
+# that the builds and runs overlap. The two top-level builds come first, as
+# they take longest. The verdict lines of every test are counted once at the
+# end.
 ci: | $(BUILD)
 	@rm -f $(RESULTS)
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j5 lint elab test-units test-top8 test-top16 || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 test-units lint elab || status=1; \
 	dv/scripts/summary.sh $(RESULTS) || status=1; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Model builds
+# ----------------------------------------------------------------------------
+# $(1) model directory, $(2) top module, $(3) Verilator arguments. The log is
+# $(1).build.log, and a failed build leaves no sim behind.
+define model_build
+	@rm -rf $(1)/sim
+	@mkdir -p $(1)
+	+@$(VERILATOR) $(3) --top-module $(2) -Mdir $(1) -o sim > $(1).build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(VMAKEFLAGS) $(CXXCACHE) \
+	    $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) >> $(1).build.log 2>&1 || \
+	  { rm -f $(1)/sim; tail -40 $(1).build.log; }
+endef
 
 # ----------------------------------------------------------------------------
 # Self-checking tests, unit then top level, one verdict line each
@@ -41,26 +70,27 @@ test: | $(BUILD)
 	-@$(MAKE) --no-print-directory test-top
 	@dv/scripts/summary.sh $(RESULTS)
 
-test-units: | $(BUILD)
-	@status=0; for u in $(UNITS); do \
-	  if $(VERILATOR) $(VFLAGS) -f dv/unit/$$u/files.f --top-module tb_$$u \
-	       -Mdir $(BUILD)/unit_$$u -o sim > $(BUILD)/unit_$$u.build.log 2>&1; then \
-	    dv/scripts/run_test.sh $(RESULTS) unit_$$u $(BUILD)/unit_$$u.log \
-	      $(BUILD)/unit_$$u/sim $(RUNFLAGS) || status=1; \
-	  else \
-	    echo "FAIL unit_$$u (build, $(BUILD)/unit_$$u.build.log)"; \
-	    echo "FAIL unit_$$u" >> $(RESULTS); status=1; \
-	  fi; \
-	done; exit $$status
+test-units: $(addprefix unit-run-,$(UNITS))
+
+unit-build-%: FORCE | $(BUILD)
+	$(call model_build,$(BUILD)/unit_$*,tb_$*,$(VFLAGS) -f dv/unit/$*/files.f)
+
+unit-run-%: unit-build-%
+	@if [ -x $(BUILD)/unit_$*/sim ]; then \
+	  dv/scripts/run_test.sh $(RESULTS) unit_$* $(BUILD)/unit_$*.log \
+	    $(BUILD)/unit_$*/sim $(RUNFLAGS); \
+	else \
+	  echo "FAIL unit_$* (build, $(BUILD)/unit_$*.build.log)"; \
+	  echo "FAIL unit_$*" >> $(RESULTS); exit 1; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Unit testbenches
 # ----------------------------------------------------------------------------
 unit: | $(BUILD)
 	@test -n "$(NAME)" || { echo "usage: make unit NAME=<name>"; exit 2; }
-	$(VERILATOR) $(VFLAGS) -f dv/unit/$(NAME)/files.f \
-	  --top-module tb_$(NAME) -Mdir $(BUILD)/unit_$(NAME) -o sim > $(BUILD)/unit_$(NAME).build.log 2>&1 \
-	  || { tail -40 $(BUILD)/unit_$(NAME).build.log; exit 1; }
+	$(call model_build,$(BUILD)/unit_$(NAME),tb_$(NAME),$(VFLAGS) -f dv/unit/$(NAME)/files.f)
+	@test -x $(BUILD)/unit_$(NAME)/sim
 	$(BUILD)/unit_$(NAME)/sim $(RUNFLAGS) $(ARGS)
 
 $(BUILD):
@@ -78,43 +108,57 @@ TOP_SEEDS      ?= 1
 MEASURE_PORTS  ?= 16
 MEASURE_TESTS  ?= m_load85 m_hotspot m_latency m_single
 MEASURE_SEEDS  ?= 1
-TOP_RESULTS    := $(BUILD)/top_results.txt
-TOP_VFLAGS     := $(VFLAGS) -f dv/top/files.f --top-module tb_top -o sim
+TOP_VFLAGS     := $(VFLAGS) -f dv/top/files.f
 
-# $(1) port counts, $(2) tests, $(3) seeds, $(4) result file. Every run is
-# recorded as top<N>/<test> and a failed build fails every test of that build.
-define top_run
-	@rm -f $(4)
-	@for p in $(1); do \
-	  mkdir -p $(BUILD)/top$$p; \
-	  echo "building tb_top with $$p ports"; \
-	  if $(VERILATOR) $(TOP_VFLAGS) -DATQ_TB_PORTS=$$p -Mdir $(BUILD)/top$$p \
-	       > $(BUILD)/top$$p/build.log 2>&1; then \
-	    for t in $(2); do for s in $(3); do \
-	      dv/scripts/run_test.sh $(4) top$$p/$$t $(BUILD)/top$$p/$$t.$$s.log \
-	        $(BUILD)/top$$p/sim +verilator+rand+reset+2 +verilator+seed+$$s \
-	        +test=$$t +seed=$$s || true; \
-	    done; done; \
-	  else \
-	    tail -20 $(BUILD)/top$$p/build.log; \
-	    for t in $(2); do echo "FAIL top$$p/$$t (build)"; echo "FAIL top$$p/$$t" >> $(4); done; \
-	  fi; \
-	done
-	@cat $(4) >> $(RESULTS)
-	@dv/scripts/summary.sh $(4)
+top-build-%: FORCE | $(BUILD)
+	@echo "building tb_top with $* ports"
+	$(call model_build,$(BUILD)/top$*,tb_top,$(TOP_VFLAGS) -DATQ_TB_PORTS=$*)
+
+top-clear-%: | $(BUILD)
+	@rm -f $(BUILD)/$*_results.txt
+
+# $(1) result set, $(2) ports, $(3) test, $(4) seed. Every run is recorded as
+# top<N>/<test>, and a failed build fails every test of that build.
+define top_run_rule
+top-run-$(1)-$(2)-$(3)-$(4): top-build-$(2) top-clear-$(1)
+	@if [ -x $(BUILD)/top$(2)/sim ]; then \
+	  dv/scripts/run_test.sh $(BUILD)/$(1)_results.txt top$(2)/$(3) $(BUILD)/top$(2)/$(3).$(4).log \
+	    $(BUILD)/top$(2)/sim +verilator+rand+reset+2 +verilator+seed+$(4) \
+	    +test=$(3) +seed=$(4) || true; \
+	else \
+	  echo "FAIL top$(2)/$(3) (build)"; echo "FAIL top$(2)/$(3)" >> $(BUILD)/$(1)_results.txt; \
+	fi
 endef
 
-test-top: | $(BUILD)
-	$(call top_run,$(TOP_PORTS),$(TOP_TESTS),$(TOP_SEEDS),$(TOP_RESULTS))
+# $(1) result set, $(2) port counts, $(3) tests, $(4) seeds
+top_runs = $(foreach p,$(2),$(foreach t,$(3),$(foreach s,$(4),top-run-$(1)-$(p)-$(t)-$(s))))
 
-test-top8: | $(BUILD)
-	$(call top_run,8,$(TOP_TESTS),$(TOP_SEEDS),$(BUILD)/top8_results.txt)
+define top_set
+$(foreach p,$(2),$(foreach t,$(3),$(foreach s,$(4),$(eval $(call top_run_rule,$(1),$(p),$(t),$(s))))))
+endef
 
-test-top16: | $(BUILD)
-	$(call top_run,16,$(TOP_TESTS),$(TOP_SEEDS),$(BUILD)/top16_results.txt)
+$(call top_set,top,$(TOP_PORTS),$(TOP_TESTS),$(TOP_SEEDS))
+$(call top_set,top8,8,$(TOP_TESTS),$(TOP_SEEDS))
+$(call top_set,top16,16,$(TOP_TESTS),$(TOP_SEEDS))
+$(call top_set,measure,$(MEASURE_PORTS),$(MEASURE_TESTS),$(MEASURE_SEEDS))
 
-measure: | $(BUILD)
-	$(call top_run,$(MEASURE_PORTS),$(MEASURE_TESTS),$(MEASURE_SEEDS),$(BUILD)/measure_results.txt)
+# $(1) result set
+define top_report
+	@cat $(BUILD)/$(1)_results.txt >> $(RESULTS)
+	@dv/scripts/summary.sh $(BUILD)/$(1)_results.txt
+endef
+
+test-top: $(call top_runs,top,$(TOP_PORTS),$(TOP_TESTS),$(TOP_SEEDS))
+	$(call top_report,top)
+
+test-top8: $(call top_runs,top8,8,$(TOP_TESTS),$(TOP_SEEDS))
+	$(call top_report,top8)
+
+test-top16: $(call top_runs,top16,16,$(TOP_TESTS),$(TOP_SEEDS))
+	$(call top_report,top16)
+
+measure: $(call top_runs,measure,$(MEASURE_PORTS),$(MEASURE_TESTS),$(MEASURE_SEEDS))
+	$(call top_report,measure)
 
 # ----------------------------------------------------------------------------
 # Lint and elaboration of the shipped builds
@@ -124,26 +168,26 @@ ELAB_PORTS  ?= 8 16
 LINT_VFLAGS := --lint-only -Wall +incdir+rtl/include rtl/lint.vlt -f rtl/atq.f --top-module atq_top
 LINT_SFLAGS := --top atq_top -Werror -f rtl/atq.f -f dv/checkers/atq_chk.f
 
-lint: | $(BUILD)
-	@for p in $(LINT_PORTS); do \
-	  echo "lint: verilator, $$p ports"; \
-	  $(VERILATOR) $(LINT_VFLAGS) -GN_PORTS=$$p || exit 1; \
-	  echo "lint: slang, $$p ports"; \
-	  $(SLANG) $(LINT_SFLAGS) -G N_PORTS=$$p > $(BUILD)/lint_slang_$$p.log 2>&1 \
-	    || { cat $(BUILD)/lint_slang_$$p.log; exit 1; }; \
-	done
+lint: $(addprefix lint-,$(LINT_PORTS))
+
+lint-%: | $(BUILD)
+	@echo "lint: verilator, $* ports"
+	@$(VERILATOR) $(LINT_VFLAGS) -GN_PORTS=$*
+	@echo "lint: slang, $* ports"
+	@$(SLANG) $(LINT_SFLAGS) -G N_PORTS=$* > $(BUILD)/lint_slang_$*.log 2>&1 \
+	  || { cat $(BUILD)/lint_slang_$*.log; exit 1; }
 
 # Every Yosys warning fails, and so does a log without the closing line.
-elab: | $(BUILD)
+elab: $(addprefix elab-,$(ELAB_PORTS))
+
+elab-%: | $(BUILD)
 	@mkdir -p $(BUILD)/elab
-	@for p in $(ELAB_PORTS); do \
-	  log=$(BUILD)/elab/elab_$$p.log; \
-	  echo "elab: yosys, $$p ports"; \
-	  ATQ_PORTS=$$p $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1 \
-	    || { grep -E 'ERROR|^atq_top/[^$$]' $$log | head -40; exit 1; }; \
-	  grep -q "^ATQ_ELAB_DONE atq_top N_PORTS=$$p" $$log || { echo "elab: $$log incomplete"; exit 1; }; \
-	  if grep -n 'Warning' $$log; then echo "elab: warnings in $$log"; exit 1; fi; \
-	done
+	@log=$(BUILD)/elab/elab_$*.log; \
+	echo "elab: yosys, $* ports"; \
+	ATQ_PORTS=$* $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1 \
+	  || { grep -E 'ERROR|^atq_top/[^$$]' $$log | head -40; exit 1; }; \
+	grep -q "^ATQ_ELAB_DONE atq_top N_PORTS=$*" $$log || { echo "elab: $$log incomplete"; exit 1; }; \
+	if grep -n 'Warning' $$log; then echo "elab: warnings in $$log"; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes, one verdict line each
