@@ -43,7 +43,7 @@ all: lint test elab
 ci: | $(BUILD)
 	@rm -f $(RESULTS)
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 test-units lint elab || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 test-units lint elab mutants || status=1; \
 	dv/scripts/summary.sh $(RESULTS) || status=1; \
 	exit $$status
 
@@ -210,8 +210,12 @@ MUTANT_JOBS  ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo
 
 .PHONY: mutants
 mutants: | $(BUILD)
-	@MUTANT_TESTS='$(MUTANT_TESTS)' MUTANT_JOBS=$(MUTANT_JOBS) \
-	  MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh
+	@if MUTANT_TESTS='$(MUTANT_TESTS)' MUTANT_JOBS=$(MUTANT_JOBS) \
+	  MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh; then \
+	  echo "PASS mutants" >> $(RESULTS); \
+	else \
+	  echo "FAIL mutants" >> $(RESULTS); exit 1; \
+	fi
 
 # ============================================================================
 # Synthesis and pre-placement timing, IHP SG13G2 (outside CI)

@@ -27,15 +27,16 @@ and an interrupt control it.
 |---|---|
 | Segmentation, 1,024-cell SECDED ingress buffer, 64 linked-list VOQs, admission with every drop reason counted | built |
 | Cyclic-reservation-interval scheduler with class WRR, search depth, split credits, held quota increases and weighted allowances | built |
+| Pair grants and replica picks for protected cells, two credits per pair, outstanding pair-send limit | built |
 | Cell header, CRC-32, SECDED sideband, plane choice by inlet queue length, error injector | built |
-| Two baseline planes of 2x2 elements with per-output offers, contention counters, full-tie rule and aging | built |
-| Outlet CRC and sideband checks, windowed error counts, quarantine and re-admission | built |
-| Resequencing over a 1,024-cell SECDED egress buffer, gap recovery after a loss | built |
+| Original and replica on the two planes, twin records (16 per ingress), second-copy cancel rule after a quarantine | built |
+| Two baseline planes of 2x2 elements with per-output offers, RCES contention with roles and distances, aging, lag drop | built |
+| Outlet CRC and sideband checks, windowed error counts, quarantine, failover and re-admission | built |
+| Resequencing over a 1,024-cell SECDED egress buffer, twin elimination, late-cell drop, gap recovery after a loss | built |
 | Reassembly with 64 contexts, readout CRC check, class and ingress DRR, token buckets, port shaper | built |
-| APB4 registers, 64-bit counters, interrupts, port disable | built |
-| Ingress flush | partly built (see known issues) |
-| Egress flush | not built |
-| Replication of protected cells, twin records, RCES elimination, failover of second copies | not built |
+| APB4 registers, 40 64-bit counters per port, interrupts, port disable | built |
+| Egress flush with credit restore (recovers a credit lost with a cell of no identity) | built |
+| Ingress flush, including a VOQ whose oldest ungranted cell is inside a packet | built |
 
 ## Build and test
 
