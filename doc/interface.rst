@@ -434,6 +434,13 @@ returns the credit of a copy dropped for lag and of a second copy that is not
 sent. A cell never enters a plane without a credit, so the egress never
 back-pressures a plane.
 
+A single flow of 1,536-byte packets reaches line rate only with a quota of
+at least 56 credits when N = 16 and 44 when N = 8. Each cell holds its
+credit for up to 92 + 5(N + 3 + P) + 10 cycles, from its grant until its
+last beat leaves the egress, and one cell is granted every four cycles. The
+default OTHER quota meets this for N = 8 and not for N = 16, where the
+defaults of one egress already sum to 1,024.
+
 While an egress flush of e is in progress (8.4), no VOQ of egress e is a
 candidate and every return for e is ignored. Replica picks for e go on, so
 that every half-sent cell reaches its send slot. When the flush restores the

@@ -40,68 +40,71 @@ and an interrupt control it.
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and
-GNU make. `.ci/run` calls `make ci`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
+`make ci`.
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make ci` | `lint`, `test` and `elab` | yes |
+| `make ci` | `lint`, `elab`, every unit testbench, the top-level CI set on both builds and `mutants`, sharing one job pool, with a final `N passed, M failed` line | yes |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 8-port builds | yes |
-| `make test` | unit testbenches, then the top-level CI set on the 8-port and 16-port builds, with a final `N passed, M failed` line | yes |
 | `make elab` | Yosys elaboration of both builds: no latch, combinational loop, undriven or multiply driven net | yes |
+| `make test` | unit testbenches, then the top-level CI set on both builds | yes, through `make ci` |
+| `make mutants` | the mutant rows whose test is a unit testbench, each applied to a copy (`dv/mutants/`) | yes |
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
-| `make measure` | the measurement runs of the stated targets | no |
+| `make measure` | the full-length measurement runs of the stated targets | no |
 | `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | no |
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
-| `dv/mutants/run.sh` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test | no |
+| `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
-does not fail `make test`. `make pnr` and `make synth` are not provided yet.
-The 8-port build is to be laid out whole and the 16-port build unit by unit.
+does not fail `make test`. A surviving mutant listed there as `mutant_<id>`
+does not fail `make mutants`, and an equivalent one is waived in
+`dv/mutants/waived.tsv`. `make pnr` is not provided yet. The 8-port build is
+to be laid out whole and the 16-port build unit by unit.
 
 ## Measured results
 
-The figures below come from shortened runs of the measurement tests on the
-16-port build with seed 1 (`make measure` runs the full length, which has not
-been run). They are indicative only.
+The measurement tests were not run at full length with replication. The
+figures of the previous release came from short runs with protected cells
+sent single on one plane, and no longer describe the design.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
-| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % of 847 packets, no fabric drop (2,000 cycles) | `m_load85` |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 317 cycles over 1,152 cells (3,000 cycles), first beat in to first beat out | `m_latency` |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | not run | `m_hotspot` |
-| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | not run (replication not built) | none |
-| Single-flow throughput, 1,536-byte packets | no target | 0.64 of line rate (1,500 cycles) | `m_single` |
+| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | not run with replication | `make measure` (`m_load85`) |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | not run with replication | `make measure` (`m_latency`) |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | not run | `make measure` (`m_hotspot`) |
+| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | short version passes on 8 ports; full length not run | `make test-top` (`failover`), `make measure` (`m_failover`) |
+| Single-flow throughput, 1,536-byte packets | no target | not run | `make measure` (`m_single`) |
 
-The proofs of `make formal` (run once, 3 min 50 s on 8 cores) pass: the
-switch element's no-loss, queue-bound, link and wait-bound properties and
-the scheduler's table cap, picks and credit properties are proved unbounded
-at 4 ports; the plane's no-loss and routing properties are checked bounded at
-depth 20. `make model` passes (962,112 and 1,276,928 states).
+The proofs of `make formal` were last run in full before replication. Since
+then the element proofs (no loss with lag drops as a legal exit, one place
+freed per lag drop, depth 8 induction) and the plane proofs (bounded at
+depth 20) were re-run and pass, and the scheduler credit proofs pass with
+two-credit grants, twin returns and the flush. `make model` was not re-run.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Replication, twin records, elimination and second-copy failover are not built | protected cells cross one plane as single cells, so the failover target and the twin corner cases cannot be tested |
-| Egress flush is not built | OUT_FLUSH only drops arriving packets at admission and completes when every credit of that egress has returned; no cell in the switch is discarded |
-| Ingress flush is partial | a VOQ whose oldest ungranted cell is inside a packet keeps the packets queued behind it |
-| `top8/drops` and `top16/drops` fail | threshold and buffer-full drops are not produced with certainty under held sinks (`dv/top/known_failures.txt`) |
-| `top16/reset` fails | two ingresses make no transfer in the first cycle after reset on the 16-port build, cause not yet found |
-| `unit_rsv` fails | design and model disagree after quota writes, and a checker fires after a mid-run reset (`dv/top/known_failures.txt`) |
-| A cell with neither a good CRC nor a decodable sideband leaks its credit | its flow cannot be known (design review DR-19) |
-| Building tb_top is slow | about 10 minutes for 8 ports and 27 for 16 on 8 busy cores, dominated by one C++ file, so CI runs every top-level test on seed 1 only; full measurement runs and second seeds have not been run |
-| Hot-spot measurement not run | see above |
-| Protected latency is close to its target | 317 cycles against 320 in a short run; replication is expected to change it |
+| `unit_rsv` fails | its ring episode never reaches a replica pick by a first reserver in a table the last reserver filled; model and design agree on every decision (`dv/top/known_failures.txt`) |
+| `twin_exhaust` fails on both builds | no send waits for a twin record at top level, so the DR-03 wait is shown only by the `atq_dc` unit test |
+| One paired copy per ingress enters the planes per slot | `atq_dc` reports one copy per cycle to `atq_twin`, so all-protected traffic tops out at 0.5 cells per slot per ingress |
+| A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
+| An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
+| Measurements not run at full length with replication | see Measured results |
+| Synthesis figures | see Synthesis |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
-| Coverage is not collected | it follows once the top-level runs fit the CI time |
-| Mutation runs are not in CI | `dv/mutants/run.sh` was run once on the 26 rows whose test is a unit testbench: 23 killed, M16 (ingress flush wait counter) and M18 (gap flag after a forced gap settles) survive with no test yet, and M28 is waived as equivalent (`a > b ? a - b : 0` and `a >= b ? a - b : 0` agree when `a == b`; not proved with eqy). The 4 rows on `atq_csr` (M02, M03, M07, M13) need a top-level build and were not run |
+| LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
+| Coverage is not collected | `make coverage` is not provided yet |
+| The four `atq_csr` mutant rows are not in CI | their test is a top-level build; M14 left the table because its line is gone after the ingress flush rework, and M31 and M32 were drawn in its place |
+| `atq_dc.v` and `atq_rsq.v` are longer than 600 lines of logic | not yet split |
+| The files are not all in Verible's format | existing hand alignment was kept |
+| The pipeline Murphi model still names the old resequencer phases | the resequencer now handles plane 0 at phase 1 and plane 1 at phase 2, within the choices the model allows |
 | The formal plane properties are bounded (depth 20) | unbounded runs did not finish in 10 minutes |
-| The pipeline Murphi model takes close to 5 minutes on 8 threads | it exceeds the limit on 2 cores |
-| No static timing has been run | the scheduler pick path and the resequencer release path are the deepest logic |
 
 ## Documents
 
