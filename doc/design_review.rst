@@ -152,7 +152,7 @@ The findings are listed in the following table.
        the good plane.
      - Message model (make model); atq_dc unit test (all three one-plane
        outcomes); top-level dr14 and failover
-     - pass on 8 ports
+     - pass on 8 ports; dr14 fails on 16 ports (plane never quarantined)
    * - DR-15
      - With tau even the first reserver always has the parity of N-1. With
        one plane and a hot egress the even ingresses never get a grant.
@@ -197,8 +197,7 @@ The findings are listed in the following table.
        egress to its quota once nothing for it is in flight, so the lost
        credit is recovered (interface 8.4).
      - Top-level flush_unid
-     - fails (a packet of the flushed egress delivered that the model
-       did not expect)
+     - pass on both builds
    * - DR-20
      - Sixteen protected cells of one ingress are half sent, each holding a
        twin record, and their second copies sit in the send schedule behind

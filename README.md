@@ -75,7 +75,7 @@ sent single on one plane, and no longer describe the design.
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | not run with replication | `make measure` (`m_load85`) |
 | Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | not run with replication | `make measure` (`m_latency`) |
 | Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | not run | `make measure` (`m_hotspot`) |
-| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | short version passes on 8 ports; full length not run | `make test-top` (`failover`), `make measure` (`m_failover`) |
+| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | short version: no protected loss on 8 and 16 ports (3,464 protected cells on 16 ports, 11 unprotected packets lost with the quarantined plane), but the 16-port run fails its own bound on failed outlet checks; full length not run | `make test-top` (`failover`), `make measure` (`m_failover`) |
 | Single-flow throughput, 1,536-byte packets | no target | not run | `make measure` (`m_single`) |
 
 The proofs of `make formal` were last run in full before replication. Since
@@ -89,6 +89,9 @@ two-credit grants, twin returns and the flush. `make model` was not re-run.
 | Item | Reason |
 |---|---|
 | `unit_rsv` fails | its ring episode never reaches a replica pick by a first reserver in a table the last reserver filled; model and design agree on every decision (`dv/top/known_failures.txt`) |
+| `top16/failover` fails | every protected cell is delivered once, but more outlet checks fail (18) than the test's bound of 8 to 14; the short failover test passes on 8 ports (`dv/top/known_failures.txt`) |
+| `top16/dr14` fails | plane 0 is never quarantined by the injected error on the 16-port build, cause not found; passes on 8 ports |
+| Mutant M16 survives | the ingress flush wait counter's decrement is not observed by the ingress unit test; no test for it yet |
 | `twin_exhaust` fails on both builds | no send waits for a twin record at top level, so the DR-03 wait is shown only by the `atq_dc` unit test |
 | One paired copy per ingress enters the planes per slot | `atq_dc` reports one copy per cycle to `atq_twin`, so all-protected traffic tops out at 0.5 cells per slot per ingress |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
