@@ -58,6 +58,9 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 
+One run of `.ci/run` on a clean clone with an empty HOME took 18 min 20 s on
+8 cores while other jobs shared the machine.
+
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
 does not fail `make test`. A surviving mutant listed there as `mutant_<id>`
 does not fail `make mutants`, and an equivalent one is waived in
@@ -84,6 +87,34 @@ freed per lag drop, depth 8 induction) and the plane proofs (bounded at
 depth 20) were re-run and pass, and the scheduler credit proofs pass with
 two-credit grants, twin returns and the flush. `make model` was not re-run.
 
+## Synthesis
+
+`make synth` runs the OpenROAD flow for IHP SG13G2 through synthesis and the
+pre-placement timing estimate at 80 MHz (12.5 ns) on the slow corner (1.08
+V), with the cell RAMs and the counter RAM mapped to the PDK's SRAM macros
+through the RAM wrappers. `syn/report.sh` prints one row per run. The rows
+below were measured by `make synth` on the 16-port units as they were before
+the replication and flush work of this release (twin unit absent, older
+resequencer pipeline), so they are a baseline, not figures of this release.
+The estimated slack is after the flow's buffering estimate; the floorplan
+slack before buffering is dominated by unbuffered high-fanout nets.
+
+| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) |
+|---|---|---|---|---|---|
+| atq_csr, 16 ports | 190,246 | 15,099 | 2 | 2,590,523 | -0.66 |
+| atq_dc, 16 ports | 57,740 | 5,561 | 0 | 901,267 | 1.22 |
+| atq_egs, 16 ports | 10,973 | 1,459 | 0 | 191,321 | 2.58 |
+| atq_ing, 16 ports | 121,199 | 8,841 | 12 | 4,689,125 | 1.87 |
+| atq_pmon, 16 ports | 129,647 | 2,775 | 0 | 1,381,934 | 6.11 |
+| atq_rasm, 16 ports | 92,363 | 9,250 | 2 | 1,725,595 | 0.24 |
+| atq_rsq, 16 ports | 139,156 | 9,749 | 18 | 5,815,539 | -2.99 |
+
+The failing paths are the counter RAM read through to `s_apb_prdata` in
+atq_csr (about 20 levels) and the outlet verdict through to the expected
+sequence numbers in atq_rsq (47 levels). The runs of atq_rsv, atq_plane and
+the whole 8-port build did not finish in this release, and atq_twin has not
+been synthesized.
+
 ## Known issues
 
 | Item | Reason |
@@ -97,7 +128,7 @@ two-credit grants, twin returns and the flush. `make model` was not re-run.
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | Measurements not run at full length with replication | see Measured results |
-| Synthesis figures | see Synthesis |
+| Not yet at 80 MHz | atq_csr (-0.66 ns) and atq_rsq (-2.99 ns) by the baseline `make synth` runs; atq_rsv, atq_plane, atq_twin and the 8-port build not yet synthesized |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
