@@ -226,51 +226,28 @@ with seed 1.
    * - rsv_smoke, dc_smoke, pmon_smoke, plane_smoke, egress_smoke
      - designer smoke tests with testbench-side expectations
      - pass
+   * - twin_smoke, flush_smoke
+     - designer unit tests of the twin records and the flush control
+     - pass
    * - smoke, regs, counters, reset, crc, plane, gap_hold, shaped, uniform,
        hotspot, drops
      - top level against the C model (``dv/top/tests.txt``)
-     - see below
-   * - repl, twins_same_cycle, lag_drop, twin_exhaust, pair_aging, sb_flip,
-       failover, dr14, out_flush, flush_unid, in_flush_disable
+     - pass on both builds
+   * - repl, twins_same_cycle, lag_drop, pair_aging, sb_flip, out_flush,
+       flush_unid, in_flush_disable
      - top level against the C model, replication and flushes
-     - written, not yet run against an RTL with replication
+     - pass on both builds
+   * - failover, dr14
+     - top level, failover of second copies
+     - pass on 8 ports; fail on 16 ports (known issues)
+   * - twin_exhaust
+     - top level, twin record exhaustion
+     - fails on both builds (known issue: no send waits at top level)
 
-The register map of the interface specification now has a counter stride
-of 0x200, counters 0 to 39, UNID_STAT and status bit 9, and the RTL that
-implements them is not merged yet. Against the present RTL, which still
-packs 32 events per port, the testbench was built twice on 8 ports. With
-the new map every test fails at its first counter check beyond port 0,
-because counter j of port k reads the event of word 40k + j, and the
-top-level checker fires on its own 32-bit event slices. With the previous
-map (a build-only copy of the header with 32 counters, stride 0x100 and 9
-status bits, not committed) the results were as follows.
-
-.. list-table:: Top-level results on 8 ports, previous register map, seed 1
-   :header-rows: 1
-
-   * - Test
-     - Result
-     - Note
-   * - smoke, counters, crc, reset, drops, plane, uniform
-     - pass
-     - reset and drops pass with the testbench fixes below
-   * - repl, twins_same_cycle, lag_drop
-     - fail
-     - delivery exact; RSQ_ELIM 0 because replication is not built, and
-       counters 32 and 33 do not exist in the previous map
-   * - out_flush, in_flush_disable
-     - fail
-     - counters 34 to 37 do not exist in the previous map; delivery of the
-       other flows was exact
-   * - regs, gap_hold, shaped, hotspot, sb_flip, failover, dr14,
-       flush_unid, twin_exhaust, pair_aging
-     - not completed
-     - the shared machine ran at a load of 30 to 50, and the runs did not
-       finish in the time available
-
-The simulations took 7 to 40 s of processor time each at -O0, but 8 to 18
-minutes of wall time on the loaded machine, so the CI time of each new test
-has not been measured under normal load.
+These states come from one run of ``.ci/run`` on a clean clone of the
+integrated design, seed 1. The mutant rows of the unit testbenches ran in
+the same run: 25 killed, M28 waived as equivalent, and M16 survived (listed
+as a known issue).
 
 ``drops`` now stops the scheduler while it fills the ingress queues, so that
 queued cells equal admitted cells and every threshold and buffer-full drop
@@ -286,15 +263,17 @@ shared machine.
 6 Not yet verified
 ==================
 
-The replication, failover and flush tests have not been run against an RTL
-that implements those features. The 16-port build of the new testbench and
-``make measure`` have not been run. The twins_same_cycle test confirms with
-the outlet probe that both copies reached their outlets in one slot and
-that the egress eliminated at least one copy per such slot, but it does not
-observe which plane's copy was eliminated, because the answer of
-``atq_twin`` to ``atq_rsq`` has no documented port name per plane. The
+Of ``make measure``, only ``m_load85`` and ``m_latency`` were run with
+replication (16 ports, seed 1; results in the README). ``m_hotspot``,
+``m_single``, ``m_failover`` and ``seq_wrap`` were not run, so the sequence
+wrap during a gap timeout is shown only by the atq_rsq unit test. The
+twins_same_cycle test confirms with the outlet probe that both copies
+reached their outlets in one slot and that the egress eliminated at least
+one copy per such slot, but it does not observe which plane's copy was
+eliminated. The twin checker asserts that the plane 1 copy is the one. The
 pair_aging bound is the testbench's own (section 4), because the
-specification states a wait bound per element only. The cover points of section 3 are not collected yet, because
-coverage is not run. The mutation table ``dv/mutants/mutants.tsv`` is drawn
-and committed but has not been run. The SymbiYosys proofs of ``make
-formal`` pass (section 4 of the README) and are not in CI.
+specification states a wait bound per element only. The cover points of
+section 3 are not collected, because coverage is not run. The four mutant
+rows of ``atq_csr`` need a top-level build and are not run. The SymbiYosys
+proofs of ``make formal`` are not in CI, and the rule that no sequence
+number is delivered twice per flow has no proof.
