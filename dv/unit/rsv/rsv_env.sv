@@ -212,6 +212,10 @@ module rsv_env #(
   int      last_cnt;
   int      last_prev;
   int      ring_hits;
+  int      ring_slot;
+  int      ring_first;
+  int      ring_last;
+  int      ring_table;
   int      negative_seen;
   int      held_seen;
   int      neg_blocked;
@@ -486,6 +490,22 @@ module rsv_env #(
         voq_cells[i][v]--;
         held_valid[i] = 1'b0;
       end
+    end
+  endtask
+
+  // Directed ring case on empty queues. The last reserver fills the hot entry
+  // of its table with two class 1 cells, and the next first reserver owes a
+  // replica from a pair grant one slot earlier, so its pick A must place that
+  // replica in the same table after the clear.
+  task automatic ring_stimulus();
+    if (phase != 0 || ring_slot < 0) return;
+    if (abs_slot == ring_slot - 1) begin
+      add_packet(ring_last, 16 + hot_egress, 2);
+      add_packet(ring_first, hot_egress, 1);
+      ring_table = table_of[ring_last];
+    end else if (abs_slot == ring_slot && table_of[ring_first] != ring_table) begin
+      fail($sformatf("first reserver %0d holds table %0d, last reserver %0d used table %0d",
+                     ring_first, table_of[ring_first], ring_last, ring_table));
     end
   endtask
 
@@ -803,6 +823,7 @@ module rsv_env #(
     slot_count <= 16'(abs_slot);
 
     if (arrivals_on && draw(5) == 0) admit();
+    if (kind == EP_RING) ring_stimulus();
     for (int i = 0; i < np; i++) begin
       for (int v = 0; v < nv; v++) begin
         pending[i*VOQS+v] = pkt_q[i][v].size() != 0;
@@ -897,6 +918,7 @@ module rsv_env #(
     failed_episode = 1'b0;
     arrivals_on    = 1'b0;
     ring_hits      = 0;
+    ring_slot      = -1;
     last_cnt       = 0;
     last_prev      = 0;
     first_cnt      = 0;
@@ -968,6 +990,22 @@ module rsv_env #(
     end
     cfg_sched_en <= 1'b1;
     ref_rsv_set_sched_en(1);
+
+    // Directed ring case ahead of the random traffic
+    if (kind == EP_RING) begin
+      ring_slot = abs_slot + 3;
+      for (int i = 0; i < np; i++) begin
+        if (cri(i, ring_slot - 1) == 0) ring_last = i;
+        if (cri(i, ring_slot) == N_PORTS - 1) ring_first = i;
+      end
+      while (!failed_episode && (abs_slot < ring_slot || phase < 2)) begin
+        @(posedge clk);
+        cycle_step();
+      end
+      $display("N=%0d directed ring case: last reserver %0d in slot %0d, first reserver %0d in slot %0d, %0d replica picks in the cleared table",
+               N_PORTS, ring_last, ring_slot - 1, ring_first, ring_slot, ring_replica_hits);
+      if (ring_replica_hits == 0) fail("directed ring case not reached");
+    end
     arrivals_on = 1'b1;
 
     // Traffic

@@ -120,7 +120,6 @@ been synthesized.
 
 | Item | Reason |
 |---|---|
-| `unit_rsv` fails | its ring episode never reaches a replica pick by a first reserver in a table the last reserver filled; model and design agree on every decision (`dv/top/known_failures.txt`) |
 | `top16/failover` fails | every protected cell is delivered once, but more outlet checks fail (18) than the test's bound of 8 to 14; the short failover test passes on 8 ports (`dv/top/known_failures.txt`) |
 | `top16/dr14` fails | plane 0 is never quarantined by the injected error on the 16-port build, cause not found; passes on 8 ports |
 | Mutant M16 survives | the ingress flush wait counter's decrement is not observed by the ingress unit test; no test for it yet |
