@@ -427,8 +427,9 @@ the first reserver is always an ingress of the parity of N-1.
 -----------
 
 Each ingress holds two counters per egress, protected and other, reset to the
-quotas. A grant takes one credit, and a pair grant two. Every send-schedule
-entry therefore stands for one credit. The egress returns a credit when a
+quotas. A grant takes one credit, and a pair grant two. The credits leave the
+counter in the cycle after the pick, which the next pick, two cycles later,
+already sees. Every send-schedule entry therefore stands for one credit. The egress returns a credit when a
 cell leaves its buffer on the wire or is discarded there. ``atq_twin``
 returns the credit of a copy dropped for lag and of a second copy that is not
 sent. A cell never enters a plane without a credit, so the egress never
@@ -456,12 +457,13 @@ A quota write changes the live counter by the new quota minus the applied
 quota. A decrease is applied at once and may make the counter negative, and a
 negative counter grants nothing. An increase is held until no credit counter
 of that egress is negative, and then applied. The test is made on the values
-after the grants, returns and decreases of the cycle, so an increase written
-in the same cycle as a decrease that makes another counter of the egress
-negative is held, and a return that brings the last negative counter to zero
-or above lets a held increase apply in that same cycle. A grant and a return
-on one counter in one cycle are both applied, and so are an egress return and
-an ``atq_twin`` return.
+after the returns and decreases of the cycle and the credits taken by the
+grants of the cycle before, so an increase written in the same cycle as a
+decrease that makes another counter of the egress negative is held, and a
+return that brings the last negative counter to zero or above lets a held
+increase apply in that same cycle. A take and a return on one counter in one
+cycle are both applied, and so are an egress return and an ``atq_twin``
+return.
 
 6.5 Sending
 -----------

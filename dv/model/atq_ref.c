@@ -951,6 +951,8 @@ typedef struct {
   long long pending[REF_MAX_PORTS];
   long long head_last[REF_MAX_PORTS];
   int       credit[REF_MAX_PORTS][REF_MAX_PORTS][2];
+  int       take_new[REF_MAX_PORTS][REF_MAX_PORTS][2];
+  int       take_due[REF_MAX_PORTS][REF_MAX_PORTS][2];
   int       quota_applied[REF_MAX_PORTS][REF_MAX_PORTS][2];
   int       quota_target[REF_MAX_PORTS][REF_MAX_PORTS][2];
   int       allowance[REF_MAX_PORTS][REF_MAX_PORTS];
@@ -1208,7 +1210,7 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
     int e    = cand[chosen];
     int pair = chosen == 0 && rsv.planes == 2;
     rsv.count[i][e]++;
-    rsv.credit[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER] -= pair ? 2 : 1;
+    rsv.take_new[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER] += pair ? 2 : 1;
     rsv.allowance[i][e]--;
     if (chosen != 0) {
       rsv.lock[i][e] = rsv_voq_bit(rsv.head_last[i], e, chosen) ? 0 : chosen;
@@ -1252,6 +1254,7 @@ void ref_rsv_flush_restore(int egress) {
     for (g = 0; g < 2; g++) {
       rsv.quota_applied[i][egress][g] = rsv.quota_target[i][egress][g];
       rsv.credit[i][egress][g]        = rsv.quota_target[i][egress][g];
+      rsv.take_due[i][egress][g]      = 0;
     }
     rsv.lock[i][egress] = 0;
   }
@@ -1265,10 +1268,21 @@ int ref_rsv_pair_sends(int ingress) {
   return rsv.pair_sends[ingress];
 }
 
+/* A grant's credits leave the counter in the cycle after the pick, and the
+ * hold of an increase sees them in that cycle */
 void ref_rsv_tick(void) {
   int i;
   int e;
   int g;
+  for (i = 0; i < rsv.n; i++) {
+    for (e = 0; e < rsv.n; e++) {
+      for (g = 0; g < 2; g++) {
+        rsv.credit[i][e][g]  -= rsv.take_due[i][e][g];
+        rsv.take_due[i][e][g] = rsv.take_new[i][e][g];
+        rsv.take_new[i][e][g] = 0;
+      }
+    }
+  }
   for (e = 0; e < rsv.n; e++) {
     int negative = 0;
     for (i = 0; i < rsv.n; i++) {

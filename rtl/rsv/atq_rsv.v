@@ -171,27 +171,53 @@ module atq_rsv #(
   end
 
   // --------------------------------------------------------------------------
+  // Grants held for the credit update
+  // --------------------------------------------------------------------------
+  // Credits, allowances and locks take a grant one cycle after the pick, so
+  // the pick path stays clear of the credit adders. The next pick comes two
+  // cycles later and already sees the update.
+  reg  [N_PORTS-1:0]       take_valid_reg;
+  reg  [N_PORTS*VOQ_W-1:0] take_voq_reg;
+  reg  [N_PORTS-1:0]       take_pair_reg;
+  reg  [N_PORTS-1:0]       take_last_reg;
+  wire [N_PORTS-1:0]       grant_last;
+  wire [N_PORTS-1:0]       pair_grant_w;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      take_valid_reg <= {N_PORTS{1'b0}};
+      take_voq_reg   <= {N_PORTS * VOQ_W{1'b0}};
+      take_pair_reg  <= {N_PORTS{1'b0}};
+      take_last_reg  <= {N_PORTS{1'b0}};
+    end else begin
+      take_valid_reg <= grant_valid_w;
+      take_voq_reg   <= grant_voq_w;
+      take_pair_reg  <= pair_grant_w;
+      take_last_reg  <= grant_last;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Per-egress credits, allowances and locks
   // --------------------------------------------------------------------------
   wire [N_PORTS*N_PORTS*CLASSES-1:0] egress_pending;
-  wire [N_PORTS*N_PORTS-1:0]         egress_grant_hit;
+  wire [N_PORTS*N_PORTS-1:0]         egress_take_hit;
   wire [N_PORTS*N_PORTS-1:0]         egress_twin_hit;
-  wire [N_PORTS*CLASS_W-1:0]         grant_class;
-  wire [N_PORTS-1:0]                 grant_last;
+  wire [N_PORTS*CLASS_W-1:0]         take_class;
   wire [N_PORTS*N_PORTS*CLASSES-1:0] egress_voq_ok;
 
   generate
     for (i = 0; i < N_PORTS; i = i + 1) begin : g_fanout
       wire [VOQS-1:0]   head_last = voq_head_last[i*VOQS+:VOQS];
-      wire [VOQ_W-1:0]  voq       = grant_voq_w[i*VOQ_W+:VOQ_W];
+      wire [VOQ_W-1:0]  take_voq  = take_voq_reg[i*VOQ_W+:VOQ_W];
       wire [PORT_W-1:0] twin_dest = tw_credit_dest[i*PORT_W+:PORT_W];
 
-      assign grant_class[i*CLASS_W+:CLASS_W] = voq[PORT_W+:CLASS_W];
-      assign grant_last[i]                   = head_last[voq];
+      assign grant_last[i]                  = head_last[grant_voq_w[i*VOQ_W+:VOQ_W]];
+      assign take_class[i*CLASS_W+:CLASS_W] = take_voq[PORT_W+:CLASS_W];
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
-        assign egress_grant_hit[e*N_PORTS+i] = grant_valid_w[i] && (voq[PORT_W-1:0] == e);
-        assign egress_twin_hit[e*N_PORTS+i]  = tw_credit_valid[i] && (twin_dest == e);
+        assign egress_take_hit[e*N_PORTS+i] = take_valid_reg[i] && (take_voq[PORT_W-1:0] == e);
+        assign egress_twin_hit[e*N_PORTS+i] = tw_credit_valid[i] && (twin_dest == e);
         assign egress_pending[(e*N_PORTS+i)*CLASSES+:CLASSES] = {
           voq_pending[i*VOQS+3*CLASS_VOQ+e],
           voq_pending[i*VOQS+2*CLASS_VOQ+e],
@@ -218,9 +244,10 @@ module atq_rsv #(
           .twin_hit     (egress_twin_hit[e*N_PORTS+:N_PORTS]),
           .cfg_quota    (cfg_quota[e*N_PORTS*QUOTA_W+:N_PORTS*QUOTA_W]),
           .cfg_in_weight(cfg_in_weight[e*N_PORTS*WEIGHT_W+:N_PORTS*WEIGHT_W]),
-          .grant_hit    (egress_grant_hit[e*N_PORTS+:N_PORTS]),
-          .grant_class  (grant_class),
-          .grant_last   (grant_last),
+          .take_hit     (egress_take_hit[e*N_PORTS+:N_PORTS]),
+          .take_class   (take_class),
+          .take_last    (take_last_reg),
+          .take_pair    (take_pair_reg),
           .voq_pending  (egress_pending[e*N_PORTS*CLASSES+:N_PORTS*CLASSES]),
           .voq_ok       (egress_voq_ok[e*N_PORTS*CLASSES+:N_PORTS*CLASSES]),
           .quota_full   (quota_full[e])
@@ -240,7 +267,6 @@ module atq_rsv #(
   localparam [PAIR_SEND_W-1:0] PAIR_SEND_MAX = 5'd12;
 
   wire [           N_PORTS-1:0] pair_room;
-  wire [           N_PORTS-1:0] pair_grant_w;
   wire [       2*N_PORTS-1:0] pop_pairs_w;
   reg  [N_PORTS*PAIR_SEND_W-1:0] pair_send_reg;
 

@@ -19,9 +19,10 @@ module atq_rsv_egress #(
     input  wire [N_PORTS-1:0]                 twin_hit,
     input  wire [N_PORTS*2*`ATQ_CREDIT_W-1:0] cfg_quota,
     input  wire [N_PORTS*4-1:0]               cfg_in_weight,
-    input  wire [N_PORTS-1:0]                 grant_hit,
-    input  wire [N_PORTS*`ATQ_CLASS_W-1:0]    grant_class,
-    input  wire [N_PORTS-1:0]                 grant_last,
+    input  wire [N_PORTS-1:0]                 take_hit,
+    input  wire [N_PORTS*`ATQ_CLASS_W-1:0]    take_class,
+    input  wire [N_PORTS-1:0]                 take_last,
+    input  wire [N_PORTS-1:0]                 take_pair,
     input  wire [N_PORTS*`ATQ_CLASSES-1:0]    voq_pending,
     output reg  [N_PORTS*`ATQ_CLASSES-1:0]    voq_ok,
     output wire                               quota_full
@@ -137,20 +138,18 @@ module atq_rsv_egress #(
       wire returned = credit_valid && !flush_active &&
                       (credit_src == SOURCE) && (credit_prot == (GROUP == GROUP_PROT));
       wire twin     = twin_hit[INGRESS] && !flush_active && (GROUP == GROUP_PROT);
-      wire take     = grant_hit[INGRESS] &&
-          ((grant_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
+      wire take     = take_hit[INGRESS] &&
+          ((take_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
 
       wire [CREDIT_W-1:0] return_amount = returned ? {1'b0, credit_count} : {CREDIT_W{1'b0}};
       wire [CREDIT_W-1:0] twin_amount = {{(CREDIT_W - 1) {1'b0}}, twin};
       wire [CREDIT_W-1:0] lower_amount = quota_lower ? quota_delta : {CREDIT_W{1'b0}};
       wire [CREDIT_W-1:0] take_amount =
-          ((GROUP == GROUP_PROT) && pair_mode) ? TAKE_PAIR : TAKE_SINGLE;
+          !take ? {CREDIT_W{1'b0}} :
+          ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? TAKE_PAIR : TAKE_SINGLE;
 
-      // Both outcomes of the pick are summed ahead of it, so that the grant
-      // only selects and the pick path gains no adder
-      wire [CREDIT_W-1:0] credit_kept = credit_now + return_amount + twin_amount + lower_amount;
-      wire [CREDIT_W-1:0] credit_taken = credit_kept - take_amount;
-      wire [CREDIT_W-1:0] credit_base = take ? credit_taken : credit_kept;
+      wire [CREDIT_W-1:0] credit_base =
+          credit_now + return_amount + twin_amount + lower_amount - take_amount;
 
       assign base_negative[counter] = credit_base[CREDIT_W-1];
       assign counter_full[counter]  = credit_now == {1'b0, quota_old};
@@ -184,11 +183,11 @@ module atq_rsv_egress #(
     lock_class_next  = lock_class_reg;
 
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      if (grant_hit[ingress]) begin
+      if (take_hit[ingress]) begin
         allowance_next[ingress*ALLOW_W+:ALLOW_W] = allowance_reg[ingress*ALLOW_W+:ALLOW_W] - 1'b1;
-        if (grant_class[ingress*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) begin
-          lock_active_next[ingress] = !grant_last[ingress];
-          lock_class_next[ingress*CLASS_W+:CLASS_W] = grant_class[ingress*CLASS_W+:CLASS_W];
+        if (take_class[ingress*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) begin
+          lock_active_next[ingress] = !take_last[ingress];
+          lock_class_next[ingress*CLASS_W+:CLASS_W] = take_class[ingress*CLASS_W+:CLASS_W];
         end
       end
     end

@@ -132,6 +132,7 @@ module rsv_smoke_env #(
   int          granted [N_PORTS][VOQS];
   int          copies  [N_PORTS][VOQS];
   int          owed    [N_PORTS][N_PORTS];
+  bit          pair_late[N_PORTS];
   int          pairs_rec   [N_PORTS][RECORD];
   int          replica_rec [N_PORTS][RECORD];
   int          pair_total;
@@ -196,6 +197,8 @@ module rsv_smoke_env #(
                    cycle, i, grant_pair[i], pair_due);
           errors++;
         end
+        // Credits of a grant leave the counter one cycle after the pick
+        pair_late[i] = pair_due;
         if (pair_due) begin
           owed[i][v%16]++;
           pair_total++;
@@ -670,7 +673,7 @@ module rsv_smoke_env #(
     add_packet(0, 'h02, 1);
     add_packet(0, 'h02, 1);
     reset_dut();
-    wait_cycle(0, 2);
+    wait_cycle(0, 3);
     expect_credit("pair grant", 2, 0, 1'b1, 1);
     expect_bit("pair owed", replica_owed[2], 1'b1);
     wait_cycle(1, 2);
@@ -753,7 +756,7 @@ module rsv_smoke_env #(
     for (int s = 0; s < RECORD; s++) pairs_before += pairs_rec[0][s];
     credit_before = 10 - 2 * pairs_before;
     owed_before = owed[0][1];
-    expect_credit("flush start", 1, 0, 1'b1, credit_before);
+    expect_credit("flush start", 1, 0, 1'b1, credit_before + (pair_late[0] ? 2 : 0));
     expect_bit("flush start owes a replica", owed_before > 0, 1'b1);
     flush_active[1] = 1'b1;
     replicas_before = replica_total;
