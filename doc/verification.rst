@@ -96,8 +96,9 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - ``tready`` low for a write-path-full cycle
    * - Reservation tables and ring
      - atq_rsv unit test against the model
-     - first reserver equals last reserver's successor; tau 2 to N-2; search
-       depth 1 and N; two picks in one slot to one VOQ
+     - first reserver equals last reserver's successor; replica pick by the
+       first reserver in the table the last reserver filled (directed);
+       tau 2 to N-2; search depth 1 and N; two picks in one slot to one VOQ
    * - Credits and quotas
      - atq_rsv unit test; top-level shaped-egress test
      - counter at zero with a pending VOQ; negative counter after a quota
@@ -222,7 +223,7 @@ with seed 1.
      - passes
    * - rsv
      - scheduler against the ``ref_rsv_*`` tables each pick
-     - fails (known issue)
+     - passes in ``make unit NAME=rsv`` (seed 1), not yet re-run by ``.ci/run``
    * - rsv_smoke, dc_smoke, pmon_smoke, plane_smoke, egress_smoke
      - designer smoke tests with testbench-side expectations
      - pass

@@ -37,6 +37,11 @@ module atq_rsv_chk #(
   localparam int INDEX_W = $clog2(ENTRIES);
   localparam int VOQ_W   = `ATQ_VOQ_W;
   localparam int PORT_W  = `ATQ_PORT_W;
+  localparam int PAIRS   = N_PORTS * N_PORTS;
+
+  // Variable loop bounds keep Verilator from unrolling the loops below
+  int port_total = N_PORTS;
+  int pair_total = PAIRS;
 
   // --------------------------------------------------------------------------
   // Reference terms
@@ -65,7 +70,7 @@ module atq_rsv_chk #(
 
   // Every table grant counts, replica picks included
   always_comb begin
-    for (int i = 0; i < N_PORTS; i++) begin
+    for (int i = 0; i < port_total; i++) begin
       automatic logic [INDEX_W-1:0] target = target_of(i);
       automatic int egress = int'(pick_dest[i*PORT_W+:PORT_W]);
       grant_over_cap[i]    = pick_valid[i] && (egress < N_PORTS) &&
@@ -80,16 +85,16 @@ module atq_rsv_chk #(
     if (rst) begin
       for (int s = 0; s < ENTRIES; s++) begin
         target_cap[s] <= 2'(`ATQ_PLANES);
-        for (int e = 0; e < N_PORTS; e++) target_cells[s][e] <= 2'd0;
+        for (int e = 0; e < port_total; e++) target_cells[s][e] <= 2'd0;
       end
-      for (int i = 0; i < N_PORTS; i++) slot_picks[i] <= 2'd0;
+      for (int i = 0; i < port_total; i++) slot_picks[i] <= 2'd0;
     end else begin
       if (slot_start) begin
         automatic logic [INDEX_W-1:0] cleared = INDEX_W'((int'(slot_count) + N_PORTS) % ENTRIES);
         target_cap[cleared] <= planes_up;
-        for (int e = 0; e < N_PORTS; e++) target_cells[cleared][e] <= 2'd0;
+        for (int e = 0; e < port_total; e++) target_cells[cleared][e] <= 2'd0;
       end
-      for (int i = 0; i < N_PORTS; i++) begin
+      for (int i = 0; i < port_total; i++) begin
         if (slot_start) slot_picks[i] <= 2'd0;
         else if (pick_valid[i]) slot_picks[i] <= slot_picks[i] + 2'd1;
         if (pick_valid[i] && (int'(pick_dest[i*PORT_W+:PORT_W]) < N_PORTS)) begin
@@ -106,138 +111,196 @@ module atq_rsv_chk #(
   logic [N_PORTS-1:0] replica_pick;
   assign replica_pick = pick_valid & ~grant_valid;
 
-  for (genvar i = 0; i < N_PORTS; i++) begin : g_replica
-    for (genvar e = 0; e < N_PORTS; e++) begin : g_egress
-      wire pair_here    = grant_pair[i] && (int'(grant_voq[i*VOQ_W+:PORT_W]) == e);
-      wire replica_here = replica_pick[i] && (int'(pick_dest[i*PORT_W+:PORT_W]) == e);
-      int  owed;
+  // Index ingress * N_PORTS + egress
+  int               owed      [PAIRS];
+  logic [PAIRS-1:0] pair_here;
+  logic [PAIRS-1:0] replica_here;
 
-      always_ff @(posedge clk) begin
-        if (rst) owed <= 0;
-        else owed <= owed + int'(pair_here) - int'(replica_here);
-      end
-
-      a_replica_needs_owed :
-      assert property (@(posedge clk) disable iff (rst) replica_here |-> owed > 0)
-      else $error("ingress %0d made a replica pick for egress %0d with no pair grant owed", i, e);
-
-      // The design's count is nonzero exactly while pair grants wait
-      a_replica_count :
-      assert property (@(posedge clk) disable iff (rst)
-          replica_owed_by[e*N_PORTS+i] == (owed != 0))
-      else $error("ingress %0d replica count for egress %0d disagrees with %0d pair grants owed",
-                  i, e, owed);
+  always_comb begin
+    for (int p = 0; p < pair_total; p++) begin
+      automatic int i = p / N_PORTS;
+      automatic int e = p % N_PORTS;
+      pair_here[p]    = grant_pair[i] && (int'(grant_voq[i*VOQ_W+:PORT_W]) == e);
+      replica_here[p] = replica_pick[i] && (int'(pick_dest[i*PORT_W+:PORT_W]) == e);
     end
   end
 
-  for (genvar e = 0; e < N_PORTS; e++) begin : g_owed
-    a_replica_owed :
-    assert property (@(posedge clk) disable iff (rst)
-        replica_owed[e] == (|replica_owed_by[e*N_PORTS+:N_PORTS]))
-    else $error("replica_owed of egress %0d is wrong", e);
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owed <= '{default: 0};
+    end else begin
+      for (int p = 0; p < pair_total; p++) owed[p] <= owed[p] + int'(pair_here[p]) - int'(replica_here[p]);
+    end
   end
+
+  // --------------------------------------------------------------------------
+  // Violations per (ingress, egress)
+  // --------------------------------------------------------------------------
+  logic [  PAIRS-1:0] replica_unowed;
+  logic [  PAIRS-1:0] replica_count_bad;
+  logic [  PAIRS-1:0] count_over_cap;
+  logic [N_PORTS-1:0] owed_or_bad;
+  logic [N_PORTS-1:0] cap_bad;
+
+  always_comb begin
+    for (int p = 0; p < pair_total; p++) begin
+      automatic int i = p / N_PORTS;
+      automatic int e = p % N_PORTS;
+      replica_unowed[p]    = replica_here[p] && (owed[p] <= 0);
+      // The design's count is nonzero exactly while pair grants wait
+      replica_count_bad[p] = replica_owed_by[e*N_PORTS+i] != (owed[p] != 0);
+      count_over_cap[p]    = table_count_reg[p*2+:2] > table_cap_reg[i*2+:2];
+    end
+    for (int e = 0; e < port_total; e++) begin
+      owed_or_bad[e] = replica_owed[e] != (|replica_owed_by[e*N_PORTS+:N_PORTS]);
+      cap_bad[e]     = table_cap_reg[e*2+:2] > 2'(`ATQ_PLANES);
+    end
+  end
+
+  function automatic string pair_name(logic [PAIRS-1:0] flags);
+    for (int p = 0; p < pair_total; p++) begin
+      if (flags[p]) return $sformatf("ingress %0d egress %0d", p / N_PORTS, p % N_PORTS);
+    end
+    return "none";
+  endfunction
+
+  a_replica_needs_owed :
+  assert property (@(posedge clk) disable iff (rst) replica_unowed == '0)
+  else $error("%s: replica pick with no pair grant owed", pair_name(replica_unowed));
+
+  a_replica_count :
+  assert property (@(posedge clk) disable iff (rst) replica_count_bad == '0)
+  else $error("%s: replica count disagrees with the pair grants owed",
+              pair_name(replica_count_bad));
+
+  a_replica_owed :
+  assert property (@(posedge clk) disable iff (rst) owed_or_bad == '0)
+  else $error("replica_owed wrong for egresses 0x%0h", owed_or_bad);
 
   // --------------------------------------------------------------------------
   // Table invariants
   // --------------------------------------------------------------------------
-  for (genvar i = 0; i < N_PORTS; i++) begin : g_table
-    a_cap_range :
-    assert property (@(posedge clk) disable iff (rst)
-        table_cap_reg[i*2+:2] <= 2'(`ATQ_PLANES))
-    else $error("table of ingress %0d has cap %0d", i, table_cap_reg[i*2+:2]);
+  a_cap_range :
+  assert property (@(posedge clk) disable iff (rst) cap_bad == '0)
+  else $error("tables of ingresses 0x%0h have a cap above the planes", cap_bad);
 
-    for (genvar e = 0; e < N_PORTS; e++) begin : g_entry
-      a_count_cap :
-      assert property (@(posedge clk) disable iff (rst)
-          table_count_reg[(i*N_PORTS+e)*2+:2] <= table_cap_reg[i*2+:2])
-      else $error("table of ingress %0d counts %0d cells to egress %0d over cap %0d",
-                  i, table_count_reg[(i*N_PORTS+e)*2+:2], e, table_cap_reg[i*2+:2]);
-    end
-  end
+  a_count_cap :
+  assert property (@(posedge clk) disable iff (rst) count_over_cap == '0)
+  else $error("table of %s counts more cells than its cap", pair_name(count_over_cap));
 
   // --------------------------------------------------------------------------
   // Grants and send schedule handshake
   // --------------------------------------------------------------------------
-  for (genvar i = 0; i < N_PORTS; i++) begin : g_ingress
-    wire [VOQ_W-1:0] voq = grant_voq[i*VOQ_W+:VOQ_W];
+  logic [N_PORTS-1:0] grant_unpending;
+  logic [N_PORTS-1:0] grant_egress_bad;
+  logic [N_PORTS-1:0] pair_flag_bad;
+  logic [N_PORTS-1:0] pick_unreported;
+  logic [N_PORTS-1:0] grant_flushed;
+  logic [N_PORTS-1:0] pair_sends_over;
+  logic [N_PORTS-1:0] pair_grant_over;
+  logic [N_PORTS-1:0] offer_changed;
+  logic               grant_phase_ok;
 
-    a_grant_pending :
-    assert property (@(posedge clk) disable iff (rst)
-        grant_valid[i] |-> voq_pending[i*`ATQ_VOQS+int'(voq)])
-    else $error("ingress %0d granted VOQ %0d without a pending cell", i, voq);
+  // Offer of the previous cycle that was not taken
+  logic [      N_PORTS-1:0] offer_held_reg;
+  logic [      N_PORTS-1:0] offer_two_reg;
+  logic [N_PORTS*VOQ_W-1:0] offer_voq_a_reg;
+  logic [N_PORTS*VOQ_W-1:0] offer_voq_b_reg;
 
-    a_grant_egress :
-    assert property (@(posedge clk) disable iff (rst)
-        grant_valid[i] |-> int'(voq[PORT_W-1:0]) < N_PORTS)
-    else $error("ingress %0d granted egress %0d", i, voq[PORT_W-1:0]);
-
-    a_grant_phase :
-    assert property (@(posedge clk) disable iff (rst)
-        grant_valid[i] |-> cfg_sched_en && (slot_phase == 3'd1 || slot_phase == 3'd3))
-    else $error("ingress %0d granted at phase %0d", i, slot_phase);
-
-    a_picks_planes :
-    assert property (@(posedge clk) disable iff (rst) !picks_over[i])
-    else $error("ingress %0d made more picks in slot %0d than planes in service", i, slot_count);
-
-    a_target_cap :
-    assert property (@(posedge clk) disable iff (rst) !grant_over_cap[i])
-    else $error("ingress %0d granted past the cap of target slot %0d", i, target_of(i));
-
-    a_target_planes :
-    assert property (@(posedge clk) disable iff (rst) !grant_over_planes[i])
-    else $error("target slot %0d holds more cells to one egress than planes", target_of(i));
-
-    a_pair_grant :
-    assert property (@(posedge clk) disable iff (rst)
-        grant_pair[i] == (grant_valid[i] && (voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS) &&
-                          (planes_in_service == 2'b11)))
-    else $error("ingress %0d grant_pair does not match a class 0 grant with both planes", i);
-
-    a_replica_phase :
-    assert property (@(posedge clk) disable iff (rst)
-        replica_pick[i] |-> (slot_phase == 3'd1))
-    else $error("ingress %0d made a replica pick at phase %0d", i, slot_phase);
-
-    a_pick_grant :
-    assert property (@(posedge clk) disable iff (rst)
-        grant_valid[i] |-> pick_valid[i] && (pick_dest[i*PORT_W+:PORT_W] == voq[PORT_W-1:0]))
-    else $error("ingress %0d grant not reported as a pick", i);
-
-    a_flush_no_grant :
-    assert property (@(posedge clk) disable iff (rst)
-        grant_valid[i] && (int'(voq[PORT_W-1:0]) < N_PORTS) |->
-        !flush_active[int'(voq[PORT_W-1:0])])
-    else $error("ingress %0d granted a cell for egress %0d under flush", i, voq[PORT_W-1:0]);
-
-    a_pop_valid :
-    assert property (@(posedge clk) disable iff (rst) sched_pop[i] |-> sched_valid[i])
-    else $error("ingress %0d popped with no entry offered", i);
-
-    a_two_valid :
-    assert property (@(posedge clk) disable iff (rst) sched_two[i] |-> sched_valid[i])
-    else $error("ingress %0d offers two cells with no entry", i);
-
-    a_offer_stable :
-    assert property (@(posedge clk) disable iff (rst)
-        sched_valid[i] && !sched_pop[i] |=> sched_valid[i] && $stable(sched_two[i]) &&
-        $stable(sched_voq_a[i*VOQ_W+:VOQ_W]) && $stable(sched_voq_b[i*VOQ_W+:VOQ_W]))
-    else $error("ingress %0d withdrew or changed an offered entry", i);
+  always_ff @(posedge clk) begin
+    offer_held_reg  <= rst ? '0 : sched_valid & ~sched_pop;
+    offer_two_reg   <= sched_two;
+    offer_voq_a_reg <= sched_voq_a;
+    offer_voq_b_reg <= sched_voq_b;
   end
 
-  // --------------------------------------------------------------------------
-  // Outstanding pair sends
-  // --------------------------------------------------------------------------
-  // The count stays within the limit plus one pair grant, and a pair grant
-  // is never made above the limit.
-  for (genvar ingress = 0; ingress < N_PORTS; ingress++) begin : g_pair_send
-    wire [4:0] pair_sends = pair_send_reg[ingress*5+:5];
-    assert property (@(posedge clk) disable iff (rst) pair_sends <= 5'd14)
-    else $error("ingress %0d has %0d outstanding pair sends", ingress, pair_sends);
-    assert property (@(posedge clk) disable iff (rst)
-        grant_pair[ingress] |-> pair_sends <= 5'd12)
-    else $error("pair grant at ingress %0d with %0d outstanding pair sends", ingress, pair_sends);
+  assign grant_phase_ok = cfg_sched_en && (slot_phase == 3'd1 || slot_phase == 3'd3);
+
+  always_comb begin
+    for (int i = 0; i < port_total; i++) begin
+      automatic logic [VOQ_W-1:0] voq = grant_voq[i*VOQ_W+:VOQ_W];
+      automatic int egress = int'(voq[PORT_W-1:0]);
+      automatic logic [4:0] pair_sends = pair_send_reg[i*5+:5];
+      grant_unpending[i]  = grant_valid[i] && !voq_pending[i*`ATQ_VOQS+int'(voq)];
+      grant_egress_bad[i] = grant_valid[i] && (egress >= N_PORTS);
+      pair_flag_bad[i]    = grant_pair[i] != (grant_valid[i] &&
+          (voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS) && (planes_in_service == 2'b11));
+      pick_unreported[i]  = grant_valid[i] &&
+          (!pick_valid[i] || (pick_dest[i*PORT_W+:PORT_W] != voq[PORT_W-1:0]));
+      grant_flushed[i]    = grant_valid[i] && (egress < N_PORTS) && flush_active[egress];
+      // The count stays within the limit plus one pair grant, and a pair grant
+      // is never made above the limit
+      pair_sends_over[i]  = pair_sends > 5'd14;
+      pair_grant_over[i]  = grant_pair[i] && (pair_sends > 5'd12);
+      offer_changed[i]    = offer_held_reg[i] && (!sched_valid[i] ||
+          (sched_two[i] != offer_two_reg[i]) ||
+          (sched_voq_a[i*VOQ_W+:VOQ_W] != offer_voq_a_reg[i*VOQ_W+:VOQ_W]) ||
+          (sched_voq_b[i*VOQ_W+:VOQ_W] != offer_voq_b_reg[i*VOQ_W+:VOQ_W]));
+    end
   end
+
+  a_grant_pending :
+  assert property (@(posedge clk) disable iff (rst) grant_unpending == '0)
+  else $error("ingresses 0x%0h granted a VOQ without a pending cell", grant_unpending);
+
+  a_grant_egress :
+  assert property (@(posedge clk) disable iff (rst) grant_egress_bad == '0)
+  else $error("ingresses 0x%0h granted an egress above the port count", grant_egress_bad);
+
+  a_grant_phase :
+  assert property (@(posedge clk) disable iff (rst) grant_valid != '0 |-> grant_phase_ok)
+  else $error("grant at phase %0d with SCHED_EN %0b", slot_phase, cfg_sched_en);
+
+  a_picks_planes :
+  assert property (@(posedge clk) disable iff (rst) picks_over == '0)
+  else $error("ingresses 0x%0h made more picks in slot %0d than planes in service",
+              picks_over, slot_count);
+
+  a_target_cap :
+  assert property (@(posedge clk) disable iff (rst) grant_over_cap == '0)
+  else $error("ingresses 0x%0h granted past the cap of their target slot", grant_over_cap);
+
+  a_target_planes :
+  assert property (@(posedge clk) disable iff (rst) grant_over_planes == '0)
+  else $error("ingresses 0x%0h filled a target slot past the planes", grant_over_planes);
+
+  a_pair_grant :
+  assert property (@(posedge clk) disable iff (rst) pair_flag_bad == '0)
+  else $error("ingresses 0x%0h grant_pair does not match a class 0 grant with both planes",
+              pair_flag_bad);
+
+  a_replica_phase :
+  assert property (@(posedge clk) disable iff (rst) replica_pick != '0 |-> slot_phase == 3'd1)
+  else $error("replica pick at phase %0d", slot_phase);
+
+  a_pick_grant :
+  assert property (@(posedge clk) disable iff (rst) pick_unreported == '0)
+  else $error("ingresses 0x%0h grant not reported as a pick", pick_unreported);
+
+  a_flush_no_grant :
+  assert property (@(posedge clk) disable iff (rst) grant_flushed == '0)
+  else $error("ingresses 0x%0h granted a cell for an egress under flush", grant_flushed);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (rst) (sched_pop & ~sched_valid) == '0)
+  else $error("ingresses 0x%0h popped with no entry offered", sched_pop & ~sched_valid);
+
+  a_two_valid :
+  assert property (@(posedge clk) disable iff (rst) (sched_two & ~sched_valid) == '0)
+  else $error("ingresses 0x%0h offer two cells with no entry", sched_two & ~sched_valid);
+
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (rst) offer_changed == '0)
+  else $error("ingresses 0x%0h withdrew or changed an offered entry", offer_changed);
+
+  a_pair_sends :
+  assert property (@(posedge clk) disable iff (rst) pair_sends_over == '0)
+  else $error("ingresses 0x%0h have more than 14 outstanding pair sends", pair_sends_over);
+
+  a_pair_limit :
+  assert property (@(posedge clk) disable iff (rst) pair_grant_over == '0)
+  else $error("ingresses 0x%0h made a pair grant above 12 outstanding pair sends",
+              pair_grant_over);
 
 endmodule
 
