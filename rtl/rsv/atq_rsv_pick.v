@@ -44,13 +44,28 @@ module atq_rsv_pick #(
   reg [CLASSES*RING_W-1:0]   voq_ptr_next;
 
   // --------------------------------------------------------------------------
+  // Search depth
+  // --------------------------------------------------------------------------
+  // A local copy keeps the register file out of the window compare. The depth
+  // changes only while the scheduler is disabled, so the extra cycle is never
+  // seen.
+  reg [DEPTH_W-1:0] depth_reg;
+
+  always @(posedge clk) begin
+    depth_reg <= cfg_depth;
+  end
+
+  // --------------------------------------------------------------------------
   // Search window per class
   // --------------------------------------------------------------------------
+  // The window test counts the candidates ahead of every position, which
+  // needs no eligible VOQ, so it runs beside the search for the first
+  // eligible VOQ instead of after it.
   reg [N_PORTS-1:0]        ring_pending;
   reg [N_PORTS-1:0]        ring_eligible;
-  reg [N_PORTS-1:0]        upto_first;
   reg [N_PORTS-1:0]        first_onehot;
-  reg [WINDOW_W-1:0]       window_count;
+  reg [N_PORTS-1:0]        in_window;
+  reg [WINDOW_W-1:0]       ahead_count;
   reg [RING_W-1:0]         first_offset;
   reg [RING_W-1:0]         position;
   reg [`ATQ_VOQ_W-1:0]     voq_index;
@@ -72,19 +87,22 @@ module atq_rsv_pick #(
         ring_eligible[slot_idx] = voq_eligible[voq_index];
       end
 
-      // Mask up to and including the first eligible VOQ
-      upto_first   = ring_eligible ^ (ring_eligible - 1'b1);
-      first_onehot = ring_eligible & upto_first;
+      // Positions with fewer than d candidates ahead
+      ahead_count = {WINDOW_W{1'b0}};
+      for (slot_idx = 0; slot_idx < N_PORTS; slot_idx = slot_idx + 1) begin
+        in_window[slot_idx] =
+            {{(DEPTH_W + 1 - WINDOW_W) {1'b0}}, ahead_count} < {1'b0, depth_reg};
+        ahead_count = ahead_count + {{RING_W{1'b0}}, ring_pending[slot_idx]};
+      end
 
-      window_count = {WINDOW_W{1'b0}};
+      // First eligible VOQ
+      first_onehot = ring_eligible & ~(ring_eligible - 1'b1);
       first_offset = {RING_W{1'b0}};
       for (slot_idx = 0; slot_idx < N_PORTS; slot_idx = slot_idx + 1) begin
-        window_count = window_count + {{RING_W{1'b0}}, ring_pending[slot_idx] & upto_first[slot_idx]};
         first_offset = first_offset | ({RING_W{first_onehot[slot_idx]}} & slot_idx[RING_W-1:0]);
       end
 
-      class_found[class_idx] = (|ring_eligible) &&
-          ({{(DEPTH_W + 1 - WINDOW_W) {1'b0}}, window_count} <= {1'b0, cfg_depth});
+      class_found[class_idx] = |(ring_eligible & in_window);
       class_egress[class_idx*RING_W+:RING_W] = voq_ptr_reg[class_idx*RING_W+:RING_W] + first_offset;
     end
   end
@@ -92,17 +110,24 @@ module atq_rsv_pick #(
   // --------------------------------------------------------------------------
   // Class choice
   // --------------------------------------------------------------------------
+  // The first class from p among the ready classes, and among the found
+  // classes for a reload, are both searched before the reload is known.
   reg  [CLASSES-1:0]          class_ready;
-  reg  [CLASSES-1:0]          class_pool;
-  reg  [CLASS_W-1:0]          class_chosen;
+  reg  [CLASS_W-1:0]          ready_first;
+  reg  [CLASS_W-1:0]          found_first;
   reg  [CLASS_W-1:0]          class_try;
-  reg                         class_taken;
-  reg                         counts_reload;
-  reg  [CLASSES*WEIGHT_W-1:0] counts_base;
-  reg  [WEIGHT_W-1:0]         chosen_count;
-  reg  [RING_W-1:0]           chosen_egress;
+  reg                         ready_taken;
+  reg                         found_taken;
+  reg  [CLASSES*WEIGHT_W-1:0] count_less;
+  reg  [CLASSES*WEIGHT_W-1:0] weight_less;
 
-  wire                        any_found = |class_found;
+  wire                        any_found     = |class_found;
+  wire                        counts_reload = !(|class_ready) && any_found;
+  wire [CLASS_W-1:0]          class_chosen  = counts_reload ? found_first : ready_first;
+  wire [CLASSES*WEIGHT_W-1:0] counts_base   = counts_reload ? cfg_class_wt : class_count_reg;
+  wire [CLASSES*WEIGHT_W-1:0] counts_less   = counts_reload ? weight_less : count_less;
+  wire [WEIGHT_W-1:0]         chosen_count  = counts_less[class_chosen*WEIGHT_W+:WEIGHT_W];
+  wire [RING_W-1:0]           chosen_egress = class_egress[class_chosen*RING_W+:RING_W];
 
   always @* begin : class_choice
     integer class_idx;
@@ -111,25 +136,28 @@ module atq_rsv_pick #(
     for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
       class_ready[class_idx] = class_found[class_idx] &&
           (class_count_reg[class_idx*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
+      count_less[class_idx*WEIGHT_W+:WEIGHT_W] =
+          class_count_reg[class_idx*WEIGHT_W+:WEIGHT_W] - 1'b1;
+      weight_less[class_idx*WEIGHT_W+:WEIGHT_W] =
+          cfg_class_wt[class_idx*WEIGHT_W+:WEIGHT_W] - 1'b1;
     end
 
-    counts_reload = !(|class_ready) && any_found;
-    class_pool    = counts_reload ? class_found : class_ready;
-    counts_base   = counts_reload ? cfg_class_wt : class_count_reg;
-
-    // First class of the pool in the order p, p+1, p+2, p+3
-    class_chosen  = class_ptr_reg;
-    class_taken   = 1'b0;
+    // Order p, p+1, p+2, p+3
+    ready_first = class_ptr_reg;
+    found_first = class_ptr_reg;
+    ready_taken = 1'b0;
+    found_taken = 1'b0;
     for (order_idx = 0; order_idx < CLASSES; order_idx = order_idx + 1) begin
       class_try = class_ptr_reg + order_idx[CLASS_W-1:0];
-      if (!class_taken && class_pool[class_try]) begin
-        class_chosen = class_try;
-        class_taken  = 1'b1;
+      if (!ready_taken && class_ready[class_try]) begin
+        ready_first = class_try;
+        ready_taken = 1'b1;
+      end
+      if (!found_taken && class_found[class_try]) begin
+        found_first = class_try;
+        found_taken = 1'b1;
       end
     end
-
-    chosen_count  = counts_base[class_chosen*WEIGHT_W+:WEIGHT_W] - 1'b1;
-    chosen_egress = class_egress[class_chosen*RING_W+:RING_W];
   end
 
   assign grant_valid = pick_en && any_found;

@@ -48,10 +48,14 @@ module atq_rsv_replica #(
       wire                 add   = pair_grant && (pair_egress == e);
       wire                 take  = replica_valid && (replica_egress == e);
 
+      // Both sums are formed ahead of the late pair grant, which only selects
+      wire [REPLICA_W-1:0] count_kept  = count - {{(REPLICA_W - 1) {1'b0}}, take};
+      wire [REPLICA_W-1:0] count_added = count_kept + 1'b1;
+
       assign replica_owed[e] = count != {REPLICA_W{1'b0}};
       assign wanted[e]       = replica_owed[e] && table_room[e];
       assign replicas_next[e*REPLICA_W+:REPLICA_W] =
-          count + {{(REPLICA_W - 1) {1'b0}}, add} - {{(REPLICA_W - 1) {1'b0}}, take};
+          ({REPLICA_W{add}} & count_added) | ({REPLICA_W{!add}} & count_kept);
     end
   endgenerate
 
