@@ -74,9 +74,19 @@ module atq_rsv #(
   // --------------------------------------------------------------------------
   // Slot terms
   // --------------------------------------------------------------------------
-  wire [1:0]        planes_up  = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
+  // The planes in service change only at a slot start, and no pick is made
+  // at phase 0, so the picks use a copy from the cycle before. Only the cap
+  // of a cleared table reads the port itself.
+  reg  [`ATQ_PLANES-1:0] planes_pick_reg;
+
+  always @(posedge clk) begin
+    planes_pick_reg <= planes_in_service;
+  end
+
+  wire [1:0]        planes_cap = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
+  wire [1:0]        planes_up  = {1'b0, planes_pick_reg[0]} + {1'b0, planes_pick_reg[1]};
   wire              pick_phase = (slot_phase == PHASE_PICK_A) || (slot_phase == PHASE_PICK_B);
-  wire              pair_mode  = &planes_in_service;
+  wire              pair_mode  = &planes_pick_reg;
   wire [RING_W-1:0] tau        = cfg_tau[RING_W-1:0];
   wire [RING_W-1:0] ring_base  = tau * slot_count[RING_W-1:0];
 
@@ -139,7 +149,7 @@ module atq_rsv #(
       // Ring step, then the first reserver clears what it received. The step
       // in slot 0 moves identical reset tables, so it needs no exception.
       assign table_cap_next[i*COUNT_W+:COUNT_W] =
-          !slot_start ? cap : first_reserver[i] ? planes_up : cap_held[source];
+          !slot_start ? cap : first_reserver[i] ? planes_cap : cap_held[source];
 
       assign picks_next[i*PICKS_W+:PICKS_W] =
           slot_start ? {PICKS_W{1'b0}} :
