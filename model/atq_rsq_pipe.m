@@ -4,22 +4,25 @@
 --
 -- One rule is one clock cycle of atq_rsq with its flow tables (expected
 -- number, held window, ready flag, lost count, timer state, gap flag) and the
--- forced-gap register. Plane 0's verdict is handled at phase 0 and plane 1's
--- at phase 1. Phases 2 to 4 are one phase that repeats any number of times,
--- so slots of any length from three cycles on are covered. The release engine takes one flow per cycle and never the flow
--- of this cycle's arrival. Unknown-flow failures arm every flow one cycle
--- later, through the registered arm output.
+-- forced-gap register. Both outlet verdicts come at phase 0. Plane 0's cell is
+-- handled at phase 1 and plane 1's at phase 2. Phases 3 and 4 are one phase
+-- that repeats any number of times, so slots of any length from four cycles
+-- on are covered. The release engine registers its pick and steps the picked
+-- flow in the next cycle, from that cycle's state. It never picks the flow
+-- whose cell is handled in the next cycle. Unknown-flow failures arm every
+-- flow one cycle later, through the registered arm output.
 --
 -- Size: two unprotected flows into one egress over two planes, flow 0 with
 -- a quota of 2 and flow 1 with a quota of 1, a held window of 2 and
 -- sequence numbers modulo 8. Flow 1 meets flow 0 at the outlets, in the
 -- release engine and in the arming of every flow, which only a failure of
--- flow 0 triggers here. Left out: replication and elimination (the message model has
--- them), the RAM schedule and the release pipeline after the table update,
--- which only delays releases in order. The round-robin choice among release
--- candidates and the timer scan are nondeterministic. An expiry is allowed
--- only when no number it skips still has a cell in a plane, which stands
--- for a gap age above the spread of fabric delay within one flow.
+-- flow 0 triggers here. Left out: replication and elimination (the message
+-- model has them), flushes, the RAM schedule and the release pipeline after
+-- the table update, which only delays releases in order. The round-robin
+-- choice among release candidates and the timer scan are nondeterministic.
+-- An expiry is allowed only when no number it skips still has a cell in a
+-- plane, which stands for a gap age above the spread of fabric delay within
+-- one flow.
 
 const
   SEQ_MOD   : 8;
@@ -30,7 +33,7 @@ const
   QUEUE_LEN : 2;
   LOST_MAX  : 5;
   FAIL_MAX  : 2;
-  PHASES    : 3;
+  PHASES    : 4;
 
 type
   seq_t    : 0..SEQ_MOD-1;
@@ -82,7 +85,8 @@ var
   tab         : array [flow_t] of flow_rec_t;
   env         : array [flow_t] of env_rec_t;
   plane       : array [plane_t] of array [flow_t] of queue_t;
-  v1          : latch_t;
+  latch       : array [plane_t] of latch_t;
+  pick        : choice_t;
   arm_out     : boolean;
   force_on    : boolean;
   force_flow  : flow_t;
@@ -142,14 +146,26 @@ begin
          endexists;
 end;
 
-function pending_v1(f : flow_t; s : seq_t) : boolean;
+function pending(f : flow_t; s : seq_t) : boolean;
 begin
-  return v1.verdict != V_NONE & v1.flow = f & v1.seq = s;
+  return exists p : plane_t do
+           latch[p].verdict != V_NONE & latch[p].flow = f & latch[p].seq = s
+         endexists;
+end;
+
+function latched(f : flow_t) : 0..2;
+var n : 0..2;
+begin
+  n := 0;
+  for p : plane_t do
+    if latch[p].verdict != V_NONE & latch[p].flow = f then n := n + 1; endif;
+  endfor;
+  return n;
 end;
 
 function outstanding(f : flow_t; s : seq_t) : boolean;
 begin
-  return in_plane(f, s) | pending_v1(f, s);
+  return in_plane(f, s) | pending(f, s);
 end;
 
 function owns_force(f : flow_t) : boolean;
@@ -212,21 +228,19 @@ begin
   return o = 2 | o = 3 | o = 5;
 end;
 
--- Flow of this cycle's good arrival as a choice, 0 for none
-function good_arrival(o0 : outlet_t) : choice_t;
+-- Flow whose cell is handled in the next cycle, as a choice, 0 for none
+function next_arrival(o0 : outlet_t) : choice_t;
 begin
-  if phase = 0 & o0 != 0 then
-    if outlet_verdict(o0) = V_GOOD then return outlet_flow(o0) + 1; else return 0; endif;
-  endif;
-  if v1.verdict = V_GOOD then return v1.flow + 1; endif;
+  if phase = 0 & o0 != 0 then return outlet_flow(o0) + 1; endif;
+  if phase = 1 & latch[1].verdict != V_NONE then return latch[1].flow + 1; endif;
   return 0;
 end;
 
-function release_choice_ok(rel : choice_t; o0 : outlet_t) : boolean;
+function pick_choice_ok(rel : choice_t; o0 : outlet_t) : boolean;
 var g : choice_t;
 var any : boolean;
 begin
-  g := good_arrival(o0);
+  g := next_arrival(o0);
   any := false;
   for f : flow_t do
     if candidate(f) & g != f + 1 then any := true; endif;
@@ -329,9 +343,12 @@ begin
       undefine plane[p][f].seq;
     endfor;
   endfor;
-  v1.verdict := V_NONE;
-  undefine v1.flow;
-  undefine v1.seq;
+  for p : plane_t do
+    latch[p].verdict := V_NONE;
+    undefine latch[p].flow;
+    undefine latch[p].seq;
+  endfor;
+  pick := 0;
   arm_out := false;
   force_on := false;
   undefine force_flow;
@@ -373,8 +390,9 @@ endruleset;
 -- One cycle of atq_rsq
 -- ----------------------------------------------------------------------------
 -- o0 and o1 pick the flow whose head cell ends on each outlet and its
--- verdict (phase 0 only), rel the granted release candidate, exp the flow
--- found expired by the timer scan, and stay repeats the last phase.
+-- verdict (phase 0 only), rel the release candidate picked for the next
+-- cycle, exp the flow found expired by the timer scan, and stay repeats the
+-- last phase.
 
 ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t; stay : boolean do
   rule "cycle"
@@ -385,7 +403,7 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t; stay : boo
     & (!is_failure(o0) | fails < FAIL_MAX)
     & (!is_failure(o1) | fails + (is_failure(o0) ? 1 : 0) < FAIL_MAX)
     & expiry_ok(exp)
-    & release_choice_ok(rel, o0)
+    & pick_choice_ok(rel, o0)
   ==>
   var a_valid  : boolean;
   var a_verd   : verdict_t;
@@ -408,20 +426,16 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t; stay : boo
   var covered    : 0..WINDOW;
   var base     : seq_t;
   begin
-    -- Arrival of this cycle: plane 0 now, plane 1 from the latch
+    -- Cell handled in this cycle: plane 0 at phase 1, plane 1 at phase 2
     a_valid := false;
-    if phase = 0 & o0 != 0 then
-      a_valid := true;
-      a_verd  := outlet_verdict(o0);
-      a_flow  := outlet_flow(o0);
-      a_seq   := plane[0][a_flow].seq[0];
-      pop_head(0, a_flow);
-    elsif v1.verdict != V_NONE then
-      a_valid := true;
-      a_verd  := v1.verdict;
-      a_flow  := v1.flow;
-      a_seq   := v1.seq;
-    endif;
+    for p : plane_t do
+      if phase = p + 1 & latch[p].verdict != V_NONE then
+        a_valid := true;
+        a_verd  := latch[p].verdict;
+        a_flow  := latch[p].flow;
+        a_seq   := latch[p].seq;
+      endif;
+    endfor;
 
     nt := tab;
     n_force := force_on;
@@ -522,9 +536,9 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t; stay : boo
       endif;
     endfor;
 
-    -- Release
-    if rel != 0 then
-      rf := rel - 1;
+    -- Release step of the flow picked in the last cycle
+    if pick != 0 then
+      rf := pick - 1;
       o := lowest_held(rf);
       is_forced := false;
       if force_on then is_forced := force_flow = rf; endif;
@@ -559,17 +573,27 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t; stay : boo
       if nt[f].lost = 0 then nt[f].timer := T_IDLE; endif;
     endfor;
 
-    -- Plane 1 verdict waits one cycle
-    if phase = 0 & o1 != 0 then
-      v1.verdict := outlet_verdict(o1);
-      v1.flow := outlet_flow(o1);
-      v1.seq := plane[1][outlet_flow(o1)].seq[0];
-      pop_head(1, outlet_flow(o1));
-    else
-      v1.verdict := V_NONE;
-      undefine v1.flow;
-      undefine v1.seq;
+    -- Verdicts latched until their cells are handled
+    for p : plane_t do
+      if phase = p + 1 then
+        latch[p].verdict := V_NONE;
+        undefine latch[p].flow;
+        undefine latch[p].seq;
+      endif;
+    endfor;
+    if phase = 0 & o0 != 0 then
+      latch[0].verdict := outlet_verdict(o0);
+      latch[0].flow := outlet_flow(o0);
+      latch[0].seq := plane[0][outlet_flow(o0)].seq[0];
+      pop_head(0, outlet_flow(o0));
     endif;
+    if phase = 0 & o1 != 0 then
+      latch[1].verdict := outlet_verdict(o1);
+      latch[1].flow := outlet_flow(o1);
+      latch[1].seq := plane[1][outlet_flow(o1)].seq[0];
+      pop_head(1, outlet_flow(o1));
+    endif;
+    pick := rel;
 
     if is_failure(o0) then fails := fails + 1; endif;
     if is_failure(o1) then fails := fails + 1; endif;
@@ -594,7 +618,7 @@ endruleset;
 invariant "credits conserved"
   forall f : flow_t do
     env[f].credit + plane[0][f].count + plane[1][f].count
-    + (v1.verdict != V_NONE & v1.flow = f ? 1 : 0)
+    + latched(f)
     + held_count(f) + env[f].unreturned + env[f].leaked = quota(f)
   endforall;
 
