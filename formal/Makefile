@@ -6,7 +6,8 @@ SBY    ?= sby
 OUT    ?= ../build/formal
 
 # proof name = <sby file>_<task>, or the file alone when it has no tasks
-PROOFS := se_inner se_last plane_count plane_route rsv_tables rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3
+PROOFS := se_inner se_last plane_count plane_route rsv_tables rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3 \
+          rsq_order rsq_reach
 
 .PHONY: formal
 

@@ -40,6 +40,7 @@ module atq_rsq_props #(
   localparam PORT_W   = `ATQ_PORT_W;
   localparam CLASS_W  = `ATQ_CLASS_W;
   localparam COUNT_W  = $clog2(CELL_DEPTH + 1) + 1;
+  localparam RAM_AW   = $clog2(CELL_DEPTH);
   localparam RECENT   = `ATQ_SLOT_CYCLES;
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
@@ -183,10 +184,10 @@ module atq_rsq_props #(
   // in use from its write until the free list takes it back, and released
   // from its release until the reassembly frees it.
   wire                write_valid = u_rsq.u_buf.wr_valid;
-  wire [  ADDR_W-1:0] write_addr = u_rsq.u_buf.wr_addr;
+  wire [  RAM_AW-1:0] write_addr = u_rsq.u_buf.wr_addr[RAM_AW-1:0];
   wire [BEAT_W-1:0]   write_head = u_rsq.u_buf.wr_cell[BEAT_W-1:0];
   wire                list_valid = u_rsq.u_free.free_valid;
-  wire [  ADDR_W-1:0] list_addr = u_rsq.u_free.free_addr;
+  wire [  RAM_AW-1:0] list_addr = u_rsq.u_free.free_addr[RAM_AW-1:0];
 
   reg  [CELL_DEPTH-1:0] in_use_reg;
   reg  [CELL_DEPTH-1:0] released_reg;
@@ -202,8 +203,8 @@ module atq_rsq_props #(
     end else begin
       if (list_valid) in_use_reg[list_addr] <= 1'b0;
       if (write_valid) in_use_reg[write_addr] <= 1'b1;
-      if (free_valid) released_reg[free_addr] <= 1'b0;
-      if (rel_valid) released_reg[rel_addr] <= 1'b1;
+      if (free_valid) released_reg[free_addr[RAM_AW-1:0]] <= 1'b0;
+      if (rel_valid) released_reg[rel_addr[RAM_AW-1:0]] <= 1'b1;
       if (write_valid) watched_reg[write_addr] <= write_head[`ATQ_HDR_SRC] == watch_src &&
           write_head[`ATQ_HDR_CLASS] == watch_class && write_head[`ATQ_HDR_SEQ] == watch_seq;
       recent_reg <= {recent_reg[RECENT-2:0], list_valid};
@@ -246,7 +247,7 @@ module atq_rsq_props #(
   reg  [SEQ_W-1:0] seq_reg;
 
   wire watch_issue = issue && issued_reg == watch_seq;
-  wire watch_release = rel_valid && watched_reg[rel_addr];
+  wire watch_release = rel_valid && watched_reg[rel_addr[RAM_AW-1:0]];
 
   function is_watched;
     input [BEAT_W-1:0] head;
@@ -318,9 +319,16 @@ module atq_rsq_props #(
     end
     assume (watch_src < N_PORTS);
 
-    // Sequence numbers of the watched flow
-    if (slot_start && link_request[0]) assume (issued_recently(link_data0));
-    if (slot_start && link_request[1]) assume (issued_recently(link_data1));
+    // Headers name this egress and a real ingress. A corrupted header fails
+    // its verdict, and its sideband identity stays free.
+    if (slot_start && link_request[0]) begin
+      assume (link_data0[`ATQ_HDR_SRC] < N_PORTS && link_data0[`ATQ_HDR_DEST] == 0);
+      assume (issued_recently(link_data0));
+    end
+    if (slot_start && link_request[1]) begin
+      assume (link_data1[`ATQ_HDR_SRC] < N_PORTS && link_data1[`ATQ_HDR_DEST] == 0);
+      assume (issued_recently(link_data1));
+    end
 
     // Elimination by the twin records
     if (answer_watched[0]) assume (answer_elim[0] == passed_reg);
@@ -330,7 +338,7 @@ module atq_rsq_props #(
     if (verdict != 2'b00) assume (places_taken <= CELL_DEPTH);
 
     // Frees of released places only
-    if (free_valid) assume (free_addr < CELL_DEPTH && released_reg[free_addr]);
+    if (free_valid) assume (free_addr < CELL_DEPTH && released_reg[free_addr[RAM_AW-1:0]]);
 
     // Flush sequence of the flush control
     if (flush_restore) assume (flush_active && rsq_idle);
@@ -345,6 +353,25 @@ module atq_rsq_props #(
     if (!rst) begin
       a_no_repeat : assert (delivered_reg <= 2'd1);
       a_place_free : assert (!write_valid || !in_use_reg[write_addr]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reachability
+  // --------------------------------------------------------------------------
+  // The watched cell is released, and a later copy of it meets the outlet
+  // after its release, so the environment is not empty.
+  reg answer_after_release_reg;
+
+  always @(posedge clk) begin
+    if (rst) answer_after_release_reg <= 1'b0;
+    else if (delivered_reg != 2'd0 && answer_watched != 2'b00) answer_after_release_reg <= 1'b1;
+  end
+
+  always @* begin
+    if (!rst) begin
+      c_released : cover (delivered_reg == 2'd1);
+      c_copy_after_release : cover (answer_after_release_reg);
     end
   end
 

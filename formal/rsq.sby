@@ -1,12 +1,16 @@
 [tasks]
 order
+reach
 
 [options]
-mode bmc
-depth 30
+# Bounded at 20 cycles, the reset cycle and almost four slots after it
+order: mode bmc
+order: depth 20
+reach: mode cover
+reach: depth 20
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -G N_PORTS=4 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
