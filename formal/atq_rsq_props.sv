@@ -236,9 +236,9 @@ module atq_rsq_props #(
   // --------------------------------------------------------------------------
   // One sequence number of one flow, both free. The ingress counter of that
   // flow advances by one per issue, and a cell of the flow reaches the
-  // outlet only while it is among the last SPAN numbers issued, which is the
-  // credit bound on cells in flight. A new issue of the watched number
-  // starts its count again.
+  // outlet only while it is among the last SPAN numbers issued, counting an
+  // issue in the same cycle, which is the credit bound on cells in flight.
+  // A new issue of the watched number starts its count again.
   reg  [SEQ_W-1:0] issued_reg;
   reg  [      1:0] delivered_reg;
   reg              passed_reg;
@@ -261,7 +261,7 @@ module atq_rsq_props #(
     input [BEAT_W-1:0] head;
     reg [SEQ_W-1:0] age;
     begin
-      age = issued_reg - head[`ATQ_HDR_SEQ];
+      age = issued_reg + {{(SEQ_W - 1) {1'b0}}, issue} - head[`ATQ_HDR_SEQ];
       issued_recently = head[`ATQ_HDR_SRC] != watch_src || head[`ATQ_HDR_CLASS] != watch_class ||
           (age != {SEQ_W{1'b0}} && age <= SPAN);
     end

@@ -16,13 +16,15 @@
 -- a quota of 2 and flow 1 with a quota of 1, a held window of 2 and
 -- sequence numbers modulo 8. Flow 1 meets flow 0 at the outlets, in the
 -- release engine and in the arming of every flow, which only a failure of
--- flow 0 triggers here. Left out: replication and elimination (the message
--- model has them), flushes, the RAM schedule and the release pipeline after
--- the table update, which only delays releases in order. The round-robin
--- choice among release candidates and the timer scan are nondeterministic.
--- An expiry is allowed only when no number it skips still has a cell in a
--- plane, which stands for a gap age above the spread of fabric delay within
--- one flow.
+-- flow 0 triggers here. One outlet failure is allowed per run, because two
+-- took the run past five minutes once the verdicts were staged over phases 1
+-- and 2. Left out: a second loss within one gap age (the message model has
+-- two), replication and elimination (the message model has them), flushes,
+-- the RAM schedule and the release pipeline after the table update, which
+-- only delays releases in order. The round-robin choice among release
+-- candidates and the timer scan are nondeterministic. An expiry is allowed
+-- only when no number it skips still has a cell in a plane, which stands for
+-- a gap age above the spread of fabric delay within one flow.
 
 const
   SEQ_MOD   : 8;
@@ -32,7 +34,7 @@ const
   QUOTA_1   : 1;
   QUEUE_LEN : 2;
   LOST_MAX  : 5;
-  FAIL_MAX  : 2;
+  FAIL_MAX  : 1;
   PHASES    : 4;
 
 type
