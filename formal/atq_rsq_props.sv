@@ -359,8 +359,9 @@ module atq_rsq_props #(
   // --------------------------------------------------------------------------
   // Reachability
   // --------------------------------------------------------------------------
-  // The watched cell is released, and a later copy of it meets the outlet
-  // after its release, so the environment is not empty.
+  // The watched cell is released, a later copy of it meets the outlet after
+  // its release, and the window is overrun both ways, so the environment is
+  // not empty.
   reg answer_after_release_reg;
 
   always @(posedge clk) begin
@@ -372,6 +373,8 @@ module atq_rsq_props #(
     if (!rst) begin
       c_released : cover (delivered_reg == 2'd1);
       c_copy_after_release : cover (answer_after_release_reg);
+      c_forced_gap : cover (u_rsq.force_reg);
+      c_window_slide : cover (u_rsq.case_slide);
     end
   end
 

@@ -6,9 +6,10 @@ RUMUR      ?= rumur
 CC         ?= cc
 BUILD      ?= ../build/rsq/model
 TIME_LIMIT ?= 300
+THREADS    ?= 2
 
 MODELS     := atq_msg atq_rsq_pipe
-RUMURFLAGS := --deadlock-detection stuck --set-capacity 1073741824
+RUMURFLAGS := --deadlock-detection stuck --set-capacity 1073741824 --threads $(THREADS)
 CFLAGS     := -O2 -mcx16
 
 # The planes of the message model are a symmetric type
