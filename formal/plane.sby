@@ -3,9 +3,12 @@ count
 route
 
 [options]
-# Bounded at 20 cycles, the reset cycle and almost four slots after it
-mode bmc
-depth 20
+# The count is bounded at 20 cycles, the reset cycle and almost four slots
+# after it, because its induction did not close in 10 minutes
+count: mode bmc
+count: depth 20
+route: mode prove
+route: depth 5
 
 [engines]
 smtbmc yices
