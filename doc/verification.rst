@@ -69,8 +69,11 @@ The targets that run tests are listed in the following table.
    * - ``make measure``
      - The long measurement runs of section 4.
      - no
+   * - ``make formal``
+     - The SymbiYosys proofs of section 6.
+     - no
    * - ``make model``
-     - The Murphi models of the egress ordering protocol.
+     - The Murphi models of section 7.
      - no
 
 3 Features and tests
@@ -260,7 +263,179 @@ fault, which explains ingresses 10 and 13 on the 16-port build). Neither has
 been re-run on 16 ports, because the 16-port build ran out of memory on the
 shared machine.
 
-6 Not yet verified
+6 Formal proofs
+===============
+
+``make formal`` runs SymbiYosys on the harnesses in ``formal/``. Each harness
+instantiates one unit as the 4-port build uses it, drives its inputs with
+free values within the rules of the interface specification, and holds the
+properties as immediate assertions. The same rules are written as
+concurrent SVA in the ``atq_formal_*_chk`` checkers of ``dv/checkers/``,
+which are bound into every simulation. A proof in prove mode is unbounded,
+because k-induction closes with the strengthening invariants of its harness,
+which are proved with the properties. A proof in bmc mode holds only for the
+stated number of cycles after reset. A failed or undecided proof fails the
+target.
+
+The proofs and the results of their last run are listed in the following
+table. The times are wall-clock seconds on 8 cores shared with other jobs.
+
+.. list-table:: Formal proofs at 4 ports
+   :header-rows: 1
+   :widths: 16 42 11 13 8 10
+
+   * - Proof
+     - Properties
+     - Mode, depth
+     - Engine
+     - Result
+     - Time, s
+   * - se_inner, se_last
+     - One switch element, inner and last stage, aging limit 0 to 3. No
+       cell is lost, a lag drop being the only other exit, and each drop
+       frees exactly its own place. A queue holds at most four cells, a
+       header enters and leaves only with a place, valid is held for the
+       whole slot, and the upstream credit never exceeds the queue depth.
+       Every offered cell obeys the wait bound given below.
+     - prove, 8
+     - smtbmc yices
+     - pass
+     - 4, 3
+   * - plane_count
+     - One plane with free routes and contention counters. The cells
+       counted in at the inlets, less those counted out at the outlets and
+       by lag drops, equal the cells held. At most 32 cells are held, and no
+       header enters a full first-stage queue.
+     - bmc, 20
+     - smtbmc yices
+     - pass
+     - 26
+   * - plane_route
+     - One plane. Every cell leaves on the outlet of its destination with a
+       clean sideband.
+     - prove, 5
+     - smtbmc yices
+     - pass
+     - 511
+   * - rsv_tables
+     - Scheduler with the credit terms free. No table entry counts more
+       cells than its cap, and no cap exceeds the planes. The picks of one
+       slot stay within the planes in service, and every grant is eligible.
+       Replica counts and pair grants match the grants, and replica picks
+       fall at phase 1.
+     - prove, 2
+     - smtbmc yices
+     - pass
+     - 2
+   * - rsv_credits_e0 to rsv_credits_e3
+     - Scheduler, one egress each, with the pick free under the grant
+       contract that rsv_tables proves. Each credit counter equals its
+       applied quota less the credits held by granted cells. Held credits
+       stay within the quota and a counter is negative only after a quota
+       cut. An egress under flush offers no candidate.
+     - prove, 1
+     - smtbmc bitwuzla
+     - pass
+     - 60, 104, 350, 401
+   * - rsq_order
+     - Resequencer. No sequence number of a flow is released twice, and no
+       place of the cell RAM is written while it is in use.
+     - bmc, 20
+     - smtbmc bitwuzla
+     - pass
+     - 291
+   * - rsq_reach
+     - Covers for rsq_order. The watched cell is released, a later copy of
+       it reaches the outlet after that release, and a forced gap and a
+       window slide occur.
+     - cover, 20
+     - smtbmc bitwuzla
+     - pass
+     - 53
+
+An offered cell whose output has space at a slot end loses at most
+max(AGING, 1) such decisions and wins the next one. With space at every slot
+end it therefore leaves the element within max(AGING, 1) + 1 slots. This is
+the wait bound of the switch element, and the element proofs hold it for
+aging limits up to 3.
+
+The route proof of the plane closes by k-induction at depth 5 with the
+strengthening invariants of its harness, which hold every queued sideband to
+a clean codeword whose destination agrees with its element and its route.
+The count proof is bounded at 20 cycles, that is the reset cycle and almost
+four slots, which lets a cell cross both stages of the 4-port plane. In
+prove mode its base case passed, but its induction step was still undecided
+after 10 minutes at depth 5 and again at depth 2, and both runs were
+stopped.
+
+The resequencer proof watches one sequence number of one flow, both chosen
+freely. Its environment follows sections 7.5 and 8.1 of the interface
+specification. Copies of one pair carry the same header, and a good copy is
+eliminated once a copy with the same number has passed its outlet check, or
+the plane 1 copy when both pass in one cycle. A cell of the watched flow
+reaches the outlet only while its number is among the last 8 that its
+ingress issued, which stands for the credits in flight. Every header names
+this egress and a source below 4, and a cell arrives only while the cell RAM
+has a place for it. Verdicts, sideband identities, the twin answers of other
+cells, the arming of every flow, the gap age, the frees of the reassembly
+and the flush are free within their own protocols. The proof keeps the 16
+flows of 4 ports and reduces the cell RAM to 8 cells and the held window
+(SEQ_WINDOW) to 4 numbers. The window is then smaller than the numbers in
+flight, and the covers of rsq_reach show that a forced gap and a window
+slide occur. The cell RAM and the packet-field RAM are cut out, because the
+harness follows every written place through the RAM wrapper's write port.
+Within 20 cycles, three slots of verdicts (six cells) reach the
+resequencer. A deeper bound was not run, because the last step alone took
+about 150 seconds and each step took about twice as long as the one before
+it.
+
+Of the invariants of the requirements, the scheduler proofs cover the table
+cap and the plane proofs the loss inside a plane, the latter to depth 20.
+Delivery exactly once and in order for each flow is shown by the top-level
+tests against the reference model. The resequencer proof covers only its
+no-repeat part, to depth 20.
+
+7 Murphi models
+===============
+
+``make model`` compiles two Murphi models with rumur and runs each under a
+time limit of 300 seconds. The message model (``model/atq_msg.m``) holds the
+egress ordering protocol with replication, elimination, quarantine and the
+gap timers. The pipeline model (``model/atq_rsq_pipe.m``) steps atq_rsq one
+clock cycle per rule, with its flow tables and the forced-gap register.
+
+The pipeline model follows the phases of the present atq_rsq. Both outlet
+verdicts come at phase 0, plane 0's cell is handled at phase 1 and plane 1's
+at phase 2. Phases 3 and 4 are one phase that may repeat, which covers slots
+of four cycles and more. The release engine registers its pick, excludes the
+flow whose cell is handled in the next cycle, and steps the picked flow from
+the state of the next cycle. One outlet failure is allowed per run. With
+two, as the message model allows, the run did not finish within 15 minutes
+on two threads (2.85 million states explored), so a second loss within one
+gap age is left to the message model.
+
+The results of the last ``make model`` run are listed in the following
+table. Both models ran on two threads, the default of ``THREADS`` in
+``model/Makefile``, on a machine shared with other jobs, so the pipeline
+model came within a minute of the time limit.
+
+.. list-table:: Murphi models
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time, s
+     - Result
+   * - atq_msg
+     - 962,112
+     - 59
+     - no error
+   * - atq_rsq_pipe
+     - 977,472
+     - 245
+     - no error
+
+8 Not yet verified
 ==================
 
 Of ``make measure``, only ``m_load85`` and ``m_latency`` were run with
@@ -275,5 +450,7 @@ pair_aging bound is the testbench's own (section 4), because the
 specification states a wait bound per element only. The cover points of
 section 3 are not collected, because coverage is not run. The four mutant
 rows of ``atq_csr`` need a top-level build and are not run. The SymbiYosys
-proofs of ``make formal`` are not in CI, and the rule that no sequence
-number is delivered twice per flow has no proof.
+proofs of ``make formal`` and the models of ``make model`` are not in CI.
+The plane proofs and the resequencer proof are bounded (section 6), and the
+concurrent SVA of the resequencer proof (``atq_formal_rsq_chk``) ran only in
+the atq_rsq unit test, not in a top-level test.
