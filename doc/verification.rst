@@ -277,8 +277,10 @@ which are proved with the properties. A proof in bmc mode holds only for the
 stated number of cycles after reset. A failed or undecided proof fails the
 target.
 
-The proofs and the results of their last run are listed in the following
-table. The times are wall-clock seconds on 8 cores shared with other jobs.
+The proofs and the results of the last ``make formal`` run are listed in the
+following table. The times are wall-clock seconds on 8 cores shared with
+other jobs, and they vary with that load (plane_route took 511 seconds in an
+earlier run).
 
 .. list-table:: Formal proofs at 4 ports
    :header-rows: 1
@@ -300,7 +302,7 @@ table. The times are wall-clock seconds on 8 cores shared with other jobs.
      - prove, 8
      - smtbmc yices
      - pass
-     - 4, 3
+     - 6, 5
    * - plane_count
      - One plane with free routes and contention counters. The cells
        counted in at the inlets, less those counted out at the outlets and
@@ -309,14 +311,14 @@ table. The times are wall-clock seconds on 8 cores shared with other jobs.
      - bmc, 20
      - smtbmc yices
      - pass
-     - 26
+     - 46
    * - plane_route
      - One plane. Every cell leaves on the outlet of its destination with a
        clean sideband.
      - prove, 5
      - smtbmc yices
      - pass
-     - 511
+     - 833
    * - rsv_tables
      - Scheduler with the credit terms free. No table entry counts more
        cells than its cap, and no cap exceeds the planes. The picks of one
@@ -326,7 +328,7 @@ table. The times are wall-clock seconds on 8 cores shared with other jobs.
      - prove, 2
      - smtbmc yices
      - pass
-     - 2
+     - 6
    * - rsv_credits_e0 to rsv_credits_e3
      - Scheduler, one egress each, with the pick free under the grant
        contract that rsv_tables proves. Each credit counter equals its
@@ -336,14 +338,14 @@ table. The times are wall-clock seconds on 8 cores shared with other jobs.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 60, 104, 350, 401
+     - 92, 86, 84, 88
    * - rsq_order
      - Resequencer. No sequence number of a flow is released twice, and no
        place of the cell RAM is written while it is in use.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 291
+     - 99
    * - rsq_reach
      - Covers for rsq_order. The watched cell is released, a later copy of
        it reaches the outlet after that release, and a forced gap and a
@@ -351,7 +353,7 @@ table. The times are wall-clock seconds on 8 cores shared with other jobs.
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 53
+     - 36
 
 An offered cell whose output has space at a slot end loses at most
 max(AGING, 1) such decisions and wins the next one. With space at every slot
@@ -385,9 +387,9 @@ flight, and the covers of rsq_reach show that a forced gap and a window
 slide occur. The cell RAM and the packet-field RAM are cut out, because the
 harness follows every written place through the RAM wrapper's write port.
 Within 20 cycles, three slots of verdicts (six cells) reach the
-resequencer. A deeper bound was not run, because the last step alone took
-about 150 seconds and each step took about twice as long as the one before
-it.
+resequencer. A deeper bound was not run. The last step took 50 seconds and
+each step took about 2.4 times as long as the one before it, which puts
+depth 25 at about two hours.
 
 Of the invariants of the requirements, the scheduler proofs cover the table
 cap and the plane proofs the loss inside a plane, the latter to depth 20.
