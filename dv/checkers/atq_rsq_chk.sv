@@ -30,6 +30,11 @@ module atq_rsq_chk #(
     input logic                       rsq_idle,
     // internal state
     input logic                       arr_valid,
+    input logic                       lookup,
+    input logic [FLOW_W-1:0]          lookup_flow,
+    input logic                       arr_forced,
+    input logic                       rel_forced,
+    input logic [`ATQ_SEQ_W-1:0]      force_target,
     input logic                       arr_elim,
     input logic                       arr_flush,
     input logic [`ATQ_SEQ_W-1:0]      arr_seq,
@@ -96,6 +101,10 @@ module atq_rsq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       arr_valid |-> slot_phase == 3'd1 || slot_phase == 3'd2);
 
+  // Every arrival follows its flow lookup
+  a_lookup_before_arrival :
+  assert property (@(posedge clk) disable iff (rst) arr_valid |-> $past(lookup));
+
   // --------------------------------------------------------------------------
   // Buffer places
   // --------------------------------------------------------------------------
@@ -154,6 +163,17 @@ module atq_rsq_chk #(
 
   a_release_not_arrival :
   assert property (@(posedge clk) disable iff (rst) pick_valid && arr_valid |-> rel_flow != arr_flow);
+
+  // A release in a lookup cycle leaves the base of the looked-up flow alone
+  a_release_not_lookup :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_go && lookup && rel_flow == lookup_flow |-> rel_forced);
+
+  // The distance formed at the lookup still holds when the cell is handled
+  a_lookup_current :
+  assert property (@(posedge clk) disable iff (rst)
+      arr_valid && !flush_active
+      |-> arr_dist == arr_seq - (arr_forced ? force_target : expected[arr_flow]));
 
   a_settle_empty :
   assert property (@(posedge clk) disable iff (rst) rel_settle |-> held[rel_flow] == '0);
@@ -322,15 +342,20 @@ bind atq_rsq atq_rsq_chk #(
     .flush_restore   (flush_restore),
     .rsq_idle        (rsq_idle),
     .arr_valid       (arr_valid),
+    .lookup          ((slot_phase == 3'd0 && chk_p0_valid) || u_arrive.wait1_valid_reg),
+    .lookup_flow     (lookup_flow),
+    .arr_forced      (u_flow.force_reg && u_flow.force_flow_reg == arr_flow),
+    .rel_forced      (u_flow.rel_forced),
+    .force_target    (u_flow.force_target_reg),
     .arr_elim        (arr_elim),
     .arr_flush       (arr_flush),
-    .arr_seq         (hdr_seq),
-    .arr_dist        (arr_dist),
+    .arr_seq         (arr_cell[`ATQ_HDR_SEQ]),
+    .arr_dist        (u_flow.arr_dist_reg),
     .tw_answer       (tw_p0_out_valid),
     .list_free       (list_free),
     .list_addr       (list_addr),
     .disc_push       (disc_push),
-    .pick_valid      (pick_valid_reg),
+    .pick_valid      (pick_valid),
     .flush_backlog   (flush_pend_reg),
     .arr_good        (arr_good),
     .arr_flow        (arr_flow),
@@ -341,16 +366,16 @@ bind atq_rsq atq_rsq_chk #(
     .free_overflow   (u_free.free_overflow),
     .rel_go          (rel_go),
     .rel_flow        (rel_flow),
-    .rel_seq         (rel_seq),
+    .rel_seq         (u_flow.rel_seq),
     .rel_gap         (rel_gap),
-    .rel_settle      (rel_settle),
-    .case_settle     (case_settle),
-    .case_slide      (case_slide),
+    .rel_settle      (u_flow.rel_settle),
+    .case_settle     (u_flow.case_settle),
+    .case_slide      (u_flow.case_slide),
     .credit_push     (credit_push),
     .credit_count    (u_credit.count),
-    .ready           (ready_reg),
-    .candidate       (candidate),
-    .expected        (exp_reg),
-    .held            (held_reg),
-    .lost            (lost_reg)
+    .ready           (u_flow.ready_reg),
+    .candidate       (u_pick.candidate),
+    .expected        (u_flow.exp_reg),
+    .held            (u_flow.held_reg),
+    .lost            (u_flow.lost_reg)
 );

@@ -77,45 +77,41 @@ module atq_rsq #(
     output wire [`ATQ_EV_W-1:0]      ev
 );
 
-  localparam BEAT_W     = `ATQ_BEAT_W;
-  localparam CELL_W     = `ATQ_CELL_W;
   localparam SEQ_W      = `ATQ_SEQ_W;
   localparam ADDR_W     = `ATQ_ADDR_W;
-  localparam SRC_W      = $clog2(N_PORTS);
   localparam FLOWS      = N_PORTS * `ATQ_CLASSES;
   localparam FLOW_W     = $clog2(FLOWS);
+  localparam SRC_W      = $clog2(N_PORTS);
   localparam WIN_W      = $clog2(SEQ_WINDOW);
-  localparam LOST_W     = SEQ_W;
   localparam INFO_W     = 2 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W;
   localparam ID_W       = 10;
   localparam USED_W     = $clog2(CELL_DEPTH + 1);
   localparam DISC_DEPTH = 4;
   localparam DISC_CW    = $clog2(DISC_DEPTH + 1);
 
-  localparam [1:0] T_IDLE = 2'd0;
-  localparam [1:0] T_RUN  = 2'd1;
-  localparam [1:0] T_WAIT = 2'd2;
-  localparam [1:0] T_PEND = 2'd3;
-
   // ==========================================================================
   // Outlet staging
   // ==========================================================================
-  wire                    staged;
-  wire                    next_valid;
-  wire [`ATQ_PORT_W-1:0]  next_src;
-  wire [`ATQ_CLASS_W-1:0] next_class;
-  wire                    arr_valid;
-  wire [CELL_W-1:0]       arr_cell;
-  wire                    arr_crc_ok;
-  wire                    arr_sb_ok;
-  wire [ID_W-1:0]         arr_sb_id;
-  wire                    arr_sb_unc;
-  wire                    arr_tw_valid;
-  wire                    arr_tw_elim;
-  wire                    arr_tw_sole;
+  wire                     staged;
+  wire [FLOW_W-1:0]        lookup_flow;
+  wire [SEQ_W-1:0]         lookup_seq;
+  wire                     hard_valid;
+  wire [FLOW_W-1:0]        hard_flow;
+  wire                     soft_valid;
+  wire [FLOW_W-1:0]        soft_flow;
+  wire                     arr_valid;
+  wire [`ATQ_CELL_W-1:0]   arr_cell;
+  wire                     arr_crc_ok;
+  wire                     arr_sb_ok;
+  wire [ID_W-1:0]          arr_sb_id;
+  wire                     arr_sb_unc;
+  wire                     arr_tw_valid;
+  wire                     arr_tw_elim;
+  wire                     arr_tw_sole;
 
   atq_rsq_arrive #(
-      .ID_W(ID_W)
+      .N_PORTS(N_PORTS),
+      .ID_W   (ID_W)
   ) u_arrive (
       .clk            (clk),
       .rst            (rst),
@@ -141,9 +137,12 @@ module atq_rsq #(
       .tw_p1_out_elim (tw_p1_out_elim),
       .tw_p1_out_sole (tw_p1_out_sole),
       .staged         (staged),
-      .next_valid     (next_valid),
-      .next_src       (next_src),
-      .next_class     (next_class),
+      .lookup_flow    (lookup_flow),
+      .lookup_seq     (lookup_seq),
+      .hard_valid     (hard_valid),
+      .hard_flow      (hard_flow),
+      .soft_valid     (soft_valid),
+      .soft_flow      (soft_flow),
       .arr_valid      (arr_valid),
       .arr_cell       (arr_cell),
       .arr_crc_ok     (arr_crc_ok),
@@ -161,388 +160,117 @@ module atq_rsq #(
   // A flushed egress takes every cell in and discards it. A good copy that
   // its twin record eliminates never reaches the flow rules. An answer that
   // is missing counts as that of an unpaired cell.
-  wire                      arr_intact = arr_valid && arr_crc_ok && arr_sb_ok;
-  wire                      arr_flush  = arr_valid && flush_active;
-  wire                      arr_elim   = arr_intact && !flush_active && arr_tw_valid && arr_tw_elim;
-  wire                      arr_good   = arr_intact && !flush_active && !arr_elim;
-  wire                      arr_bad    = arr_valid && !(arr_crc_ok && arr_sb_ok);
-  wire                      arr_failed = arr_bad && !flush_active;
-  wire                      arr_sole   = !arr_tw_valid || arr_tw_sole;
+  wire                    arr_intact = arr_valid && arr_crc_ok && arr_sb_ok;
+  wire                    arr_flush  = arr_valid && flush_active;
+  wire                    arr_elim   = arr_intact && !flush_active && arr_tw_valid && arr_tw_elim;
+  wire                    arr_good   = arr_intact && !flush_active && !arr_elim;
+  wire                    arr_bad    = arr_valid && !(arr_crc_ok && arr_sb_ok);
+  wire                    arr_failed = arr_bad && !flush_active;
+  wire                    arr_sole   = !arr_tw_valid || arr_tw_sole;
 
-  wire [`ATQ_PORT_W-1:0]    hdr_src    = arr_cell[`ATQ_HDR_SRC];
-  wire [`ATQ_CLASS_W-1:0]   hdr_class  = arr_cell[`ATQ_HDR_CLASS];
-  wire [SEQ_W-1:0]          hdr_seq    = arr_cell[`ATQ_HDR_SEQ];
-  wire [FLOW_W-1:0]         arr_flow   = {hdr_src[SRC_W-1:0], hdr_class};
-  wire [INFO_W-1:0]         arr_info   = {arr_cell[`ATQ_HDR_FIRST],
-                                          arr_cell[`ATQ_HDR_LAST],
-                                          arr_cell[`ATQ_HDR_INDEX],
-                                          arr_cell[`ATQ_HDR_BYTES],
-                                          arr_cell[`ATQ_HDR_LEN]};
+  wire [`ATQ_PORT_W-1:0]  hdr_src    = arr_cell[`ATQ_HDR_SRC];
+  wire [`ATQ_CLASS_W-1:0] hdr_class  = arr_cell[`ATQ_HDR_CLASS];
+  wire [INFO_W-1:0]       arr_info   = {arr_cell[`ATQ_HDR_FIRST],
+                                        arr_cell[`ATQ_HDR_LAST],
+                                        arr_cell[`ATQ_HDR_INDEX],
+                                        arr_cell[`ATQ_HDR_BYTES],
+                                        arr_cell[`ATQ_HDR_LEN]};
 
   // Identity of a failed cell: header when its CRC held, else the sideband
-  wire [`ATQ_PORT_W-1:0]    id_dest    = arr_crc_ok ? arr_cell[`ATQ_HDR_DEST] : arr_sb_id[`ATQ_SB_DEST];
-  wire [`ATQ_PORT_W-1:0]    id_src     = arr_crc_ok ? hdr_src : arr_sb_id[`ATQ_SB_SRC];
-  wire [`ATQ_CLASS_W-1:0]   id_class   = arr_crc_ok ? hdr_class : arr_sb_id[`ATQ_SB_CLASS];
-  wire                      id_known   = (arr_crc_ok || !arr_sb_unc)
-                                      && (id_dest == PORT_INDEX[`ATQ_PORT_W-1:0])
-                                      && ({1'b0, id_src} < N_PORTS[`ATQ_PORT_W:0]);
-  wire [FLOW_W-1:0]         fail_flow  = {id_src[SRC_W-1:0], id_class};
-  wire                      fail_known = arr_failed && id_known;
-  wire                      fail_arm   = fail_known && arr_sole;
-  wire                      fail_blind = arr_bad && !id_known;
+  wire [`ATQ_PORT_W-1:0]  id_dest    = arr_crc_ok ? arr_cell[`ATQ_HDR_DEST] : arr_sb_id[`ATQ_SB_DEST];
+  wire [`ATQ_PORT_W-1:0]  id_src     = arr_crc_ok ? hdr_src : arr_sb_id[`ATQ_SB_SRC];
+  wire [`ATQ_CLASS_W-1:0] id_class   = arr_crc_ok ? hdr_class : arr_sb_id[`ATQ_SB_CLASS];
+  wire                    id_known   = (arr_crc_ok || !arr_sb_unc)
+                                    && (id_dest == PORT_INDEX[`ATQ_PORT_W-1:0])
+                                    && ({1'b0, id_src} < N_PORTS[`ATQ_PORT_W:0]);
+  wire [FLOW_W-1:0]       fail_flow  = {id_src[SRC_W-1:0], id_class};
+  wire                    fail_known = arr_failed && id_known;
+  wire                    fail_arm   = fail_known && arr_sole;
+  wire                    fail_blind = arr_bad && !id_known;
 
   // ==========================================================================
-  // Flow tables
+  // Flow state and release pick
   // ==========================================================================
-  reg [SEQ_W-1:0]      exp_reg      [0:FLOWS-1];
-  reg [SEQ_W-1:0]      exp_next     [0:FLOWS-1];
-  reg [SEQ_WINDOW-1:0] held_reg     [0:FLOWS-1];
-  reg [SEQ_WINDOW-1:0] held_next    [0:FLOWS-1];
-  reg [LOST_W-1:0]     lost_reg     [0:FLOWS-1];
-  reg [LOST_W-1:0]     lost_next    [0:FLOWS-1];
-  reg [1:0]            timer_reg    [0:FLOWS-1];
-  reg [1:0]            timer_next   [0:FLOWS-1];
-  reg [SEQ_W-1:0]      start_reg    [0:FLOWS-1];
-  reg [SEQ_W-1:0]      start_next   [0:FLOWS-1];
-  reg [FLOWS-1:0]      ready_reg;
-  reg [FLOWS-1:0]      ready_next;
-  reg [FLOWS-1:0]      gap_next_reg;
-  reg [FLOWS-1:0]      gap_next_next;
+  wire                    store;
+  wire [FLOW_W-1:0]       arr_flow;
+  wire [WIN_W-1:0]        store_pos;
+  wire                    dropped;
+  wire                    pick_valid;
+  wire [FLOW_W-1:0]       pick_flow;
+  wire                    flush_step;
+  wire                    rel_go;
+  wire [FLOW_W-1:0]       rel_flow;
+  wire [WIN_W-1:0]        rel_pos;
+  wire                    rel_gap;
+  wire [FLOWS-1:0]        flow_ready;
+  wire [FLOWS-1:0]        flow_pend;
+  wire [FLOWS-1:0]        flow_held;
+  wire                    force_valid;
+  wire [FLOW_W-1:0]       force_flow;
 
-  // One forced gap at a time, for a cell that lands beyond the held window
-  reg                  force_reg;
-  reg                  force_next;
-  reg [FLOW_W-1:0]     force_flow_reg;
-  reg [FLOW_W-1:0]     force_flow_next;
-  reg [SEQ_W-1:0]      force_target_reg;
-  reg [SEQ_W-1:0]      force_target_next;
-
-  reg [FLOW_W-1:0]     scan_reg;
-  reg [FLOW_W-1:0]     scan_next;
-
-  reg [FLOWS-1:0]      held_any;
-  integer              any_index;
-
-  always @* begin
-    for (any_index = 0; any_index < FLOWS; any_index = any_index + 1) begin
-      held_any[any_index] = |held_reg[any_index];
-    end
-  end
-
-  // ==========================================================================
-  // Arrival classification
-  // ==========================================================================
-  // A flow that owns the forced gap measures from its target, and once it
-  // has nothing left to release it settles on the target here.
-  wire [SEQ_W-1:0] arr_exp      = exp_reg[arr_flow];
-  wire             arr_held_any = held_any[arr_flow];
-  wire             arr_forced   = force_reg && (force_flow_reg == arr_flow);
-  wire [SEQ_W-1:0] arr_base     = arr_forced ? force_target_reg : arr_exp;
-  wire [SEQ_W-1:0] arr_dist     = hdr_seq - arr_base;
-  wire             arr_behind   = arr_dist[SEQ_W-1];
-  wire             arr_in_win   = !arr_behind && (arr_dist < SEQ_WINDOW[SEQ_W-1:0]);
-  wire             arr_beyond   = !arr_behind && !arr_in_win;
-
-  // Cases of a good cell
-  wire             case_late    = arr_good && arr_behind;
-  wire             case_extend  = arr_good && arr_forced && arr_held_any && !arr_behind;
-  wire             case_hold    = arr_good && !case_extend && arr_in_win;
-  wire             case_slide   = arr_good && !arr_held_any && arr_beyond;
-  wire             case_force   = arr_good && !arr_forced && arr_held_any && arr_beyond;
-  wire             case_settle  = arr_forced && (case_hold || case_slide);
-  wire             force_start  = case_force && !force_reg;
-  wire             force_lost   = case_force && force_reg;
-
-  wire             store        = case_hold || case_slide;
-  wire [WIN_W-1:0] store_pos    = hdr_seq[WIN_W-1:0];
-  wire             dropped      = case_late || case_extend || case_force;
-
-  // ==========================================================================
-  // Release engine, flow pick
-  // ==========================================================================
-  // A flow is a candidate when its expected cell is held, its gap timer has
-  // expired, or it owns the forced gap. During a flush every flow that holds
-  // a cell is a candidate. The pick is registered, and the flow state is read
-  // in the next cycle, which keeps the arbiter off the release path. The flow
-  // that arrives in that cycle is not picked, so that an arrival and a
-  // release never update one flow in the same cycle.
-  wire [`ATQ_PORT_W+1:0] next_key = {next_src, next_class};
-  wire [FLOWS-1:0]       candidate;
-  wire [FLOWS-1:0]       grant;
-  wire                   grant_valid;
-  reg  [FLOW_W-1:0]      grant_flow;
-  reg                    pick_valid_reg;
-  reg  [FLOW_W-1:0]      pick_flow_reg;
-  wire [DISC_CW-1:0]     disc_count;
-  reg                    look_valid_reg;
-  reg                    out_valid_reg;
-
-  genvar cand_index;
-  generate
-    for (cand_index = 0; cand_index < FLOWS; cand_index = cand_index + 1) begin : g_candidate
-      localparam [FLOW_W-1:0]      FLOW_ID  = cand_index;
-      localparam [`ATQ_PORT_W+1:0] FLOW_KEY = cand_index;
-
-      assign candidate[cand_index] = !(next_valid && (next_key == FLOW_KEY))
-                                   && (flush_active ? held_any[cand_index]
-                                       : (ready_reg[cand_index] || (timer_reg[cand_index] == T_PEND)
-                                          || (force_reg && (force_flow_reg == FLOW_ID))));
-    end
-  endgenerate
-
-  atq_rr_arb #(
-      .WIDTH(FLOWS)
-  ) u_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .req        (candidate),
-      .advance    (1'b1),
-      .grant      (grant),
-      .grant_valid(grant_valid)
+  atq_rsq_flow #(
+      .N_PORTS   (N_PORTS),
+      .SEQ_WINDOW(SEQ_WINDOW)
+  ) u_flow (
+      .clk           (clk),
+      .rst           (rst),
+      .slot_count    (slot_count),
+      .cfg_gap_age   (cfg_gap_age),
+      .flush_active  (flush_active),
+      .flush_restore (flush_restore),
+      .gap_arm_all_in(gap_arm_all_in),
+      .lookup_flow   (lookup_flow),
+      .lookup_seq    (lookup_seq),
+      .arr_good      (arr_good),
+      .fail_arm      (fail_arm),
+      .fail_flow     (fail_flow),
+      .pick_valid    (pick_valid),
+      .pick_flow     (pick_flow),
+      .flush_step    (flush_step),
+      .arr_flow      (arr_flow),
+      .store         (store),
+      .store_pos     (store_pos),
+      .dropped       (dropped),
+      .rel_go        (rel_go),
+      .rel_flow      (rel_flow),
+      .rel_pos       (rel_pos),
+      .rel_gap       (rel_gap),
+      .flow_ready    (flow_ready),
+      .flow_pend     (flow_pend),
+      .flow_held     (flow_held),
+      .force_valid   (force_valid),
+      .force_flow    (force_flow)
   );
 
-  integer grant_index;
-
-  always @* begin
-    grant_flow = {FLOW_W{1'b0}};
-    for (grant_index = 0; grant_index < FLOWS; grant_index = grant_index + 1) begin
-      if (grant[grant_index]) begin
-        grant_flow = grant_flow | grant_index[FLOW_W-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pick_valid_reg <= 1'b0;
-      pick_flow_reg  <= {FLOW_W{1'b0}};
-    end else begin
-      pick_valid_reg <= grant_valid;
-      pick_flow_reg  <= grant_flow;
-    end
-  end
-
-  // ==========================================================================
-  // Release engine, flow step
-  // ==========================================================================
-  // The picked flow is evaluated from its state of this cycle
-  wire [FLOW_W-1:0]       rel_flow   = pick_flow_reg;
-  wire                    rel_pick   = pick_valid_reg;
-  wire [SEQ_WINDOW-1:0]   rel_held   = held_reg[rel_flow];
-  wire [SEQ_W-1:0]        rel_exp    = exp_reg[rel_flow];
-  wire [WIN_W:0]          rel_shift  = {1'b0, rel_exp[WIN_W-1:0]};
-  wire [SEQ_WINDOW-1:0]   rel_rot    = (rel_held >> rel_shift)
-                                     | (rel_held << (SEQ_WINDOW[WIN_W:0] - rel_shift));
-  wire                    rel_any    = held_any[rel_flow];
-  wire                    rel_forced = force_reg && (force_flow_reg == rel_flow);
-  wire                    rel_pend   = timer_reg[rel_flow] == T_PEND;
-
-  // Lowest held cell from the expected number on
-  reg [WIN_W-1:0] rel_offset;
-  integer         bit_index;
-
-  always @* begin
-    rel_offset = {WIN_W{1'b0}};
-    for (bit_index = SEQ_WINDOW - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-      if (rel_rot[bit_index]) begin
-        rel_offset = bit_index[WIN_W-1:0];
-      end
-    end
-  end
-
-  // A flush discards held cells in phases 1 to 3 only, so that their events
-  // two cycles later never meet the arrival discards of phases 1 and 2, and
-  // only while the discard queue has room for every cell in the pipeline.
-  wire                flush_step    = (slot_phase >= 3'd1) && (slot_phase <= 3'd3)
-                                   && ({1'b0, disc_count} + {2'b00, look_valid_reg}
-                                       + {2'b00, out_valid_reg} < DISC_DEPTH[DISC_CW:0]);
-  wire                rel_go        = rel_pick && rel_any
-                                   && (flush_active ? flush_step
-                                                    : (rel_rot[0] || rel_pend || rel_forced));
-  wire                rel_skip      = rel_offset != {WIN_W{1'b0}};
-  wire [SEQ_W-1:0]    rel_seq       = rel_exp + {{(SEQ_W - WIN_W) {1'b0}}, rel_offset};
-  wire [WIN_W-1:0]    rel_pos       = rel_seq[WIN_W-1:0];
-  wire                rel_gap       = gap_next_reg[rel_flow] || rel_skip;
-  wire [WIN_W-1:0]    rel_next_bit  = rel_offset + 1'b1;
-  wire                rel_after     = rel_rot[rel_next_bit];
-  wire                rel_settle    = rel_pick && !rel_any && rel_forced && !flush_active;
-  wire                rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced
-                                   && !flush_active;
-  wire [LOST_W-1:0]   rel_covered   = (rel_go && rel_skip && rel_pend && !rel_forced)
-                                    ? {{(LOST_W - WIN_W) {1'b0}}, rel_offset} : {LOST_W{1'b0}};
-
-  // ==========================================================================
-  // Timer scan
-  // ==========================================================================
-  // One flow is compared per cycle, so an expiry is seen at most FLOWS
-  // cycles after the gap age is reached.
-  wire [SEQ_W-1:0] scan_age     = slot_count - start_reg[scan_reg];
-  wire             scan_expired = (timer_reg[scan_reg] == T_RUN) && (scan_age >= cfg_gap_age);
-
-  // ==========================================================================
-  // Flow state update
-  // ==========================================================================
-  reg [LOST_W-1:0] lost_sum;
-  integer          flow;
-
-  always @* begin
-    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-      exp_next[flow]   = exp_reg[flow];
-      held_next[flow]  = held_reg[flow];
-      lost_next[flow]  = lost_reg[flow];
-      timer_next[flow] = timer_reg[flow];
-      start_next[flow] = start_reg[flow];
-    end
-    ready_next        = ready_reg;
-    gap_next_next     = gap_next_reg;
-    force_next        = force_reg;
-    force_flow_next   = force_flow_reg;
-    force_target_next = force_target_reg;
-    scan_next         = scan_reg + 1'b1;
-    lost_sum          = {LOST_W{1'b0}};
-
-    // Expiry found by the scan
-    if (scan_expired) begin
-      timer_next[scan_reg] = held_any[scan_reg] ? T_PEND : T_WAIT;
-    end
-
-    // Lost cells: a sole-copy failure of known flow, every flow on a blind
-    // failure, and a cell beyond the window while the forced gap is taken
-    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-      if (gap_arm_all_in
-          || (fail_arm && (fail_flow == flow[FLOW_W-1:0]))
-          || (force_lost && (arr_flow == flow[FLOW_W-1:0]))) begin
-        lost_sum = lost_reg[flow]
-                 + {{(LOST_W - 1) {1'b0}}, gap_arm_all_in}
-                 + {{(LOST_W - 1) {1'b0}}, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
-                 + {{(LOST_W - 1) {1'b0}}, force_lost && (arr_flow == flow[FLOW_W-1:0])};
-        lost_next[flow] = (lost_sum < lost_reg[flow]) ? {LOST_W{1'b1}} : lost_sum;
-        if (timer_reg[flow] == T_IDLE || timer_reg[flow] == T_WAIT) begin
-          timer_next[flow] = T_RUN;
-          start_next[flow] = slot_count;
-        end
-      end
-    end
-
-    // Arrival
-    if (store) begin
-      held_next[arr_flow][store_pos] = 1'b1;
-      if (case_hold && (arr_dist == {SEQ_W{1'b0}})) begin
-        ready_next[arr_flow] = 1'b1;
-      end
-      if (case_settle) begin
-        exp_next[arr_flow]      = force_target_reg;
-        gap_next_next[arr_flow] = 1'b1;
-        force_next              = 1'b0;
-      end
-      if (case_slide) begin
-        exp_next[arr_flow]      = hdr_seq - SEQ_WINDOW[SEQ_W-1:0] + 1'b1;
-        gap_next_next[arr_flow] = 1'b1;
-      end
-      if ((case_slide || case_settle) && (lost_reg[arr_flow] != {LOST_W{1'b0}})) begin
-        timer_next[arr_flow] = T_RUN;
-        start_next[arr_flow] = slot_count;
-      end else if (arr_dist != {SEQ_W{1'b0}} && timer_reg[arr_flow] == T_WAIT) begin
-        timer_next[arr_flow] = T_RUN;
-        start_next[arr_flow] = slot_count;
-      end
-    end
-    if (force_start) begin
-      force_next        = 1'b1;
-      force_flow_next   = arr_flow;
-      force_target_next = hdr_seq + 1'b1;
-    end
-    if (case_extend) begin
-      force_target_next = hdr_seq + 1'b1;
-    end
-
-    // Release
-    if (rel_go) begin
-      held_next[rel_flow][rel_pos] = 1'b0;
-      exp_next[rel_flow]           = rel_seq + 1'b1;
-      gap_next_next[rel_flow]      = 1'b0;
-      ready_next[rel_flow]         = rel_after;
-      lost_next[rel_flow]          = (lost_next[rel_flow] > rel_covered)
-                                   ? lost_next[rel_flow] - rel_covered : {LOST_W{1'b0}};
-      timer_next[rel_flow]         = T_RUN;
-      start_next[rel_flow]         = slot_count;
-    end
-    if (rel_settle) begin
-      exp_next[rel_flow]      = force_target_reg;
-      gap_next_next[rel_flow] = 1'b1;
-      ready_next[rel_flow]    = 1'b0;
-      force_next              = 1'b0;
-    end
-    if (rel_idle_pend) begin
-      timer_next[rel_flow] = T_WAIT;
-    end
-
-    // A flow with no lost cell has no timer
-    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-      if (lost_next[flow] == {LOST_W{1'b0}}) begin
-        timer_next[flow] = T_IDLE;
-      end
-    end
-
-    // Restore at the end of an egress flush
-    if (flush_restore) begin
-      for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-        exp_next[flow]   = {SEQ_W{1'b0}};
-        held_next[flow]  = {SEQ_WINDOW{1'b0}};
-        lost_next[flow]  = {LOST_W{1'b0}};
-        timer_next[flow] = T_IDLE;
-        start_next[flow] = {SEQ_W{1'b0}};
-      end
-      ready_next    = {FLOWS{1'b0}};
-      gap_next_next = {FLOWS{1'b0}};
-      force_next    = 1'b0;
-    end
-  end
-
-  integer reg_index;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      for (reg_index = 0; reg_index < FLOWS; reg_index = reg_index + 1) begin
-        exp_reg[reg_index]   <= {SEQ_W{1'b0}};
-        held_reg[reg_index]  <= {SEQ_WINDOW{1'b0}};
-        lost_reg[reg_index]  <= {LOST_W{1'b0}};
-        timer_reg[reg_index] <= T_IDLE;
-        start_reg[reg_index] <= {SEQ_W{1'b0}};
-      end
-      ready_reg        <= {FLOWS{1'b0}};
-      gap_next_reg     <= {FLOWS{1'b0}};
-      force_reg        <= 1'b0;
-      force_flow_reg   <= {FLOW_W{1'b0}};
-      force_target_reg <= {SEQ_W{1'b0}};
-      scan_reg         <= {FLOW_W{1'b0}};
-    end else begin
-      for (reg_index = 0; reg_index < FLOWS; reg_index = reg_index + 1) begin
-        exp_reg[reg_index]   <= exp_next[reg_index];
-        held_reg[reg_index]  <= held_next[reg_index];
-        lost_reg[reg_index]  <= lost_next[reg_index];
-        timer_reg[reg_index] <= timer_next[reg_index];
-        start_reg[reg_index] <= start_next[reg_index];
-      end
-      ready_reg        <= ready_next;
-      gap_next_reg     <= gap_next_next;
-      force_reg        <= force_next;
-      force_flow_reg   <= force_flow_next;
-      force_target_reg <= force_target_next;
-      scan_reg         <= scan_next;
-    end
-  end
+  atq_rsq_pick #(
+      .N_PORTS(N_PORTS)
+  ) u_pick (
+      .clk         (clk),
+      .rst         (rst),
+      .flush_active(flush_active),
+      .flow_ready  (flow_ready),
+      .flow_pend   (flow_pend),
+      .flow_held   (flow_held),
+      .force_valid (force_valid),
+      .force_flow  (force_flow),
+      .hard_valid  (hard_valid),
+      .hard_flow   (hard_flow),
+      .soft_valid  (soft_valid),
+      .soft_flow   (soft_flow),
+      .pick_valid  (pick_valid),
+      .pick_flow   (pick_flow)
+  );
 
   // ==========================================================================
   // Free list and cell RAM
   // ==========================================================================
   // Places of held cells discarded by a flush return through a short queue
   // that yields to the frees of the reassembly.
-
   wire [ADDR_W-1:0]  alloc_addr;
   wire               rd_cor;
   wire               disc_push;
   wire [ADDR_W-1:0]  disc_addr;
+  wire [DISC_CW-1:0] disc_count;
   wire               disc_valid;
   wire [ADDR_W-1:0]  disc_head;
   wire               disc_pop   = disc_valid && !free_valid;
@@ -608,93 +336,52 @@ module atq_rsq #(
   end
 
   // ==========================================================================
-  // Held cell table and cell fields
-  // ==========================================================================
-  wire [ADDR_W-1:0] held_addr;
-  wire [INFO_W-1:0] info_rdata;
-  reg               look_disc_reg;
-  reg [FLOW_W-1:0]  look_flow_reg;
-  reg               look_gap_reg;
-  reg               out_disc_reg;
-  reg [FLOW_W-1:0]  out_flow_reg;
-  reg               out_gap_reg;
-  reg [ADDR_W-1:0]  out_addr_reg;
-
-  atq_ram_2p #(
-      .DEPTH(FLOWS * SEQ_WINDOW),
-      .WIDTH(ADDR_W)
-  ) u_held (
-      .clk  (clk),
-      .wen  (store),
-      .waddr({arr_flow, store_pos}),
-      .wdata(alloc_addr),
-      .ren  (rel_go),
-      .raddr({rel_flow, rel_pos}),
-      .rdata(held_addr)
-  );
-
-  atq_ram_2p #(
-      .DEPTH(CELL_DEPTH),
-      .WIDTH(INFO_W)
-  ) u_info (
-      .clk  (clk),
-      .wen  (store),
-      .waddr(alloc_addr[$clog2(CELL_DEPTH)-1:0]),
-      .wdata(arr_info),
-      .ren  (look_valid_reg),
-      .raddr(held_addr[$clog2(CELL_DEPTH)-1:0]),
-      .rdata(info_rdata)
-  );
-
-  // ==========================================================================
   // Release pipeline
   // ==========================================================================
-  // A cell still in the pipeline when a flush starts is discarded at the end
-  // of it like the held cells, so nothing is released after the flush rises.
-  always @(posedge clk) begin
-    if (rst) begin
-      look_valid_reg <= 1'b0;
-      look_disc_reg  <= 1'b0;
-      look_flow_reg  <= {FLOW_W{1'b0}};
-      look_gap_reg   <= 1'b0;
-      out_valid_reg  <= 1'b0;
-      out_disc_reg   <= 1'b0;
-      out_flow_reg   <= {FLOW_W{1'b0}};
-      out_gap_reg    <= 1'b0;
-      out_addr_reg   <= {ADDR_W{1'b0}};
-    end else begin
-      look_valid_reg <= rel_go;
-      look_disc_reg  <= flush_active;
-      look_flow_reg  <= rel_flow;
-      look_gap_reg   <= rel_gap;
-      out_valid_reg  <= look_valid_reg;
-      out_disc_reg   <= look_disc_reg || flush_active;
-      out_flow_reg   <= look_flow_reg;
-      out_gap_reg    <= look_gap_reg;
-      out_addr_reg   <= held_addr;
-    end
-  end
+  wire       out_busy;
+  wire [1:0] out_in_flight;
 
-  wire out_disc = out_disc_reg || flush_active;
-  wire out_send = out_valid_reg && !out_disc;
+  atq_rsq_out #(
+      .N_PORTS   (N_PORTS),
+      .CELL_DEPTH(CELL_DEPTH),
+      .SEQ_WINDOW(SEQ_WINDOW)
+  ) u_out (
+      .clk         (clk),
+      .rst         (rst),
+      .flush_active(flush_active),
+      .store       (store),
+      .store_flow  (arr_flow),
+      .store_pos   (store_pos),
+      .store_addr  (alloc_addr),
+      .store_info  (arr_info),
+      .rel_go      (rel_go),
+      .rel_flow    (rel_flow),
+      .rel_pos     (rel_pos),
+      .rel_gap     (rel_gap),
+      .busy        (out_busy),
+      .in_flight   (out_in_flight),
+      .rel_valid   (rel_valid),
+      .rel_addr    (rel_addr),
+      .rel_src     (rel_src),
+      .rel_class   (rel_class),
+      .rel_first   (rel_first),
+      .rel_last    (rel_last),
+      .rel_index   (rel_index),
+      .rel_bytes   (rel_bytes),
+      .rel_pkt_len (rel_pkt_len),
+      .gap_valid   (gap_valid),
+      .gap_src     (gap_src),
+      .gap_class   (gap_class),
+      .disc_push   (disc_push),
+      .disc_addr   (disc_addr)
+  );
 
-  assign disc_push = out_valid_reg && out_disc;
-  assign disc_addr = out_addr_reg;
-
-  wire [`ATQ_PORT_W-1:0] out_src = {{(`ATQ_PORT_W - SRC_W) {1'b0}}, out_flow_reg[FLOW_W-1:2]};
-
-  assign rel_valid   = out_send;
-  assign rel_addr    = out_addr_reg;
-  assign rel_src     = out_src;
-  assign rel_class   = out_flow_reg[1:0];
-  assign rel_first   = info_rdata[INFO_W-1];
-  assign rel_last    = info_rdata[INFO_W-2];
-  assign rel_index   = info_rdata[`ATQ_LEN_W+`ATQ_BYTES_W+:`ATQ_INDEX_W];
-  assign rel_bytes   = info_rdata[`ATQ_LEN_W+:`ATQ_BYTES_W];
-  assign rel_pkt_len = info_rdata[`ATQ_LEN_W-1:0];
-  assign gap_valid   = out_send && out_gap_reg;
-  assign gap_src     = out_src;
-  assign gap_class   = out_flow_reg[1:0];
+  // A flush discards held cells in phases 1 to 3 only, so that their events
+  // two cycles later never meet the arrival discards of phases 1 and 2, and
+  // only while the discard queue has room for every cell in the pipeline.
+  assign flush_step = (slot_phase >= 3'd1) && (slot_phase <= 3'd3)
+                   && ({1'b0, disc_count} + {{(DISC_CW - 1) {1'b0}}, out_in_flight}
+                       < DISC_DEPTH[DISC_CW:0]);
 
   // ==========================================================================
   // Credit returns
@@ -741,8 +428,8 @@ module atq_rsq #(
     if (rst) begin
       idle_reg <= 1'b0;
     end else begin
-      idle_reg <= (used_reg == {USED_W{1'b0}}) && !store && !staged && !pick_valid_reg
-               && !look_valid_reg && !out_valid_reg && !disc_valid && !credit_valid;
+      idle_reg <= (used_reg == {USED_W{1'b0}}) && !store && !staged && !pick_valid
+               && !out_busy && !disc_valid && !credit_valid;
     end
   end
 

@@ -4,7 +4,10 @@
 `include "atq_defs.vh"
 
 module atq_rsq_arrive #(
-    parameter ID_W = 10
+    parameter N_PORTS = 16,
+    parameter FLOWS   = N_PORTS * `ATQ_CLASSES,
+    parameter FLOW_W  = $clog2(FLOWS),
+    parameter ID_W    = 10
 ) (
     input  wire                      clk,
     input  wire                      rst,
@@ -30,9 +33,12 @@ module atq_rsq_arrive #(
     input  wire                      tw_p1_out_elim,
     input  wire                      tw_p1_out_sole,
     output wire                      staged,
-    output wire                      next_valid,
-    output wire [`ATQ_PORT_W-1:0]    next_src,
-    output wire [`ATQ_CLASS_W-1:0]   next_class,
+    output wire [FLOW_W-1:0]         lookup_flow,
+    output wire [`ATQ_SEQ_W-1:0]     lookup_seq,
+    output wire                      hard_valid,
+    output wire [FLOW_W-1:0]         hard_flow,
+    output wire                      soft_valid,
+    output wire [FLOW_W-1:0]         soft_flow,
     output wire                      arr_valid,
     output wire [`ATQ_CELL_W-1:0]    arr_cell,
     output wire                      arr_crc_ok,
@@ -46,6 +52,9 @@ module atq_rsq_arrive #(
 
   localparam BEAT_W = `ATQ_BEAT_W;
   localparam CELL_W = `ATQ_CELL_W;
+  localparam SRC_W  = $clog2(N_PORTS);
+  localparam SEQ_W  = `ATQ_SEQ_W;
+  localparam KEY_W  = FLOW_W + SEQ_W;
 
   // ==========================================================================
   // Verdict stages
@@ -134,6 +143,81 @@ module atq_rsq_arrive #(
   end
 
   // ==========================================================================
+  // Lookup key
+  // ==========================================================================
+  // The flow state of a cell is read in the cycle after its verdict:
+  // phase 0 for plane 0 and phase 1 for plane 1.
+
+  // The upper source bit is unused in the 8-port build
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`ATQ_PORT_W-1:0] src0 = cell0_reg[`ATQ_HDR_SRC];
+  wire [`ATQ_PORT_W-1:0] src1 = cell1_reg[`ATQ_HDR_SRC];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [FLOW_W-1:0]      flow0 = {src0[SRC_W-1:0], cell0_reg[`ATQ_HDR_CLASS]};
+  wire [FLOW_W-1:0]      flow1 = {src1[SRC_W-1:0], cell1_reg[`ATQ_HDR_CLASS]};
+  reg  [KEY_W-1:0]       lookup_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lookup_reg <= {KEY_W{1'b0}};
+    end else if (slot_phase == 3'd4) begin
+      lookup_reg <= {flow0, cell0_reg[`ATQ_HDR_SEQ]};
+    end else if (slot_phase == 3'd0) begin
+      lookup_reg <= {flow1, cell1_reg[`ATQ_HDR_SEQ]};
+    end
+  end
+
+  assign lookup_flow = lookup_reg[KEY_W-1:SEQ_W];
+  assign lookup_seq  = lookup_reg[SEQ_W-1:0];
+
+  // ==========================================================================
+  // Release blocks
+  // ==========================================================================
+  // The flows that the release step must leave alone in the next cycle are
+  // registered one cycle ahead of the pick. A hard block covers the cycle in
+  // which a cell is handled, a soft block the lookup cycle before it.
+  reg              hard_valid_reg;
+  reg [FLOW_W-1:0] hard_flow_reg;
+  reg              soft_valid_reg;
+  reg [FLOW_W-1:0] soft_flow_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hard_valid_reg <= 1'b0;
+      hard_flow_reg  <= {FLOW_W{1'b0}};
+      soft_valid_reg <= 1'b0;
+      soft_flow_reg  <= {FLOW_W{1'b0}};
+    end else begin
+      hard_valid_reg <= 1'b0;
+      soft_valid_reg <= 1'b0;
+      case (slot_phase)
+        3'd3: begin
+          soft_valid_reg <= s_p0_valid;
+          soft_flow_reg  <= flow0;
+        end
+        3'd4: begin
+          hard_valid_reg <= s_p0_valid;
+          hard_flow_reg  <= flow0;
+          soft_valid_reg <= s_p1_valid;
+          soft_flow_reg  <= flow1;
+        end
+        3'd0: begin
+          hard_valid_reg <= chk_p1_valid;
+          hard_flow_reg  <= flow1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign hard_valid = hard_valid_reg;
+  assign hard_flow  = hard_flow_reg;
+  assign soft_valid = soft_valid_reg;
+  assign soft_flow  = soft_flow_reg;
+
+  // ==========================================================================
   // Arrival of this cycle
   // ==========================================================================
   // The two planes never meet here, because plane 0 arrives at phase 1 and
@@ -143,11 +227,6 @@ module atq_rsq_arrive #(
   assign staged       = chk_p0_valid || chk_p1_valid || v0_valid_reg || wait1_valid_reg
                      || v1_valid_reg;
   assign arr_valid    = v0_valid_reg || v1_valid_reg;
-
-  // Flow of the arrival of the next cycle
-  assign next_valid   = chk_p0_valid || wait1_valid_reg;
-  assign next_src     = chk_p0_valid ? cell0_reg[`ATQ_HDR_SRC] : head1_reg[`ATQ_HDR_SRC];
-  assign next_class   = chk_p0_valid ? cell0_reg[`ATQ_HDR_CLASS] : head1_reg[`ATQ_HDR_CLASS];
 
   assign arr_cell     = arr_plane1 ? {cell1_reg[CELL_W-1:2*BEAT_W], body1_reg, head1_reg}
                                    : {cell0_reg[CELL_W-1:BEAT_W], head0_reg};

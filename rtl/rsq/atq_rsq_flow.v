@@ -1,0 +1,446 @@
+// ============================================================================
+// atq_rsq_flow.v : per-flow resequencing state and release step
+// ============================================================================
+`include "atq_defs.vh"
+
+module atq_rsq_flow #(
+    parameter N_PORTS    = 16,
+    parameter SEQ_WINDOW = 64,
+    parameter FLOWS      = N_PORTS * `ATQ_CLASSES,
+    parameter FLOW_W     = $clog2(FLOWS),
+    parameter WIN_W      = $clog2(SEQ_WINDOW)
+) (
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire [`ATQ_SLOT_W-1:0]  slot_count,
+    input  wire [`ATQ_SLOT_W-1:0]  cfg_gap_age,
+    input  wire                    flush_active,
+    input  wire                    flush_restore,
+    input  wire                    gap_arm_all_in,
+    input  wire [FLOW_W-1:0]       lookup_flow,
+    input  wire [`ATQ_SEQ_W-1:0]   lookup_seq,
+    input  wire                    arr_good,
+    input  wire                    fail_arm,
+    input  wire [FLOW_W-1:0]       fail_flow,
+    input  wire                    pick_valid,
+    input  wire [FLOW_W-1:0]       pick_flow,
+    input  wire                    flush_step,
+    output wire [FLOW_W-1:0]       arr_flow,
+    output wire                    store,
+    output wire [WIN_W-1:0]        store_pos,
+    output wire                    dropped,
+    output wire                    rel_go,
+    output wire [FLOW_W-1:0]       rel_flow,
+    output wire [WIN_W-1:0]        rel_pos,
+    output wire                    rel_gap,
+    output wire [FLOWS-1:0]        flow_ready,
+    output wire [FLOWS-1:0]        flow_pend,
+    output wire [FLOWS-1:0]        flow_held,
+    output wire                    force_valid,
+    output wire [FLOW_W-1:0]       force_flow
+);
+
+  localparam SEQ_W  = `ATQ_SEQ_W;
+  localparam LOST_W = SEQ_W;
+  localparam HIGH_W = SEQ_W - WIN_W;
+
+  localparam [1:0] T_IDLE = 2'd0;
+  localparam [1:0] T_RUN  = 2'd1;
+  localparam [1:0] T_WAIT = 2'd2;
+  localparam [1:0] T_PEND = 2'd3;
+
+  // ==========================================================================
+  // Flow tables
+  // ==========================================================================
+  reg [SEQ_W-1:0]      exp_reg      [0:FLOWS-1];
+  reg [SEQ_W-1:0]      exp_next     [0:FLOWS-1];
+  reg [SEQ_WINDOW-1:0] held_reg     [0:FLOWS-1];
+  reg [SEQ_WINDOW-1:0] held_next    [0:FLOWS-1];
+  reg [LOST_W-1:0]     lost_reg     [0:FLOWS-1];
+  reg [LOST_W-1:0]     lost_next    [0:FLOWS-1];
+  reg [1:0]            timer_reg    [0:FLOWS-1];
+  reg [1:0]            timer_next   [0:FLOWS-1];
+  reg [SEQ_W-1:0]      start_reg    [0:FLOWS-1];
+  reg [SEQ_W-1:0]      start_next   [0:FLOWS-1];
+  reg [FLOWS-1:0]      ready_reg;
+  reg [FLOWS-1:0]      ready_next;
+  reg [FLOWS-1:0]      gap_next_reg;
+  reg [FLOWS-1:0]      gap_next_next;
+
+  // One forced gap at a time, for a cell that lands beyond the held window
+  reg                  force_reg;
+  reg                  force_next;
+  reg [FLOW_W-1:0]     force_flow_reg;
+  reg [FLOW_W-1:0]     force_flow_next;
+  reg [SEQ_W-1:0]      force_target_reg;
+  reg [SEQ_W-1:0]      force_target_next;
+
+  reg [FLOW_W-1:0]     scan_reg;
+  reg [FLOW_W-1:0]     scan_next;
+
+  reg [FLOWS-1:0]      held_any;
+  reg [FLOWS-1:0]      pend_any;
+  integer              any_index;
+
+  always @* begin
+    for (any_index = 0; any_index < FLOWS; any_index = any_index + 1) begin
+      held_any[any_index] = |held_reg[any_index];
+      pend_any[any_index] = timer_reg[any_index] == T_PEND;
+    end
+  end
+
+  assign flow_ready  = ready_reg;
+  assign flow_pend   = pend_any;
+  assign flow_held   = held_any;
+  assign force_valid = force_reg;
+  assign force_flow  = force_flow_reg;
+
+  // ==========================================================================
+  // Arrival classification
+  // ==========================================================================
+  // A flow that owns the forced gap measures from its target, and once it
+  // has nothing left to release it settles on the target here.
+  reg  [FLOW_W-1:0] arr_flow_reg;
+  reg  [WIN_W-1:0]  arr_pos_reg;
+  reg  [SEQ_W-1:0]  arr_dist_reg;
+  reg  [SEQ_W-1:0]  arr_slide_reg;
+  reg  [SEQ_W-1:0]  arr_after_reg;
+  reg               arr_forced_reg;
+
+  wire arr_any     = held_any[arr_flow_reg];
+  wire arr_behind  = arr_dist_reg[SEQ_W-1];
+  wire arr_in_win  = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
+  wire arr_beyond  = !arr_behind && !arr_in_win;
+  wire arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
+
+  // Cases of a good cell
+  wire case_late   = arr_good && arr_behind;
+  wire case_extend = arr_good && arr_forced_reg && arr_any && !arr_behind;
+  wire case_hold   = arr_good && !case_extend && arr_in_win;
+  wire case_slide  = arr_good && !arr_any && arr_beyond;
+  wire case_force  = arr_good && !arr_forced_reg && arr_any && arr_beyond;
+  wire case_settle = arr_forced_reg && (case_hold || case_slide);
+  wire force_start = case_force && !force_reg;
+  wire force_lost  = case_force && force_reg;
+
+  assign store     = case_hold || case_slide;
+  assign store_pos = arr_pos_reg;
+  assign dropped   = case_late || case_extend || case_force;
+
+  // ==========================================================================
+  // Arrival lookup
+  // ==========================================================================
+  // The distance to the base of a flow is formed in the cycle before its
+  // cell is handled. A release step touches the flow in that cycle only if
+  // it owns the forced gap, whose base the step leaves alone. An arrival
+  // handled in the lookup cycle on the same flow is forwarded, and so is a
+  // restore.
+  wire             lookup_forced = force_reg && (force_flow_reg == lookup_flow);
+  wire [SEQ_W-1:0] lookup_base   = lookup_forced ? force_target_reg : exp_reg[lookup_flow];
+  wire             lookup_same   = arr_flow_reg == lookup_flow;
+  reg  [SEQ_W-1:0] dist_next;
+  reg              forced_next;
+
+  always @* begin
+    dist_next   = lookup_seq - lookup_base;
+    forced_next = lookup_forced;
+    if (lookup_same && case_slide) begin
+      dist_next   = lookup_seq - arr_slide_reg;
+      forced_next = 1'b0;
+    end else if (lookup_same && (force_start || case_extend)) begin
+      dist_next   = lookup_seq - arr_after_reg;
+      forced_next = 1'b1;
+    end else if (lookup_same && case_settle) begin
+      forced_next = 1'b0;
+    end
+    if (flush_restore) begin
+      dist_next   = lookup_seq;
+      forced_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      arr_flow_reg   <= {FLOW_W{1'b0}};
+      arr_pos_reg    <= {WIN_W{1'b0}};
+      arr_dist_reg   <= {SEQ_W{1'b0}};
+      arr_slide_reg  <= {SEQ_W{1'b0}};
+      arr_after_reg  <= {SEQ_W{1'b0}};
+      arr_forced_reg <= 1'b0;
+    end else begin
+      arr_flow_reg   <= lookup_flow;
+      arr_pos_reg    <= lookup_seq[WIN_W-1:0];
+      arr_dist_reg   <= dist_next;
+      arr_slide_reg  <= lookup_seq - SEQ_WINDOW[SEQ_W-1:0] + 1'b1;
+      arr_after_reg  <= lookup_seq + 1'b1;
+      arr_forced_reg <= forced_next;
+    end
+  end
+
+  assign arr_flow = arr_flow_reg;
+
+  // ==========================================================================
+  // Release step
+  // ==========================================================================
+  // The picked flow releases its lowest held cell from the expected number
+  // on, searched as the first set bit at or above the expected place, else
+  // the first set bit below it.
+  wire                  rel_pick   = pick_valid;
+  wire [SEQ_WINDOW-1:0] rel_held   = held_reg[rel_flow];
+  wire [SEQ_W-1:0]      rel_exp    = exp_reg[rel_flow];
+  wire [WIN_W-1:0]      rel_base   = rel_exp[WIN_W-1:0];
+  wire [HIGH_W-1:0]     rel_high   = rel_exp[SEQ_W-1:WIN_W];
+  wire                  rel_any    = held_any[rel_flow];
+  wire                  rel_ready  = ready_reg[rel_flow];
+  wire                  rel_forced = force_reg && (force_flow_reg == rel_flow);
+  wire                  rel_pend   = timer_reg[rel_flow] == T_PEND;
+
+  reg [SEQ_WINDOW-1:0] rel_upper;
+  integer              bit_index;
+
+  always @* begin
+    for (bit_index = 0; bit_index < SEQ_WINDOW; bit_index = bit_index + 1) begin
+      rel_upper[bit_index] = rel_held[bit_index] && (bit_index[WIN_W-1:0] >= rel_base);
+    end
+  end
+
+  wire             upper_found;
+  wire [WIN_W-1:0] upper_pos;
+  wire [WIN_W-1:0] lower_pos;
+
+  atq_rsq_first #(
+      .WIDTH(SEQ_WINDOW)
+  ) u_upper (
+      .bits (rel_upper),
+      .found(upper_found),
+      .index(upper_pos)
+  );
+
+  atq_rsq_first #(
+      .WIDTH(SEQ_WINDOW)
+  ) u_lower (
+      .bits (rel_held),
+      .found(),
+      .index(lower_pos)
+  );
+
+  // The upper sequence bits are incremented alongside the search, so that
+  // only a select follows it.
+  wire [HIGH_W-1:0]     high_plus1   = rel_high + 1'b1;
+  wire [HIGH_W-1:0]     high_plus2   = rel_high + {{(HIGH_W - 2) {1'b0}}, 2'd2};
+  wire                  rel_wrap     = !upper_found;
+  wire                  rel_last     = &rel_pos;
+  wire [HIGH_W-1:0]     next_high    = rel_wrap ? high_plus2 : high_plus1;
+  wire [SEQ_W-1:0]      rel_seq      = {rel_wrap ? high_plus1 : rel_high, rel_pos};
+  wire [SEQ_W-1:0]      rel_next_seq = rel_last ? {next_high, {WIN_W{1'b0}}}
+                                                : {rel_seq[SEQ_W-1:WIN_W], rel_seq[WIN_W-1:0] + 1'b1};
+
+  wire [SEQ_WINDOW-1:0] rel_later    = {rel_held[0], rel_held[SEQ_WINDOW-1:1]};
+  wire                  rel_more     = rel_later[rel_pos];
+  wire                  rel_skip     = rel_pos != rel_base;
+  wire [WIN_W-1:0]      rel_offset   = rel_pos - rel_base;
+
+  assign rel_flow = pick_flow;
+  assign rel_pos  = upper_found ? upper_pos : lower_pos;
+  assign rel_gap  = gap_next_reg[rel_flow] || rel_skip;
+
+  // A flush discards held cells only in the steps that flush_step allows
+  assign rel_go   = rel_pick && rel_any
+                 && (flush_active ? flush_step : (rel_ready || rel_pend || rel_forced));
+
+  wire rel_settle    = rel_pick && !rel_any && rel_forced && !flush_active;
+  wire rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced && !flush_active;
+
+  // ==========================================================================
+  // Gap cover
+  // ==========================================================================
+  // Numbers skipped by a timed-out gap are taken off the lost count in the
+  // next cycle, off the path of the search. In between the timer of the
+  // flow may read as running, which no decision depends on.
+  reg              cover_valid_reg;
+  reg [FLOW_W-1:0] cover_flow_reg;
+  reg [WIN_W-1:0]  cover_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cover_valid_reg <= 1'b0;
+      cover_flow_reg  <= {FLOW_W{1'b0}};
+      cover_count_reg <= {WIN_W{1'b0}};
+    end else begin
+      cover_valid_reg <= rel_go && rel_skip && rel_pend && !rel_forced && !flush_restore;
+      cover_flow_reg  <= rel_flow;
+      cover_count_reg <= rel_offset;
+    end
+  end
+
+  // ==========================================================================
+  // Timer scan
+  // ==========================================================================
+  // One flow is compared per cycle, so an expiry is seen at most FLOWS
+  // cycles after the gap age is reached.
+  wire [SEQ_W-1:0] scan_age     = slot_count - start_reg[scan_reg];
+  wire             scan_expired = (timer_reg[scan_reg] == T_RUN) && (scan_age >= cfg_gap_age);
+
+  // ==========================================================================
+  // Flow state update
+  // ==========================================================================
+  reg [LOST_W-1:0] lost_base;
+  reg [LOST_W-1:0] lost_sum;
+  reg              lost_add;
+  integer          flow;
+
+  always @* begin
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      exp_next[flow]   = exp_reg[flow];
+      held_next[flow]  = held_reg[flow];
+      lost_next[flow]  = lost_reg[flow];
+      timer_next[flow] = timer_reg[flow];
+      start_next[flow] = start_reg[flow];
+    end
+    ready_next        = ready_reg;
+    gap_next_next     = gap_next_reg;
+    force_next        = force_reg;
+    force_flow_next   = force_flow_reg;
+    force_target_next = force_target_reg;
+    scan_next         = scan_reg + 1'b1;
+    lost_base         = {LOST_W{1'b0}};
+    lost_sum          = {LOST_W{1'b0}};
+    lost_add          = 1'b0;
+
+    // Expiry found by the scan
+    if (scan_expired) begin
+      timer_next[scan_reg] = held_any[scan_reg] ? T_PEND : T_WAIT;
+    end
+
+    // Lost cells: the cover of the last step, a sole-copy failure of known
+    // flow, every flow on a blind failure, and a cell beyond the window
+    // while the forced gap is taken
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      lost_base = lost_reg[flow];
+      if (cover_valid_reg && (cover_flow_reg == flow[FLOW_W-1:0])) begin
+        lost_base = (lost_reg[flow] > {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})
+                  ? lost_reg[flow] - {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg}
+                  : {LOST_W{1'b0}};
+      end
+      lost_add = gap_arm_all_in
+              || (fail_arm && (fail_flow == flow[FLOW_W-1:0]))
+              || (force_lost && (arr_flow_reg == flow[FLOW_W-1:0]));
+      lost_sum = lost_base
+               + {{(LOST_W - 1) {1'b0}}, gap_arm_all_in}
+               + {{(LOST_W - 1) {1'b0}}, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
+               + {{(LOST_W - 1) {1'b0}}, force_lost && (arr_flow_reg == flow[FLOW_W-1:0])};
+      lost_next[flow] = (lost_sum < lost_base) ? {LOST_W{1'b1}} : lost_sum;
+      if (lost_add && (timer_reg[flow] == T_IDLE || timer_reg[flow] == T_WAIT)) begin
+        timer_next[flow] = T_RUN;
+        start_next[flow] = slot_count;
+      end
+    end
+
+    // Arrival
+    if (store) begin
+      held_next[arr_flow_reg][store_pos] = 1'b1;
+      if (case_hold && arr_on_time) begin
+        ready_next[arr_flow_reg] = 1'b1;
+      end
+      if (case_settle) begin
+        exp_next[arr_flow_reg]      = force_target_reg;
+        gap_next_next[arr_flow_reg] = 1'b1;
+        force_next                  = 1'b0;
+      end
+      if (case_slide) begin
+        exp_next[arr_flow_reg]      = arr_slide_reg;
+        gap_next_next[arr_flow_reg] = 1'b1;
+      end
+      if ((case_slide || case_settle) && (lost_reg[arr_flow_reg] != {LOST_W{1'b0}})) begin
+        timer_next[arr_flow_reg] = T_RUN;
+        start_next[arr_flow_reg] = slot_count;
+      end else if (!arr_on_time && timer_reg[arr_flow_reg] == T_WAIT) begin
+        timer_next[arr_flow_reg] = T_RUN;
+        start_next[arr_flow_reg] = slot_count;
+      end
+    end
+    if (force_start) begin
+      force_next        = 1'b1;
+      force_flow_next   = arr_flow_reg;
+      force_target_next = arr_after_reg;
+    end
+    if (case_extend) begin
+      force_target_next = arr_after_reg;
+    end
+
+    // Release
+    if (rel_go) begin
+      held_next[rel_flow][rel_pos] = 1'b0;
+      exp_next[rel_flow]           = rel_next_seq;
+      gap_next_next[rel_flow]      = 1'b0;
+      ready_next[rel_flow]         = rel_more;
+      timer_next[rel_flow]         = T_RUN;
+      start_next[rel_flow]         = slot_count;
+    end
+    if (rel_settle) begin
+      exp_next[rel_flow]      = force_target_reg;
+      gap_next_next[rel_flow] = 1'b1;
+      ready_next[rel_flow]    = 1'b0;
+      force_next              = 1'b0;
+    end
+    if (rel_idle_pend) begin
+      timer_next[rel_flow] = T_WAIT;
+    end
+
+    // A flow with no lost cell has no timer
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      if (lost_next[flow] == {LOST_W{1'b0}}) begin
+        timer_next[flow] = T_IDLE;
+      end
+    end
+
+    // Restore at the end of an egress flush
+    if (flush_restore) begin
+      for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+        exp_next[flow]   = {SEQ_W{1'b0}};
+        held_next[flow]  = {SEQ_WINDOW{1'b0}};
+        lost_next[flow]  = {LOST_W{1'b0}};
+        timer_next[flow] = T_IDLE;
+        start_next[flow] = {SEQ_W{1'b0}};
+      end
+      ready_next    = {FLOWS{1'b0}};
+      gap_next_next = {FLOWS{1'b0}};
+      force_next    = 1'b0;
+    end
+  end
+
+  integer reg_index;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (reg_index = 0; reg_index < FLOWS; reg_index = reg_index + 1) begin
+        exp_reg[reg_index]   <= {SEQ_W{1'b0}};
+        held_reg[reg_index]  <= {SEQ_WINDOW{1'b0}};
+        lost_reg[reg_index]  <= {LOST_W{1'b0}};
+        timer_reg[reg_index] <= T_IDLE;
+        start_reg[reg_index] <= {SEQ_W{1'b0}};
+      end
+      ready_reg        <= {FLOWS{1'b0}};
+      gap_next_reg     <= {FLOWS{1'b0}};
+      force_reg        <= 1'b0;
+      force_flow_reg   <= {FLOW_W{1'b0}};
+      force_target_reg <= {SEQ_W{1'b0}};
+      scan_reg         <= {FLOW_W{1'b0}};
+    end else begin
+      for (reg_index = 0; reg_index < FLOWS; reg_index = reg_index + 1) begin
+        exp_reg[reg_index]   <= exp_next[reg_index];
+        held_reg[reg_index]  <= held_next[reg_index];
+        lost_reg[reg_index]  <= lost_next[reg_index];
+        timer_reg[reg_index] <= timer_next[reg_index];
+        start_reg[reg_index] <= start_next[reg_index];
+      end
+      ready_reg        <= ready_next;
+      gap_next_reg     <= gap_next_next;
+      force_reg        <= force_next;
+      force_flow_reg   <= force_flow_next;
+      force_target_reg <= force_target_next;
+      scan_reg         <= scan_next;
+    end
+  end
+
+endmodule
