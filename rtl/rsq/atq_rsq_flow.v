@@ -285,8 +285,11 @@ module atq_rsq_flow #(
   // Flow state update
   // ==========================================================================
   reg [LOST_W-1:0] lost_base;
-  reg [LOST_W-1:0] lost_sum;
+  reg [LOST_W:0]   lost_sum;
+  reg [1:0]        lost_count;
   reg              lost_add;
+  reg              cover_hit;
+  reg [FLOWS-1:0]  lost_none;
   integer          flow;
 
   always @* begin
@@ -304,8 +307,11 @@ module atq_rsq_flow #(
     force_target_next = force_target_reg;
     scan_next         = scan_reg + 1'b1;
     lost_base         = {LOST_W{1'b0}};
-    lost_sum          = {LOST_W{1'b0}};
+    lost_sum          = {(LOST_W + 1) {1'b0}};
+    lost_count        = 2'd0;
     lost_add          = 1'b0;
+    cover_hit         = 1'b0;
+    lost_none         = {FLOWS{1'b0}};
 
     // Expiry found by the scan
     if (scan_expired) begin
@@ -316,52 +322,57 @@ module atq_rsq_flow #(
     // flow, every flow on a blind failure, and a cell beyond the window
     // while the forced gap is taken
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      cover_hit = cover_valid_reg && (cover_flow_reg == flow[FLOW_W-1:0]);
       lost_base = lost_reg[flow];
-      if (cover_valid_reg && (cover_flow_reg == flow[FLOW_W-1:0])) begin
+      if (cover_hit) begin
         lost_base = (lost_reg[flow] > {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})
                   ? lost_reg[flow] - {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg}
                   : {LOST_W{1'b0}};
       end
-      lost_add = gap_arm_all_in
-              || (fail_arm && (fail_flow == flow[FLOW_W-1:0]))
-              || (force_lost && (arr_flow_reg == flow[FLOW_W-1:0]));
-      lost_sum = lost_base
-               + {{(LOST_W - 1) {1'b0}}, gap_arm_all_in}
-               + {{(LOST_W - 1) {1'b0}}, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
-               + {{(LOST_W - 1) {1'b0}}, force_lost && (arr_flow_reg == flow[FLOW_W-1:0])};
-      lost_next[flow] = (lost_sum < lost_base) ? {LOST_W{1'b1}} : lost_sum;
+      lost_count = {1'b0, gap_arm_all_in}
+                 + {1'b0, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
+                 + {1'b0, force_lost && (arr_flow == flow[FLOW_W-1:0])};
+      lost_add   = lost_count != 2'd0;
+      lost_sum   = {1'b0, lost_base} + {{(LOST_W - 1) {1'b0}}, lost_count};
+      lost_next[flow] = lost_sum[LOST_W] ? {LOST_W{1'b1}} : lost_sum[LOST_W-1:0];
       if (lost_add && (timer_reg[flow] == T_IDLE || timer_reg[flow] == T_WAIT)) begin
         timer_next[flow] = T_RUN;
         start_next[flow] = slot_count;
       end
+
+      // The empty count is found from the registers, off the adders
+      lost_none[flow] = !lost_add
+                     && ((lost_reg[flow] == {LOST_W{1'b0}})
+                         || (cover_hit
+                             && (lost_reg[flow] <= {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})));
     end
 
     // Arrival
     if (store) begin
-      held_next[arr_flow_reg][store_pos] = 1'b1;
+      held_next[arr_flow][store_pos] = 1'b1;
       if (case_hold && arr_on_time) begin
-        ready_next[arr_flow_reg] = 1'b1;
+        ready_next[arr_flow] = 1'b1;
       end
       if (case_settle) begin
-        exp_next[arr_flow_reg]      = force_target_reg;
-        gap_next_next[arr_flow_reg] = 1'b1;
-        force_next                  = 1'b0;
+        exp_next[arr_flow]      = force_target_reg;
+        gap_next_next[arr_flow] = 1'b1;
+        force_next              = 1'b0;
       end
       if (case_slide) begin
-        exp_next[arr_flow_reg]      = arr_slide_reg;
-        gap_next_next[arr_flow_reg] = 1'b1;
+        exp_next[arr_flow]      = arr_slide_reg;
+        gap_next_next[arr_flow] = 1'b1;
       end
-      if ((case_slide || case_settle) && (lost_reg[arr_flow_reg] != {LOST_W{1'b0}})) begin
-        timer_next[arr_flow_reg] = T_RUN;
-        start_next[arr_flow_reg] = slot_count;
-      end else if (!arr_on_time && timer_reg[arr_flow_reg] == T_WAIT) begin
-        timer_next[arr_flow_reg] = T_RUN;
-        start_next[arr_flow_reg] = slot_count;
+      if ((case_slide || case_settle) && (lost_reg[arr_flow] != {LOST_W{1'b0}})) begin
+        timer_next[arr_flow] = T_RUN;
+        start_next[arr_flow] = slot_count;
+      end else if (!arr_on_time && timer_reg[arr_flow] == T_WAIT) begin
+        timer_next[arr_flow] = T_RUN;
+        start_next[arr_flow] = slot_count;
       end
     end
     if (force_start) begin
       force_next        = 1'b1;
-      force_flow_next   = arr_flow_reg;
+      force_flow_next   = arr_flow;
       force_target_next = arr_after_reg;
     end
     if (case_extend) begin
@@ -389,7 +400,7 @@ module atq_rsq_flow #(
 
     // A flow with no lost cell has no timer
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-      if (lost_next[flow] == {LOST_W{1'b0}}) begin
+      if (lost_none[flow]) begin
         timer_next[flow] = T_IDLE;
       end
     end
