@@ -137,9 +137,9 @@ been synthesized.
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
 | Coverage is not collected | `make coverage` is not provided yet |
 | The four `atq_csr` mutant rows are not in CI | their test is a top-level build; M14 left the table because its line is gone after the ingress flush rework, and M31 and M32 were drawn in its place |
-| `atq_dc.v` and `atq_rsq.v` are longer than 600 lines of logic | not yet split |
+| `atq_dc.v` is longer than 600 lines of logic | not yet split |
 | The files are not all in Verible's format | existing hand alignment was kept |
-| The pipeline Murphi model still names the old resequencer phases | the resequencer now handles plane 0 at phase 1 and plane 1 at phase 2, within the choices the model allows |
+| The pipeline Murphi model still names the old resequencer phases | the resequencer now reads the flow state of plane 0 at phase 0 and of plane 1 at phase 1, handles the cells at phases 1 and 2, and takes the numbers a gap skips off the lost count one cycle after the release, which the model does not yet follow |
 | The formal plane properties are bounded (depth 20) | unbounded runs did not finish in 10 minutes |
 
 ## Documents
