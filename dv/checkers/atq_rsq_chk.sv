@@ -62,6 +62,9 @@ module atq_rsq_chk #(
     input logic                       credit_push,
     input logic [2:0]                 credit_count,
     input logic [FLOWS-1:0]           ready,
+    input logic                       step_valid,
+    input logic [FLOW_W-1:0]          step_flow,
+    input logic [`ATQ_SEQ_W-1:0]      step_exp,
     input logic [FLOWS-1:0]           candidate,
     input logic [`ATQ_SEQ_W-1:0]      expected [FLOWS],
     input logic [SEQ_WINDOW-1:0]      held [FLOWS],
@@ -69,6 +72,16 @@ module atq_rsq_chk #(
 );
 
   localparam int WIN_W = $clog2(SEQ_WINDOW);
+
+  // Expected numbers with the write of the last release step applied
+  logic [`ATQ_SEQ_W-1:0] expected_view [FLOWS];
+
+  always_comb begin
+    for (int index = 0; index < FLOWS; index++) begin
+      expected_view[index] = (step_valid && step_flow == FLOW_W'(index)) ? step_exp
+                                                                         : expected[index];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Outlet verdicts
@@ -173,7 +186,7 @@ module atq_rsq_chk #(
   a_lookup_current :
   assert property (@(posedge clk) disable iff (rst)
       arr_valid && !flush_active
-      |-> arr_dist == arr_seq - (arr_forced ? force_target : expected[arr_flow]));
+      |-> arr_dist == arr_seq - (arr_forced ? force_target : expected_view[arr_flow]));
 
   a_settle_empty :
   assert property (@(posedge clk) disable iff (rst) rel_settle |-> held[rel_flow] == '0);
@@ -226,7 +239,7 @@ module atq_rsq_chk #(
     for (flow = 0; flow < FLOWS; flow++) begin : g_flow
       a_ready_matches :
       assert property (@(posedge clk) disable iff (rst)
-          ready[flow] == held[flow][expected[flow][WIN_W-1:0]]);
+          ready[flow] == held[flow][expected_view[flow][WIN_W-1:0]]);
 
       a_lost_room :
       assert property (@(posedge clk) disable iff (rst) lost[flow] != '1);
@@ -269,7 +282,7 @@ module atq_rsq_chk #(
       if (touched) begin
         if (held_seq[touched_flow].size() > SEQ_WINDOW) window_error <= 1'b1;
         foreach (held_seq[touched_flow][seq]) begin
-          if (((seq - int'(expected[touched_flow])) & 32'hFFFF) >= SEQ_WINDOW) begin
+          if (((seq - int'(expected_view[touched_flow])) & 32'hFFFF) >= SEQ_WINDOW) begin
             window_error <= 1'b1;
           end
         end
@@ -373,7 +386,10 @@ bind atq_rsq atq_rsq_chk #(
     .case_slide      (u_flow.case_slide),
     .credit_push     (credit_push),
     .credit_count    (u_credit.count),
-    .ready           (u_flow.ready_reg),
+    .ready           (u_flow.ready_view),
+    .step_valid      (u_flow.step_valid_reg),
+    .step_flow       (u_flow.step_flow_reg),
+    .step_exp        (u_flow.step_exp_reg),
     .candidate       (u_pick.candidate),
     .expected        (u_flow.exp_reg),
     .held            (u_flow.held_reg),

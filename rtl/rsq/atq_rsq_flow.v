@@ -78,6 +78,15 @@ module atq_rsq_flow #(
   reg [FLOW_W-1:0]     scan_reg;
   reg [FLOW_W-1:0]     scan_next;
 
+  // The expected number and ready flag that a release step computes are
+  // written one cycle later, so that the search does not also drive the
+  // 64-way write. Readers take the pending values through the views.
+  reg                  step_valid_reg;
+  reg [FLOW_W-1:0]     step_flow_reg;
+  reg [SEQ_W-1:0]      step_exp_reg;
+  reg                  step_more_reg;
+  reg [FLOWS-1:0]      ready_view;
+
   reg [FLOWS-1:0]      held_any;
   reg [FLOWS-1:0]      pend_any;
   integer              any_index;
@@ -89,7 +98,16 @@ module atq_rsq_flow #(
     end
   end
 
-  assign flow_ready  = ready_reg;
+  integer view_index;
+
+  always @* begin
+    for (view_index = 0; view_index < FLOWS; view_index = view_index + 1) begin
+      ready_view[view_index] = (step_valid_reg && (step_flow_reg == view_index[FLOW_W-1:0]))
+                             ? step_more_reg : ready_reg[view_index];
+    end
+  end
+
+  assign flow_ready  = ready_view;
   assign flow_pend   = pend_any;
   assign flow_held   = held_any;
   assign force_valid = force_reg;
@@ -136,7 +154,9 @@ module atq_rsq_flow #(
   // handled in the lookup cycle on the same flow is forwarded, and so is a
   // restore.
   wire             lookup_forced = force_reg && (force_flow_reg == lookup_flow);
-  wire [SEQ_W-1:0] lookup_base   = lookup_forced ? force_target_reg : exp_reg[lookup_flow];
+  wire             lookup_step   = step_valid_reg && (step_flow_reg == lookup_flow);
+  wire [SEQ_W-1:0] lookup_exp    = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
+  wire [SEQ_W-1:0] lookup_base   = lookup_forced ? force_target_reg : lookup_exp;
   wire             lookup_same   = arr_flow_reg == lookup_flow;
   reg  [SEQ_W-1:0] dist_next;
   reg              forced_next;
@@ -187,11 +207,12 @@ module atq_rsq_flow #(
   // the first set bit below it.
   wire                  rel_pick   = pick_valid;
   wire [SEQ_WINDOW-1:0] rel_held   = held_reg[rel_flow];
-  wire [SEQ_W-1:0]      rel_exp    = exp_reg[rel_flow];
+  wire                  rel_step   = step_valid_reg && (step_flow_reg == rel_flow);
+  wire [SEQ_W-1:0]      rel_exp    = rel_step ? step_exp_reg : exp_reg[rel_flow];
   wire [WIN_W-1:0]      rel_base   = rel_exp[WIN_W-1:0];
   wire [HIGH_W-1:0]     rel_high   = rel_exp[SEQ_W-1:WIN_W];
   wire                  rel_any    = held_any[rel_flow];
-  wire                  rel_ready  = ready_reg[rel_flow];
+  wire                  rel_ready  = ready_view[rel_flow];
   wire                  rel_forced = force_reg && (force_flow_reg == rel_flow);
   wire                  rel_pend   = timer_reg[rel_flow] == T_PEND;
 
@@ -273,6 +294,20 @@ module atq_rsq_flow #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst) begin
+      step_valid_reg <= 1'b0;
+      step_flow_reg  <= {FLOW_W{1'b0}};
+      step_exp_reg   <= {SEQ_W{1'b0}};
+      step_more_reg  <= 1'b0;
+    end else begin
+      step_valid_reg <= rel_go && !flush_restore;
+      step_flow_reg  <= rel_flow;
+      step_exp_reg   <= rel_next_seq;
+      step_more_reg  <= rel_more;
+    end
+  end
+
   // ==========================================================================
   // Timer scan
   // ==========================================================================
@@ -312,6 +347,12 @@ module atq_rsq_flow #(
     lost_add          = 1'b0;
     cover_hit         = 1'b0;
     lost_none         = {FLOWS{1'b0}};
+
+    // Write of the last release step
+    if (step_valid_reg) begin
+      exp_next[step_flow_reg]   = step_exp_reg;
+      ready_next[step_flow_reg] = step_more_reg;
+    end
 
     // Expiry found by the scan
     if (scan_expired) begin
@@ -382,9 +423,7 @@ module atq_rsq_flow #(
     // Release
     if (rel_go) begin
       held_next[rel_flow][rel_pos] = 1'b0;
-      exp_next[rel_flow]           = rel_next_seq;
       gap_next_next[rel_flow]      = 1'b0;
-      ready_next[rel_flow]         = rel_more;
       timer_next[rel_flow]         = T_RUN;
       start_next[rel_flow]         = slot_count;
     end
