@@ -116,6 +116,15 @@ sequence numbers in atq_rsq (47 levels). The runs of atq_rsv, atq_plane and
 the whole 8-port build did not finish in this release, and atq_twin has not
 been synthesized.
 
+The resequencer was measured again by `make synth SYNTH_RUNS=atq_rsq_16`
+after its flow lookup and release step were pipelined, with the results in
+the following table. Its worst path now runs from the release pick to the
+held-cell bitmap (18 levels).
+
+| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) |
+|---|---|---|---|---|---|
+| atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 |
+
 ## Known issues
 
 | Item | Reason |
@@ -130,7 +139,7 @@ been synthesized.
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | Protected latency misses its target | 1,113 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1); one paired copy per slot per ingress and the pair-send limit stretch protected bursts |
 | Hot-spot, failover and single-flow measurements not run at full length | see Measured results |
-| Not yet at 80 MHz | atq_csr (-0.66 ns) and atq_rsq (-2.99 ns) by the baseline `make synth` runs; atq_rsv, atq_plane, atq_twin and the 8-port build not yet synthesized |
+| Not yet at 80 MHz | atq_csr (-0.66 ns) by the baseline `make synth` run; atq_rsv, atq_plane, atq_twin and the 8-port build not yet synthesized |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
