@@ -80,7 +80,7 @@ module atq_rsq_flow #(
 
   // The expected number and ready flag that a release step computes are
   // written one cycle later, so that the search does not also drive the
-  // 64-way write. Readers take the pending values through the views.
+  // write to every flow. Readers take the pending values through the views.
   reg                  step_valid_reg;
   reg [FLOW_W-1:0]     step_flow_reg;
   reg [SEQ_W-1:0]      step_exp_reg;
