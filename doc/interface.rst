@@ -152,8 +152,10 @@ short by an egress flush.
 
 The APB slave completes every access. ``pready`` is low while reset is
 asserted and during the initialization after it. Otherwise a transfer
-completes in its access phase with ``pready`` high, so an access takes two
-cycles. ``pready`` is high only in the access phase. PSLVERR is raised, and the write has no effect, for an unmapped
+completes in the first cycle of its access phase, so an access takes two
+cycles. The exception is a read of a counter low word (9.2), which has two
+wait states and takes four cycles. ``pready`` is high only in the access
+phase. PSLVERR is raised, and the write has no effect, for an unmapped
 address, a write to a read-only register, a write with a strobe low, and a
 rejected value as listed in section 9.
 
@@ -1007,8 +1009,10 @@ corrupted in a cycle, so with ALL set it can pass zero within that cycle.
 ------------
 
 Counter j of port k is a 64-bit value at 0x8000 + 0x200k + 8j, low word
-first, for j from 0 to 39. Reading the low word returns it and latches the high word, which the
-next read of the high word returns. One high-word latch is shared by every
+first, for j from 0 to 39. Reading the low word returns it and latches the
+high word, which the next read of the high word returns. The value read
+counts every event up to a cycle between the start and the end of the
+low-word access. One high-word latch is shared by every
 counter. Counters are read-only and wrap modulo 2^64. The counter indices are the ``ATQ_EV_*`` values of ``atq_defs.vh`` and
 are listed in the microarchitecture document, section 3.9.
 

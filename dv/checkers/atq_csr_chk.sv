@@ -21,7 +21,8 @@ module atq_csr_chk #(
     input wire [`ATQ_IRQ_W-1:0]     irq_enable,
     input wire                      inj_active,
     input wire [15:0]               inj_count,
-    input wire                      cnt_lo,
+    input wire                      cnt_wait,
+    input wire                      cnt_valid,
     input wire [63:0]               cnt_value,
     input wire [N_PORTS-1:0]        out_flush,
     input wire [N_PORTS-1:0]        flush_req,
@@ -51,7 +52,13 @@ module atq_csr_chk #(
     pslverr |-> pready);
 
   a_access_completes: assert property (@(posedge clk) disable iff (rst)
-    (psel && !penable) |=> !psel || pready);
+    (psel && !penable) |=> !psel || pready || cnt_wait);
+
+  a_counter_read_waits_two: assert property (@(posedge clk) disable iff (rst)
+    (psel && $rose(cnt_wait)) |-> !pready ##1 (!psel || !pready) ##1 (!psel || pready));
+
+  a_counter_value_in_time: assert property (@(posedge clk) disable iff (rst)
+    (psel && $rose(cnt_wait)) |=> !psel || (cnt_wait && cnt_valid));
 
   a_setup_then_access: assert property (@(posedge clk) disable iff (rst)
     (psel && !penable) |=> !psel || penable);
@@ -84,7 +91,7 @@ module atq_csr_chk #(
     step_valid <= 1'b0;
     if (rst) begin
       for (i = 0; i < COUNTERS; i = i + 1) last_value[i] <= 64'd0;
-    end else if (complete && !pwrite && cnt_lo) begin
+    end else if (psel && cnt_wait && cnt_valid) begin
       step            <= cnt_value - last_value[index];
       step_valid      <= 1'b1;
       last_value[index] <= cnt_value;
@@ -140,7 +147,8 @@ bind atq_csr atq_csr_chk #(
     .irq_enable(irq_enable_reg),
     .inj_active(inj_active_reg),
     .inj_count (inj_count_reg),
-    .cnt_lo    (cnt_lo_reg),
+    .cnt_wait  (cnt_wait_reg),
+    .cnt_valid (cnt_valid),
     .cnt_value (cnt_value),
     .out_flush (out_flush_reg),
     .flush_req (flush_req),

@@ -16,7 +16,9 @@ module atq_csr_cnt_chk #(
     input wire                      take,
     input wire [FLAT_W-1:0]         scan,
     input wire [INDEX_W-1:0]        scan_word,
-    input wire                      rd_req
+    input wire                      rd_req,
+    input wire                      flush_valid,
+    input wire [INDEX_W-1:0]        flush_index
 );
 
   reg     overflow;
@@ -52,6 +54,11 @@ module atq_csr_cnt_chk #(
   a_read_spacing: assert property (@(posedge clk) disable iff (rst)
     rd_req |-> !rd_req_prev);
 
+  // The RAM macro has no read-during-write logic, and only an APB read may
+  // meet the flush of its own word
+  a_scan_read_no_collision: assert property (@(posedge clk) disable iff (rst)
+    (flush_valid && !rd_req) |-> (scan_word != flush_index));
+
 endmodule
 
 bind atq_csr_cnt atq_csr_cnt_chk #(
@@ -67,5 +74,7 @@ bind atq_csr_cnt atq_csr_cnt_chk #(
     .take  (take),
     .scan  (scan_flat_reg),
     .scan_word(scan_reg),
-    .rd_req(rd_req)
+    .rd_req(rd_req),
+    .flush_valid(flush_valid_reg),
+    .flush_index(flush_index_reg)
 );

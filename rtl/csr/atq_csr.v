@@ -93,22 +93,20 @@ module atq_csr #(
   // --------------------------------------------------------------------------
   // APB transfer tracking
   // --------------------------------------------------------------------------
-  // A transfer is decoded in the first cycle that PSEL is seen and completes
-  // in the next one. PREADY is held low until then, so an access phase whose
-  // setup fell in reset is stretched by one cycle instead of completing blind.
+  // Decode takes the first cycle of PSEL, so an access begun in reset waits.
   reg                    setup_seen_reg;
   reg                    setup_seen_next;
   reg  [           31:0] rd_data_reg;
   reg  [           31:0] rd_data_next;
   reg                    error_reg;
   reg                    error_next;
-  reg                    cnt_lo_reg;
-  reg                    cnt_lo_next;
+  reg                    cnt_wait_reg;
+  reg                    cnt_wait_next;
   reg  [           31:0] cnt_hi_latch_reg;
   reg  [           31:0] cnt_hi_latch_next;
 
   wire                   capture = s_apb_psel && !setup_seen_reg;
-  wire                   complete = s_apb_psel && s_apb_penable && setup_seen_reg;
+  wire                   complete = s_apb_psel && s_apb_penable && setup_seen_reg && !cnt_wait_reg;
   wire                   write_ok = complete && s_apb_pwrite && !error_reg;
 
   // --------------------------------------------------------------------------
@@ -228,6 +226,7 @@ module atq_csr #(
   // --------------------------------------------------------------------------
   // Counters
   // --------------------------------------------------------------------------
+  wire        cnt_valid;
   wire [63:0] cnt_value;
 
   atq_csr_cnt #(
@@ -238,6 +237,7 @@ module atq_csr #(
       .ev      (ev),
       .rd_req  (capture && cnt_space && cnt_used && !cnt_high && !s_apb_pwrite && !rst),
       .rd_index(cnt_index),
+      .rd_valid(cnt_valid),
       .rd_value(cnt_value)
   );
 
@@ -367,25 +367,28 @@ module atq_csr #(
     setup_seen_next   = setup_seen_reg;
     rd_data_next      = rd_data_reg;
     error_next        = error_reg;
-    cnt_lo_next       = cnt_lo_reg;
+    cnt_wait_next     = cnt_wait_reg;
     cnt_hi_latch_next = cnt_hi_latch_reg;
 
     if (!s_apb_psel || complete) begin
       setup_seen_next = 1'b0;
+      cnt_wait_next   = 1'b0;
     end else if (capture) begin
       setup_seen_next = 1'b1;
       rd_data_next    = rd_word;
-      cnt_lo_next     = cnt_space && cnt_used && !cnt_high;
+      cnt_wait_next   = cnt_space && cnt_used && !cnt_high && !s_apb_pwrite;
       error_next      = !mapped || (s_apb_pwrite && (!writable || !strobe_ok || value_bad));
-    end
-
-    if (complete && cnt_lo_reg && !s_apb_pwrite) begin
+    end else if (cnt_wait_reg && cnt_valid) begin
+      rd_data_next      = cnt_value[31:0];
       cnt_hi_latch_next = cnt_value[63:32];
+      cnt_wait_next     = 1'b0;
     end
   end
 
-  assign s_apb_pready  = setup_seen_reg && s_apb_psel && s_apb_penable;
-  assign s_apb_prdata  = cnt_lo_reg ? cnt_value[31:0] : rd_data_reg;
+  // A counter low-word read holds PREADY low for two cycles while its value
+  // is summed, so that PRDATA always comes straight from a register.
+  assign s_apb_pready  = complete;
+  assign s_apb_prdata  = rd_data_reg;
   assign s_apb_pslverr = complete && error_reg;
 
   // --------------------------------------------------------------------------
@@ -517,7 +520,7 @@ module atq_csr #(
       setup_seen_reg   <= 1'b0;
       rd_data_reg      <= 32'd0;
       error_reg        <= 1'b0;
-      cnt_lo_reg       <= 1'b0;
+      cnt_wait_reg     <= 1'b0;
       cnt_hi_latch_reg <= 32'd0;
       sched_en_reg     <= 1'b1;
       tau_reg          <= `ATQ_RST_TAU;
@@ -551,7 +554,7 @@ module atq_csr #(
       setup_seen_reg   <= setup_seen_next;
       rd_data_reg      <= rd_data_next;
       error_reg        <= error_next;
-      cnt_lo_reg       <= cnt_lo_next;
+      cnt_wait_reg     <= cnt_wait_next;
       cnt_hi_latch_reg <= cnt_hi_latch_next;
       sched_en_reg     <= sched_en_next;
       tau_reg          <= tau_next;
