@@ -116,7 +116,7 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - top-level uniform and shaped tests
      - protected bucket empty; DRR deficit carry; back-to-back packets
    * - Registers and counters
-     - top-level register test
+     - atq_csr unit test; top-level register test
      - every PSLVERR cause; W1C with a hardware set in the same cycle;
        64-bit counter carry
    * - Reset
