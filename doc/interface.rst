@@ -153,8 +153,8 @@ short by an egress flush.
 The APB slave completes every access. ``pready`` is low while reset is
 asserted and during the initialization after it. Otherwise a transfer
 completes in the first cycle of its access phase, so an access takes two
-cycles. The exception is a read of a counter low word (9.2), which has two
-wait states and takes four cycles. ``pready`` is high only in the access
+cycles. The exception is a read of a counter low word (9.2), which has
+three wait states and takes five cycles. ``pready`` is high only in the access
 phase. PSLVERR is raised, and the write has no effect, for an unmapped
 address, a write to a read-only register, a write with a strobe low, and a
 rejected value as listed in section 9.

@@ -54,11 +54,12 @@ module atq_csr_chk #(
   a_access_completes: assert property (@(posedge clk) disable iff (rst)
     (psel && !penable) |=> !psel || pready || cnt_wait);
 
-  a_counter_read_waits_two: assert property (@(posedge clk) disable iff (rst)
-    (psel && $rose(cnt_wait)) |-> !pready ##1 (!psel || !pready) ##1 (!psel || pready));
+  a_counter_read_waits_three: assert property (@(posedge clk) disable iff (rst)
+    (psel && $rose(cnt_wait)) |-> !pready ##1 (!psel || !pready) ##1 (!psel || !pready)
+                                  ##1 (!psel || pready));
 
   a_counter_value_in_time: assert property (@(posedge clk) disable iff (rst)
-    (psel && $rose(cnt_wait)) |=> !psel || (cnt_wait && cnt_valid));
+    (psel && $rose(cnt_wait)) |-> ##2 (!psel || (cnt_wait && cnt_valid)));
 
   a_setup_then_access: assert property (@(posedge clk) disable iff (rst)
     (psel && !penable) |=> !psel || penable);

@@ -385,7 +385,7 @@ module atq_csr #(
     end
   end
 
-  // A counter low-word read holds PREADY low for two cycles while its value
+  // A counter low-word read holds PREADY low for three cycles while its value
   // is summed, so that PRDATA always comes straight from a register.
   assign s_apb_pready  = complete;
   assign s_apb_prdata  = rd_data_reg;
@@ -425,6 +425,8 @@ module atq_csr #(
   reg     [           4:0] inj_decrement;
   reg     [       SAT_W:0] sb_cor_sum;
   reg     [       SAT_W:0] sb_unc_sum;
+  reg     [           8:0] sb_cor_step;
+  reg     [           8:0] sb_unc_step;
   integer                  k;
 
   always @* begin
@@ -444,12 +446,10 @@ module atq_csr #(
       inj_decrement = inj_decrement + {4'd0, inj_done[k]};
     end
 
-    sb_cor_sum = {1'b0, (wr_sb_cor ? {SAT_W{1'b0}} : sb_cor_reg)} +
-                 {{(SAT_W - 8) {1'b0}}, sb_cor_count[7:0]} +
-                 {{(SAT_W - 8) {1'b0}}, sb_cor_count[15:8]};
-    sb_unc_sum = {1'b0, (wr_sb_unc ? {SAT_W{1'b0}} : sb_unc_reg)} +
-                 {{(SAT_W - 8) {1'b0}}, sb_unc_count[7:0]} +
-                 {{(SAT_W - 8) {1'b0}}, sb_unc_count[15:8]};
+    sb_cor_step = {1'b0, sb_cor_count[7:0]} + {1'b0, sb_cor_count[15:8]};
+    sb_unc_step = {1'b0, sb_unc_count[7:0]} + {1'b0, sb_unc_count[15:8]};
+    sb_cor_sum  = {1'b0, sb_cor_reg} + {{(SAT_W - 8) {1'b0}}, sb_cor_step};
+    sb_unc_sum  = {1'b0, sb_unc_reg} + {{(SAT_W - 8) {1'b0}}, sb_unc_step};
   end
 
   // --------------------------------------------------------------------------
@@ -507,9 +507,18 @@ module atq_csr #(
                       irq_set;
     irq_next = |(irq_status_next & irq_enable_next);
 
-    // Sideband error totals saturate
-    sb_cor_next = sb_cor_sum[SAT_W] ? {SAT_W{1'b1}} : sb_cor_sum[SAT_W-1:0];
-    sb_unc_next = sb_unc_sum[SAT_W] ? {SAT_W{1'b1}} : sb_unc_sum[SAT_W-1:0];
+    // Sideband error totals saturate. The clear selects only at the end,
+    // because the write decode arrives late from the APB inputs.
+    if (wr_sb_cor) begin
+      sb_cor_next = {{(SAT_W - 9) {1'b0}}, sb_cor_step};
+    end else begin
+      sb_cor_next = sb_cor_sum[SAT_W] ? {SAT_W{1'b1}} : sb_cor_sum[SAT_W-1:0];
+    end
+    if (wr_sb_unc) begin
+      sb_unc_next = {{(SAT_W - 9) {1'b0}}, sb_unc_step};
+    end else begin
+      sb_unc_next = sb_unc_sum[SAT_W] ? {SAT_W{1'b1}} : sb_unc_sum[SAT_W-1:0];
+    end
   end
 
   // --------------------------------------------------------------------------

@@ -19,12 +19,10 @@ module atq_csr_cnt #(
 
   // Every counter is a pre-counter in flops plus a 64-bit word in RAM. One
   // pre-counter is flushed per cycle by a read-modify-write in round-robin
-  // order, skipped only in a cycle that starts an APB counter read. Such a
+  // order, skipped only in the cycle after an APB counter read starts. Such a
   // read starts at most every other cycle, so a counter is flushed at least
   // once every 2 * COUNTERS cycles and its pre-counter never holds more than
-  // 2 * COUNTERS events (1,280 with 16 ports, within 11 bits). An APB read
-  // returns the RAM word plus the live pre-counter one cycle later, and the
-  // sum is ready two cycles after rd_req.
+  // 2 * COUNTERS events (1,280 with 16 ports, within 11 bits).
   //
   // Counter j of port k is RAM word k * 64 + j. The scan visits only the
   // words below ATQ_EV_W of each port, because a walk over all 64 would
@@ -33,57 +31,115 @@ module atq_csr_cnt #(
   localparam integer J_W = $clog2(`ATQ_CNT_PER_PORT);
   localparam integer PORT_W = INDEX_W - J_W;
   localparam integer PRE_W = $clog2(2 * COUNTERS + 1);
-  localparam integer FLAT_W = $clog2(COUNTERS);
   localparam integer LAST_PORT = N_PORTS - 1;
   localparam integer LAST_J = EVW - 1;
   localparam [PORT_W-1:0] LAST_PORT_INDEX = LAST_PORT[PORT_W-1:0];
   localparam [J_W-1:0] LAST_J_INDEX = LAST_J[J_W-1:0];
   localparam [INDEX_W-1:0] LAST_INDEX = {LAST_PORT_INDEX, LAST_J_INDEX};
-  localparam [FLAT_W-1:0] EVW_FLAT = EVW[FLAT_W-1:0];
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg     [COUNTERS*PRE_W-1:0] pre_reg;
-  reg     [COUNTERS*PRE_W-1:0] pre_next;
-  reg     [       INDEX_W-1:0] scan_reg;
-  reg     [       INDEX_W-1:0] scan_next;
-  reg     [        FLAT_W-1:0] scan_flat_reg;
-  reg     [        FLAT_W-1:0] scan_flat_next;
-  reg                          flush_valid_reg;
-  reg                          flush_valid_next;
-  reg     [       INDEX_W-1:0] flush_index_reg;
-  reg     [       INDEX_W-1:0] flush_index_next;
-  reg     [         PRE_W-1:0] flush_count_reg;
-  reg     [         PRE_W-1:0] flush_count_next;
-  reg                          init_done_reg;
-  reg                          init_done_next;
-  reg                          rd_start_reg;
-  reg     [        FLAT_W-1:0] rd_flat_reg;
-  reg     [        FLAT_W-1:0] rd_flat_next;
-  reg                          rd_word_valid_reg;
-  reg                          rd_word_valid_next;
-  reg                          rd_collide_reg;
-  reg                          rd_collide_next;
-  reg     [              63:0] rd_forward_reg;
-  reg     [              63:0] rd_forward_next;
-  reg                          rd_sum_valid_reg;
-  reg     [              63:0] rd_base_reg;
-  reg     [              63:0] rd_base_next;
-  reg     [         PRE_W-1:0] rd_live_reg;
-  reg     [         PRE_W-1:0] rd_live_next;
+  reg  [COUNTERS*PRE_W-1:0] pre_reg;
+  reg  [COUNTERS*PRE_W-1:0] pre_next;
+  reg  [       INDEX_W-1:0] scan_reg;
+  reg  [       INDEX_W-1:0] scan_next;
+  reg  [       N_PORTS-1:0] scan_port_sel_reg;
+  reg  [       N_PORTS-1:0] scan_port_sel_next;
+  reg  [           EVW-1:0] scan_j_sel_reg;
+  reg  [           EVW-1:0] scan_j_sel_next;
+  reg                       scan_wrapped_reg;
+  reg                       scan_wrapped_next;
+  reg                       fetch_valid_reg;
+  reg  [       INDEX_W-1:0] fetch_index_reg;
+  reg  [         PRE_W-1:0] fetch_count_reg;
+  reg                       fetch_fresh_reg;
+  reg                       flush_valid_reg;
+  reg  [       INDEX_W-1:0] flush_index_reg;
+  reg  [         PRE_W-1:0] flush_count_reg;
+  reg  [              63:0] flush_base_reg;
+  reg  [              63:0] flush_base_next;
+  reg                       written_all_reg;
+  reg                       written_all_next;
+  reg                       rd_start_reg;
+  reg  [       INDEX_W-1:0] rd_index_reg;
+  reg  [       N_PORTS-1:0] rd_port_sel_reg;
+  reg  [           EVW-1:0] rd_j_sel_reg;
+  reg                       rd_data_valid_reg;
+  reg                       rd_word_valid_reg;
+  reg                       rd_word_valid_next;
+  reg                       rd_collide_reg;
+  reg                       rd_collide_next;
+  reg  [              63:0] rd_forward_reg;
+  reg  [              63:0] rd_forward_next;
+  reg  [         PRE_W-1:0] rd_bypass_reg;
+  reg  [         PRE_W-1:0] rd_bypass_next;
+  reg  [         PRE_W-1:0] rd_live_reg;
+  reg  [         PRE_W-1:0] rd_live_next;
+  reg                       rd_sum_valid_reg;
+  reg  [              63:0] rd_base_reg;
+  reg  [              63:0] rd_base_next;
+  reg  [           PRE_W:0] rd_small_reg;
+  reg  [           PRE_W:0] rd_small_next;
 
-  wire    [              63:0] ram_rdata;
-  wire                         take = !rd_req;
+  wire [              63:0] ram_rdata;
+  wire                      take = !rd_start_reg;
+
+  // --------------------------------------------------------------------------
+  // Counter selection
+  // --------------------------------------------------------------------------
+  // Counters are picked by a one-hot port and a one-hot index rather than a
+  // binary mux, so that no select net drives all COUNTERS counters.
+  wire [ N_PORTS*PRE_W-1:0] scan_group;
+  wire [ N_PORTS*PRE_W-1:0] rd_group;
+  wire [       N_PORTS-1:0] port_take = scan_port_sel_reg & {N_PORTS{take}};
+  wire [      COUNTERS-1:0] clear;
+  wire [         PRE_W-1:0] scan_pick;
+  wire [         PRE_W-1:0] rd_pick;
+
+  genvar port;
+  genvar index;
+  genvar bit_index;
+  generate
+    for (port = 0; port < N_PORTS; port = port + 1) begin : g_port
+      for (index = 0; index < EVW; index = index + 1) begin : g_clear
+        assign clear[port*EVW+index] = port_take[port] && scan_j_sel_reg[index];
+      end
+
+      for (bit_index = 0; bit_index < PRE_W; bit_index = bit_index + 1) begin : g_bit
+        wire [EVW-1:0] column;
+
+        for (index = 0; index < EVW; index = index + 1) begin : g_column
+          assign column[index] = pre_reg[(port*EVW+index)*PRE_W+bit_index];
+        end
+
+        assign scan_group[port*PRE_W+bit_index] = |(column & scan_j_sel_reg);
+        assign rd_group[port*PRE_W+bit_index]   = |(column & rd_j_sel_reg);
+      end
+    end
+
+    for (bit_index = 0; bit_index < PRE_W; bit_index = bit_index + 1) begin : g_pick
+      wire [N_PORTS-1:0] scan_column;
+      wire [N_PORTS-1:0] rd_column;
+
+      for (port = 0; port < N_PORTS; port = port + 1) begin : g_column
+        assign scan_column[port] = scan_group[port*PRE_W+bit_index];
+        assign rd_column[port]   = rd_group[port*PRE_W+bit_index];
+      end
+
+      assign scan_pick[bit_index] = |(scan_column & scan_port_sel_reg);
+      assign rd_pick[bit_index]   = |(rd_column & rd_port_sel_reg);
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Pre-counters
   // --------------------------------------------------------------------------
-  integer                      c;
+  integer c;
 
   always @* begin
     for (c = 0; c < COUNTERS; c = c + 1) begin
-      if (take && (scan_flat_reg == c[FLAT_W-1:0])) begin
+      if (clear[c]) begin
         pre_next[c*PRE_W+:PRE_W] = {{(PRE_W - 1) {1'b0}}, ev[c]};
       end else begin
         pre_next[c*PRE_W+:PRE_W] = pre_reg[c*PRE_W+:PRE_W] + {{(PRE_W - 1) {1'b0}}, ev[c]};
@@ -94,69 +150,73 @@ module atq_csr_cnt #(
   // --------------------------------------------------------------------------
   // Flush pipeline
   // --------------------------------------------------------------------------
-  // During the first pass after reset a RAM word is valid only once its first
-  // flush has been written, because the RAM itself is not reset.
-  wire [INDEX_W-1:0] written_limit = flush_valid_reg ? flush_index_reg : scan_reg;
-  wire [       63:0] flush_base = init_done_reg ? ram_rdata : 64'd0;
-  wire [       63:0] flush_wdata = flush_base + {{(64 - PRE_W) {1'b0}}, flush_count_reg};
+  // A scanned word is read in the scan cycle, its RAM word is registered in
+  // the next and written back with the count in the one after. A word read
+  // before the scan first wrapped has never been written and counts from zero.
+  wire [63:0] flush_wdata = flush_base_reg + {{(64 - PRE_W) {1'b0}}, flush_count_reg};
 
   always @* begin
-    scan_next        = scan_reg;
-    scan_flat_next   = scan_flat_reg;
-    flush_valid_next = take;
-    flush_index_next = scan_reg;
-    flush_count_next = pre_reg[scan_flat_reg*PRE_W+:PRE_W];
-    init_done_next   = init_done_reg;
+    scan_next          = scan_reg;
+    scan_port_sel_next = scan_port_sel_reg;
+    scan_j_sel_next    = scan_j_sel_reg;
+    scan_wrapped_next  = scan_wrapped_reg;
+    flush_base_next    = fetch_fresh_reg ? 64'd0 : ram_rdata;
+    written_all_next   = written_all_reg;
 
-    // Scan order is ascending in RAM words, so the first-pass limit below
-    // holds in RAM word numbers
     if (take) begin
+      scan_j_sel_next = {scan_j_sel_reg[EVW-2:0], scan_j_sel_reg[EVW-1]};
       if (scan_reg == LAST_INDEX) begin
-        scan_next      = {INDEX_W{1'b0}};
-        scan_flat_next = {FLAT_W{1'b0}};
+        scan_next          = {INDEX_W{1'b0}};
+        scan_port_sel_next = {{(N_PORTS - 1) {1'b0}}, 1'b1};
+        scan_wrapped_next  = 1'b1;
       end else if (scan_reg[J_W-1:0] == LAST_J_INDEX) begin
-        scan_next      = {scan_reg[INDEX_W-1:J_W] + 1'b1, {J_W{1'b0}}};
-        scan_flat_next = scan_flat_reg + 1'b1;
+        scan_next          = {scan_reg[INDEX_W-1:J_W] + 1'b1, {J_W{1'b0}}};
+        scan_port_sel_next = {scan_port_sel_reg[N_PORTS-2:0], 1'b0};
       end else begin
-        scan_next      = scan_reg + 1'b1;
-        scan_flat_next = scan_flat_reg + 1'b1;
+        scan_next = scan_reg + 1'b1;
       end
     end
 
     if (flush_valid_reg && (flush_index_reg == LAST_INDEX)) begin
-      init_done_next = 1'b1;
+      written_all_next = 1'b1;
     end
   end
 
   // --------------------------------------------------------------------------
   // Read pipeline
   // --------------------------------------------------------------------------
-  // The RAM macro returns undefined data when a word is read in the cycle it
-  // is written. A read that meets the flush of its own word therefore takes
-  // the flush write data and ignores the RAM output.
+  // The RAM read waits one cycle after rd_req so that the scan stall comes
+  // from a register. A read that meets the write of its own word takes the
+  // write data, because the RAM macro has no read-during-write logic. A word
+  // fetched but not yet written adds its count, and during the first pass
+  // only the words below the oldest flush in flight hold a value.
   wire [PORT_W-1:0] rd_port = rd_index[INDEX_W-1:J_W];
-  wire [FLAT_W-1:0] rd_flat = {{(FLAT_W - PORT_W) {1'b0}}, rd_port} * EVW_FLAT +
-                              {{(FLAT_W - J_W) {1'b0}}, rd_index[J_W-1:0]};
+  wire [J_W-1:0] rd_j = rd_index[J_W-1:0];
+  wire [INDEX_W-1:0] written_limit = flush_valid_reg ? flush_index_reg :
+                                     fetch_valid_reg ? fetch_index_reg : scan_reg;
+  integer k;
 
   always @* begin
-    rd_flat_next       = rd_flat_reg;
     rd_word_valid_next = rd_word_valid_reg;
     rd_collide_next    = rd_collide_reg;
     rd_forward_next    = rd_forward_reg;
-    rd_base_next       = rd_base_reg;
+    rd_bypass_next     = rd_bypass_reg;
     rd_live_next       = rd_live_reg;
+    rd_base_next       = rd_base_reg;
+    rd_small_next      = rd_small_reg;
 
-    // Stage 1, RAM read issued
-    if (rd_req) begin
-      rd_flat_next       = rd_flat;
-      rd_word_valid_next = init_done_reg || (rd_index < written_limit);
-      rd_collide_next    = flush_valid_reg && (flush_index_reg == rd_index);
-      rd_forward_next    = flush_wdata;
+    // RAM read, forward, bypass and live count
+    if (rd_start_reg) begin
+      rd_word_valid_next = written_all_reg || (rd_index_reg < written_limit);
+      rd_collide_next = flush_valid_reg && (flush_index_reg == rd_index_reg);
+      rd_forward_next = flush_wdata;
+      rd_bypass_next     = (fetch_valid_reg && (fetch_index_reg == rd_index_reg)) ?
+                           fetch_count_reg : {PRE_W{1'b0}};
+      rd_live_next = rd_pick;
     end
 
-    // Stage 2, RAM word and pre-counter registered
-    if (rd_start_reg) begin
-      rd_live_next = pre_reg[rd_flat_reg*PRE_W+:PRE_W];
+    // RAM word and small sum registered
+    if (rd_data_valid_reg) begin
       if (rd_collide_reg) begin
         rd_base_next = rd_forward_reg;
       end else if (rd_word_valid_reg) begin
@@ -164,6 +224,7 @@ module atq_csr_cnt #(
       end else begin
         rd_base_next = 64'd0;
       end
+      rd_small_next = {1'b0, rd_live_reg} + {1'b0, rd_bypass_reg};
     end
   end
 
@@ -174,35 +235,62 @@ module atq_csr_cnt #(
     if (rst) begin
       pre_reg           <= {(COUNTERS * PRE_W) {1'b0}};
       scan_reg          <= {INDEX_W{1'b0}};
-      scan_flat_reg     <= {FLAT_W{1'b0}};
+      scan_port_sel_reg <= {{(N_PORTS - 1) {1'b0}}, 1'b1};
+      scan_j_sel_reg    <= {{(EVW - 1) {1'b0}}, 1'b1};
+      scan_wrapped_reg  <= 1'b0;
+      fetch_valid_reg   <= 1'b0;
+      fetch_index_reg   <= {INDEX_W{1'b0}};
+      fetch_count_reg   <= {PRE_W{1'b0}};
+      fetch_fresh_reg   <= 1'b1;
       flush_valid_reg   <= 1'b0;
       flush_index_reg   <= {INDEX_W{1'b0}};
       flush_count_reg   <= {PRE_W{1'b0}};
-      init_done_reg     <= 1'b0;
+      flush_base_reg    <= 64'd0;
+      written_all_reg   <= 1'b0;
       rd_start_reg      <= 1'b0;
-      rd_flat_reg       <= {FLAT_W{1'b0}};
+      rd_index_reg      <= {INDEX_W{1'b0}};
+      rd_port_sel_reg   <= {N_PORTS{1'b0}};
+      rd_j_sel_reg      <= {EVW{1'b0}};
+      rd_data_valid_reg <= 1'b0;
       rd_word_valid_reg <= 1'b0;
       rd_collide_reg    <= 1'b0;
       rd_forward_reg    <= 64'd0;
+      rd_bypass_reg     <= {PRE_W{1'b0}};
+      rd_live_reg       <= {PRE_W{1'b0}};
       rd_sum_valid_reg  <= 1'b0;
       rd_base_reg       <= 64'd0;
-      rd_live_reg       <= {PRE_W{1'b0}};
+      rd_small_reg      <= {(PRE_W + 1) {1'b0}};
     end else begin
       pre_reg           <= pre_next;
       scan_reg          <= scan_next;
-      scan_flat_reg     <= scan_flat_next;
-      flush_valid_reg   <= flush_valid_next;
-      flush_index_reg   <= flush_index_next;
-      flush_count_reg   <= flush_count_next;
-      init_done_reg     <= init_done_next;
+      scan_port_sel_reg <= scan_port_sel_next;
+      scan_j_sel_reg    <= scan_j_sel_next;
+      scan_wrapped_reg  <= scan_wrapped_next;
+      fetch_valid_reg   <= take;
+      fetch_index_reg   <= scan_reg;
+      fetch_count_reg   <= scan_pick;
+      fetch_fresh_reg   <= !scan_wrapped_reg;
+      flush_valid_reg   <= fetch_valid_reg;
+      flush_index_reg   <= fetch_index_reg;
+      flush_count_reg   <= fetch_count_reg;
+      flush_base_reg    <= flush_base_next;
+      written_all_reg   <= written_all_next;
       rd_start_reg      <= rd_req;
-      rd_flat_reg       <= rd_flat_next;
+      rd_data_valid_reg <= rd_start_reg;
       rd_word_valid_reg <= rd_word_valid_next;
       rd_collide_reg    <= rd_collide_next;
       rd_forward_reg    <= rd_forward_next;
-      rd_sum_valid_reg  <= rd_start_reg;
-      rd_base_reg       <= rd_base_next;
+      rd_bypass_reg     <= rd_bypass_next;
       rd_live_reg       <= rd_live_next;
+      rd_sum_valid_reg  <= rd_data_valid_reg;
+      rd_base_reg       <= rd_base_next;
+      rd_small_reg      <= rd_small_next;
+
+      if (rd_req) begin
+        rd_index_reg <= rd_index;
+        for (k = 0; k < N_PORTS; k = k + 1) rd_port_sel_reg[k] <= (rd_port == k[PORT_W-1:0]);
+        for (k = 0; k < EVW; k = k + 1) rd_j_sel_reg[k] <= (rd_j == k[J_W-1:0]);
+      end
     end
   end
 
@@ -218,7 +306,7 @@ module atq_csr_cnt #(
       .waddr(flush_index_reg),
       .wdata(flush_wdata),
       .ren  (1'b1),
-      .raddr(rd_req ? rd_index : scan_reg),
+      .raddr(rd_start_reg ? rd_index_reg : scan_reg),
       .rdata(ram_rdata)
   );
 
@@ -226,6 +314,6 @@ module atq_csr_cnt #(
   // Read value
   // --------------------------------------------------------------------------
   assign rd_valid = rd_sum_valid_reg;
-  assign rd_value = rd_base_reg + {{(64 - PRE_W) {1'b0}}, rd_live_reg};
+  assign rd_value = rd_base_reg + {{(64 - PRE_W - 1) {1'b0}}, rd_small_reg};
 
 endmodule

@@ -186,7 +186,7 @@ module tb_csr;
   // Bus timing monitor
   // --------------------------------------------------------------------------
   // Every transfer completes in its first access cycle, except a read of a
-  // counter low word, which has two wait states. A transfer whose setup fell
+  // counter low word, which has three wait states. A transfer whose setup fell
   // in reset is not timed.
   longint setup_cycle;
   bit     setup_timed = 1'b0;
@@ -214,7 +214,8 @@ module tb_csr;
         if (setup_timed) begin
           if (!apb_if.pwrite && counter_low(apb_if.paddr)) begin
             counter_reads++;
-            if (waits != 2) fail($sformatf("counter read %h took %0d wait states", apb_if.paddr, waits));
+            if (waits != 3)
+              fail($sformatf("counter read %h took %0d wait states", apb_if.paddr, waits));
           end else if (waits != 0) begin
             fail($sformatf("access %h took %0d wait states", apb_if.paddr, waits));
           end
@@ -252,12 +253,17 @@ module tb_csr;
     ev_traffic <= bits;
   end
 
-  // Reads that met the flush of their own counter word
+  // Reads whose RAM access met the write of their own counter word, or found
+  // it fetched and not yet written
   int collisions = 0;
+  int bypasses = 0;
   always @(posedge clk) begin
-    if (!rst && u_dut.u_cnt.rd_req && u_dut.u_cnt.flush_valid_reg &&
-        u_dut.u_cnt.flush_index_reg == u_dut.u_cnt.rd_index)
-      collisions++;
+    if (!rst && u_dut.u_cnt.rd_start_reg) begin
+      if (u_dut.u_cnt.flush_valid_reg && u_dut.u_cnt.flush_index_reg == u_dut.u_cnt.rd_index_reg)
+        collisions++;
+      if (u_dut.u_cnt.fetch_valid_reg && u_dut.u_cnt.fetch_index_reg == u_dut.u_cnt.rd_index_reg)
+        bypasses++;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -755,13 +761,14 @@ module tb_csr;
       read_counter($urandom_range(N - 1), $urandom_range(EVW - 1));
     end
 
-    // Reads aimed at the word that the scan reads now, so that the setup
-    // cycle meets the flush of that word
+    // Reads aimed at the word that the scan reads now, whose write meets the
+    // RAM read, and at the next word, which is fetched but not yet written
     density = 1;
-    for (int k = 0; k < 100; k++) begin
+    for (int k = 0; k < 200; k++) begin
       int scan_word;
       @(negedge clk);
-      scan_word = int'(u_dut.u_cnt.scan_reg);
+      scan_word = int'(u_dut.u_cnt.scan_reg) + k % 2;
+      if (scan_word % 64 == EVW) scan_word = (scan_word / 64 + 1) % N * 64;
       read_counter(scan_word / 64, scan_word % 64);
     end
 
@@ -891,9 +898,10 @@ module tb_csr;
     test_counters();
     test_resets();
 
-    if (collisions == 0) fail("no counter read met the flush of its own word");
-    $display("counter reads %0d, reads that met their own flush %0d, accesses %0d",
-             counter_reads, collisions, apb.accesses);
+    if (collisions == 0) fail("no counter read met the write of its own word");
+    if (bypasses == 0) fail("no counter read found its own word fetched");
+    $display("counter reads %0d, met their own write %0d, found it fetched %0d, accesses %0d",
+             counter_reads, collisions, bypasses, apb.accesses);
     idle(5);
     if (errors + apb.errors == 0) begin
       $display("TEST PASSED");
