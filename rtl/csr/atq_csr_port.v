@@ -102,6 +102,7 @@ module atq_csr_port #(
   reg [N_PORTS*QW-1:0] quota_next;
   reg [SUM_W-1:0] quota_sum_reg;
   reg [SUM_W-1:0] quota_sum_next;
+  reg [SUM_W-1:0] new_sum_reg;
 
   // --------------------------------------------------------------------------
   // Offset decode
@@ -197,6 +198,9 @@ module atq_csr_port #(
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
+  // A quota write takes the sum checked in its setup cycle, one cycle old.
+  // APB holds the address and data from setup to access, and no other write
+  // completes in between, so the registered sum is the one that was checked.
   always @* begin
     voq_thresh_next   = voq_thresh_reg;
     class_thresh_next = class_thresh_reg;
@@ -237,7 +241,7 @@ module atq_csr_port #(
         default: begin
           if (quota_hit) begin
             quota_next[quota_index*QW+:QW] = {new_other, new_prot};
-            quota_sum_next = new_sum;
+            quota_sum_next = new_sum_reg;
           end
         end
       endcase
@@ -256,6 +260,7 @@ module atq_csr_port #(
       weight_reg       <= {N_PORTS{RST_WEIGHT}};
       quota_reg        <= {N_PORTS{RST_OTHER_W, RST_PROT_W}};
       quota_sum_reg    <= RST_SUM_W;
+      new_sum_reg      <= RST_SUM_W;
     end else begin
       voq_thresh_reg   <= voq_thresh_next;
       class_thresh_reg <= class_thresh_next;
@@ -267,6 +272,7 @@ module atq_csr_port #(
       weight_reg       <= weight_next;
       quota_reg        <= quota_next;
       quota_sum_reg    <= quota_sum_next;
+      new_sum_reg      <= new_sum;
     end
   end
 
