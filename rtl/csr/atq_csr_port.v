@@ -114,7 +114,11 @@ module atq_csr_port #(
   wire [CW-1:0] new_prot = wdata[CW-1:0];
   wire [CW-1:0] new_other = wdata[16+:CW];
 
+  reg [16*QW-1:0] quota_wide;
+  reg [16*SUM_W-1:0] headroom;
   reg [QW-1:0] old_quota;
+  reg [SUM_W-1:0] room;
+  reg [SUM_W-1:0] new_pair;
   reg [SUM_W-1:0] new_sum;
   reg [63:0] weight_wide;
   reg [N_PORTS*4-1:0] weight_lo_written;
@@ -123,20 +127,27 @@ module atq_csr_port #(
   reg weight_hi_zero;
   integer i;
 
+  // The headroom of every ingress is summed from registers in each cycle, so
+  // that the address select comes after the adders and not before them
   always @* begin
-    old_quota = {QW{1'b0}};
+    quota_wide = {(16 * QW) {1'b0}};
+    quota_wide[N_PORTS*QW-1:0] = quota_reg;
+    headroom = {(16 * SUM_W) {1'b0}};
     for (i = 0; i < N_PORTS; i = i + 1) begin
-      if (quota_index == i[3:0]) old_quota = quota_reg[i*QW+:QW];
+      headroom[i*SUM_W+:SUM_W] = SUM_LIMIT - quota_sum_reg + {6'd0, quota_reg[i*QW+:CW]} +
+                                 {6'd0, quota_reg[i*QW+CW+:CW]};
     end
-    new_sum = quota_sum_reg - {6'd0, old_quota[CW-1:0]} - {6'd0, old_quota[CW+:CW]} +
-              {6'd0, new_prot} + {6'd0, new_other};
+    old_quota                  = quota_wide[quota_index*QW+:QW];
+    room                       = headroom[quota_index*SUM_W+:SUM_W];
+    new_pair                   = {6'd0, new_prot} + {6'd0, new_other};
+    new_sum                    = SUM_LIMIT - room + new_pair;
 
-    weight_wide = 64'd0;
+    weight_wide                = 64'd0;
     weight_wide[N_PORTS*4-1:0] = weight_reg;
-    weight_lo_written = weight_reg;
-    weight_hi_written = weight_reg;
-    weight_lo_zero = 1'b0;
-    weight_hi_zero = 1'b0;
+    weight_lo_written          = weight_reg;
+    weight_hi_written          = weight_reg;
+    weight_lo_zero             = 1'b0;
+    weight_hi_zero             = 1'b0;
     for (i = 0; i < N_PORTS; i = i + 1) begin
       if (i < 8) begin
         weight_lo_written[i*4+:4] = wdata[(i%8)*4+:4];
@@ -187,7 +198,7 @@ module atq_csr_port #(
           rd_data[16+:CW] = old_quota[CW+:CW];
           wr_reject = (new_prot < MIN_PROT_W) || (new_other < MIN_OTHER_W) ||
                       (new_prot > QUOTA_MAX) || (new_other > QUOTA_MAX) ||
-                      (new_sum > SUM_LIMIT);
+                      (new_pair > room);
         end else begin
           rd_hit = 1'b0;
         end
