@@ -925,6 +925,45 @@ module ing_env #(
     drain();
   endtask
 
+  // Egress flush right behind a grant. The flush starts 1 to 6 cycles after
+  // the grant, while the grant may still be moving the VOQ cursor. Only the
+  // three ungranted cells may be discarded, and the granted cell must come
+  // back whole at its fetch.
+  task automatic test_flush_after_grant();
+    int e;
+    int v;
+    int discards_before;
+    e = 6 % N_PORTS;
+    v = 2 * 16 + e;
+    for (int delay = 0; delay <= 5; delay++) begin
+      queue_packet(e, 2, 256);
+      wait_sent();
+      while (slot_phase != 0) @(posedge clk);
+      discards_before = flush_discards;
+      grant_target  = v;
+      grant_budget  = 1;
+      grant_enable  = 1;
+      grant_percent = 100;
+      while (grant_budget != 0) @(posedge clk);
+      grant_enable = 0;
+      grant_target = -1;
+      wait_cycles(1 + delay);
+      cfg_out_flush[e] <= 1'b1;
+      wait_cycles(2);
+      while (ing_flush_busy) @(posedge clk);
+      if (granted[v] != 1 || ungranted[v] != 0)
+        fail($sformatf("flush %0d cycles after a grant: %0d granted, %0d ungranted", delay,
+                       granted[v], ungranted[v]));
+      if (flush_discards - discards_before != 3)
+        fail($sformatf("flush %0d cycles after a grant discarded %0d cells", delay,
+                       flush_discards - discards_before));
+      fetch_only(v, 1, 0);
+      cfg_out_flush[e] <= 1'b0;
+      wait_cycles(4);
+    end
+    drain();
+  endtask
+
   // Single and double bit errors in the cell RAM
   task automatic test_ecc();
     int           v;
@@ -1053,6 +1092,8 @@ module ing_env #(
     test_pairs();
     $display("%s: cycle %0d %s", NAME, cycle, "test_egress_flush");
     test_egress_flush();
+    $display("%s: cycle %0d %s", NAME, cycle, "test_flush_after_grant");
+    test_flush_after_grant();
     $display("%s: cycle %0d %s", NAME, cycle, "test_ecc");
     test_ecc();
     $display("%s: cycle %0d %s", NAME, cycle, "test_reset");
