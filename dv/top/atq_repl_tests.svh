@@ -395,7 +395,18 @@
   // until protected cells granted as singles have left, because a single
   // corrupted on the next plane would be a loss that the requirement does
   // not cover.
+  //
+  // The failed outlet checks of one plane lie between PMON_THRESH and
+  // INJ_CELLS - 1 + N. The plane is quarantined, so at least PMON_THRESH of
+  // its cells failed. With ALL set every ingress sends its cell on the plane
+  // at phase 0 of the same slot, and COUNT drops by the number corrupted in
+  // that cycle, so it can pass zero. Before that last cycle at most
+  // INJ_CELLS - 1 were corrupted, and in it at most N, one per ingress. A
+  // copy dropped for lag never reaches the outlet, so the count can also be
+  // lower than the number corrupted.
   localparam int INJ_CELLS = 7;
+  localparam int PLANE_FAIL_MIN = 4;
+  localparam int PLANE_FAIL_MAX = INJ_CELLS - 1 + N;
 
   task automatic quarantine_plane(int plane, string tag);
     logic [31:0] data;
@@ -424,13 +435,14 @@
 
   task automatic failover_run(longint span, string tag);
     longint lost_cells;
+    longint plane_fails[2];
     longint count;
 
-    ref_allow_class_loss(4'b1110, 2 * INJ_CELLS);
+    ref_allow_class_loss(4'b1110, 2 * PLANE_FAIL_MAX);
     for (int p = 0; p < N; p++) begin
       allow_fault_counters(p);
-      ref_counter_allow(p, `ATQ_EV_OUT_ERR_P0, 0, INJ_CELLS);
-      ref_counter_allow(p, `ATQ_EV_OUT_ERR_P1, 0, INJ_CELLS);
+      ref_counter_allow(p, `ATQ_EV_OUT_ERR_P0, 0, PLANE_FAIL_MAX);
+      ref_counter_allow(p, `ATQ_EV_OUT_ERR_P1, 0, PLANE_FAIL_MAX);
     end
     traffic(all_ports(), span, 0.7, 1, 20);
     cycles(span / 4);
@@ -441,21 +453,28 @@
     check_counters();
     check_copies(tag, 1'b0);
 
-    lost_cells = 0;
+    plane_fails = '{0, 0};
     for (int p = 0; p < N; p++) begin
       read_count(p, `ATQ_EV_OUT_ERR_P0, count);
-      lost_cells += count;
+      plane_fails[0] += count;
       read_count(p, `ATQ_EV_OUT_ERR_P1, count);
-      lost_cells += count;
+      plane_fails[1] += count;
     end
+    lost_cells = plane_fails[0] + plane_fails[1];
     measure_line($sformatf("%s_offered_packets", tag), $sformatf("%0d", ref_offered_count()));
     measure_line($sformatf("%s_failed_outlet_checks", tag), $sformatf("%0d", lost_cells));
     measure_line($sformatf("%s_lost_unprotected_packets", tag), $sformatf("%0d", ref_lost_count()));
     measure_line($sformatf("%s_protected_cells_delivered", tag),
                  $sformatf("%0d", ref_prot_cells_out(-1)));
-    if (lost_cells < 8 || lost_cells > 2 * INJ_CELLS)
-      fail($sformatf("%s: %0d failed outlet checks, expected 8 to %0d", tag, lost_cells,
-                     2 * INJ_CELLS));
+    for (int plane = 0; plane < 2; plane++) begin
+      $display("%s: %0d failed outlet checks on plane %0d", tag, plane_fails[plane], plane);
+      if (plane_fails[plane] < PLANE_FAIL_MIN || plane_fails[plane] > PLANE_FAIL_MAX)
+        fail($sformatf("%s: %0d failed outlet checks on plane %0d, expected %0d to %0d", tag,
+                       plane_fails[plane], plane, PLANE_FAIL_MIN, PLANE_FAIL_MAX));
+    end
+    if (ref_lost_count() > lost_cells)
+      fail($sformatf("%s: %0d packets lost with only %0d failed outlet checks", tag,
+                     ref_lost_count(), lost_cells));
   endtask
 
   task automatic test_failover();
