@@ -493,10 +493,17 @@
   // With PMON_THRESH 1 the failed first copy quarantines plane 0. The two
   // grants of a pair fall in different tables, and with tau N-2 a pair
   // granted while the ingress's reservation interval is 1 has its replica
-  // grant in the table with interval N-1, N-2 slots later than the first.
-  // The second copy is then sent after plane 0 left service, which is
-  // confirmed from the outlet times: the second copy arrives at least P + 3
-  // slots after the first. Trials step the packet start through four slots.
+  // grant in the table with interval N-1, so the replica is sent N-1 slots
+  // after the original. The second copy is then sent after plane 0 left
+  // service, which is confirmed from the outlet times: the second copy
+  // arrives at least P + 3 slots after the first.
+  //
+  // With tau N-2 the interval of an ingress repeats every N/2 slots, and
+  // only a pair grant in the slot with interval 1 separates the copies. The
+  // trials therefore step the packet start through N/2 slots, one cycle at
+  // a time, because the delay from the start to the grant is not known.
+  localparam int DR14_OFFSETS = 5 * N / 2;
+
   task automatic test_dr14();
     int          i = N - 1;
     int          e = 0;
@@ -514,7 +521,7 @@
     ref_counter_allow(e, `ATQ_EV_RSQ_FAILED, 0, 64);
     ref_counter_allow(e, `ATQ_EV_RSQ_ELIM, 0, 64);
 
-    for (int trial = 0; trial < 24 && hits < 2; trial++) begin
+    for (int trial = 0; trial < DR14_OFFSETS + 4 && hits < 2; trial++) begin
       longint first = -1;
       longint second = -1;
       longint start;
@@ -522,11 +529,17 @@
       // Start so that the packet's last beat falls at a chosen offset
       // after a slot whose interval precedes 1 for this ingress
       while (((i + (N - 2) * current_slot()) % N) != 3 % N) cycles(1);
-      cycles(trial % 20);
+      cycles(trial % DR14_OFFSETS);
       outlet_log.delete();
       outlet_log_on = 1'b1;
       reg_write(`ATQ_REG_INJ_CTRL, (32'h1 << 16) | 32'(i << 4) | 32'h1);
       send(i, e, 0, 64, 0);
+
+      // The flow is known to the model only once the source has sent the
+      // packet. With 16 ports a grant can wait N - 1 + 3 slots for its send
+      // slot, so a fixed wait after the push can end before the first copy
+      // has even entered plane 0.
+      wait_sources_idle_port(i, 5000);
       wait_flow_empty(i, e, 0, 5000, "dr14");
       cycles(100);
       outlet_log_on = 1'b0;
