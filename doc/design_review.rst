@@ -152,7 +152,7 @@ The findings are listed in the following table.
        the good plane.
      - Message model (make model); atq_dc unit test (all three one-plane
        outcomes); top-level dr14 and failover
-     - pass on 8 ports; dr14 fails on 16 ports (plane never quarantined)
+     - pass
    * - DR-15
      - With tau even the first reserver always has the parity of N-1. With
        one plane and a hot egress the even ingresses never get a grant.

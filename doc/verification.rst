@@ -239,15 +239,22 @@ with seed 1.
      - pass on both builds
    * - failover, dr14
      - top level, failover of second copies
-     - pass on 8 ports; fail on 16 ports (known issues)
+     - pass on both builds
    * - twin_exhaust
      - top level, twin record exhaustion
      - fails on both builds (known issue: no send waits at top level)
 
 These states come from one run of ``.ci/run`` on a clean clone of the
 integrated design, seed 1. The mutant rows of the unit testbenches ran in
-the same run: 25 killed, M28 waived as equivalent, and M16 survived (listed
-as a known issue).
+the same run: 25 killed, M28 waived as equivalent, and M16 survived. M16 has
+since been proved equivalent with eqy (``dv/mutants/equiv.sh``) and waived.
+The states of failover and dr14 come from later runs of ``make test-top`` on
+both builds with seed 1, after faults in both tests were fixed. The
+failover bound on failed outlet checks did not allow for COUNT of INJ_CTRL
+passing zero within one cycle, when every ingress sends on the plane in the
+same slot. dr14 read the plane state before its cell had been sent, and its
+start offsets covered only four slots, while with tau N-2 the reservation
+interval of an ingress repeats every N/2 slots.
 
 ``drops`` now stops the scheduler while it fills the ingress queues, so that
 queued cells equal admitted cells and every threshold and buffer-full drop

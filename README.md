@@ -69,17 +69,18 @@ to be laid out whole and the 16-port build unit by unit.
 
 ## Measured results
 
-The two figures below with a value were measured with replication on, on
-the 16-port build at the tests' full length of 20,000 cycles of traffic with
-seed 1, by the runs that `make measure` makes (run from the CI build of the
-16-port testbench). The other measurements were not run in this release.
+The figures below with a value were measured with replication on, on the
+16-port build with seed 1, by the runs that `make measure` makes. `m_load85`
+and `m_latency` ran their full length of 20,000 cycles of traffic from the CI
+build of the 16-port testbench, and `m_failover` its full length of 40,000
+cycles. The other measurements were not run in this release.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop | `make measure` (`m_load85`) |
 | Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,113 cycles (median 309) over 7,696 protected cells: missed | `make measure` (`m_latency`) |
 | Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | not run | `make measure` (`m_hotspot`) |
-| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | short version: no protected loss on 8 and 16 ports (3,464 protected cells on 16 ports, 11 unprotected packets lost with the quarantined plane), but the 16-port run fails its own bound on failed outlet checks; full length not run | `make test-top` (`failover`), `make measure` (`m_failover`) |
+| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 16 of 13,937 unprotected packets lost with 19 corrupted cells | `make measure` (`m_failover`) |
 | Single-flow throughput, 1,536-byte packets | no target | not run | `make measure` (`m_single`) |
 
 The proofs of `make formal` were last run in full before replication. Since
@@ -121,15 +122,12 @@ been synthesized.
 | Item | Reason |
 |---|---|
 | `unit_rsv` fails | its ring episode never reaches a replica pick by a first reserver in a table the last reserver filled; model and design agree on every decision (`dv/top/known_failures.txt`) |
-| `top16/failover` fails | every protected cell is delivered once, but more outlet checks fail (18) than the test's bound of 8 to 14; the short failover test passes on 8 ports (`dv/top/known_failures.txt`) |
-| `top16/dr14` fails | plane 0 is never quarantined by the injected error on the 16-port build, cause not found; passes on 8 ports |
-| Mutant M16 survives | the ingress flush wait counter's decrement is not observed by the ingress unit test; no test for it yet |
 | `twin_exhaust` fails on both builds | no send waits for a twin record at top level, so the DR-03 wait is shown only by the `atq_dc` unit test |
 | One paired copy per ingress enters the planes per slot | `atq_dc` reports one copy per cycle to `atq_twin`, so all-protected traffic tops out at 0.5 cells per slot per ingress |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | Protected latency misses its target | 1,113 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1); one paired copy per slot per ingress and the pair-send limit stretch protected bursts |
-| Hot-spot, failover and single-flow measurements not run at full length | see Measured results |
+| Hot-spot and single-flow measurements not run at full length | see Measured results |
 | Not yet at 80 MHz | atq_csr (-0.66 ns) and atq_rsq (-2.99 ns) by the baseline `make synth` runs; atq_rsv, atq_plane, atq_twin and the 8-port build not yet synthesized |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
