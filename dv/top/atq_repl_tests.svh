@@ -585,21 +585,33 @@
   // One flow sends 65,535 cells, so the next cell carries 65,535. It is
   // corrupted on plane 0, which an idle switch chooses on a tie, and the gap
   // that follows is declared across the wrap to 0.
+  //
+  // A packet dropped at admission takes no sequence numbers, so the source
+  // is paced by the packets the flow still owes, which keeps the VOQ far
+  // below VOQ_THRESH and every admission certain. The flow's OTHER quota is
+  // raised to the largest allowed, 1024/N, so that credits do not hold it
+  // below line rate.
   task automatic test_seq_wrap();
     int     a = 1;
     int     e = 2;
     int     cells = 0;
+    int     packets = 0;
     longint gaps;
 
     max_cycles = 3000000;
     reg_write(`ATQ_REG_GAP_AGE, 32'd32);
+    raise_quotas(16'(1 << a), e, 1024 / N);
     while (cells < 65535) begin
       int take = (65535 - cells > 24) ? 24 : 65535 - cells;
-      while (src[a].backlog() > 16) cycles(50);
+      while (src[a].backlog() > 1 || ref_flow_pending(a, e, 1) > 5) cycles(1);
       send(a, e, 1, take * 64, 0);
       cells += take;
+      packets++;
     end
     drain(400000);
+    if (ref_admitted_count() != packets || ref_uncertain_count() != 0)
+      fail($sformatf("%0d of %0d packets surely admitted, %0d uncertain: 65,535 not reached",
+                     ref_admitted_count(), packets, ref_uncertain_count()));
 
     ref_allow_flow_loss(a, e, 1, 1);
     reg_write(`ATQ_REG_INJ_BIT, 32'd77);
