@@ -270,10 +270,14 @@ shared machine.
 6 Not yet verified
 ==================
 
-Of ``make measure``, only ``m_load85`` and ``m_latency`` were run with
-replication (16 ports, seed 1; results in the README). ``m_hotspot``,
-``m_single``, ``m_failover`` and ``seq_wrap`` were not run, so the sequence
-wrap during a gap timeout is shown only by the atq_rsq unit test. The
+Of ``make measure``, ``m_load85``, ``m_latency`` and ``m_failover`` were
+run with replication (16 ports, seed 1, results in the README), and
+``seq_wrap`` passes in 268,893 cycles with one packet lost and one gap
+declared across the wrap. A first run of ``seq_wrap`` passed without reaching
+the wrap, because packets dropped at the VOQ threshold took no sequence
+numbers. The test now paces its source by the packets the flow still owes and
+checks that every packet was admitted. ``m_hotspot`` and ``m_single`` were
+not run. The
 twins_same_cycle test confirms with the outlet probe that both copies
 reached their outlets in one slot and that the egress eliminated at least
 one copy per such slot, but it does not observe which plane's copy was
