@@ -395,7 +395,18 @@
   // until protected cells granted as singles have left, because a single
   // corrupted on the next plane would be a loss that the requirement does
   // not cover.
+  //
+  // The failed outlet checks of one plane lie between PMON_THRESH and
+  // INJ_CELLS - 1 + N. The plane is quarantined, so at least PMON_THRESH of
+  // its cells failed. With ALL set every ingress sends its cell on the plane
+  // at phase 0 of the same slot, and COUNT drops by the number corrupted in
+  // that cycle, so it can pass zero. Before that last cycle at most
+  // INJ_CELLS - 1 were corrupted, and in it at most N, one per ingress. A
+  // copy dropped for lag never reaches the outlet, so the count can also be
+  // lower than the number corrupted.
   localparam int INJ_CELLS = 7;
+  localparam int PLANE_FAIL_MIN = 4;
+  localparam int PLANE_FAIL_MAX = INJ_CELLS - 1 + N;
 
   task automatic quarantine_plane(int plane, string tag);
     logic [31:0] data;
@@ -424,13 +435,14 @@
 
   task automatic failover_run(longint span, string tag);
     longint lost_cells;
+    longint plane_fails[2];
     longint count;
 
-    ref_allow_class_loss(4'b1110, 2 * INJ_CELLS);
+    ref_allow_class_loss(4'b1110, 2 * PLANE_FAIL_MAX);
     for (int p = 0; p < N; p++) begin
       allow_fault_counters(p);
-      ref_counter_allow(p, `ATQ_EV_OUT_ERR_P0, 0, INJ_CELLS);
-      ref_counter_allow(p, `ATQ_EV_OUT_ERR_P1, 0, INJ_CELLS);
+      ref_counter_allow(p, `ATQ_EV_OUT_ERR_P0, 0, PLANE_FAIL_MAX);
+      ref_counter_allow(p, `ATQ_EV_OUT_ERR_P1, 0, PLANE_FAIL_MAX);
     end
     traffic(all_ports(), span, 0.7, 1, 20);
     cycles(span / 4);
@@ -441,21 +453,28 @@
     check_counters();
     check_copies(tag, 1'b0);
 
-    lost_cells = 0;
+    plane_fails = '{0, 0};
     for (int p = 0; p < N; p++) begin
       read_count(p, `ATQ_EV_OUT_ERR_P0, count);
-      lost_cells += count;
+      plane_fails[0] += count;
       read_count(p, `ATQ_EV_OUT_ERR_P1, count);
-      lost_cells += count;
+      plane_fails[1] += count;
     end
+    lost_cells = plane_fails[0] + plane_fails[1];
     measure_line($sformatf("%s_offered_packets", tag), $sformatf("%0d", ref_offered_count()));
     measure_line($sformatf("%s_failed_outlet_checks", tag), $sformatf("%0d", lost_cells));
     measure_line($sformatf("%s_lost_unprotected_packets", tag), $sformatf("%0d", ref_lost_count()));
     measure_line($sformatf("%s_protected_cells_delivered", tag),
                  $sformatf("%0d", ref_prot_cells_out(-1)));
-    if (lost_cells < 8 || lost_cells > 2 * INJ_CELLS)
-      fail($sformatf("%s: %0d failed outlet checks, expected 8 to %0d", tag, lost_cells,
-                     2 * INJ_CELLS));
+    for (int plane = 0; plane < 2; plane++) begin
+      $display("%s: %0d failed outlet checks on plane %0d", tag, plane_fails[plane], plane);
+      if (plane_fails[plane] < PLANE_FAIL_MIN || plane_fails[plane] > PLANE_FAIL_MAX)
+        fail($sformatf("%s: %0d failed outlet checks on plane %0d, expected %0d to %0d", tag,
+                       plane_fails[plane], plane, PLANE_FAIL_MIN, PLANE_FAIL_MAX));
+    end
+    if (ref_lost_count() > lost_cells)
+      fail($sformatf("%s: %0d packets lost with only %0d failed outlet checks", tag,
+                     ref_lost_count(), lost_cells));
   endtask
 
   task automatic test_failover();
@@ -474,10 +493,17 @@
   // With PMON_THRESH 1 the failed first copy quarantines plane 0. The two
   // grants of a pair fall in different tables, and with tau N-2 a pair
   // granted while the ingress's reservation interval is 1 has its replica
-  // grant in the table with interval N-1, N-2 slots later than the first.
-  // The second copy is then sent after plane 0 left service, which is
-  // confirmed from the outlet times: the second copy arrives at least P + 3
-  // slots after the first. Trials step the packet start through four slots.
+  // grant in the table with interval N-1, so the replica is sent N-1 slots
+  // after the original. The second copy is then sent after plane 0 left
+  // service, which is confirmed from the outlet times: the second copy
+  // arrives at least P + 3 slots after the first.
+  //
+  // With tau N-2 the interval of an ingress repeats every N/2 slots, and
+  // only a pair grant in the slot with interval 1 separates the copies. The
+  // trials therefore step the packet start through N/2 slots, one cycle at
+  // a time, because the delay from the start to the grant is not known.
+  localparam int DR14_OFFSETS = 5 * N / 2;
+
   task automatic test_dr14();
     int          i = N - 1;
     int          e = 0;
@@ -495,7 +521,7 @@
     ref_counter_allow(e, `ATQ_EV_RSQ_FAILED, 0, 64);
     ref_counter_allow(e, `ATQ_EV_RSQ_ELIM, 0, 64);
 
-    for (int trial = 0; trial < 24 && hits < 2; trial++) begin
+    for (int trial = 0; trial < DR14_OFFSETS + 4 && hits < 2; trial++) begin
       longint first = -1;
       longint second = -1;
       longint start;
@@ -503,11 +529,17 @@
       // Start so that the packet's last beat falls at a chosen offset
       // after a slot whose interval precedes 1 for this ingress
       while (((i + (N - 2) * current_slot()) % N) != 3 % N) cycles(1);
-      cycles(trial % 20);
+      cycles(trial % DR14_OFFSETS);
       outlet_log.delete();
       outlet_log_on = 1'b1;
       reg_write(`ATQ_REG_INJ_CTRL, (32'h1 << 16) | 32'(i << 4) | 32'h1);
       send(i, e, 0, 64, 0);
+
+      // The flow is known to the model only once the source has sent the
+      // packet. With 16 ports a grant can wait N - 1 + 3 slots for its send
+      // slot, so a fixed wait after the push can end before the first copy
+      // has even entered plane 0.
+      wait_sources_idle_port(i, 5000);
       wait_flow_empty(i, e, 0, 5000, "dr14");
       cycles(100);
       outlet_log_on = 1'b0;
@@ -553,21 +585,33 @@
   // One flow sends 65,535 cells, so the next cell carries 65,535. It is
   // corrupted on plane 0, which an idle switch chooses on a tie, and the gap
   // that follows is declared across the wrap to 0.
+  //
+  // A packet dropped at admission takes no sequence numbers, so the source
+  // is paced by the packets the flow still owes, which keeps the VOQ far
+  // below VOQ_THRESH and every admission certain. The flow's OTHER quota is
+  // raised to the largest allowed, 1024/N, so that credits do not hold it
+  // below line rate.
   task automatic test_seq_wrap();
     int     a = 1;
     int     e = 2;
     int     cells = 0;
+    int     packets = 0;
     longint gaps;
 
     max_cycles = 3000000;
     reg_write(`ATQ_REG_GAP_AGE, 32'd32);
+    raise_quotas(16'(1 << a), e, 1024 / N);
     while (cells < 65535) begin
       int take = (65535 - cells > 24) ? 24 : 65535 - cells;
-      while (src[a].backlog() > 16) cycles(50);
+      while (src[a].backlog() > 1 || ref_flow_pending(a, e, 1) > 5) cycles(1);
       send(a, e, 1, take * 64, 0);
       cells += take;
+      packets++;
     end
     drain(400000);
+    if (ref_admitted_count() != packets || ref_uncertain_count() != 0)
+      fail($sformatf("%0d of %0d packets surely admitted, %0d uncertain: 65,535 not reached",
+                     ref_admitted_count(), packets, ref_uncertain_count()));
 
     ref_allow_flow_loss(a, e, 1, 1);
     reg_write(`ATQ_REG_INJ_BIT, 32'd77);
