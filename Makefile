@@ -258,3 +258,5 @@ $(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl
 	  || { echo "synth: $* failed, $(SYNTH_BUILD)/$*/flow.log"; tail -5 flow.log; exit 1; }
 	@echo "synth: $* done in $$(cat $(SYNTH_BUILD)/$*/time.txt)"
 	@touch $@
+
+include dv/coverage.mk

@@ -2,6 +2,15 @@
 // atq_tb_pkg.sv : top-level scoreboard hooks and shared test state
 // ============================================================================
 `timescale 1ns / 1ps
+
+// A coverage build ends a failed test with $finish, because the coverage
+// data is written only on a normal finish. The verdict is in the log.
+`ifdef ATQ_TB_COVERAGE
+`define ATQ_TB_STOP $finish
+`else
+`define ATQ_TB_STOP $fatal(1)
+`endif
+
 package atq_tb_pkg;
 
   import atq_ref_pkg::*;
@@ -73,7 +82,7 @@ package atq_tb_pkg;
     $display("[%0t] ERROR %s", $time, msg);
     if (errors >= max_errors) begin
       $display("TEST FAILED after %0d errors", errors);
-      $fatal(1);
+      `ATQ_TB_STOP;
     end
   endfunction
 

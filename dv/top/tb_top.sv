@@ -45,7 +45,7 @@ module tb_top;
     now_cycle = cycle + 1;
     if (cycle >= max_cycles) begin
       $display("TEST FAILED watchdog at cycle %0d", cycle);
-      $fatal(1);
+      `ATQ_TB_STOP;
     end
   end
 
@@ -395,7 +395,7 @@ module tb_top;
       $finish;
     end else begin
       $display("TEST FAILED test=%s seed=%0d errors=%0d", test_name, seed, n);
-      $fatal(1);
+      `ATQ_TB_STOP;
     end
   endtask
 
