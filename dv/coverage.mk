@@ -47,5 +47,5 @@ coverage-report:
 	test $$missing -eq 0
 	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
-	@dv/scripts/coverage_summary.sh $(COV_DIR)/merged.info $(COV_LIMIT)
+	@dv/scripts/coverage_summary.sh $(COV_DIR)/merged.info $(COV_DIR)/merged.dat $(COV_LIMIT)
 	@dv/scripts/summary.sh $(COV_DIR)/results.txt

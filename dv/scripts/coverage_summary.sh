@@ -2,15 +2,19 @@
 # ============================================================================
 # coverage_summary.sh : coverage per RTL unit from an lcov file
 # ============================================================================
-# usage: coverage_summary.sh <merged.info> <required percent>
+# usage: coverage_summary.sh <merged.info> <merged.dat> <required percent>
 set -u
 info="$1"
-limit="$2"
+data="$2"
+limit="$3"
 
-if [ ! -s "$info" ]; then
-  echo "coverage: $info missing or empty"
-  exit 1
-fi
+for file in "$info" "$data"; do
+  if [ ! -s "$file" ]; then
+    echo "coverage: $file missing or empty"
+    exit 1
+  fi
+done
+status=0
 
 # Lines are the DA records and branches the BRDA records (if, else, case
 # and block points) of files under rtl/, grouped by unit folder.
@@ -67,4 +71,33 @@ awk -v limit="$limit" '
     }
     printf "PASS coverage at or above %d percent\n", limit
   }
-' "$info"
+' "$info" || status=1
+
+# User cover points of the test plan, summed over instances by name. A
+# point's fields are separated by \001, and each key from its value by \002.
+awk '
+  /^C / {
+    line = $0
+    count = line
+    sub(/.* /, "", count)
+    sub(/^C \047/, "", line)
+    sub(/\047 [0-9]+$/, "", line)
+    n = split(line, fields, "\001")
+    type = ""; name = ""
+    for (k = 1; k <= n; k++) {
+      split(fields[k], pair, "\002")
+      if (pair[1] == "t") type = pair[2]
+      if (pair[1] == "o") name = pair[2]
+    }
+    if (type != "user" || name == "") next
+    if (!(name in hits)) total++
+    hits[name] += count
+  }
+  END {
+    if (total == 0) { print "coverage: no cover points in the data"; exit 1 }
+    for (name in hits) if (hits[name] > 0) hit++; else missed = missed " " name
+    printf "cover points %d/%d\n", hit, total
+    if (hit < total) { printf "FAIL cover points never hit:%s\n", missed; exit 1 }
+  }
+' "$data" || status=1
+exit $status

@@ -9,5 +9,6 @@ dv/bfm/atq_apb_if.sv
 dv/bfm/atq_bfm_pkg.sv
 dv/top/atq_tb_pkg.sv
 dv/top/atq_tb_probes.sv
+dv/top/atq_tb_cover.sv
 dv/top/tb_top.sv
 dv/model/atq_ref.c

@@ -134,6 +134,29 @@ module tb_top;
       .irq          (irq)
   );
 
+  atq_tb_cover #(
+      .N(N)
+  ) u_cover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .psel         (apb_if.psel),
+      .penable      (apb_if.penable),
+      .pwrite       (apb_if.pwrite),
+      .paddr        (apb_if.paddr),
+      .pready       (apb_if.pready),
+      .prdata       (apb_if.prdata),
+      .pslverr      (apb_if.pslverr),
+      .irq          (irq)
+  );
+
   // --------------------------------------------------------------------------
   // Reset rules at the ports
   // --------------------------------------------------------------------------
