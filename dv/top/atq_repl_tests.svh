@@ -250,33 +250,78 @@
   // --------------------------------------------------------------------------
   // twin_exhaust: more pairs in flight than one ingress has twin records
   // --------------------------------------------------------------------------
-  // Ingress 0 sends back-to-back protected packets to four egresses while
-  // the other ingresses load the same egresses with singles, so that
-  // replicas lose contention and records stay busy. A high aging limit and
-  // lag distance keep the copies in the planes longer.
+  // A record is held from the send of a pair's first copy until both copies
+  // are accounted for, and a replica waits for a table with room for its
+  // egress. The sinks of the hot egresses are held while every other
+  // ingress floods them with singles, with the largest OTHER quota that the
+  // sum rule allows and a high weight, so that their table entries and both
+  // outlets stay full. The replicas of ingress 0, whose weight is 1, then
+  // wait for table room, and its copies lose to singles in every element
+  // until their counters reach AGING (255). LAG 7 is beyond the largest
+  // distance of two copies (P + 1), so that no copy is dropped for lag.
   task automatic test_twin_exhaust();
-    longint span = duration_or(3000);
-    longint twin_wait;
+    int          hot_count = 4;
+    int          weight = 15;
+    int          delay = 300;
+    int          pkts = 4;
+    int          prot0 = quota_prot_default();
+    int          other;
+    int          fill;
+    logic [31:0] weights_lo;
+    logic [31:0] weights_hi;
+    longint      hold_cycles = duration_or(6000);
+    longint      twin_wait;
+
+    void'($value$plusargs("te_hot=%d", hot_count));
+    void'($value$plusargs("te_weight=%d", weight));
+    void'($value$plusargs("te_delay=%d", delay));
+    void'($value$plusargs("te_pkts=%d", pkts));
+    other = (1024 - prot0 - 24) / (N - 1) - 25;
+    if (other > 1024 / N) other = 1024 / N;
+    void'($value$plusargs("te_other=%d", other));
+    fill = (other + 23) / 24 + 1;
 
     reg_write(`ATQ_REG_AGING, 32'd255);
     reg_write(`ATQ_REG_LAG, 32'd7);
-    for (int i = 1; i < N; i++) begin
-      longint planned = 0;
-      while (planned < span) begin
-        int len = $urandom_range(1536, 256);
-        int gap = gap_for(len, 0.6);
-        send(i, 1 + $urandom_range(3), 1 + $urandom_range(2), len, gap);
-        planned += gap + (len + 15) / 16;
-      end
+    weights_lo = 32'h0;
+    weights_hi = 32'h0;
+    for (int i = 0; i < 8; i++) weights_lo |= 32'(i == 0 ? 1 : weight) << (4 * i);
+    for (int i = 8; i < 16; i++) weights_hi |= 32'(weight) << (4 * (i - 8));
+    for (int e = 1; e <= hot_count; e++) begin
+      for (int i = 1; i < N; i++) set_quota(i, e, 25, quota_other_default());
+      set_quota(0, e, prot0, 24);
+      for (int i = 1; i < N; i++) set_quota(i, e, 25, other);
+      reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_LO), weights_lo);
+      if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), weights_hi);
+      sink[e].hold = 1'b1;
     end
-    for (int k = 0; k < 16; k++) send(0, 1 + k % 4, 0, 1536, 0);
+    $display("twin_exhaust: %0d hot egresses, OTHER quota %0d, weight %0d, %0d packets each",
+             hot_count, other, weight, pkts);
+
+    // Singles beyond every other quota of the hot egresses
+    pair_track = 1'b1;
+    for (int i = 1; i < N; i++)
+      for (int k = 0; k < fill; k++)
+        for (int e = 1; e <= hot_count; e++) send(i, e, 1 + (i + k + e) % 3, 1536, 0);
+
+    // Pairs from ingress 0 once the planes are loaded
+    cycles(delay);
+    for (int k = 0; k < pkts; k++)
+      for (int e = 1; e <= hot_count; e++) send(0, e, 0, 1536, 0);
+
+    cycles(hold_cycles);
+    read_count(0, `ATQ_EV_TWIN_WAIT, twin_wait);
+    $display("twin_exhaust: TWIN_WAIT %0d, at most %0d pairs of ingress 0 in the planes at once",
+             twin_wait, pairs_in_plane_peak[0]);
+    for (int e = 1; e <= hot_count; e++) sink[e].hold = 1'b0;
+
     drain();
     check_counters();
     expect_no_fabric_loss("twin_exhaust");
     check_copies("twin_exhaust", 1'b1);
     read_count(0, `ATQ_EV_TWIN_WAIT, twin_wait);
-    $display("twin_exhaust: TWIN_WAIT of ingress 0 is %0d", twin_wait);
     if (twin_wait == 0) fail("twin_exhaust: no send waited for a twin record");
+    pair_track = 1'b0;
     reg_write(`ATQ_REG_AGING, 32'd16);
     reg_write(`ATQ_REG_LAG, 32'd2);
   endtask

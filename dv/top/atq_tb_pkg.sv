@@ -77,6 +77,28 @@ package atq_tb_pkg;
   int            flip_done;
   longint        flip_cycle;
 
+  // Paired copies by (source, pair, sequence number) while pair_track is
+  // set: copies that entered a first-stage queue and copies that reached an
+  // outlet. A pair is in a plane while more of its copies entered than left.
+  bit            pair_track;
+  int            pair_entered[longint];
+  int            pair_left[longint];
+  int            pairs_in_plane[16];
+  int            pairs_in_plane_peak[16];
+
+  function automatic void pair_event(int src, int pair, int seq, bit enter);
+    longint key = (longint'(src) << 24) | (longint'(pair) << 16) | longint'(seq);
+    int     entered = pair_entered.exists(key) ? pair_entered[key] : 0;
+    int     left = pair_left.exists(key) ? pair_left[key] : 0;
+    bit     in_plane = entered > left;
+    if (!pair_track || src >= 16) return;
+    if (enter) pair_entered[key] = ++entered;
+    else pair_left[key] = ++left;
+    if (!in_plane && entered > left) pairs_in_plane[src]++;
+    if (in_plane && entered <= left) pairs_in_plane[src]--;
+    if (pairs_in_plane[src] > pairs_in_plane_peak[src]) pairs_in_plane_peak[src] = pairs_in_plane[src];
+  endfunction
+
   function automatic void fail(string msg);
     errors++;
     $display("[%0t] ERROR %s", $time, msg);
@@ -115,6 +137,13 @@ package atq_tb_pkg;
     outlet_log.delete();
     flip_armed = 1'b0;
     flip_done  = 0;
+    pair_track = 1'b0;
+    pair_entered.delete();
+    pair_left.delete();
+    foreach (pairs_in_plane[k]) begin
+      pairs_in_plane[k]      = 0;
+      pairs_in_plane_peak[k] = 0;
+    end
   endfunction
 
   // --------------------------------------------------------------------------

@@ -14,6 +14,8 @@ module atq_tb_outlet_probe #(
     input logic                              slot_start,
     input logic [N_PORTS-1:0]                s_p0_valid,
     input logic [N_PORTS-1:0]                s_p1_valid,
+    input logic [N_PORTS*`ATQ_BEAT_W-1:0]    s_p0_data,
+    input logic [N_PORTS*`ATQ_BEAT_W-1:0]    s_p1_data,
     input logic [N_PORTS*`ATQ_SB_CODE_W-1:0] s_p0_sb,
     input logic [N_PORTS*`ATQ_SB_CODE_W-1:0] s_p1_sb
 );
@@ -21,6 +23,7 @@ module atq_tb_outlet_probe #(
   import atq_tb_pkg::*;
 
   localparam int SB_W = `ATQ_SB_CODE_W;
+  localparam int BEAT_W = `ATQ_BEAT_W;
 
   always @(posedge clk) begin
     if (slot_start === 1'b1) begin
@@ -29,6 +32,14 @@ module atq_tb_outlet_probe #(
         logic [15:0] sb1;
         sb0 = s_p0_sb[e*SB_W+:16];
         sb1 = s_p1_sb[e*SB_W+:16];
+
+        // Paired copies leaving the planes
+        if (s_p0_valid[e] === 1'b1 && sb0[`ATQ_SB_PAIRED] === 1'b1)
+          pair_event(int'(sb0[`ATQ_SB_SRC]), int'(sb0[`ATQ_SB_PAIR]),
+                     int'(s_p0_data[e*BEAT_W+64+:16]), 1'b0);
+        if (s_p1_valid[e] === 1'b1 && sb1[`ATQ_SB_PAIRED] === 1'b1)
+          pair_event(int'(sb1[`ATQ_SB_SRC]), int'(sb1[`ATQ_SB_PAIR]),
+                     int'(s_p1_data[e*BEAT_W+64+:16]), 1'b0);
 
         // Twins on both outlets of one egress in one slot
         if (s_p0_valid[e] === 1'b1 && s_p1_valid[e] === 1'b1 && sb0[`ATQ_SB_PAIRED] === 1'b1 &&
@@ -67,8 +78,56 @@ bind atq_pmon atq_tb_outlet_probe #(
     .slot_start(slot_start),
     .s_p0_valid(s_p0_valid),
     .s_p1_valid(s_p1_valid),
+    .s_p0_data (s_p0_data),
+    .s_p1_data (s_p1_data),
     .s_p0_sb   (s_p0_sb),
     .s_p1_sb   (s_p1_sb)
+);
+
+// ----------------------------------------------------------------------------
+// Inlet probe, on the input links of first-stage elements
+// ----------------------------------------------------------------------------
+module atq_tb_inlet_probe #(
+    parameter FIRST = 0
+) (
+    input logic                      clk,
+    input logic                      slot_start,
+    input logic                      s0_valid,
+    input logic [`ATQ_SB_CODE_W-1:0] s0_sb,
+    input logic [   `ATQ_BEAT_W-1:0] s0_data,
+    input logic                      s1_valid,
+    input logic [`ATQ_SB_CODE_W-1:0] s1_sb,
+    input logic [   `ATQ_BEAT_W-1:0] s1_data
+);
+
+  import atq_tb_pkg::*;
+
+  if (FIRST != 0) begin : g_first
+    always @(posedge clk) begin
+      if (pair_track && slot_start === 1'b1) begin
+        if (s0_valid === 1'b1 && s0_sb[`ATQ_SB_PAIRED] === 1'b1)
+          pair_event(int'(s0_sb[`ATQ_SB_SRC]), int'(s0_sb[`ATQ_SB_PAIR]), int'(s0_data[64+:16]),
+                     1'b1);
+        if (s1_valid === 1'b1 && s1_sb[`ATQ_SB_PAIRED] === 1'b1)
+          pair_event(int'(s1_sb[`ATQ_SB_SRC]), int'(s1_sb[`ATQ_SB_PAIR]), int'(s1_data[64+:16]),
+                     1'b1);
+      end
+    end
+  end
+
+endmodule
+
+bind atq_se atq_tb_inlet_probe #(
+    .FIRST(STAGE == 0)
+) u_tb_inlet_probe (
+    .clk       (clk),
+    .slot_start(slot_start),
+    .s0_valid  (s0_valid),
+    .s0_sb     (s0_sb),
+    .s0_data   (s0_data),
+    .s1_valid  (s1_valid),
+    .s1_sb     (s1_sb),
+    .s1_data   (s1_data)
 );
 
 // ----------------------------------------------------------------------------
