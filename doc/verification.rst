@@ -69,6 +69,12 @@ The targets that run tests are listed in the following table.
    * - ``make measure``
      - The long measurement runs of section 4.
      - no
+   * - ``make coverage``
+     - The CI set of top-level tests on an 8-port build with line coverage
+       and cover points, merged by ``verilator_coverage``. It prints lines
+       and branches per unit and in total, and fails below 90 percent, when
+       a cover point is never hit, or when a run leaves no data.
+     - no
    * - ``make model``
      - The Murphi models of the egress ordering protocol.
      - no
@@ -77,7 +83,10 @@ The targets that run tests are listed in the following table.
 ====================
 
 The features, the tests that cover them and the cover points that count
-toward coverage are listed in the following table. The test names are those
+toward coverage are listed in the following table. The cover points that
+can be seen at the switch ports, including counter reads that return a
+nonzero value, are collected by ``dv/top/atq_tb_cover.sv``. The others
+are inside the units and are not collected. The test names are those
 of ``dv/top/tests.txt`` and of the unit testbenches.
 
 .. list-table:: Feature coverage

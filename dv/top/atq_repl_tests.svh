@@ -260,6 +260,7 @@
   // until their counters reach AGING (255). LAG 7 is beyond the largest
   // distance of two copies (P + 1), so that no copy is dropped for lag.
   task automatic test_twin_exhaust();
+    int          first = 4;
     int          hot_count = 4;
     int          weight = 15;
     int          delay = 300;
@@ -272,6 +273,7 @@
     longint      hold_cycles = duration_or(6000);
     longint      twin_wait;
 
+    void'($value$plusargs("te_first=%d", first));
     void'($value$plusargs("te_hot=%d", hot_count));
     void'($value$plusargs("te_weight=%d", weight));
     void'($value$plusargs("te_delay=%d", delay));
@@ -287,7 +289,7 @@
     weights_hi = 32'h0;
     for (int i = 0; i < 8; i++) weights_lo |= 32'(i == 0 ? 1 : weight) << (4 * i);
     for (int i = 8; i < 16; i++) weights_hi |= 32'(weight) << (4 * (i - 8));
-    for (int e = 1; e <= hot_count; e++) begin
+    for (int e = first; e < first + hot_count; e++) begin
       for (int i = 1; i < N; i++) set_quota(i, e, 25, quota_other_default());
       set_quota(0, e, prot0, 24);
       for (int i = 1; i < N; i++) set_quota(i, e, 25, other);
@@ -295,25 +297,25 @@
       if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), weights_hi);
       sink[e].hold = 1'b1;
     end
-    $display("twin_exhaust: %0d hot egresses, OTHER quota %0d, weight %0d, %0d packets each",
-             hot_count, other, weight, pkts);
+    $display("twin_exhaust: egresses %0d to %0d, OTHER quota %0d, weight %0d, %0d packets each",
+             first, first + hot_count - 1, other, weight, pkts);
 
     // Singles beyond every other quota of the hot egresses
     pair_track = 1'b1;
     for (int i = 1; i < N; i++)
       for (int k = 0; k < fill; k++)
-        for (int e = 1; e <= hot_count; e++) send(i, e, 1 + (i + k + e) % 3, 1536, 0);
+        for (int e = first; e < first + hot_count; e++) send(i, e, 1 + (i + k + e) % 3, 1536, 0);
 
     // Pairs from ingress 0 once the planes are loaded
     cycles(delay);
     for (int k = 0; k < pkts; k++)
-      for (int e = 1; e <= hot_count; e++) send(0, e, 0, 1536, 0);
+      for (int e = first; e < first + hot_count; e++) send(0, e, 0, 1536, 0);
 
     cycles(hold_cycles);
     read_count(0, `ATQ_EV_TWIN_WAIT, twin_wait);
     $display("twin_exhaust: TWIN_WAIT %0d, at most %0d pairs of ingress 0 in the planes at once",
              twin_wait, pairs_in_plane_peak[0]);
-    for (int e = 1; e <= hot_count; e++) sink[e].hold = 1'b0;
+    for (int e = first; e < first + hot_count; e++) sink[e].hold = 1'b0;
 
     drain();
     check_counters();

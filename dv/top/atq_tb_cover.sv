@@ -42,6 +42,7 @@ module atq_tb_cover #(
   logic [N-1:0]   out_mid_packet;
   logic [N-1:0]   out_last_taken;
   longint         since_rise;
+  logic           ready_seen;
   logic [SIZES-1:0] size_seen;
   logic           ingress_stall;
   logic           egress_stall;
@@ -70,6 +71,7 @@ module atq_tb_cover #(
 
     if (!rst_n) begin
       since_rise <= -1;
+      ready_seen <= 1'b0;
       reset_mid_packet <= |in_mid_packet;
       in_mid_packet <= '0;
       out_mid_packet <= '0;
@@ -77,7 +79,13 @@ module atq_tb_cover #(
       foreach (in_bytes[k]) in_bytes[k] <= 0;
     end else begin
       since_rise <= since_rise + 1;
-      if (since_rise == 4) first_cycle_apb <= psel && !penable;
+
+      // First cycle in which the ports may accept
+      if (!ready_seen && |s_axis_tready) begin
+        ready_seen <= 1'b1;
+        first_cycle_beat <= |(s_axis_tvalid & s_axis_tready);
+        first_cycle_apb <= psel && penable && pready;
+      end
 
       for (int k = 0; k < N; k++) begin
         automatic logic in_beat = s_axis_tvalid[k] && s_axis_tready[k];
@@ -87,7 +95,6 @@ module atq_tb_cover #(
         // Ingress packet sizes and stalls
         if (in_beat) begin
           for (int b = 0; b < 16; b++) bytes += int'(s_axis_tkeep[16*k+b]);
-          if (since_rise == 4) first_cycle_beat <= 1'b1;
           if (s_axis_tlast[k]) begin
             for (int z = 0; z < SIZES; z++)
               if (in_bytes[k] + bytes == sizes[z]) size_seen[z] <= 1'b1;
