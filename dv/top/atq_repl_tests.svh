@@ -259,6 +259,16 @@
   // wait for table room, and its copies lose to singles in every element
   // until their counters reach AGING (255). LAG 7 is beyond the largest
   // distance of two copies (P + 1), so that no copy is dropped for lag.
+  //
+  // Note that one ingress sends at most one paired copy per slot, and a pair
+  // needs two sends unless its second copy is cancelled, which happens only
+  // after the first copy has passed its outlet. Sixteen busy records
+  // therefore need pairs that stay about 32 slots between the first send
+  // and the last outlet check. The tables grant at most two cells per egress
+  // per slot, which both outlets of the egress carry, so the planes congest
+  // only while the held sinks let the quotas run down. The plusargs
+  // te_first, te_hot, te_weight, te_delay, te_pkts and te_other change the
+  // hot egresses, the weight and the load, for runs outside CI.
   task automatic test_twin_exhaust();
     int          first = 4;
     int          hot_count = 4;
