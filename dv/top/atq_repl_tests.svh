@@ -267,14 +267,16 @@
   // and the last outlet check. The tables grant at most two cells per egress
   // per slot, which both outlets of the egress carry, so the planes congest
   // only while the held sinks let the quotas run down. The plusargs
-  // te_first, te_hot, te_weight, te_delay, te_pkts and te_other change the
-  // hot egresses, the weight and the load, for runs outside CI.
+  // te_first, te_hot, te_weight, te_delay, te_pkts, te_other and te_tau
+  // change the hot egresses, the weight, the load and the ring step, for
+  // runs outside CI.
   task automatic test_twin_exhaust();
     int          first = 4;
     int          hot_count = 4;
     int          weight = 15;
     int          delay = 300;
     int          pkts = 4;
+    int          tau = 2;
     int          prot0 = quota_prot_default();
     int          other;
     int          fill;
@@ -288,11 +290,18 @@
     void'($value$plusargs("te_weight=%d", weight));
     void'($value$plusargs("te_delay=%d", delay));
     void'($value$plusargs("te_pkts=%d", pkts));
+    void'($value$plusargs("te_tau=%d", tau));
     other = (1024 - prot0 - 24) / (N - 1) - 25;
     if (other > 1024 / N) other = 1024 / N;
     void'($value$plusargs("te_other=%d", other));
     fill = (other + 23) / 24 + 1;
 
+    if (tau != 2) begin
+      reg_write(`ATQ_REG_CTRL, 32'h0);
+      cycles(5 * N + 20);
+      reg_write(`ATQ_REG_TAU, 32'(tau));
+      reg_write(`ATQ_REG_CTRL, 32'h1);
+    end
     reg_write(`ATQ_REG_AGING, 32'd255);
     reg_write(`ATQ_REG_LAG, 32'd7);
     weights_lo = 32'h0;
@@ -307,8 +316,8 @@
       if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), weights_hi);
       sink[e].hold = 1'b1;
     end
-    $display("twin_exhaust: egresses %0d to %0d, OTHER quota %0d, weight %0d, %0d packets each",
-             first, first + hot_count - 1, other, weight, pkts);
+    $display("twin_exhaust: egresses %0d to %0d, OTHER quota %0d, weight %0d, %0d packets each, tau %0d",
+             first, first + hot_count - 1, other, weight, pkts, tau);
 
     // Singles beyond every other quota of the hot egresses
     pair_track = 1'b1;
@@ -336,6 +345,12 @@
     pair_track = 1'b0;
     reg_write(`ATQ_REG_AGING, 32'd16);
     reg_write(`ATQ_REG_LAG, 32'd2);
+    if (tau != 2) begin
+      reg_write(`ATQ_REG_CTRL, 32'h0);
+      cycles(5 * N + 20);
+      reg_write(`ATQ_REG_TAU, 32'd2);
+      reg_write(`ATQ_REG_CTRL, 32'h1);
+    end
   endtask
 
   // --------------------------------------------------------------------------

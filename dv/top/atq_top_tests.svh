@@ -521,6 +521,12 @@
     join
     $display("tready first high at rising edge %0d with rst_n high", first_accept - rise + 2);
 
+    // The APB access waiting since reset completes in the same first cycle
+    cycles(2);
+    if (pready_cycle != slot0_cycle)
+      fail($sformatf("first APB access completed at cycle %0d, tready first high at cycle %0d",
+                     pready_cycle, slot0_cycle));
+
     // The ports are judged in that first cycle, because a short packet can
     // be over before the APB access completes
     for (int i = 0; i < N; i++)

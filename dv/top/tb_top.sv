@@ -33,6 +33,7 @@ module tb_top;
   longint max_cycles = 400000;
   longint rise_cycle = -1;
   longint slot0_cycle = -1;
+  longint pready_cycle = -1;
 
   always #6.25 clk = ~clk;
 
@@ -165,6 +166,8 @@ module tb_top;
     longint since;
     if (!rst_n) slot0_cycle <= -1;
     else if (slot0_cycle < 0 && s_axis_tready !== '0) slot0_cycle <= cycle;
+    if (!rst_n) pready_cycle <= -1;
+    else if (pready_cycle < 0 && apb_if.pready === 1'b1) pready_cycle <= cycle;
     if (!rst_n) begin
       rise_cycle <= -1;
       if (s_axis_tready !== '0) fail($sformatf("tready %h while rst_n is low", s_axis_tready));
