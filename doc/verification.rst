@@ -73,7 +73,9 @@ The targets that run tests are listed in the following table.
      - The CI set of top-level tests on an 8-port build with line coverage
        and cover points, merged by ``verilator_coverage``. It prints lines
        and branches per unit and in total, and fails below 90 percent, when
-       a cover point is never hit, or when a run leaves no data.
+       a cover point is never hit, or when a run leaves no data. Branches
+       are the block, ``if`` and ``case`` points of Verilator's line
+       coverage.
      - no
    * - ``make model``
      - The Murphi models of the egress ordering protocol.
@@ -272,17 +274,69 @@ shared machine.
 6 Not yet verified
 ==================
 
-Of ``make measure``, only ``m_load85`` and ``m_latency`` were run with
-replication (16 ports, seed 1; results in the README). ``m_hotspot``,
-``m_single``, ``m_failover`` and ``seq_wrap`` were not run, so the sequence
-wrap during a gap timeout is shown only by the atq_rsq unit test. The
+Of ``make measure``, ``m_load85``, ``m_latency``, ``m_hotspot`` and
+``m_single`` were run with replication (16 ports, seed 1, results in the
+README). The last two ran with the command of ``make measure`` and
+``TEST_TIMEOUT=7200``, because on a loaded machine ``m_hotspot`` runs longer
+than the default limit of 900 seconds. ``m_failover`` and ``seq_wrap`` were
+not run, so the sequence wrap during a gap timeout is shown only by the
+atq_rsq unit test. The share of the hot egress in ``m_hotspot`` is counted
+in packets of 512 bytes over a window of 10,000 cycles, in which each
+ingress delivers about 19 packets, so one packet moves a share by 5.3
+percent and the 5 percent target cannot be decided by this run. The
 twins_same_cycle test confirms with the outlet probe that both copies
 reached their outlets in one slot and that the egress eliminated at least
 one copy per such slot, but it does not observe which plane's copy was
 eliminated. The twin checker asserts that the plane 1 copy is the one. The
 pair_aging bound is the testbench's own (section 4), because the
-specification states a wait bound per element only. The cover points of
-section 3 are not collected, because coverage is not run. The four mutant
-rows of ``atq_csr`` need a top-level build and are not run. The SymbiYosys
+specification states a wait bound per element only. The four mutant rows
+of ``atq_csr`` need a top-level build and are not run. The SymbiYosys
 proofs of ``make formal`` are not in CI, and the rule that no sequence
 number is delivered twice per flow has no proof.
+
+Coverage was run once (``make coverage``, 8 ports, seed 1), with no
+exclusion. The result per unit is given in the following table. The common
+library misses the 90 percent target in lines and branches, and atq_rsq in
+branches. Their uncovered points have not been examined. Of the 32 cover points at the
+ports, ``cover_first_cycle_apb`` was never hit, and the cover points inside
+the units are not collected.
+
+.. list-table:: Coverage of the top-level CI set, 8 ports
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 83 of 125 (66.4 %)
+     - 322 of 381 (84.5 %)
+   * - csr
+     - 434 of 437 (99.3 %)
+     - 125 of 131 (95.4 %)
+   * - dc
+     - 337 of 339 (99.4 %)
+     - 2,665 of 2,704 (98.6 %)
+   * - egress
+     - 389 of 390 (99.7 %)
+     - 238 of 240 (99.2 %)
+   * - fabric
+     - 189 of 189 (100 %)
+     - 566 of 571 (99.1 %)
+   * - ing
+     - 409 of 417 (98.1 %)
+     - 160 of 160 (100 %)
+   * - pmon
+     - 100 of 100 (100 %)
+     - 32 of 34 (94.1 %)
+   * - rsq
+     - 272 of 291 (93.5 %)
+     - 1,622 of 1,886 (86.0 %)
+   * - rsv
+     - 201 of 221 (91.0 %)
+     - 101 of 109 (92.7 %)
+   * - twin
+     - 162 of 164 (98.8 %)
+     - 150 of 152 (98.7 %)
+   * - total
+     - 2,576 of 2,673 (96.4 %)
+     - 5,981 of 6,368 (93.9 %)

@@ -54,6 +54,7 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
 | `make measure` | the full-length measurement runs of the stated targets | no |
+| `make coverage` | line coverage and cover points of the top-level CI set on the 8-port build, per unit | no |
 | `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | no |
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
@@ -69,18 +70,19 @@ to be laid out whole and the 16-port build unit by unit.
 
 ## Measured results
 
-The two figures below with a value were measured with replication on, on
-the 16-port build at the tests' full length of 20,000 cycles of traffic with
-seed 1, by the runs that `make measure` makes (run from the CI build of the
-16-port testbench). The other measurements were not run in this release.
+The figures below were measured with replication on, on the 16-port build
+at the tests' full length with seed 1, by the runs that `make measure` makes.
+`m_hotspot` and `m_single` ran with `TEST_TIMEOUT=7200`, because the default
+limit of 900 seconds is too short on a loaded machine. The failover
+measurement was not run at full length in this release.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop | `make measure` (`m_load85`) |
 | Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,113 cycles (median 309) over 7,696 protected cells: missed | `make measure` (`m_latency`) |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | not run | `make measure` (`m_hotspot`) |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | 100 % to cold egresses; worst share 5.61 % from its weight, with 18 to 20 packets per ingress in the window, so one packet is 5.3 %: missed, not decided | `make measure` (`m_hotspot`) |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | short version: no protected loss on 8 and 16 ports (3,464 protected cells on 16 ports, 11 unprotected packets lost with the quarantined plane), but the 16-port run fails its own bound on failed outlet checks; full length not run | `make test-top` (`failover`), `make measure` (`m_failover`) |
-| Single-flow throughput, 1,536-byte packets | no target | not run | `make measure` (`m_single`) |
+| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) |
 
 The proofs of `make formal` were last run in full before replication. Since
 then the element proofs (no loss with lag drops as a legal exit, one place
@@ -124,18 +126,19 @@ been synthesized.
 | `top16/failover` fails | every protected cell is delivered once, but more outlet checks fail (18) than the test's bound of 8 to 14; the short failover test passes on 8 ports (`dv/top/known_failures.txt`) |
 | `top16/dr14` fails | plane 0 is never quarantined by the injected error on the 16-port build, cause not found; passes on 8 ports |
 | Mutant M16 survives | the ingress flush wait counter's decrement is not observed by the ingress unit test; no test for it yet |
-| `twin_exhaust` fails on both builds | no send waits for a twin record at top level, so the DR-03 wait is shown only by the `atq_dc` unit test |
+| `twin_exhaust` fails on both builds | no send waits for a twin record at top level, because with one paired copy per slot at most 11 pairs of one ingress were in the planes at once, even with four held egresses flooded by singles at AGING 255 (8 ports); the DR-03 wait is shown only by the `atq_dc` unit test |
 | One paired copy per ingress enters the planes per slot | `atq_dc` reports one copy per cycle to `atq_twin`, so all-protected traffic tops out at 0.5 cells per slot per ingress |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | Protected latency misses its target | 1,113 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1); one paired copy per slot per ingress and the pair-send limit stretch protected bursts |
-| Hot-spot, failover and single-flow measurements not run at full length | see Measured results |
+| Hot-spot share not decided | 5.61 % from its weight against 5 %, within one packet of the window (`make measure`, `m_hotspot`, 16 ports, seed 1) |
+| Failover measurement not run at full length | see Measured results |
 | Not yet at 80 MHz | atq_csr (-0.66 ns) and atq_rsq (-2.99 ns) by the baseline `make synth` runs; atq_rsv, atq_plane, atq_twin and the 8-port build not yet synthesized |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
-| Coverage is not collected | `make coverage` is not provided yet |
+| Coverage misses its target in two units | the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches), and `cover_first_cycle_apb` is never hit (`make coverage`, 8 ports, seed 1); total 96.4 % of lines and 93.9 % of branches |
 | The four `atq_csr` mutant rows are not in CI | their test is a top-level build; M14 left the table because its line is gone after the ingress flush rework, and M31 and M32 were drawn in its place |
 | `atq_dc.v` and `atq_rsq.v` are longer than 600 lines of logic | not yet split |
 | The files are not all in Verible's format | existing hand alignment was kept |
