@@ -103,7 +103,7 @@ model:
 # Top-level tests and measurements
 # ----------------------------------------------------------------------------
 TOP_PORTS      ?= 8 16
-TOP_TESTS      ?= smoke regs counters drops reset crc plane gap_hold shaped uniform hotspot \
+TOP_TESTS      ?= smoke regs counters drops reset reset_first_apb crc plane gap_hold shaped uniform hotspot \
                   repl twins_same_cycle lag_drop twin_exhaust pair_aging sb_flip failover \
                   dr14 out_flush flush_unid in_flush_disable
 TOP_SEEDS      ?= 1

@@ -523,7 +523,7 @@
 
     // The APB access waiting since reset completes in the same first cycle
     cycles(2);
-    if (pready_cycle != slot0_cycle)
+    if (check_first_apb && pready_cycle != slot0_cycle)
       fail($sformatf("first APB access completed at cycle %0d, tready first high at cycle %0d",
                      pready_cycle, slot0_cycle));
 
@@ -533,6 +533,13 @@
       if (first_ready[i] !== 1'b1 || first_valid[i] !== 1'b1)
         fail($sformatf("ingress %0d: tready %b tvalid %b in the first cycle after reset", i,
                        first_ready[i], first_valid[i]));
+  endtask
+
+  bit check_first_apb;
+
+  task automatic test_reset_first_apb();
+    check_first_apb = 1'b1;
+    test_reset();
   endtask
 
   task automatic test_reset();
@@ -860,6 +867,7 @@
       "regs":      test_regs();
       "counters":  test_counters();
       "reset":     test_reset();
+      "reset_first_apb": test_reset_first_apb();
       "crc":       test_crc();
       "plane":     test_plane();
       "gap_hold":  test_gap_hold();
