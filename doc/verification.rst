@@ -297,9 +297,14 @@ number is delivered twice per flow has no proof.
 Coverage was run once (``make coverage``, 8 ports, seed 1), with no
 exclusion. The result per unit is given in the following table. The common
 library misses the 90 percent target in lines and branches, and atq_rsq in
-branches. Their uncovered points have not been examined. Of the 32 cover points at the
-ports, ``cover_first_cycle_apb`` was never hit, and the cover points inside
-the units are not collected.
+branches. Their uncovered points have not been examined. Of the 32 cover
+points at the ports, 29 were hit. ``cover_twin_wait``, ``cover_late_cell``
+and ``cover_first_cycle_apb`` were never hit. In that run the cover points
+were not yet disabled in reset, so a point whose flag started at one
+counted once in every test, and these three were judged from the counts of
+each test. The cover points inside the units are not collected.
+
+
 
 .. list-table:: Coverage of the top-level CI set, 8 ports
    :header-rows: 1

@@ -155,37 +155,39 @@ module atq_tb_cover #(
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
-  cover_size_1 : cover property (@(posedge clk) size_seen[0]);
-  cover_size_16 : cover property (@(posedge clk) size_seen[1]);
-  cover_size_17 : cover property (@(posedge clk) size_seen[2]);
-  cover_size_64 : cover property (@(posedge clk) size_seen[3]);
-  cover_size_65 : cover property (@(posedge clk) size_seen[4]);
-  cover_size_1536 : cover property (@(posedge clk) size_seen[5]);
-  cover_size_1537 : cover property (@(posedge clk) size_seen[6]);
-  cover_ingress_stall : cover property (@(posedge clk) ingress_stall);
-  cover_egress_stall : cover property (@(posedge clk) egress_stall);
-  cover_back_to_back : cover property (@(posedge clk) back_to_back);
-  cover_egress_error : cover property (@(posedge clk) egress_error);
-  cover_reset_mid_packet : cover property (@(posedge clk) reset_mid_packet);
-  cover_first_cycle_beat : cover property (@(posedge clk) first_cycle_beat);
-  cover_first_cycle_apb : cover property (@(posedge clk) first_cycle_apb);
-  cover_apb_error : cover property (@(posedge clk) apb_error);
-  cover_irq : cover property (@(posedge clk) irq);
-  cover_twin_same_slot : cover property (@(posedge clk) twin_same_slot_seen);
-  cover_drop_voq : cover property (@(posedge clk) drop_seen[`ATQ_DROP_VOQ]);
-  cover_drop_class : cover property (@(posedge clk) drop_seen[`ATQ_DROP_CLASS]);
-  cover_drop_full : cover property (@(posedge clk) drop_seen[`ATQ_DROP_FULL]);
-  cover_drop_oversize : cover property (@(posedge clk) drop_seen[`ATQ_DROP_OVERSIZE]);
-  cover_drop_tkeep : cover property (@(posedge clk) drop_seen[`ATQ_DROP_TKEEP]);
-  cover_drop_dest : cover property (@(posedge clk) drop_seen[`ATQ_DROP_DEST]);
-  cover_drop_in_disable : cover property (@(posedge clk) drop_seen[`ATQ_DROP_IN_DIS]);
-  cover_drop_out_disable : cover property (@(posedge clk) drop_seen[`ATQ_DROP_OUT_DIS]);
-  cover_drop_flush : cover property (@(posedge clk) drop_seen[`ATQ_DROP_FLUSH]);
-  cover_twin_wait : cover property (@(posedge clk) twin_wait_seen);
-  cover_lag_drop : cover property (@(posedge clk) lag_drop_seen);
-  cover_twin_cancel : cover property (@(posedge clk) twin_cancel_seen);
-  cover_gap : cover property (@(posedge clk) gap_seen);
-  cover_late_cell : cover property (@(posedge clk) late_seen);
-  cover_flush_discard : cover property (@(posedge clk) flush_seen);
+  // Every point is disabled in reset, because the event flags start from
+  // random values and would count once in every run.
+  cover_size_1 : cover property (@(posedge clk) disable iff (!rst_n) size_seen[0]);
+  cover_size_16 : cover property (@(posedge clk) disable iff (!rst_n) size_seen[1]);
+  cover_size_17 : cover property (@(posedge clk) disable iff (!rst_n) size_seen[2]);
+  cover_size_64 : cover property (@(posedge clk) disable iff (!rst_n) size_seen[3]);
+  cover_size_65 : cover property (@(posedge clk) disable iff (!rst_n) size_seen[4]);
+  cover_size_1536 : cover property (@(posedge clk) disable iff (!rst_n) size_seen[5]);
+  cover_size_1537 : cover property (@(posedge clk) disable iff (!rst_n) size_seen[6]);
+  cover_ingress_stall : cover property (@(posedge clk) disable iff (!rst_n) ingress_stall);
+  cover_egress_stall : cover property (@(posedge clk) disable iff (!rst_n) egress_stall);
+  cover_back_to_back : cover property (@(posedge clk) disable iff (!rst_n) back_to_back);
+  cover_egress_error : cover property (@(posedge clk) disable iff (!rst_n) egress_error);
+  cover_reset_mid_packet : cover property (@(posedge clk) disable iff (!rst_n) reset_mid_packet);
+  cover_first_cycle_beat : cover property (@(posedge clk) disable iff (!rst_n) first_cycle_beat);
+  cover_first_cycle_apb : cover property (@(posedge clk) disable iff (!rst_n) first_cycle_apb);
+  cover_apb_error : cover property (@(posedge clk) disable iff (!rst_n) apb_error);
+  cover_irq : cover property (@(posedge clk) disable iff (!rst_n) irq);
+  cover_twin_same_slot : cover property (@(posedge clk) disable iff (!rst_n) twin_same_slot_seen);
+  cover_drop_voq : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_VOQ]);
+  cover_drop_class : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_CLASS]);
+  cover_drop_full : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_FULL]);
+  cover_drop_oversize : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_OVERSIZE]);
+  cover_drop_tkeep : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_TKEEP]);
+  cover_drop_dest : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_DEST]);
+  cover_drop_in_disable : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_IN_DIS]);
+  cover_drop_out_disable : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_OUT_DIS]);
+  cover_drop_flush : cover property (@(posedge clk) disable iff (!rst_n) drop_seen[`ATQ_DROP_FLUSH]);
+  cover_twin_wait : cover property (@(posedge clk) disable iff (!rst_n) twin_wait_seen);
+  cover_lag_drop : cover property (@(posedge clk) disable iff (!rst_n) lag_drop_seen);
+  cover_twin_cancel : cover property (@(posedge clk) disable iff (!rst_n) twin_cancel_seen);
+  cover_gap : cover property (@(posedge clk) disable iff (!rst_n) gap_seen);
+  cover_late_cell : cover property (@(posedge clk) disable iff (!rst_n) late_seen);
+  cover_flush_discard : cover property (@(posedge clk) disable iff (!rst_n) flush_seen);
 
 endmodule

@@ -138,7 +138,7 @@ been synthesized.
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
-| Coverage misses its target in two units | the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches), and `cover_first_cycle_apb` is never hit (`make coverage`, 8 ports, seed 1); total 96.4 % of lines and 93.9 % of branches |
+| Coverage misses its target in two units | the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches), and `cover_twin_wait`, `cover_late_cell` and `cover_first_cycle_apb` are never hit (`make coverage`, 8 ports, seed 1); total 96.4 % of lines and 93.9 % of branches |
 | The four `atq_csr` mutant rows are not in CI | their test is a top-level build; M14 left the table because its line is gone after the ingress flush rework, and M31 and M32 were drawn in its place |
 | `atq_dc.v` and `atq_rsq.v` are longer than 600 lines of logic | not yet split |
 | The files are not all in Verible's format | existing hand alignment was kept |
