@@ -304,8 +304,6 @@ were not yet disabled in reset, so a point whose flag started at one
 counted once in every test, and these three were judged from the counts of
 each test. The cover points inside the units are not collected.
 
-
-
 .. list-table:: Coverage of the top-level CI set, 8 ports
    :header-rows: 1
 
