@@ -33,6 +33,7 @@ module tb_top;
   longint max_cycles = 400000;
   longint rise_cycle = -1;
   longint slot0_cycle = -1;
+  longint pready_cycle = -1;
 
   always #6.25 clk = ~clk;
 
@@ -45,7 +46,7 @@ module tb_top;
     now_cycle = cycle + 1;
     if (cycle >= max_cycles) begin
       $display("TEST FAILED watchdog at cycle %0d", cycle);
-      $fatal(1);
+      `ATQ_TB_STOP;
     end
   end
 
@@ -134,6 +135,29 @@ module tb_top;
       .irq          (irq)
   );
 
+  atq_tb_cover #(
+      .N(N)
+  ) u_cover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .psel         (apb_if.psel),
+      .penable      (apb_if.penable),
+      .pwrite       (apb_if.pwrite),
+      .paddr        (apb_if.paddr),
+      .pready       (apb_if.pready),
+      .prdata       (apb_if.prdata),
+      .pslverr      (apb_if.pslverr),
+      .irq          (irq)
+  );
+
   // --------------------------------------------------------------------------
   // Reset rules at the ports
   // --------------------------------------------------------------------------
@@ -142,6 +166,8 @@ module tb_top;
     longint since;
     if (!rst_n) slot0_cycle <= -1;
     else if (slot0_cycle < 0 && s_axis_tready !== '0) slot0_cycle <= cycle;
+    if (!rst_n) pready_cycle <= -1;
+    else if (pready_cycle < 0 && apb_if.pready === 1'b1) pready_cycle <= cycle;
     if (!rst_n) begin
       rise_cycle <= -1;
       if (s_axis_tready !== '0) fail($sformatf("tready %h while rst_n is low", s_axis_tready));
@@ -395,7 +421,7 @@ module tb_top;
       $finish;
     end else begin
       $display("TEST FAILED test=%s seed=%0d errors=%0d", test_name, seed, n);
-      $fatal(1);
+      `ATQ_TB_STOP;
     end
   endtask
 

@@ -54,6 +54,7 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
 | `make measure` | the full-length measurement runs of the stated targets | no |
+| `make coverage` | line coverage and cover points of the top-level CI set on the 8-port build, per unit | no |
 | `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | no |
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
@@ -142,7 +143,7 @@ held-cell bitmap (18 levels).
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
-| Coverage is not collected | `make coverage` is not provided yet |
+| Coverage misses its target in two units | the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches), and `cover_twin_wait`, `cover_late_cell` and `cover_first_cycle_apb` are never hit (`make coverage`, 8 ports, seed 1); total 96.4 % of lines and 93.9 % of branches |
 | The four `atq_csr` mutant rows are not in CI | their test is a top-level build; M14 left the table because its line is gone after the ingress flush rework, and M31 and M32 were drawn in its place |
 | `atq_dc.v` is longer than 600 lines of logic | not yet split |
 | The files are not all in Verible's format | existing hand alignment was kept |
