@@ -111,11 +111,16 @@ module atq_rsv_props #(
   // Credits held by granted cells, per (egress, ingress, group)
   // --------------------------------------------------------------------------
   // Counter c = (egress * N_PORTS + ingress) * 2 + group, group 0 protected,
-  // the same order as the quota vector.
+  // the same order as the quota vector. A grant holds its credits from the
+  // pick, while the counter takes them one cycle later, so the credits of the
+  // grant in flight are kept apart as pending.
   reg  [COUNTERS*QUOTA_W-1:0] quota_last_reg;
   reg  [COUNTERS*CREDIT_W-1:0] held_reg;
+  reg  [COUNTERS*2-1:0]        pending_reg;
   reg  [COUNTERS-1:0]          cut_reg;
   wire [COUNTERS-1:0]          take;
+  wire [COUNTERS-1:0]          take_matches;
+  wire [COUNTERS-1:0]          pending_held;
   wire [COUNTERS-1:0]          give_back;
   wire [COUNTERS-1:0]          return_fits;
   wire [COUNTERS-1:0]          credit_matches;
@@ -143,7 +148,16 @@ module atq_rsv_props #(
           wire [CREDIT_W-1:0] back_total = (give_back[C] ? amount : {CREDIT_W{1'b0}}) +
               {{(CREDIT_W - 1) {1'b0}}, twin};
           wire [CREDIT_W-1:0] taken = !take[C] ? {CREDIT_W{1'b0}} :
-              (group == 0 && planes_in_service == 2'b11) ? 2 : 1;
+              (group == 0 && grant_pair[ingress]) ? 2 : 1;
+          wire [1:0] pending = pending_reg[C*2+:2];
+          wire [CREDIT_W-1:0] pending_credit = {{(CREDIT_W - 2) {1'b0}}, pending};
+
+          // Take of the counter under proof
+          wire [VOQ_W-1:0] take_voq = u_rsv.take_voq_reg[ingress*VOQ_W+:VOQ_W];
+          wire take_hit = u_rsv.take_valid_reg[ingress] && (take_voq[PORT_W-1:0] == egress) &&
+              ((take_voq[VOQ_W-1:PORT_W] != `ATQ_PROT_CLASS) == (group == 1));
+          wire [1:0] take_amount = !take_hit ? 2'd0 :
+              (group == 0 && u_rsv.take_pair_reg[ingress]) ? 2'd2 : 2'd1;
           wire [CREDIT_W-1:0] credit =
               u_rsv.g_egress[egress].u_egress.credit_reg[LOCAL*CREDIT_W+:CREDIT_W];
           wire [QUOTA_W-1:0] applied =
@@ -161,18 +175,24 @@ module atq_rsv_props #(
           always @(posedge clk) begin
             if (rst) begin
               held_reg[C*CREDIT_W+:CREDIT_W]   <= {CREDIT_W{1'b0}};
+              pending_reg[C*2+:2]              <= 2'd0;
               cut_reg[C]                       <= 1'b0;
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
             end else begin
               held_reg[C*CREDIT_W+:CREDIT_W] <= flush_restore[egress] ? {CREDIT_W{1'b0}} :
                   held + taken - (flush_active[egress] ? {CREDIT_W{1'b0}} : back_total);
+              pending_reg[C*2+:2]            <= taken[1:0];
               cut_reg[C]                     <= cut_reg[C] || (quota < quota_last);
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
             end
           end
 
           // Strengthening terms for induction
-          assign credit_matches[C] = credit == {1'b0, applied} - held;
+          assign credit_matches[C] = credit == {1'b0, applied} - held + pending_credit;
+          assign take_matches[C] = take_amount == pending;
+          // Held credits never reach the sign bit of the counter, also after a
+          // quota cut, because a grant needs a positive counter
+          assign pending_held[C] = !held[CREDIT_W-1] && pending_credit <= held;
           assign held_in_quota[C] = cut_reg[C] || held <= {1'b0, applied};
           assign applied_in_quota[C] = cut_reg[C] || applied <= quota_last;
 
@@ -268,6 +288,10 @@ module atq_rsv_props #(
   // --------------------------------------------------------------------------
   wire [N_PORTS*`ATQ_VOQS-1:0] voq_eligible = u_rsv.voq_eligible;
   wire [N_PORTS-1:0]           grant_ok;
+  wire                         pick_phase = slot_phase == 3'd1 || slot_phase == 3'd3;
+  wire                         take_phase = slot_phase == 3'd2 || slot_phase == 3'd4;
+  wire                         grant_phase_ok = grant_valid == {N_PORTS{1'b0}} || pick_phase;
+  wire                         take_phase_ok = pending_reg == {COUNTERS * 2{1'b0}} || take_phase;
 
   generate
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin : g_grant
@@ -309,7 +333,10 @@ module atq_rsv_props #(
       assume (credit_src[port*PORT_W+:PORT_W] < N_PORTS);
       assume (tw_credit_dest[port*PORT_W+:PORT_W] < N_PORTS);
     end
-    if (PART == 1) assume (grant_ok == {N_PORTS{1'b1}});
+    if (PART == 1) begin
+      assume (grant_ok == {N_PORTS{1'b1}});
+      assume (grant_phase_ok);
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -331,6 +358,9 @@ module atq_rsv_props #(
 
       a_grant_eligible :
       assert property (@(posedge clk) rst || grant_ok == {N_PORTS{1'b1}});
+
+      a_grant_phase :
+      assert property (@(posedge clk) rst || grant_phase_ok);
 
       a_picks_match :
       assert property (@(posedge clk) picks_match == {N_PORTS{1'b1}});
@@ -363,6 +393,8 @@ module atq_rsv_props #(
       wire [COUNTERS-1:0] matches_ok = credit_matches | skip;
       wire [COUNTERS-1:0] held_ok = held_in_quota | skip;
       wire [COUNTERS-1:0] applied_ok = applied_in_quota | skip;
+      wire [COUNTERS-1:0] take_ok = take_matches | skip;
+      wire [COUNTERS-1:0] pending_ok = pending_held | skip;
 
       // An egress under flush offers no candidate
       wire [N_PORTS-1:0] flush_ok;
@@ -378,6 +410,9 @@ module atq_rsv_props #(
           a_held_in_quota : assert (held_ok == {COUNTERS{1'b1}});
           a_applied_in_quota : assert (applied_ok == {COUNTERS{1'b1}});
           a_flush_no_candidate : assert (flush_ok == {N_PORTS{1'b1}});
+          a_take_matches : assert (take_ok == {COUNTERS{1'b1}});
+          a_pending_held : assert (pending_ok == {COUNTERS{1'b1}});
+          a_take_phase : assert (take_phase_ok);
         end
       end
     end
