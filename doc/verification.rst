@@ -323,9 +323,9 @@ earlier run).
    * - rsv_tables
      - Scheduler with the credit terms free. No table entry counts more
        cells than its cap, and no cap exceeds the planes. The picks of one
-       slot stay within the planes in service, and every grant is eligible.
-       Replica counts and pair grants match the grants, and replica picks
-       fall at phase 1.
+       slot stay within the planes in service, and every grant is eligible
+       and falls at phase 1 or 3. Replica counts and pair grants match the
+       grants, and replica picks fall at phase 1.
      - prove, 2
      - smtbmc yices
      - pass
@@ -333,9 +333,10 @@ earlier run).
    * - rsv_credits_e0 to rsv_credits_e3
      - Scheduler, one egress each, with the pick free under the grant
        contract that rsv_tables proves. Each credit counter equals its
-       applied quota less the credits held by granted cells. Held credits
-       stay within the quota and a counter is negative only after a quota
-       cut. An egress under flush offers no candidate.
+       applied quota less the credits held by granted cells, plus the
+       credits of a grant whose take is pending. Held credits stay within
+       the quota and a counter is negative only after a quota cut. An
+       egress under flush offers no candidate.
      - prove, 1
      - smtbmc bitwuzla
      - pass
@@ -391,6 +392,17 @@ Within 20 cycles, three slots of verdicts (six cells) reach the
 resequencer. A deeper bound was not run. The last step took 50 seconds and
 each step took about 2.4 times as long as the one before it, which puts
 depth 25 at about two hours.
+
+The scheduler takes the credits of a grant one cycle after the pick, from
+its registered copy of the grant. The credit proofs count those credits as
+held from the pick and as pending until the take. Their induction closes
+with three further terms of the harness: the pending amount equals the take
+that the scheduler holds, the held credits cover it and stay below the sign
+bit of the counter, and a take falls at phase 2 or 4 only. A pair grant
+holds two credits, and rsv_tables proves that a protected grant is a pair
+grant exactly while both planes are in service. The
+``atq_formal_rsv_chk`` checker counts held credits from the take, so the
+pending terms have no simulation form.
 
 Of the invariants of the requirements, the scheduler proofs cover the table
 cap and the plane proofs the loss inside a plane, the latter to depth 20.
