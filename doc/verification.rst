@@ -303,7 +303,7 @@ earlier run).
      - prove, 8
      - smtbmc yices
      - pass
-     - 6, 5
+     - 7, 5
    * - plane_count
      - One plane with free routes and contention counters. The cells
        counted in at the inlets, less those counted out at the outlets and
@@ -312,14 +312,14 @@ earlier run).
      - bmc, 20
      - smtbmc yices
      - pass
-     - 46
+     - 35
    * - plane_route
      - One plane. Every cell leaves on the outlet of its destination with a
        clean sideband.
      - prove, 5
      - smtbmc yices
      - pass
-     - 833
+     - 623
    * - rsv_tables
      - Scheduler with the credit terms free. No table entry counts more
        cells than its cap, and no cap exceeds the planes. The picks of one
@@ -329,7 +329,7 @@ earlier run).
      - prove, 2
      - smtbmc yices
      - pass
-     - 6
+     - 7
    * - rsv_credits_e0 to rsv_credits_e3
      - Scheduler, one egress each, with the pick free under the grant
        contract that rsv_tables proves. Each credit counter equals its
@@ -340,14 +340,14 @@ earlier run).
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 92, 86, 84, 88
+     - 374, 393, 295, 299
    * - rsq_order
      - Resequencer. No sequence number of a flow is released twice, and no
        place of the cell RAM is written while it is in use.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 99
+     - 76
    * - rsq_reach
      - Covers for rsq_order. The watched cell is released, a later copy of
        it reaches the outlet after that release, and a forced gap and a
@@ -355,7 +355,7 @@ earlier run).
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 36
+     - 22
 
 An offered cell whose output has space at a slot end loses at most
 max(AGING, 1) such decisions and wins the next one. With space at every slot
