@@ -321,7 +321,7 @@ earlier run).
      - prove, 8
      - smtbmc yices
      - pass
-     - 6, 5
+     - 7, 5
    * - plane_count
      - One plane with free routes and contention counters. The cells
        counted in at the inlets, less those counted out at the outlets and
@@ -330,41 +330,42 @@ earlier run).
      - bmc, 20
      - smtbmc yices
      - pass
-     - 46
+     - 35
    * - plane_route
      - One plane. Every cell leaves on the outlet of its destination with a
        clean sideband.
      - prove, 5
      - smtbmc yices
      - pass
-     - 833
+     - 623
    * - rsv_tables
      - Scheduler with the credit terms free. No table entry counts more
        cells than its cap, and no cap exceeds the planes. The picks of one
-       slot stay within the planes in service, and every grant is eligible.
-       Replica counts and pair grants match the grants, and replica picks
-       fall at phase 1.
+       slot stay within the planes in service, and every grant is eligible
+       and falls at phase 1 or 3. Replica counts and pair grants match the
+       grants, and replica picks fall at phase 1.
      - prove, 2
      - smtbmc yices
      - pass
-     - 6
+     - 7
    * - rsv_credits_e0 to rsv_credits_e3
      - Scheduler, one egress each, with the pick free under the grant
        contract that rsv_tables proves. Each credit counter equals its
-       applied quota less the credits held by granted cells. Held credits
-       stay within the quota and a counter is negative only after a quota
-       cut. An egress under flush offers no candidate.
+       applied quota less the credits held by granted cells, plus the
+       credits of a grant whose take is pending. Held credits stay within
+       the quota and a counter is negative only after a quota cut. An
+       egress under flush offers no candidate.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 92, 86, 84, 88
+     - 374, 393, 295, 299
    * - rsq_order
      - Resequencer. No sequence number of a flow is released twice, and no
        place of the cell RAM is written while it is in use.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 99
+     - 76
    * - rsq_reach
      - Covers for rsq_order. The watched cell is released, a later copy of
        it reaches the outlet after that release, and a forced gap and a
@@ -372,7 +373,7 @@ earlier run).
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 36
+     - 22
 
 An offered cell whose output has space at a slot end loses at most
 max(AGING, 1) such decisions and wins the next one. With space at every slot
@@ -409,6 +410,17 @@ Within 20 cycles, three slots of verdicts (six cells) reach the
 resequencer. A deeper bound was not run. The last step took 50 seconds and
 each step took about 2.4 times as long as the one before it, which puts
 depth 25 at about two hours.
+
+The scheduler takes the credits of a grant one cycle after the pick, from
+its registered copy of the grant. The credit proofs count those credits as
+held from the pick and as pending until the take. Their induction closes
+with three further terms of the harness: the pending amount equals the take
+that the scheduler holds, the held credits cover it and stay below the sign
+bit of the counter, and a take falls at phase 2 or 4 only. A pair grant
+holds two credits, and rsv_tables proves that a protected grant is a pair
+grant exactly while both planes are in service. The
+``atq_formal_rsv_chk`` checker counts held credits from the take, so the
+pending terms have no simulation form.
 
 Of the invariants of the requirements, the scheduler proofs cover the table
 cap and the plane proofs the loss inside a plane, the latter to depth 20.
