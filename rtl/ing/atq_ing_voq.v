@@ -114,26 +114,26 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   // Per-VOQ state
   // --------------------------------------------------------------------------
-  reg [VOQS*COUNT_W-1:0] queued_reg;
-  reg [VOQS*COUNT_W-1:0] queued_next;
-  reg [VOQS*COUNT_W-1:0] ungranted_reg;
-  reg [VOQS*COUNT_W-1:0] ungranted_next;
-  reg [VOQS*ADDR_W-1:0] tail_reg;
-  reg [VOQS*ADDR_W-1:0] tail_next;
-  reg [VOQS*ADDR_W-1:0] cursor_reg;
-  reg [VOQS*ADDR_W-1:0] cursor_next;
-  reg [VOQS*ADDR_W-1:0] granted_reg;
-  reg [VOQS*ADDR_W-1:0] granted_next;
-  reg [VOQS*INDEX_W-1:0] left_reg;
-  reg [VOQS*INDEX_W-1:0] left_next;
+  reg [COUNT_W-1:0] queued_reg[0:VOQS-1];
+  reg [COUNT_W-1:0] queued_next[0:VOQS-1];
+  reg [COUNT_W-1:0] ungranted_reg[0:VOQS-1];
+  reg [COUNT_W-1:0] ungranted_next[0:VOQS-1];
+  reg [ADDR_W-1:0] tail_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] tail_next[0:VOQS-1];
+  reg [ADDR_W-1:0] cursor_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] cursor_next[0:VOQS-1];
+  reg [ADDR_W-1:0] granted_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] granted_next[0:VOQS-1];
+  reg [INDEX_W-1:0] left_reg[0:VOQS-1];
+  reg [INDEX_W-1:0] left_next[0:VOQS-1];
   reg [VOQS-1:0] start_reg;
   reg [VOQS-1:0] start_next;
-  reg [VOQS*ADDR_W-1:0] head_reg;
-  reg [VOQS*ADDR_W-1:0] head_next;
-  reg [VOQS*LEN_W-1:0] length_reg;
-  reg [VOQS*LEN_W-1:0] length_next;
-  reg [VOQS*INDEX_W-1:0] index_reg;
-  reg [VOQS*INDEX_W-1:0] index_next;
+  reg [ADDR_W-1:0] head_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] head_next[0:VOQS-1];
+  reg [LEN_W-1:0] length_reg[0:VOQS-1];
+  reg [LEN_W-1:0] length_next[0:VOQS-1];
+  reg [INDEX_W-1:0] index_reg[0:VOQS-1];
+  reg [INDEX_W-1:0] index_next[0:VOQS-1];
   reg [CLASSES*COUNT_W-1:0] class_reg;
   reg [CLASSES*COUNT_W-1:0] class_next;
 
@@ -175,7 +175,7 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   wire [CLASS_W-1:0] pkt_class = pkt_voq[VOQ_W-1:PORT_W];
   wire [COUNT_W-1:0] cells_wide = {{(COUNT_W - CELLS_W) {1'b0}}, pkt_cells};
-  wire [COUNT_W-1:0] listed_sel = queued_reg[pkt_voq*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] listed_sel = queued_reg[pkt_voq];
   wire pkt_prot = pkt_class == `ATQ_PROT_CLASS;
   wire [KEPT_W-1:0] kept_sel = pkt_prot ? kept_voq_flat[pkt_voq[PORT_W-1:0]*KEPT_W+:KEPT_W] :
                                           {KEPT_W{1'b0}};
@@ -201,33 +201,33 @@ module atq_ing_voq #(
 
   // Splice onto the VOQ tail, which is read only while cells are queued
   assign link_we    = admit && (listed_sel != {COUNT_W{1'b0}});
-  assign link_addr  = tail_reg[pkt_voq*ADDR_W+:ADDR_W];
+  assign link_addr  = tail_reg[pkt_voq];
   assign link_wdata = {pkt_len, pkt_head};
 
   // --------------------------------------------------------------------------
   // Grant side
   // --------------------------------------------------------------------------
-  wire [COUNT_W-1:0] grant_ungranted = ungranted_reg[grant_voq*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] grant_ungranted = ungranted_reg[grant_voq];
   wire               grant_more = grant_ungranted > ONE;
-  wire               grant_last = left_reg[grant_voq*INDEX_W+:INDEX_W] == 1;
+  wire               grant_last = left_reg[grant_voq] == 1;
 
   wire [INDEX_W-1:0] grant_next_cells = cells_of(grant_rdata[ADDR_W+:LEN_W]);
 
   assign grant_ren   = grant_valid && grant_more;
-  assign grant_raddr = cursor_reg[grant_voq*ADDR_W+:ADDR_W];
+  assign grant_raddr = cursor_reg[grant_voq];
   assign grant_addr  = grant_raddr;
 
   // --------------------------------------------------------------------------
   // Fetch side
   // --------------------------------------------------------------------------
-  wire [COUNT_W-1:0] fetch_queued = queued_reg[fetch_voq*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] fetch_queued = queued_reg[fetch_voq];
   wire fetch_more = fetch_queued > ONE;
   wire [INDEX_W-1:0] fetch_cells = cells_of(fetch_len);
   wire fetch_last = fetch_index == fetch_cells - 1'b1;
 
-  assign fetch_addr  = head_reg[fetch_voq*ADDR_W+:ADDR_W];
-  assign fetch_len   = length_reg[fetch_voq*LEN_W+:LEN_W];
-  assign fetch_index = index_reg[fetch_voq*INDEX_W+:INDEX_W];
+  assign fetch_addr  = head_reg[fetch_voq];
+  assign fetch_len   = length_reg[fetch_voq];
+  assign fetch_index = index_reg[fetch_voq];
   assign fetch_ren   = fetch_valid && fetch_more;
   assign fetch_raddr = fetch_addr;
 
@@ -245,7 +245,7 @@ module atq_ing_voq #(
   genvar flag_voq;
   generate
     for (flag_voq = 0; flag_voq < VOQS; flag_voq = flag_voq + 1) begin : g_flush_flags
-      assign has_ungranted[flag_voq] = ungranted_reg[flag_voq*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
+      assign has_ungranted[flag_voq] = ungranted_reg[flag_voq] != {COUNT_W{1'b0}};
       assign out_flush_voq[flag_voq] = out_flush_wide[flag_voq%PORTS];
     end
   endgenerate
@@ -263,7 +263,7 @@ module atq_ing_voq #(
     end
   end
 
-  wire [COUNT_W-1:0] flush_ungranted = ungranted_reg[flush_voq_reg*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] flush_ungranted = ungranted_reg[flush_voq_reg];
   wire [CLASS_W-1:0] flush_class = flush_voq_reg[VOQ_W-1:PORT_W];
   wire               flush_blocked   = pkt_valid || seg_link_we ||
                                        (grant_valid && (grant_voq == flush_voq_reg)) ||
@@ -324,8 +324,8 @@ module atq_ing_voq #(
   // Free list releases
   // --------------------------------------------------------------------------
   assign chain_valid    = (reject && (pkt_cells != {CELLS_W{1'b0}})) || flush_cut;
-  assign chain_head     = flush_cut ? cursor_reg[flush_voq_reg*ADDR_W+:ADDR_W] : pkt_head;
-  assign chain_tail     = flush_cut ? tail_reg[flush_voq_reg*ADDR_W+:ADDR_W] : pkt_tail;
+  assign chain_head     = flush_cut ? cursor_reg[flush_voq_reg] : pkt_head;
+  assign chain_tail     = flush_cut ? tail_reg[flush_voq_reg] : pkt_tail;
   assign chain_cells    = flush_cut ? flush_ungranted : cells_wide;
 
   // --------------------------------------------------------------------------
@@ -343,71 +343,70 @@ module atq_ing_voq #(
   reg     [COUNT_W-1:0] queued_left;
 
   always @* begin
-    queued_next    = queued_reg;
-    ungranted_next = ungranted_reg;
-    tail_next      = tail_reg;
-    cursor_next    = cursor_reg;
-    granted_next   = granted_reg;
-    left_next      = left_reg;
-    start_next     = start_reg;
-    head_next      = head_reg;
-    length_next    = length_reg;
-    index_next     = index_reg;
-    class_next     = class_reg;
+    start_next = start_reg;
+    class_next = class_reg;
 
     for (voq = 0; voq < VOQS; voq = voq + 1) begin
+      tail_next[voq] = tail_reg[voq];
+      cursor_next[voq] = cursor_reg[voq];
+      granted_next[voq] = granted_reg[voq];
+      left_next[voq] = left_reg[voq];
+      head_next[voq] = head_reg[voq];
+      length_next[voq] = length_reg[voq];
+      index_next[voq] = index_reg[voq];
+
       hit_admit = admit && (pkt_voq == voq[VOQ_W-1:0]);
       hit_grant = grant_valid && (grant_voq == voq[VOQ_W-1:0]);
       hit_fetch = fetch_valid && (fetch_voq == voq[VOQ_W-1:0]);
       hit_cut = flush_cut && (flush_voq_reg == voq[VOQ_W-1:0]);
-      queued_now = queued_reg[voq*COUNT_W+:COUNT_W];
-      ungranted_now = ungranted_reg[voq*COUNT_W+:COUNT_W];
+      queued_now = queued_reg[voq];
+      ungranted_now = ungranted_reg[voq];
       ungranted_left = ungranted_now - {{(COUNT_W - 1) {1'b0}}, hit_grant};
       queued_left = queued_now - {{(COUNT_W - 1) {1'b0}}, hit_fetch};
 
       // Counts
-      queued_next[voq*COUNT_W+:COUNT_W] = queued_left +
+      queued_next[voq] = queued_left +
           (hit_admit ? cells_wide : {COUNT_W{1'b0}}) -
           (hit_cut ? ungranted_now : {COUNT_W{1'b0}});
-      ungranted_next[voq*COUNT_W+:COUNT_W] = hit_cut ? {COUNT_W{1'b0}} :
+      ungranted_next[voq] = hit_cut ? {COUNT_W{1'b0}} :
           ungranted_left + (hit_admit ? cells_wide : {COUNT_W{1'b0}});
 
       // Tail
-      if (hit_admit) tail_next[voq*ADDR_W+:ADDR_W] = pkt_tail;
-      else if (hit_cut) tail_next[voq*ADDR_W+:ADDR_W] = granted_reg[voq*ADDR_W+:ADDR_W];
+      if (hit_admit) tail_next[voq] = pkt_tail;
+      else if (hit_cut) tail_next[voq] = granted_reg[voq];
 
       // Grant cursor
       if (hit_grant) begin
-        granted_next[voq*ADDR_W+:ADDR_W] = cursor_reg[voq*ADDR_W+:ADDR_W];
-        if (left_reg[voq*INDEX_W+:INDEX_W] == 1) begin
+        granted_next[voq] = cursor_reg[voq];
+        if (left_reg[voq] == 1) begin
           start_next[voq] = 1'b1;
         end else begin
-          start_next[voq]                 = 1'b0;
-          left_next[voq*INDEX_W+:INDEX_W] = left_reg[voq*INDEX_W+:INDEX_W] - 1'b1;
+          start_next[voq] = 1'b0;
+          left_next[voq]  = left_reg[voq] - 1'b1;
         end
       end
       if (grant_wait_reg && (grant_wait_voq_reg == voq[VOQ_W-1:0])) begin
-        cursor_next[voq*ADDR_W+:ADDR_W] = grant_rdata[ADDR_W-1:0];
-        if (grant_wait_last_reg) left_next[voq*INDEX_W+:INDEX_W] = grant_next_cells;
+        cursor_next[voq] = grant_rdata[ADDR_W-1:0];
+        if (grant_wait_last_reg) left_next[voq] = grant_next_cells;
       end
       if (hit_admit && (ungranted_left == {COUNT_W{1'b0}})) begin
-        cursor_next[voq*ADDR_W+:ADDR_W] = pkt_head;
-        left_next[voq*INDEX_W+:INDEX_W] = pkt_cells[INDEX_W-1:0];
-        start_next[voq]                 = 1'b1;
+        cursor_next[voq] = pkt_head;
+        left_next[voq]   = pkt_cells[INDEX_W-1:0];
+        start_next[voq]  = 1'b1;
       end
 
       // Fetch head
       if (hit_fetch) begin
-        index_next[voq*INDEX_W+:INDEX_W] = fetch_last ? {INDEX_W{1'b0}} : fetch_index + 1'b1;
+        index_next[voq] = fetch_last ? {INDEX_W{1'b0}} : fetch_index + 1'b1;
       end
       if (fetch_wait_reg && (fetch_wait_voq_reg == voq[VOQ_W-1:0])) begin
-        head_next[voq*ADDR_W+:ADDR_W] = fetch_rdata[ADDR_W-1:0];
-        if (fetch_wait_last_reg) length_next[voq*LEN_W+:LEN_W] = fetch_rdata[ADDR_W+:LEN_W];
+        head_next[voq] = fetch_rdata[ADDR_W-1:0];
+        if (fetch_wait_last_reg) length_next[voq] = fetch_rdata[ADDR_W+:LEN_W];
       end
       if (hit_admit && (queued_left == {COUNT_W{1'b0}})) begin
-        head_next[voq*ADDR_W+:ADDR_W]    = pkt_head;
-        length_next[voq*LEN_W+:LEN_W]    = pkt_len;
-        index_next[voq*INDEX_W+:INDEX_W] = {INDEX_W{1'b0}};
+        head_next[voq]   = pkt_head;
+        length_next[voq] = pkt_len;
+        index_next[voq]  = {INDEX_W{1'b0}};
       end
     end
 
@@ -433,13 +432,17 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
+  integer entry;
+
   always @(posedge clk) begin
     if (rst) begin
-      queued_reg         <= {(VOQS * COUNT_W) {1'b0}};
-      ungranted_reg      <= {(VOQS * COUNT_W) {1'b0}};
-      left_reg           <= {(VOQS * INDEX_W) {1'b0}};
+      for (entry = 0; entry < VOQS; entry = entry + 1) begin
+        queued_reg[entry]    <= {COUNT_W{1'b0}};
+        ungranted_reg[entry] <= {COUNT_W{1'b0}};
+        left_reg[entry]      <= {INDEX_W{1'b0}};
+        index_reg[entry]     <= {INDEX_W{1'b0}};
+      end
       start_reg          <= {VOQS{1'b0}};
-      index_reg          <= {(VOQS * INDEX_W) {1'b0}};
       class_reg          <= {(CLASSES * COUNT_W) {1'b0}};
       grant_wait_reg     <= 1'b0;
       fetch_wait_reg     <= 1'b0;
@@ -456,11 +459,13 @@ module atq_ing_voq #(
       ev_drop_reg        <= {DROPS{1'b0}};
       ev_rx_reg          <= 1'b0;
     end else begin
-      queued_reg         <= queued_next;
-      ungranted_reg      <= ungranted_next;
-      left_reg           <= left_next;
+      for (entry = 0; entry < VOQS; entry = entry + 1) begin
+        queued_reg[entry]    <= queued_next[entry];
+        ungranted_reg[entry] <= ungranted_next[entry];
+        left_reg[entry]      <= left_next[entry];
+        index_reg[entry]     <= index_next[entry];
+      end
       start_reg          <= start_next;
-      index_reg          <= index_next;
       class_reg          <= class_next;
       grant_wait_reg     <= grant_ren;
       fetch_wait_reg     <= fetch_ren;
@@ -481,11 +486,13 @@ module atq_ing_voq #(
 
   // List pointers and lengths are qualified by the counts
   always @(posedge clk) begin
-    tail_reg            <= tail_next;
-    cursor_reg          <= cursor_next;
-    granted_reg         <= granted_next;
-    head_reg            <= head_next;
-    length_reg          <= length_next;
+    for (entry = 0; entry < VOQS; entry = entry + 1) begin
+      tail_reg[entry]    <= tail_next[entry];
+      cursor_reg[entry]  <= cursor_next[entry];
+      granted_reg[entry] <= granted_next[entry];
+      head_reg[entry]    <= head_next[entry];
+      length_reg[entry]  <= length_next[entry];
+    end
     grant_wait_voq_reg  <= grant_voq;
     grant_wait_last_reg <= grant_last;
     fetch_wait_voq_reg  <= fetch_voq;
@@ -501,16 +508,15 @@ module atq_ing_voq #(
       assign voq_pending[out_voq] = has_ungranted[out_voq] && !in_hold[out_voq] &&
                                     !out_flush_voq[out_voq] &&
                                     !(flush_hiding && (flush_voq_reg == out_voq));
-      assign voq_head_last[out_voq] = voq_pending[out_voq] &&
-                                      (left_reg[out_voq*INDEX_W+:INDEX_W] == 1);
+      assign voq_head_last[out_voq] = voq_pending[out_voq] && (left_reg[out_voq] == 1);
+      assign queued_flat[out_voq*COUNT_W+:COUNT_W] = queued_reg[out_voq];
+      assign ungranted_flat[out_voq*COUNT_W+:COUNT_W] = ungranted_reg[out_voq];
     end
   endgenerate
 
-  assign ev_admit       = ev_admit_reg;
-  assign ev_drop        = ev_drop_reg;
-  assign ev_rx          = ev_rx_reg;
-  assign ev_flush       = flush_cells_reg != {COUNT_W{1'b0}};
-  assign queued_flat    = queued_reg;
-  assign ungranted_flat = ungranted_reg;
+  assign ev_admit = ev_admit_reg;
+  assign ev_drop  = ev_drop_reg;
+  assign ev_rx    = ev_rx_reg;
+  assign ev_flush = flush_cells_reg != {COUNT_W{1'b0}};
 
 endmodule

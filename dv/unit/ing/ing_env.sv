@@ -23,7 +23,6 @@ module ing_env #(
   localparam int MAX_BEATS = 96;
   // A send slot is at least three slots after its grant
   localparam int FETCH_DELAY = 12;
-  localparam int ADDR_W = $clog2(CELL_DEPTH);
 
   // --------------------------------------------------------------------------
   // DUT
@@ -934,7 +933,7 @@ module ing_env #(
     queue_packet(1, 2, 64);
     queue_packet(1, 2, 64);
     wait_sent();
-    addr                              = int'(dut.u_voq.head_reg[v*ADDR_W+:ADDR_W]);
+    addr                              = int'(dut.u_voq.head_reg[v]);
     word                              = dut.u_buf.u_cell_ram.memory[addr];
     word[5]                           = ~word[5];
     word[72*3+9]                      = ~word[72*3+9];
@@ -942,7 +941,7 @@ module ing_env #(
     drain();
     queue_packet(1, 2, 64);
     wait_sent();
-    addr                              = int'(dut.u_voq.head_reg[v*ADDR_W+:ADDR_W]);
+    addr                              = int'(dut.u_voq.head_reg[v]);
     word                              = dut.u_buf.u_cell_ram.memory[addr];
     word[72*6+1]                      = ~word[72*6+1];
     word[72*6+40]                     = ~word[72*6+40];
