@@ -24,9 +24,12 @@ VMAKEFLAGS  := OPT_FAST=-O1
 RUNFLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # The compiler cache, where installed, shares the Verilator runtime objects
-# between the models of one run.
-CXXCACHE    := $(if $(CCACHE),OBJCACHE=$(CCACHE) CCACHE_DIR=$(abspath $(BUILD))/ccache \
-               CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime)
+# between the models of one run, and unchanged generated files between a
+# build and its mutated copies.
+CCACHE_DIR  ?= $(abspath $(BUILD))/ccache
+comma       := ,
+CXXCACHE    := $(if $(CCACHE),OBJCACHE=$(CCACHE) CCACHE_DIR=$(CCACHE_DIR) \
+               CCACHE_SLOPPINESS=pch_defines$(comma)time_macros$(comma)include_file_mtime$(comma)include_file_ctime)
 
 UNITS       := $(notdir $(wildcard dv/unit/*))
 
@@ -43,7 +46,8 @@ all: lint test elab
 ci: | $(BUILD)
 	@rm -f $(RESULTS)
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 test-units lint elab mutants || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 test-units lint elab mutants \
+	  mutants-top8 || status=1; \
 	dv/scripts/summary.sh $(RESULTS) || status=1; \
 	exit $$status
 
@@ -208,14 +212,31 @@ clean:
 MUTANT_TESTS ?= ^unit_
 MUTANT_JOBS  ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
 
-.PHONY: mutants
-mutants: | $(BUILD)
-	@if MUTANT_TESTS='$(MUTANT_TESTS)' MUTANT_JOBS=$(MUTANT_JOBS) \
-	  MUTANT_WORK=$(abspath $(BUILD))/mutants dv/mutants/run.sh; then \
-	  echo "PASS mutants" >> $(RESULTS); \
+# An 8-port copy takes about 1.1 GB while it is verilated
+MUTANT_TOP_JOBS ?= $(shell [ $(MUTANT_JOBS) -ge 2 ] && echo 2 || echo 1)
+
+# $(1) verdict name, $(2) pattern of the rows' tests, $(3) work folder,
+# $(4) mutants side by side
+define mutant_run
+	@if MUTANT_TESTS='$(2)' MUTANT_JOBS=$(4) MUTANT_WORK=$(abspath $(BUILD))/$(3) \
+	  MUTANT_CCACHE=$(CCACHE_DIR) dv/mutants/run.sh; then \
+	  echo "PASS $(1)" >> $(RESULTS); \
 	else \
-	  echo "FAIL mutants" >> $(RESULTS); exit 1; \
+	  echo "FAIL $(1)" >> $(RESULTS); exit 1; \
 	fi
+endef
+
+# Units named by the table's rows
+MUTANT_UNITS := $(sort $(patsubst unit_%,%,$(filter unit_%,$(shell cut -f7 dv/mutants/mutants.tsv))))
+
+# The copies start after the unit and 8-port builds of the same make, so
+# that each one compiles only the generated files that its mutant changes.
+.PHONY: mutants mutants-top8
+mutants: $(addprefix unit-build-,$(MUTANT_UNITS)) | $(BUILD)
+	$(call mutant_run,mutants,$(MUTANT_TESTS),mutants,$(MUTANT_JOBS))
+
+mutants-top8: top-build-8
+	$(call mutant_run,mutants_top8,^top8_,mutants_top8,$(MUTANT_TOP_JOBS))
 
 # ============================================================================
 # Synthesis and pre-placement timing, IHP SG13G2 (outside CI)

@@ -3,8 +3,10 @@
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
 # usage: dv/mutants/run.sh [mutant id ...]   (default: every row of the table)
+#        dv/mutants/run.sh --check             (find every row's line, no build)
 # MUTANT_JOBS runs that many mutants side by side, MUTANT_TESTS keeps only
 # the rows whose test matches the given extended regular expression.
+# MUTANT_CCACHE names a compiler cache shared by every copy.
 set -u
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
@@ -13,6 +15,25 @@ work=${MUTANT_WORK:-build/mutants}
 results=${MUTANT_RESULTS:-$work/results.tsv}
 jobs=${MUTANT_JOBS:-1}
 select=${MUTANT_TESTS:-.}
+ccache_dir=${MUTANT_CCACHE:-$work/ccache}
+
+# Line lookup of every row, on scratch copies of the files
+if [ "${1:-}" = "--check" ]; then
+  scratch=$(mktemp -d)
+  gone=0
+  while IFS=$'\t' read -r id file line kind old new test; do
+    cp "$file" "$scratch/file"
+    if python3 dv/mutants/apply.py "$scratch/file" "$line" "$old" "$new"; then
+      echo -e "$id\tfound\t$file"
+    else
+      echo -e "$id\tline gone\t$file"
+      gone=$((gone + 1))
+    fi
+  done < <(grep -v "^#" "$table" | tail -n +2)
+  rm -rf "$scratch"
+  [ "$gone" -eq 0 ]
+  exit
+fi
 
 # One mutant, one verdict line
 if [ "${1:-}" = "--one" ]; then
@@ -34,12 +55,15 @@ if [ "${1:-}" = "--one" ]; then
     exit 0
   fi
 
+  # The copy builds in its own folder but shares the compiler cache, so that
+  # only the generated files that the mutant changes are compiled again.
   case "$test" in
-    unit_*) target=(unit NAME="${test#unit_}" BUILD=build JOBS=2) ;;
-    top8_*) target=(test-top TOP_PORTS=8 TOP_TESTS="${test#top8_}" BUILD=build JOBS=2) ;;
+    unit_*) target=(unit NAME="${test#unit_}") ;;
+    top8_*) target=(test-top TOP_PORTS=8 TOP_TESTS="${test#top8_}") ;;
     *) echo -e "$id\tunknown test\t$test"; rm -rf "$copy"; exit 0 ;;
   esac
 
+  target+=(BUILD=build JOBS=2 CCACHE_DIR="$ccache_dir")
   ( cd "$copy" && timeout 1800 make --no-print-directory "${target[@]}" ) > "$copy.log" 2>&1
   status=$?
   if [ $status -eq 124 ]; then

@@ -46,11 +46,12 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make ci` | `lint`, `elab`, every unit testbench, the top-level CI set on both builds and `mutants`, sharing one job pool, with a final `N passed, M failed` line | yes |
+| `make ci` | `lint`, `elab`, every unit testbench, the top-level CI set on both builds, `mutants` and `mutants-top8`, sharing one job pool, with a final `N passed, M failed` line | yes |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 8-port builds | yes |
 | `make elab` | Yosys elaboration of both builds: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches, then the top-level CI set on both builds | yes, through `make ci` |
 | `make mutants` | the mutant rows whose test is a unit testbench, each applied to a copy (`dv/mutants/`) | yes |
+| `make mutants-top8` | the mutant rows whose test is an 8-port top-level test, each copy compiling only what its mutant changes through the compiler cache of the 8-port build | yes |
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
 | `make measure` | the full-length measurement runs of the stated targets | no |
@@ -136,7 +137,7 @@ been synthesized.
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
 | Coverage is not collected | `make coverage` is not provided yet |
-| The four `atq_csr` mutant rows are not in CI | their test is a top-level build; M14 left the table because its line is gone after the ingress flush rework, and M31 and M32 were drawn in its place |
+| Mutants M02 and M07 survive `top8/regs` | both are equivalent by reading the RTL but not proved with eqy (`dv/top/known_failures.txt`). M14 left the table because its line is gone after the ingress flush rework, and M31 and M32 were drawn in its place |
 | `atq_dc.v` and `atq_rsq.v` are longer than 600 lines of logic | not yet split |
 | The files are not all in Verible's format | existing hand alignment was kept |
 | The pipeline Murphi model still names the old resequencer phases | the resequencer now handles plane 0 at phase 1 and plane 1 at phase 2, within the choices the model allows |
