@@ -114,26 +114,17 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   // Per-VOQ state
   // --------------------------------------------------------------------------
-  reg [VOQS*COUNT_W-1:0] queued_reg;
-  reg [VOQS*COUNT_W-1:0] queued_next;
-  reg [VOQS*COUNT_W-1:0] ungranted_reg;
-  reg [VOQS*COUNT_W-1:0] ungranted_next;
-  reg [VOQS*ADDR_W-1:0] tail_reg;
-  reg [VOQS*ADDR_W-1:0] tail_next;
-  reg [VOQS*ADDR_W-1:0] cursor_reg;
-  reg [VOQS*ADDR_W-1:0] cursor_next;
-  reg [VOQS*ADDR_W-1:0] granted_reg;
-  reg [VOQS*ADDR_W-1:0] granted_next;
-  reg [VOQS*INDEX_W-1:0] left_reg;
-  reg [VOQS*INDEX_W-1:0] left_next;
+  reg [COUNT_W-1:0] queued_reg[0:VOQS-1];
+  reg [COUNT_W-1:0] ungranted_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] tail_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] cursor_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] granted_reg[0:VOQS-1];
+  reg [INDEX_W-1:0] left_reg[0:VOQS-1];
   reg [VOQS-1:0] start_reg;
   reg [VOQS-1:0] start_next;
-  reg [VOQS*ADDR_W-1:0] head_reg;
-  reg [VOQS*ADDR_W-1:0] head_next;
-  reg [VOQS*LEN_W-1:0] length_reg;
-  reg [VOQS*LEN_W-1:0] length_next;
-  reg [VOQS*INDEX_W-1:0] index_reg;
-  reg [VOQS*INDEX_W-1:0] index_next;
+  reg [ADDR_W-1:0] head_reg[0:VOQS-1];
+  reg [LEN_W-1:0] length_reg[0:VOQS-1];
+  reg [INDEX_W-1:0] index_reg[0:VOQS-1];
   reg [CLASSES*COUNT_W-1:0] class_reg;
   reg [CLASSES*COUNT_W-1:0] class_next;
 
@@ -175,7 +166,7 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   wire [CLASS_W-1:0] pkt_class = pkt_voq[VOQ_W-1:PORT_W];
   wire [COUNT_W-1:0] cells_wide = {{(COUNT_W - CELLS_W) {1'b0}}, pkt_cells};
-  wire [COUNT_W-1:0] listed_sel = queued_reg[pkt_voq*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] listed_sel = queued_reg[pkt_voq];
   wire pkt_prot = pkt_class == `ATQ_PROT_CLASS;
   wire [KEPT_W-1:0] kept_sel = pkt_prot ? kept_voq_flat[pkt_voq[PORT_W-1:0]*KEPT_W+:KEPT_W] :
                                           {KEPT_W{1'b0}};
@@ -201,33 +192,33 @@ module atq_ing_voq #(
 
   // Splice onto the VOQ tail, which is read only while cells are queued
   assign link_we    = admit && (listed_sel != {COUNT_W{1'b0}});
-  assign link_addr  = tail_reg[pkt_voq*ADDR_W+:ADDR_W];
+  assign link_addr  = tail_reg[pkt_voq];
   assign link_wdata = {pkt_len, pkt_head};
 
   // --------------------------------------------------------------------------
   // Grant side
   // --------------------------------------------------------------------------
-  wire [COUNT_W-1:0] grant_ungranted = ungranted_reg[grant_voq*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] grant_ungranted = ungranted_reg[grant_voq];
   wire               grant_more = grant_ungranted > ONE;
-  wire               grant_last = left_reg[grant_voq*INDEX_W+:INDEX_W] == 1;
+  wire               grant_last = left_reg[grant_voq] == 1;
 
   wire [INDEX_W-1:0] grant_next_cells = cells_of(grant_rdata[ADDR_W+:LEN_W]);
 
   assign grant_ren   = grant_valid && grant_more;
-  assign grant_raddr = cursor_reg[grant_voq*ADDR_W+:ADDR_W];
+  assign grant_raddr = cursor_reg[grant_voq];
   assign grant_addr  = grant_raddr;
 
   // --------------------------------------------------------------------------
   // Fetch side
   // --------------------------------------------------------------------------
-  wire [COUNT_W-1:0] fetch_queued = queued_reg[fetch_voq*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] fetch_queued = queued_reg[fetch_voq];
   wire fetch_more = fetch_queued > ONE;
   wire [INDEX_W-1:0] fetch_cells = cells_of(fetch_len);
   wire fetch_last = fetch_index == fetch_cells - 1'b1;
 
-  assign fetch_addr  = head_reg[fetch_voq*ADDR_W+:ADDR_W];
-  assign fetch_len   = length_reg[fetch_voq*LEN_W+:LEN_W];
-  assign fetch_index = index_reg[fetch_voq*INDEX_W+:INDEX_W];
+  assign fetch_addr  = head_reg[fetch_voq];
+  assign fetch_len   = length_reg[fetch_voq];
+  assign fetch_index = index_reg[fetch_voq];
   assign fetch_ren   = fetch_valid && fetch_more;
   assign fetch_raddr = fetch_addr;
 
@@ -245,7 +236,7 @@ module atq_ing_voq #(
   genvar flag_voq;
   generate
     for (flag_voq = 0; flag_voq < VOQS; flag_voq = flag_voq + 1) begin : g_flush_flags
-      assign has_ungranted[flag_voq] = ungranted_reg[flag_voq*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
+      assign has_ungranted[flag_voq] = ungranted_reg[flag_voq] != {COUNT_W{1'b0}};
       assign out_flush_voq[flag_voq] = out_flush_wide[flag_voq%PORTS];
     end
   endgenerate
@@ -263,7 +254,7 @@ module atq_ing_voq #(
     end
   end
 
-  wire [COUNT_W-1:0] flush_ungranted = ungranted_reg[flush_voq_reg*COUNT_W+:COUNT_W];
+  wire [COUNT_W-1:0] flush_ungranted = ungranted_reg[flush_voq_reg];
   wire [CLASS_W-1:0] flush_class = flush_voq_reg[VOQ_W-1:PORT_W];
   wire               flush_blocked   = pkt_valid || seg_link_we ||
                                        (grant_valid && (grant_voq == flush_voq_reg)) ||
@@ -324,94 +315,95 @@ module atq_ing_voq #(
   // Free list releases
   // --------------------------------------------------------------------------
   assign chain_valid    = (reject && (pkt_cells != {CELLS_W{1'b0}})) || flush_cut;
-  assign chain_head     = flush_cut ? cursor_reg[flush_voq_reg*ADDR_W+:ADDR_W] : pkt_head;
-  assign chain_tail     = flush_cut ? tail_reg[flush_voq_reg*ADDR_W+:ADDR_W] : pkt_tail;
+  assign chain_head     = flush_cut ? cursor_reg[flush_voq_reg] : pkt_head;
+  assign chain_tail     = flush_cut ? tail_reg[flush_voq_reg] : pkt_tail;
   assign chain_cells    = flush_cut ? flush_ungranted : cells_wide;
 
   // --------------------------------------------------------------------------
-  // Per-VOQ next state
+  // Per-VOQ updates
   // --------------------------------------------------------------------------
-  integer               voq;
-  integer               cls;
-  reg                   hit_admit;
-  reg                   hit_grant;
-  reg                   hit_fetch;
-  reg                   hit_cut;
-  reg     [COUNT_W-1:0] queued_now;
-  reg     [COUNT_W-1:0] ungranted_now;
-  reg     [COUNT_W-1:0] ungranted_left;
-  reg     [COUNT_W-1:0] queued_left;
+  // Two events can name the same VOQ in one cycle. A count is written with the
+  // effect of every event on its VOQ so that such writes agree, and the other
+  // fields are written in priority order, where the last write wins.
+  function [COUNT_W-1:0] queued_after;
+    input [COUNT_W-1:0] queued_now;
+    input [COUNT_W-1:0] ungranted_now;
+    input [COUNT_W-1:0] cells;
+    input hit_admit;
+    input hit_fetch;
+    input hit_cut;
+    begin
+      queued_after = queued_now - {{(COUNT_W - 1) {1'b0}}, hit_fetch} +
+                     (hit_admit ? cells : {COUNT_W{1'b0}}) -
+                     (hit_cut ? ungranted_now : {COUNT_W{1'b0}});
+    end
+  endfunction
+
+  function [COUNT_W-1:0] ungranted_after;
+    input [COUNT_W-1:0] ungranted_now;
+    input [COUNT_W-1:0] cells;
+    input hit_admit;
+    input hit_grant;
+    input hit_cut;
+    begin
+      ungranted_after = hit_cut ? {COUNT_W{1'b0}} :
+                        ungranted_now - {{(COUNT_W - 1) {1'b0}}, hit_grant} +
+                        (hit_admit ? cells : {COUNT_W{1'b0}});
+    end
+  endfunction
+
+  // Events that meet on one VOQ
+  wire grant_at_admit = grant_valid && (grant_voq == pkt_voq);
+  wire fetch_at_admit = fetch_valid && (fetch_voq == pkt_voq);
+  wire cut_at_admit = flush_cut && (flush_voq_reg == pkt_voq);
+  wire admit_at_grant = admit && (pkt_voq == grant_voq);
+  wire cut_at_grant = flush_cut && (flush_voq_reg == grant_voq);
+  wire admit_at_fetch = admit && (pkt_voq == fetch_voq);
+  wire cut_at_fetch = flush_cut && (flush_voq_reg == fetch_voq);
+  wire admit_at_cut = admit && (pkt_voq == flush_voq_reg);
+  wire fetch_at_cut = fetch_valid && (fetch_voq == flush_voq_reg);
+
+  // Counts at each named VOQ
+  wire [COUNT_W-1:0] admit_ungranted = ungranted_reg[pkt_voq];
+  wire [COUNT_W-1:0] fetch_ungranted = ungranted_reg[fetch_voq];
+  wire [COUNT_W-1:0] flush_queued = queued_reg[flush_voq_reg];
+
+  wire [COUNT_W-1:0] queued_at_admit = queued_after(
+      listed_sel, admit_ungranted, cells_wide, 1'b1, fetch_at_admit, cut_at_admit
+  );
+  wire [COUNT_W-1:0] queued_at_fetch = queued_after(
+      fetch_queued, fetch_ungranted, cells_wide, admit_at_fetch, 1'b1, cut_at_fetch
+  );
+  wire [COUNT_W-1:0] queued_at_cut = queued_after(
+      flush_queued, flush_ungranted, cells_wide, admit_at_cut, fetch_at_cut, 1'b1
+  );
+  wire [COUNT_W-1:0] ungranted_at_grant = ungranted_after(
+      grant_ungranted, cells_wide, admit_at_grant, 1'b1, cut_at_grant
+  );
+  wire [COUNT_W-1:0] ungranted_at_admit = ungranted_after(
+      admit_ungranted, cells_wide, 1'b1, grant_at_admit, cut_at_admit
+  );
+
+  // Packet start on an empty VOQ
+  wire [COUNT_W-1:0] admit_ungranted_left = admit_ungranted -
+                                            {{(COUNT_W - 1) {1'b0}}, grant_at_admit};
+  wire [COUNT_W-1:0] admit_queued_left = listed_sel - {{(COUNT_W - 1) {1'b0}}, fetch_at_admit};
+  wire admit_start = admit && (admit_ungranted_left == {COUNT_W{1'b0}});
+  wire admit_head = admit && (admit_queued_left == {COUNT_W{1'b0}});
 
   always @* begin
-    queued_next    = queued_reg;
-    ungranted_next = ungranted_reg;
-    tail_next      = tail_reg;
-    cursor_next    = cursor_reg;
-    granted_next   = granted_reg;
-    left_next      = left_reg;
-    start_next     = start_reg;
-    head_next      = head_reg;
-    length_next    = length_reg;
-    index_next     = index_reg;
-    class_next     = class_reg;
+    start_next = start_reg;
+    if (grant_valid) start_next[grant_voq] = grant_last;
+    if (admit_start) start_next[pkt_voq] = 1'b1;
+  end
 
-    for (voq = 0; voq < VOQS; voq = voq + 1) begin
-      hit_admit = admit && (pkt_voq == voq[VOQ_W-1:0]);
-      hit_grant = grant_valid && (grant_voq == voq[VOQ_W-1:0]);
-      hit_fetch = fetch_valid && (fetch_voq == voq[VOQ_W-1:0]);
-      hit_cut = flush_cut && (flush_voq_reg == voq[VOQ_W-1:0]);
-      queued_now = queued_reg[voq*COUNT_W+:COUNT_W];
-      ungranted_now = ungranted_reg[voq*COUNT_W+:COUNT_W];
-      ungranted_left = ungranted_now - {{(COUNT_W - 1) {1'b0}}, hit_grant};
-      queued_left = queued_now - {{(COUNT_W - 1) {1'b0}}, hit_fetch};
+  // --------------------------------------------------------------------------
+  // Class counts
+  // --------------------------------------------------------------------------
+  integer cls;
 
-      // Counts
-      queued_next[voq*COUNT_W+:COUNT_W] = queued_left +
-          (hit_admit ? cells_wide : {COUNT_W{1'b0}}) -
-          (hit_cut ? ungranted_now : {COUNT_W{1'b0}});
-      ungranted_next[voq*COUNT_W+:COUNT_W] = hit_cut ? {COUNT_W{1'b0}} :
-          ungranted_left + (hit_admit ? cells_wide : {COUNT_W{1'b0}});
-
-      // Tail
-      if (hit_admit) tail_next[voq*ADDR_W+:ADDR_W] = pkt_tail;
-      else if (hit_cut) tail_next[voq*ADDR_W+:ADDR_W] = granted_reg[voq*ADDR_W+:ADDR_W];
-
-      // Grant cursor
-      if (hit_grant) begin
-        granted_next[voq*ADDR_W+:ADDR_W] = cursor_reg[voq*ADDR_W+:ADDR_W];
-        if (left_reg[voq*INDEX_W+:INDEX_W] == 1) begin
-          start_next[voq] = 1'b1;
-        end else begin
-          start_next[voq]                 = 1'b0;
-          left_next[voq*INDEX_W+:INDEX_W] = left_reg[voq*INDEX_W+:INDEX_W] - 1'b1;
-        end
-      end
-      if (grant_wait_reg && (grant_wait_voq_reg == voq[VOQ_W-1:0])) begin
-        cursor_next[voq*ADDR_W+:ADDR_W] = grant_rdata[ADDR_W-1:0];
-        if (grant_wait_last_reg) left_next[voq*INDEX_W+:INDEX_W] = grant_next_cells;
-      end
-      if (hit_admit && (ungranted_left == {COUNT_W{1'b0}})) begin
-        cursor_next[voq*ADDR_W+:ADDR_W] = pkt_head;
-        left_next[voq*INDEX_W+:INDEX_W] = pkt_cells[INDEX_W-1:0];
-        start_next[voq]                 = 1'b1;
-      end
-
-      // Fetch head
-      if (hit_fetch) begin
-        index_next[voq*INDEX_W+:INDEX_W] = fetch_last ? {INDEX_W{1'b0}} : fetch_index + 1'b1;
-      end
-      if (fetch_wait_reg && (fetch_wait_voq_reg == voq[VOQ_W-1:0])) begin
-        head_next[voq*ADDR_W+:ADDR_W] = fetch_rdata[ADDR_W-1:0];
-        if (fetch_wait_last_reg) length_next[voq*LEN_W+:LEN_W] = fetch_rdata[ADDR_W+:LEN_W];
-      end
-      if (hit_admit && (queued_left == {COUNT_W{1'b0}})) begin
-        head_next[voq*ADDR_W+:ADDR_W]    = pkt_head;
-        length_next[voq*LEN_W+:LEN_W]    = pkt_len;
-        index_next[voq*INDEX_W+:INDEX_W] = {INDEX_W{1'b0}};
-      end
-    end
-
-    // Class counts
+  always @* begin
+    class_next = class_reg;
     for (cls = 0; cls < CLASSES; cls = cls + 1) begin
       class_next[cls*COUNT_W+:COUNT_W] = class_reg[cls*COUNT_W+:COUNT_W] +
           ((admit && (pkt_class == cls[CLASS_W-1:0])) ? cells_wide : {COUNT_W{1'b0}}) -
@@ -433,13 +425,17 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
+  integer entry;
+
   always @(posedge clk) begin
     if (rst) begin
-      queued_reg         <= {(VOQS * COUNT_W) {1'b0}};
-      ungranted_reg      <= {(VOQS * COUNT_W) {1'b0}};
-      left_reg           <= {(VOQS * INDEX_W) {1'b0}};
+      for (entry = 0; entry < VOQS; entry = entry + 1) begin
+        queued_reg[entry]    <= {COUNT_W{1'b0}};
+        ungranted_reg[entry] <= {COUNT_W{1'b0}};
+        left_reg[entry]      <= {INDEX_W{1'b0}};
+        index_reg[entry]     <= {INDEX_W{1'b0}};
+      end
       start_reg          <= {VOQS{1'b0}};
-      index_reg          <= {(VOQS * INDEX_W) {1'b0}};
       class_reg          <= {(CLASSES * COUNT_W) {1'b0}};
       grant_wait_reg     <= 1'b0;
       fetch_wait_reg     <= 1'b0;
@@ -456,11 +452,22 @@ module atq_ing_voq #(
       ev_drop_reg        <= {DROPS{1'b0}};
       ev_rx_reg          <= 1'b0;
     end else begin
-      queued_reg         <= queued_next;
-      ungranted_reg      <= ungranted_next;
-      left_reg           <= left_next;
+      if (admit) queued_reg[pkt_voq] <= queued_at_admit;
+      if (fetch_valid) queued_reg[fetch_voq] <= queued_at_fetch;
+      if (flush_cut) queued_reg[flush_voq_reg] <= queued_at_cut;
+
+      if (grant_valid) ungranted_reg[grant_voq] <= ungranted_at_grant;
+      if (admit) ungranted_reg[pkt_voq] <= ungranted_at_admit;
+      if (flush_cut) ungranted_reg[flush_voq_reg] <= {COUNT_W{1'b0}};
+
+      if (grant_valid && !grant_last) left_reg[grant_voq] <= left_reg[grant_voq] - 1'b1;
+      if (grant_wait_reg && grant_wait_last_reg) left_reg[grant_wait_voq_reg] <= grant_next_cells;
+      if (admit_start) left_reg[pkt_voq] <= pkt_cells[INDEX_W-1:0];
+
+      if (fetch_valid) index_reg[fetch_voq] <= fetch_last ? {INDEX_W{1'b0}} : fetch_index + 1'b1;
+      if (admit_head) index_reg[pkt_voq] <= {INDEX_W{1'b0}};
+
       start_reg          <= start_next;
-      index_reg          <= index_next;
       class_reg          <= class_next;
       grant_wait_reg     <= grant_ren;
       fetch_wait_reg     <= fetch_ren;
@@ -481,11 +488,23 @@ module atq_ing_voq #(
 
   // List pointers and lengths are qualified by the counts
   always @(posedge clk) begin
-    tail_reg            <= tail_next;
-    cursor_reg          <= cursor_next;
-    granted_reg         <= granted_next;
-    head_reg            <= head_next;
-    length_reg          <= length_next;
+    if (flush_cut) tail_reg[flush_voq_reg] <= granted_reg[flush_voq_reg];
+    if (admit) tail_reg[pkt_voq] <= pkt_tail;
+
+    if (grant_valid) granted_reg[grant_voq] <= cursor_reg[grant_voq];
+
+    if (grant_wait_reg) cursor_reg[grant_wait_voq_reg] <= grant_rdata[ADDR_W-1:0];
+    if (admit_start) cursor_reg[pkt_voq] <= pkt_head;
+
+    if (fetch_wait_reg) head_reg[fetch_wait_voq_reg] <= fetch_rdata[ADDR_W-1:0];
+    if (fetch_wait_reg && fetch_wait_last_reg) begin
+      length_reg[fetch_wait_voq_reg] <= fetch_rdata[ADDR_W+:LEN_W];
+    end
+    if (admit_head) begin
+      head_reg[pkt_voq]   <= pkt_head;
+      length_reg[pkt_voq] <= pkt_len;
+    end
+
     grant_wait_voq_reg  <= grant_voq;
     grant_wait_last_reg <= grant_last;
     fetch_wait_voq_reg  <= fetch_voq;
@@ -501,16 +520,15 @@ module atq_ing_voq #(
       assign voq_pending[out_voq] = has_ungranted[out_voq] && !in_hold[out_voq] &&
                                     !out_flush_voq[out_voq] &&
                                     !(flush_hiding && (flush_voq_reg == out_voq));
-      assign voq_head_last[out_voq] = voq_pending[out_voq] &&
-                                      (left_reg[out_voq*INDEX_W+:INDEX_W] == 1);
+      assign voq_head_last[out_voq] = voq_pending[out_voq] && (left_reg[out_voq] == 1);
+      assign queued_flat[out_voq*COUNT_W+:COUNT_W] = queued_reg[out_voq];
+      assign ungranted_flat[out_voq*COUNT_W+:COUNT_W] = ungranted_reg[out_voq];
     end
   endgenerate
 
-  assign ev_admit       = ev_admit_reg;
-  assign ev_drop        = ev_drop_reg;
-  assign ev_rx          = ev_rx_reg;
-  assign ev_flush       = flush_cells_reg != {COUNT_W{1'b0}};
-  assign queued_flat    = queued_reg;
-  assign ungranted_flat = ungranted_reg;
+  assign ev_admit = ev_admit_reg;
+  assign ev_drop  = ev_drop_reg;
+  assign ev_rx    = ev_rx_reg;
+  assign ev_flush = flush_cells_reg != {COUNT_W{1'b0}};
 
 endmodule

@@ -46,11 +46,12 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make ci` | `lint`, `elab`, every unit testbench, the top-level CI set on both builds and `mutants`, sharing one job pool, with a final `N passed, M failed` line | yes |
+| `make ci` | `lint`, `elab`, every unit testbench, the top-level CI set on both builds, `mutants` and `mutants-top8`, sharing one job pool, with a final `N passed, M failed` line | yes |
 | `make lint` | Verilator `-Wall` and slang on the 16-port and 8-port builds | yes |
 | `make elab` | Yosys elaboration of both builds: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches, then the top-level CI set on both builds | yes, through `make ci` |
 | `make mutants` | the mutant rows whose test is a unit testbench, each applied to a copy (`dv/mutants/`) | yes |
+| `make mutants-top8` | the mutant rows whose test is an 8-port top-level test, each copy compiling only what its mutant changes through the compiler cache of the 8-port build | yes |
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
 | `make measure` | the full-length measurement runs of the stated targets | no |
