@@ -23,7 +23,9 @@ export SDC_FILE             = $(ATQ_ROOT)/syn/atq.sdc
 # Synthesis
 # ----------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
+# The SAT-based share pass ran for over 40 minutes on atq_twin without an end,
+# so it is skipped.
+export SYNTH_ARGS         = -noabc -noshare
 
 # The SECDED position function is unrolled once per call, which exceeds the
 # default unroll limit of read_slang.
