@@ -640,14 +640,15 @@ plane, and asks for the state of the first copy before it sends the second.
      - dc to twin
      - Egress and sequence number of the cell, with ``tw_take_valid``.
    * - ``tw_sent_valid``
-     - 1
+     - 2
      - dc to twin
-     - A copy of record ``tw_sent_pair`` enters plane ``tw_sent_plane``, in
-       the cycle of its header beat (phase 0). Its position becomes 0.
-   * - ``tw_sent_pair``, ``tw_sent_plane``, ``tw_sent_second``
-     - 4, 1, 1
+     - Bit p is set when a copy of record ``tw_sent_pair`` p enters plane p,
+       in the cycle of its header beat (phase 0). Its position becomes 0.
+   * - ``tw_sent_pair``, ``tw_sent_second``
+     - 2 x 4, 2
      - dc to twin
-     - Record, plane, and whether this is the second copy.
+     - Record of the copy on each plane, and whether it is the second copy.
+       Plane 0 is in the low bits.
    * - ``tw_cancel_valid``, ``tw_cancel_pair``
      - 1, 4
      - dc to twin
@@ -663,9 +664,10 @@ plane, and asks for the state of the first copy before it sends the second.
      - The first copy of ``tw_query_pair`` has passed its outlet check, or
        has failed it. Combinational, from the record state of this cycle.
 
-Two copies of one ingress never enter the planes in the same cycle on the
-same plane, and the first and second copy of one record are never reported
-in one cycle.
+Each plane has its own report, so copies of two different records of one
+ingress can enter the two planes in the same cycle. At most one of them is a
+first copy, because an ingress reserves at most one record per slot, and the
+first and second copy of one record are never reported in one cycle.
 
 A take and the sent report of the same record may fall in one cycle, in
 which case the sent report applies to the record just reserved. The free

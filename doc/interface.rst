@@ -492,8 +492,9 @@ goes to the plane with more credits, and the next to the other plane if it is
 in service and has a credit, otherwise in a later slot. The timestamp is the
 slot of the actual send.
 
-At most one copy of a pair enters the planes per slot from one ingress,
-because the twin record port reports one copy per cycle. A second copy is
+Copies of two different pairs of one ingress can enter the two planes in
+the same slot. At most one of them is a first copy, because an ingress
+reserves at most one twin record per slot. A second copy is
 checked against the rule of section 7.5 at phases 1 to 3 of the slot before
 it is sent, and a cancelled copy is reported in that slot. A pair cell whose
 first copy is taken but still waiting already owes its second copy, so the

@@ -30,10 +30,9 @@ module atq_dc_chk #(
     input logic                         tw_free_valid,
     input logic [      `ATQ_PAIR_W-1:0] tw_free_pair,
     input logic                         tw_take_valid,
-    input logic                         tw_sent_valid,
-    input logic [      `ATQ_PAIR_W-1:0] tw_sent_pair,
-    input logic                         tw_sent_plane,
-    input logic                         tw_sent_second,
+    input logic [      `ATQ_PLANES-1:0] tw_sent_valid,
+    input logic [    2*`ATQ_PAIR_W-1:0] tw_sent_pair,
+    input logic [      `ATQ_PLANES-1:0] tw_sent_second,
     input logic                         tw_cancel_valid,
     input logic [      `ATQ_PAIR_W-1:0] tw_cancel_pair,
     input logic [          N_PORTS-1:0] flush_restore,
@@ -96,6 +95,10 @@ module atq_dc_chk #(
     a_credit_no_overflow :
     assert property (@(posedge clk) disable iff (rst)
         link_credit[plane] && !(link_valid[plane] && slot_start) |-> credit < CREDIT_MAX);
+
+    a_sent_at_header :
+    assert property (@(posedge clk) disable iff (rst)
+        tw_sent_valid[plane] |-> slot_start && link_valid[plane]);
   end
 
   a_p0_sideband_held :
@@ -150,9 +153,13 @@ module atq_dc_chk #(
   a_take_at_plan :
   assert property (@(posedge clk) disable iff (rst) tw_take_valid |-> slot_phase == 3'd4);
 
-  a_sent_at_header :
-  assert property (@(posedge clk) disable iff (rst) tw_sent_valid |-> slot_start &&
-      (tw_sent_plane ? m_p1_valid : m_p0_valid));
+  a_one_first_copy :
+  assert property (@(posedge clk) disable iff (rst)
+      &tw_sent_valid |-> |tw_sent_second);
+
+  a_two_records :
+  assert property (@(posedge clk) disable iff (rst)
+      &tw_sent_valid |-> tw_sent_pair[0+:`ATQ_PAIR_W] != tw_sent_pair[`ATQ_PAIR_W+:`ATQ_PAIR_W]);
 
   a_kept_fetch_protected :
   assert property (@(posedge clk) disable iff (rst)
@@ -202,25 +209,28 @@ module atq_dc_chk #(
       end
 
       // First copy before second, identical headers
-      if (tw_sent_valid) begin
-        automatic logic [127:0] header = tw_sent_plane ? m_p1_data : m_p0_data;
-        if (!tw_sent_second) begin
-          a_first_once :
-          assert (!half_sent[tw_sent_pair])
-          else $error("dc_chk: record %0d first copy sent twice", tw_sent_pair);
-          first_sent[tw_sent_pair]   = 1;
-          half_sent[tw_sent_pair]    = 1;
-          first_header[tw_sent_pair] = header;
-          half_count++;
-        end else begin
-          a_second_after_first :
-          assert (half_sent[tw_sent_pair])
-          else $error("dc_chk: record %0d second copy before its first", tw_sent_pair);
-          a_second_header :
-          assert (header == first_header[tw_sent_pair])
-          else $error("dc_chk: record %0d second copy header differs", tw_sent_pair);
-          half_sent[tw_sent_pair] = 0;
-          half_count--;
+      for (int plane = 0; plane < `ATQ_PLANES; plane++) begin
+        if (tw_sent_valid[plane]) begin
+          automatic logic [127:0] header = plane ? m_p1_data : m_p0_data;
+          automatic logic [`ATQ_PAIR_W-1:0] pair = tw_sent_pair[plane*`ATQ_PAIR_W+:`ATQ_PAIR_W];
+          if (!tw_sent_second[plane]) begin
+            a_first_once :
+            assert (!half_sent[pair])
+            else $error("dc_chk: record %0d first copy sent twice", pair);
+            first_sent[pair]   = 1;
+            half_sent[pair]    = 1;
+            first_header[pair] = header;
+            half_count++;
+          end else begin
+            a_second_after_first :
+            assert (half_sent[pair])
+            else $error("dc_chk: record %0d second copy before its first", pair);
+            a_second_header :
+            assert (header == first_header[pair])
+            else $error("dc_chk: record %0d second copy header differs", pair);
+            half_sent[pair] = 0;
+            half_count--;
+          end
         end
       end
       if (tw_cancel_valid) begin
@@ -242,7 +252,7 @@ module atq_dc_chk #(
         for (int plane = 0; plane < `ATQ_PLANES; plane++) begin
           automatic logic [127:0] header = plane ? m_p1_data : m_p0_data;
           automatic bit valid = plane ? m_p1_valid : m_p0_valid;
-          automatic bit second = tw_sent_valid && tw_sent_second && tw_sent_plane == 1'(plane);
+          automatic bit second = tw_sent_valid[plane] && tw_sent_second[plane];
           if (valid && !second) begin
             voqs.push_back(int'({header[`ATQ_HDR_CLASS], header[`ATQ_HDR_DEST]}));
             seqs.push_back(header[`ATQ_HDR_SEQ]);
@@ -309,7 +319,6 @@ bind atq_dc atq_dc_chk #(
     .tw_take_valid    (tw_take_valid),
     .tw_sent_valid    (tw_sent_valid),
     .tw_sent_pair     (tw_sent_pair),
-    .tw_sent_plane    (tw_sent_plane),
     .tw_sent_second   (tw_sent_second),
     .tw_cancel_valid  (tw_cancel_valid),
     .tw_cancel_pair   (tw_cancel_pair),

@@ -44,20 +44,19 @@ module atq_dc #(
 
     input wire [`ATQ_PLANES-1:0] planes_in_service,
 
-    input  wire                   tw_free_valid,
-    input  wire [`ATQ_PAIR_W-1:0] tw_free_pair,
-    output wire                   tw_take_valid,
-    output wire [`ATQ_PORT_W-1:0] tw_take_dest,
-    output wire [ `ATQ_SEQ_W-1:0] tw_take_seq,
-    output wire                   tw_sent_valid,
-    output wire [`ATQ_PAIR_W-1:0] tw_sent_pair,
-    output wire                   tw_sent_plane,
-    output wire                   tw_sent_second,
-    output wire                   tw_cancel_valid,
-    output wire [`ATQ_PAIR_W-1:0] tw_cancel_pair,
-    output wire [`ATQ_PAIR_W-1:0] tw_query_pair,
-    input  wire                   tw_query_passed,
-    input  wire                   tw_query_failed,
+    input  wire                     tw_free_valid,
+    input  wire [  `ATQ_PAIR_W-1:0] tw_free_pair,
+    output wire                     tw_take_valid,
+    output wire [  `ATQ_PORT_W-1:0] tw_take_dest,
+    output wire [   `ATQ_SEQ_W-1:0] tw_take_seq,
+    output wire [  `ATQ_PLANES-1:0] tw_sent_valid,
+    output wire [2*`ATQ_PAIR_W-1:0] tw_sent_pair,
+    output wire [  `ATQ_PLANES-1:0] tw_sent_second,
+    output wire                     tw_cancel_valid,
+    output wire [  `ATQ_PAIR_W-1:0] tw_cancel_pair,
+    output wire [  `ATQ_PAIR_W-1:0] tw_query_pair,
+    input  wire                     tw_query_passed,
+    input  wire                     tw_query_failed,
 
     input  wire [    N_PORTS-1:0] flush_active,
     input  wire [    N_PORTS-1:0] flush_restore,
@@ -416,8 +415,8 @@ module atq_dc #(
     end
   endgenerate
 
-  // Plan of the head cell, then of the cell behind it. At most one copy of
-  // a pair enters the planes per slot, because its report port is single.
+  // Plan of the head cell, then of the cell behind it. Only one of them may
+  // be a first copy, because a slot writes at most one twin record.
   wire head_go = cand_ready[0] && (
       (cand_single[0] && (|plane_open)) ||
       (cand_first[0] && (|plane_open) && (cand_linked[0] || tw_free_valid)) ||
@@ -426,14 +425,14 @@ module atq_dc #(
   wire head_paired = !cand_single[0];
   wire behind_go = head_go && cand_ready[1] && plane_open[!head_plane] && (
       cand_single[1] ||
-      (!head_paired && cand_first[1] && (cand_linked[1] || tw_free_valid)) ||
-      (!head_paired && cand_copy2[1] && cand_cleared[1] && (cand_plane[1] == !head_plane)));
+      (!cand_first[0] && cand_first[1] && (cand_linked[1] || tw_free_valid)) ||
+      (cand_copy2[1] && cand_cleared[1] && (cand_plane[1] == !head_plane)));
 
   wire head_take = head_go && cand_first[0] && !cand_linked[0];
   wire behind_take = behind_go && cand_first[1] && !cand_linked[1];
   wire head_wait = cand_ready[0] && cand_first[0] && !cand_linked[0] && (|plane_open) &&
                    !tw_free_valid;
-  wire behind_wait = head_go && !head_paired && cand_ready[1] && cand_first[1] &&
+  wire behind_wait = head_go && !cand_first[0] && cand_ready[1] && cand_first[1] &&
                      !cand_linked[1] && plane_open[!head_plane] && !tw_free_valid;
   wire plan_phase = slot_phase == LAST_PHASE;
   wire wait_event = plan_phase && ((head_wait && !waited_reg[head_reg]) ||
@@ -501,21 +500,24 @@ module atq_dc #(
   wire [       1:0] advance = drop ? 2'd1 : commit_count;
   wire [       1:0] alloc_count = sched_pop ? (sched_two ? 2'd2 : 2'd1) : 2'd0;
 
-  // Copy reports
+  // Copy reports, one per plane
   wire [PLANES-1:0] sent_paired = commit & plan_paired_reg;
-  wire              sent_plane = sent_paired[1];
-  wire [PAIR_W-1:0] sent_pair = plan_pair_reg[sent_plane*PAIR_W+:PAIR_W];
-  wire              sent_second = plan_copy2_reg[sent_plane];
+  wire [PLANES-1:0] sent_first = sent_paired & ~plan_copy2_reg;
+  wire [PLANES-1:0] sent_second = sent_paired & plan_copy2_reg;
+  wire [PAIR_W-1:0] first_pair = plan_pair_reg[sent_first[1]*PAIR_W+:PAIR_W];
 
-  assign tw_sent_valid  = |sent_paired;
-  assign tw_sent_pair   = sent_pair;
-  assign tw_sent_plane  = sent_plane;
+  assign tw_sent_valid  = sent_paired;
+  assign tw_sent_pair   = plan_pair_reg;
   assign tw_sent_second = sent_second;
 
+  // A cancel falls at phases 1 to 3 and a send at phase 0, so the cancel
+  // shares the release port of plane 0.
   wire find_hit;
   wire [PAIR_W-1:0] find_pair;
-  wire release_valid = (tw_sent_valid && sent_second) || cancel_now;
-  wire [PAIR_W-1:0] release_pair = cancel_now ? entry_rec_reg[head_reg] : sent_pair;
+  wire [PLANES-1:0] release_valid = {sent_second[1], sent_second[0] || cancel_now};
+  wire [PLANES*PAIR_W-1:0] release_pair = {
+    plan_pair_reg[PAIR_W+:PAIR_W], cancel_now ? entry_rec_reg[head_reg] : plan_pair_reg[0+:PAIR_W]
+  };
 
   atq_dc_twin #(
       .STAMP_W  (STAMP_W),
@@ -545,8 +547,8 @@ module atq_dc #(
       .plan_ts       (send_ts),
       .plan_plane    (write_plane),
       .plan_stamp    (entry_stamp_reg[write_entry]),
-      .first_sent    (tw_sent_valid && !sent_second),
-      .first_pair    (sent_pair),
+      .first_sent    (|sent_first),
+      .first_pair    (first_pair),
       .release_valid (release_valid),
       .release_pair  (release_pair),
       .read_pair     (check_pair),

@@ -41,10 +41,10 @@ module atq_dc_twin #(
     input wire [    STAMP_W-1:0] plan_stamp,
 
     // First copy sent, second copy sent or cancelled
-    input wire                   first_sent,
-    input wire [`ATQ_PAIR_W-1:0] first_pair,
-    input wire                   release_valid,
-    input wire [`ATQ_PAIR_W-1:0] release_pair,
+    input wire                     first_sent,
+    input wire [  `ATQ_PAIR_W-1:0] first_pair,
+    input wire [              1:0] release_valid,
+    input wire [2*`ATQ_PAIR_W-1:0] release_pair,
 
     // Record read for a second copy
     input  wire [`ATQ_PAIR_W-1:0] read_pair,
@@ -124,7 +124,8 @@ module atq_dc_twin #(
   always @* begin
     busy_next = busy_reg;
     sent_next = sent_reg;
-    if (release_valid) busy_next[release_pair] = 1'b0;
+    if (release_valid[0]) busy_next[release_pair[0+:PAIR_W]] = 1'b0;
+    if (release_valid[1]) busy_next[release_pair[PAIR_W+:PAIR_W]] = 1'b0;
     if (plan_write && plan_take) begin
       busy_next[plan_pair] = 1'b1;
       sent_next[plan_pair] = 1'b0;

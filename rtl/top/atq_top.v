@@ -158,10 +158,9 @@ module atq_top #(
   wire [                 N-1:0] tw_take_valid;
   wire [              N*PW-1:0] tw_take_dest;
   wire [      N*`ATQ_SEQ_W-1:0] tw_take_seq;
-  wire [                 N-1:0] tw_sent_valid;
-  wire [          N*PAIR_W-1:0] tw_sent_pair;
-  wire [                 N-1:0] tw_sent_plane;
-  wire [                 N-1:0] tw_sent_second;
+  wire [               2*N-1:0] tw_sent_valid;
+  wire [        2*N*PAIR_W-1:0] tw_sent_pair;
+  wire [               2*N-1:0] tw_sent_second;
   wire [                 N-1:0] tw_cancel_valid;
   wire [          N*PAIR_W-1:0] tw_cancel_pair;
   wire [          N*PAIR_W-1:0] tw_query_pair;
@@ -383,10 +382,9 @@ module atq_top #(
           .tw_take_valid    (tw_take_valid[port]),
           .tw_take_dest     (tw_take_dest[port*PW+:PW]),
           .tw_take_seq      (tw_take_seq[port*`ATQ_SEQ_W+:`ATQ_SEQ_W]),
-          .tw_sent_valid    (tw_sent_valid[port]),
-          .tw_sent_pair     (tw_sent_pair[port*PAIR_W+:PAIR_W]),
-          .tw_sent_plane    (tw_sent_plane[port]),
-          .tw_sent_second   (tw_sent_second[port]),
+          .tw_sent_valid    (tw_sent_valid[port*2+:2]),
+          .tw_sent_pair     (tw_sent_pair[port*2*PAIR_W+:2*PAIR_W]),
+          .tw_sent_second   (tw_sent_second[port*2+:2]),
           .tw_cancel_valid  (tw_cancel_valid[port]),
           .tw_cancel_pair   (tw_cancel_pair[port*PAIR_W+:PAIR_W]),
           .tw_query_pair    (tw_query_pair[port*PAIR_W+:PAIR_W]),
@@ -524,7 +522,6 @@ module atq_top #(
       .tw_take_seq       (tw_take_seq),
       .tw_sent_valid     (tw_sent_valid),
       .tw_sent_pair      (tw_sent_pair),
-      .tw_sent_plane     (tw_sent_plane),
       .tw_sent_second    (tw_sent_second),
       .tw_cancel_valid   (tw_cancel_valid),
       .tw_cancel_pair    (tw_cancel_pair),

@@ -4,12 +4,12 @@
 `include "atq_defs.vh"
 
 module atq_twin #(
-    parameter N_PORTS      = 16,
+    parameter N_PORTS     = 16,
     // Record timer period in slots, a power of two
-    parameter TIMER_SLOTS  = 8192,
+    parameter TIMER_SLOTS = 8192,
     // Derived, not to be overridden
-    parameter STAGES   = $clog2(N_PORTS),
-    parameter SE_COUNT = STAGES * N_PORTS / 2
+    parameter STAGES      = $clog2(N_PORTS),
+    parameter SE_COUNT    = STAGES * N_PORTS / 2
 ) (
     input wire                    clk,
     input wire                    rst,
@@ -18,20 +18,19 @@ module atq_twin #(
     input wire [  `ATQ_LAG_W-1:0] cfg_lag,
 
     // Record requests of atq_dc, per ingress
-    output wire [            N_PORTS-1:0] tw_free_valid,
-    output wire [N_PORTS*`ATQ_PAIR_W-1:0] tw_free_pair,
-    input  wire [            N_PORTS-1:0] tw_take_valid,
-    input  wire [N_PORTS*`ATQ_PORT_W-1:0] tw_take_dest,
-    input  wire [ N_PORTS*`ATQ_SEQ_W-1:0] tw_take_seq,
-    input  wire [            N_PORTS-1:0] tw_sent_valid,
-    input  wire [N_PORTS*`ATQ_PAIR_W-1:0] tw_sent_pair,
-    input  wire [            N_PORTS-1:0] tw_sent_plane,
-    input  wire [            N_PORTS-1:0] tw_sent_second,
-    input  wire [            N_PORTS-1:0] tw_cancel_valid,
-    input  wire [N_PORTS*`ATQ_PAIR_W-1:0] tw_cancel_pair,
-    input  wire [N_PORTS*`ATQ_PAIR_W-1:0] tw_query_pair,
-    output wire [            N_PORTS-1:0] tw_query_passed,
-    output wire [            N_PORTS-1:0] tw_query_failed,
+    output wire [              N_PORTS-1:0] tw_free_valid,
+    output wire [  N_PORTS*`ATQ_PAIR_W-1:0] tw_free_pair,
+    input  wire [              N_PORTS-1:0] tw_take_valid,
+    input  wire [  N_PORTS*`ATQ_PORT_W-1:0] tw_take_dest,
+    input  wire [   N_PORTS*`ATQ_SEQ_W-1:0] tw_take_seq,
+    input  wire [            2*N_PORTS-1:0] tw_sent_valid,
+    input  wire [2*N_PORTS*`ATQ_PAIR_W-1:0] tw_sent_pair,
+    input  wire [            2*N_PORTS-1:0] tw_sent_second,
+    input  wire [              N_PORTS-1:0] tw_cancel_valid,
+    input  wire [  N_PORTS*`ATQ_PAIR_W-1:0] tw_cancel_pair,
+    input  wire [  N_PORTS*`ATQ_PAIR_W-1:0] tw_query_pair,
+    output wire [              N_PORTS-1:0] tw_query_passed,
+    output wire [              N_PORTS-1:0] tw_query_failed,
 
     // Plane 0 lookups, moves and drops
     input  wire [             SE_COUNT*4-1:0] p0_tw_offer_paired,
@@ -255,10 +254,9 @@ module atq_twin #(
           .take_valid    (tw_take_valid[ingress]),
           .take_dest     (tw_take_dest[ingress*PORT_W+:PORT_W]),
           .take_seq      (tw_take_seq[ingress*SEQ_W+:SEQ_W]),
-          .sent_valid    (tw_sent_valid[ingress]),
-          .sent_pair     (tw_sent_pair[ingress*PAIR_W+:PAIR_W]),
-          .sent_plane    (tw_sent_plane[ingress]),
-          .sent_second   (tw_sent_second[ingress]),
+          .sent_valid    (tw_sent_valid[ingress*2+:2]),
+          .sent_pair     (tw_sent_pair[ingress*2*PAIR_W+:2*PAIR_W]),
+          .sent_second   (tw_sent_second[ingress*2+:2]),
           .cancel_valid  (tw_cancel_valid[ingress]),
           .cancel_pair   (tw_cancel_pair[ingress*PAIR_W+:PAIR_W]),
           .query_pair    (tw_query_pair[ingress*PAIR_W+:PAIR_W]),

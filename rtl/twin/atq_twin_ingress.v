@@ -12,20 +12,19 @@ module atq_twin_ingress #(
     input wire [`ATQ_PHASE_W-1:0] slot_phase,
 
     // Requests of atq_dc
-    output wire                   free_valid,
-    output wire [`ATQ_PAIR_W-1:0] free_pair,
-    input  wire                   take_valid,
-    input  wire [`ATQ_PORT_W-1:0] take_dest,
-    input  wire [ `ATQ_SEQ_W-1:0] take_seq,
-    input  wire                   sent_valid,
-    input  wire [`ATQ_PAIR_W-1:0] sent_pair,
-    input  wire                   sent_plane,
-    input  wire                   sent_second,
-    input  wire                   cancel_valid,
-    input  wire [`ATQ_PAIR_W-1:0] cancel_pair,
-    input  wire [`ATQ_PAIR_W-1:0] query_pair,
-    output wire                   query_passed,
-    output wire                   query_failed,
+    output wire                     free_valid,
+    output wire [  `ATQ_PAIR_W-1:0] free_pair,
+    input  wire                     take_valid,
+    input  wire [  `ATQ_PORT_W-1:0] take_dest,
+    input  wire [   `ATQ_SEQ_W-1:0] take_seq,
+    input  wire [              1:0] sent_valid,
+    input  wire [2*`ATQ_PAIR_W-1:0] sent_pair,
+    input  wire [              1:0] sent_second,
+    input  wire                     cancel_valid,
+    input  wire [  `ATQ_PAIR_W-1:0] cancel_pair,
+    input  wire [  `ATQ_PAIR_W-1:0] query_pair,
+    output wire                     query_passed,
+    output wire                     query_failed,
 
     // Plane events for the records of this ingress, plane 0 in the low half
     input wire [2*STAGES*`ATQ_TWIN_RECORDS-1:0] move_hit,
@@ -85,6 +84,11 @@ module atq_twin_ingress #(
       wire [         1:0] record_match;
       wire [         1:0] record_elim;
       wire [         1:0] record_sole;
+      wire [         1:0] sent_here;
+
+      // A record has at most one copy reported per cycle
+      assign sent_here[0] = sent_valid[0] && sent_pair[0+:PAIR_W] == index;
+      assign sent_here[1] = sent_valid[1] && sent_pair[PAIR_W+:PAIR_W] == index;
 
       for (link = 0; link < LINKS; link = link + 1) begin : g_link
         assign hit[link] = outlet_hit[link*RECORDS+index];
@@ -103,9 +107,9 @@ module atq_twin_ingress #(
           .take         (take_valid && free_pair == index),
           .take_dest    (take_dest),
           .take_seq     (take_seq),
-          .sent         (sent_valid && sent_pair == index),
-          .sent_plane   (sent_plane),
-          .sent_second  (sent_second),
+          .sent         (|sent_here),
+          .sent_plane   (sent_here[1]),
+          .sent_second  (sent_here[1] ? sent_second[1] : sent_second[0]),
           .cancel       (cancel_valid && cancel_pair == index),
           .move_stage   (move_stage),
           .drop         ({drop_hit[RECORDS+index], drop_hit[index]}),

@@ -62,10 +62,9 @@ module tb_dc_smoke;
   logic         tw_take_valid;
   logic [  3:0] tw_take_dest;
   logic [ 15:0] tw_take_seq;
-  logic         tw_sent_valid;
-  logic [  3:0] tw_sent_pair;
-  logic         tw_sent_plane;
-  logic         tw_sent_second;
+  logic [  1:0] tw_sent_valid;
+  logic [  7:0] tw_sent_pair;
+  logic [  1:0] tw_sent_second;
   logic         tw_cancel_valid;
   logic [  3:0] tw_cancel_pair;
   logic [  3:0] tw_query_pair;
@@ -125,7 +124,6 @@ module tb_dc_smoke;
       .tw_take_seq      (tw_take_seq),
       .tw_sent_valid    (tw_sent_valid),
       .tw_sent_pair     (tw_sent_pair),
-      .tw_sent_plane    (tw_sent_plane),
       .tw_sent_second   (tw_sent_second),
       .tw_cancel_valid  (tw_cancel_valid),
       .tw_cancel_pair   (tw_cancel_pair),
@@ -281,6 +279,8 @@ module tb_dc_smoke;
   int            inj_pulses = 0;
   int            steady_cells = 0;
   int            fetch_order = 0;
+  int            two_copies_seen = 0;
+  int            two_seconds_seen = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -643,7 +643,11 @@ module tb_dc_smoke;
         if (count == 2 && position[0] >= 0 && position[1] >= 0) begin
           automatic bit paired0 = cells[buffer_q[position[0]].id].pair;
           automatic bit paired1 = cells[buffer_q[position[1]].id].pair;
-          if (paired0 && paired1) fail("two paired copies in one slot");
+          automatic bit second0 = buffer_q[position[0]].second;
+          automatic bit second1 = buffer_q[position[1]].second;
+          if (paired0 && paired1 && !second0 && !second1) fail("two first copies in one slot");
+          if (paired0 && paired1) two_copies_seen++;
+          if (second0 && second1) two_seconds_seen++;
         end
 
         for (int plane = 0; plane < 2; plane++) begin
@@ -685,13 +689,13 @@ module tb_dc_smoke;
               if (single) begin
                 cells[index].first_sent = 1;
                 cells_sent++;
-                if (tw_sent_valid && tw_sent_plane == 1'(plane)) fail("single reported as a copy");
+                if (tw_sent_valid[plane]) fail("single reported as a copy");
               end else begin
                 if (c.record < 0 || header[`ATQ_HDR_PAIR] != 4'(c.record))
                   fail($sformatf("first copy pair %0d, record %0d", header[`ATQ_HDR_PAIR], c.record
                        ));
-                if (!tw_sent_valid || tw_sent_plane != 1'(plane) || tw_sent_second ||
-                    tw_sent_pair != 4'(c.record))
+                if (!tw_sent_valid[plane] || tw_sent_second[plane] ||
+                    tw_sent_pair[plane*4+:4] != 4'(c.record))
                   fail("first copy not reported to the twin records");
                 cells[index].first_sent = 1;
                 cells[index].first_plane = plane;
@@ -708,8 +712,8 @@ module tb_dc_smoke;
               if (header != c.header || link_sb[plane] != c.sb) fail("second copy header differs");
               if (!c.first_sent || c.second_sent || c.second_cancelled)
                 fail("second copy in the wrong state");
-              if (!tw_sent_valid || tw_sent_plane != 1'(plane) || !tw_sent_second ||
-                  tw_sent_pair != 4'(c.record))
+              if (!tw_sent_valid[plane] || !tw_sent_second[plane] ||
+                  tw_sent_pair[plane*4+:4] != 4'(c.record))
                 fail("second copy not reported to the twin records");
               if (pass_snapshot[c.record] || flush_snapshot[c.voq%16] ||
                   (one && !service_snapshot[own] && !fail_snapshot[c.record]))
@@ -1130,8 +1134,10 @@ module tb_dc_smoke;
     $display("paths: hold %0d, check behind %0d, late cancel %0d, phantom %0d, replan %0d, paired behind %0d",
              reach_hold, reach_behind_check, reach_late_cancel, reach_phantom, reach_replan,
              reach_behind_paired);
+    $display("slots with two paired copies %0d, with two second copies %0d", two_copies_seen,
+             two_seconds_seen);
     if (reach_hold == 0 || reach_behind_check == 0 || reach_phantom == 0 ||
-        reach_behind_paired == 0)
+        reach_behind_paired == 0 || two_copies_seen == 0 || two_seconds_seen == 0)
       fail("a send path was never reached");
 
     $display("cells sent %0d, second copies %0d, cancelled %0d, voided %0d, lost in reset %0d",

@@ -113,10 +113,9 @@ module twin_pair_env #(
   logic [N_PORTS-1:0]          take_valid;
   logic [N_PORTS*4-1:0]        take_dest;
   logic [N_PORTS*16-1:0]       take_seq;
-  logic [N_PORTS-1:0]          sent_valid;
-  logic [N_PORTS*4-1:0]        sent_pair;
-  logic [N_PORTS-1:0]          sent_plane;
-  logic [N_PORTS-1:0]          sent_second;
+  logic [2*N_PORTS-1:0]        sent_valid;
+  logic [2*N_PORTS*4-1:0]      sent_pair;
+  logic [2*N_PORTS-1:0]        sent_second;
   logic [N_PORTS-1:0]          cancel_valid;
   logic [N_PORTS*4-1:0]        cancel_pair;
   logic [N_PORTS*4-1:0]        query_pair;
@@ -151,7 +150,6 @@ module twin_pair_env #(
       .tw_take_seq       (take_seq),
       .tw_sent_valid     (sent_valid),
       .tw_sent_pair      (sent_pair),
-      .tw_sent_plane     (sent_plane),
       .tw_sent_second    (sent_second),
       .tw_cancel_valid   (cancel_valid),
       .tw_cancel_pair    (cancel_pair),
@@ -348,7 +346,6 @@ module twin_pair_env #(
     take_seq     = '0;
     sent_valid   = '0;
     sent_pair    = '0;
-    sent_plane   = '0;
     sent_second  = '0;
     cancel_valid = '0;
     cancel_pair  = '0;
@@ -498,10 +495,9 @@ module twin_pair_env #(
         int dest = model[src][pair].dest;
         in_data[plane][src*BEAT_W+:BEAT_W] <= make_header(src, dest, model[src][pair].seq, 1'b1, pair);
         in_sb[plane][src*SB_W+:SB_W] <= sb_encode(sb_data(src, dest, 1'b1, pair));
-        sent_valid[src]     <= 1'b1;
-        sent_pair[src*4+:4] <= 4'(pair);
-        sent_plane[src]     <= 1'(plane);
-        sent_second[src]    <= plan[plane][src] == SECOND;
+        sent_valid[src*2+plane]           <= 1'b1;
+        sent_pair[(src*2+plane)*4+:4]     <= 4'(pair);
+        sent_second[src*2+plane]          <= plan[plane][src] == SECOND;
       end
       default: ;
     endcase

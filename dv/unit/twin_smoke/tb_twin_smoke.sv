@@ -48,10 +48,9 @@ module tb_twin_smoke;
   logic [N_PORTS-1:0]          take_valid;
   logic [N_PORTS*4-1:0]        take_dest;
   logic [N_PORTS*16-1:0]       take_seq;
-  logic [N_PORTS-1:0]          sent_valid;
-  logic [N_PORTS*4-1:0]        sent_pair;
-  logic [N_PORTS-1:0]          sent_plane;
-  logic [N_PORTS-1:0]          sent_second;
+  logic [2*N_PORTS-1:0]        sent_valid;
+  logic [2*N_PORTS*4-1:0]      sent_pair;
+  logic [2*N_PORTS-1:0]        sent_second;
   logic [N_PORTS-1:0]          cancel_valid;
   logic [N_PORTS*4-1:0]        cancel_pair;
   logic [N_PORTS*4-1:0]        query_pair;
@@ -98,7 +97,6 @@ module tb_twin_smoke;
       .tw_take_seq       (take_seq),
       .tw_sent_valid     (sent_valid),
       .tw_sent_pair      (sent_pair),
-      .tw_sent_plane     (sent_plane),
       .tw_sent_second    (sent_second),
       .tw_cancel_valid   (cancel_valid),
       .tw_cancel_pair    (cancel_pair),
@@ -198,10 +196,9 @@ module tb_twin_smoke;
   // The tasks below fill these copies with blocking writes, and run_slot
   // drives them all at once, because nonblocking writes indexed by task
   // arguments are not reliable when a task runs twice at one edge.
-  logic [N_PORTS-1:0]             n_sent_valid = '0;
-  logic [N_PORTS*4-1:0]           n_sent_pair = '0;
-  logic [N_PORTS-1:0]             n_sent_plane = '0;
-  logic [N_PORTS-1:0]             n_sent_second = '0;
+  logic [2*N_PORTS-1:0]           n_sent_valid = '0;
+  logic [2*N_PORTS*4-1:0]         n_sent_pair = '0;
+  logic [2*N_PORTS-1:0]           n_sent_second = '0;
   logic [N_PORTS-1:0]             n_cancel_valid = '0;
   logic [N_PORTS*4-1:0]           n_cancel_pair = '0;
   logic [1:0][SE_COUNT*2-1:0]     n_move_valid = '0;
@@ -246,7 +243,6 @@ module tb_twin_smoke;
   task automatic run_slot();
     sent_valid     <= n_sent_valid;
     sent_pair      <= n_sent_pair;
-    sent_plane     <= n_sent_plane;
     sent_second    <= n_sent_second;
     cancel_valid   <= n_cancel_valid;
     cancel_pair    <= n_cancel_pair;
@@ -317,11 +313,12 @@ module tb_twin_smoke;
   endtask
 
   // Phase-0 events of the next slot, set at the end of phase 4
+  // Each plane has its own report port, at bit ingress * 2 + plane
   task automatic sent(int ingress, int pair, int plane, int second);
-    n_sent_valid[ingress]     = 1'b1;
-    n_sent_pair[ingress*4+:4] = 4'(pair);
-    n_sent_plane[ingress]     = 1'(plane);
-    n_sent_second[ingress]    = 1'(second);
+    int port = ingress * 2 + plane;
+    n_sent_valid[port]     = 1'b1;
+    n_sent_pair[port*4+:4] = 4'(pair);
+    n_sent_second[port]    = 1'(second);
   endtask
 
   task automatic cancel(int ingress, int pair);
@@ -396,6 +393,7 @@ module tb_twin_smoke;
   int pair_a;
   int pair_b;
   int pair_c;
+  int pair_d;
 
   initial begin
     rst          = 1'b1;
@@ -404,7 +402,6 @@ module tb_twin_smoke;
     take_seq     = '0;
     sent_valid   = '0;
     sent_pair    = '0;
-    sent_plane   = '0;
     sent_second  = '0;
     cancel_valid = '0;
     cancel_pair  = '0;
@@ -601,6 +598,49 @@ module tb_twin_smoke;
       expect_eq("higher record second", credits[1], pair_a < pair_b ? 21 : 11);
     end
     credits.delete();
+
+    // A second copy and another record's first copy enter the two planes
+    // in one cycle
+    take(2, 1, 60, pair_c);
+    prepare();
+    sent(2, pair_c, 0, 0);
+    run_slot();
+    take(2, 0, 61, pair_d);
+    expect_eq("two records", int'(pair_c != pair_d), 1);
+    prepare();
+    sent(2, pair_c, 1, 1);
+    sent(2, pair_d, 0, 0);
+    lookup(1, 0, 1, 0, 2, pair_c, REPLICA, 0, 0);
+    lookup(0, 0, 1, 0, 2, pair_d, ORIGINAL, 1, 0);
+    run_slot();
+    prepare();
+    move(0, 1, 0, 2, pair_c);
+    move(1, 1, 0, 2, pair_c);
+    run_slot();
+    prepare();
+    move(0, 1, 0, 2, pair_d);
+    header(0, 1, 2, pair_c, 60, 1'b1);
+    header(1, 1, 2, pair_c, 60, 1'b1);
+    run_slot();
+    prepare();
+    verdict(0, 1, 2, pair_c, 0, 0, 0);
+    verdict(1, 1, 2, pair_c, 0, 1, 0);
+    header(0, 0, 2, pair_d, 61, 1'b1);
+    run_slot();
+    expect_eq("record released after both passed", record_busy(2, pair_c), 0);
+    prepare();
+    verdict(0, 0, 2, pair_d, 0, 0, 0);
+    run_slot();
+    query_pair[8+:4] = 4'(pair_d);
+    #1;
+    expect_eq("first copy passed", int'(query_passed[2]), 1);
+    prepare();
+    cancel(2, pair_d);
+    run_slot();
+    expect_eq("cancel credit returns", credits.size(), 1);
+    if (credits.size() != 0) expect_eq("cancel credit", credits.pop_front(), 200);
+    expect_eq("record released after cancel", record_busy(2, pair_d), 0);
+
     expect_eq("lag events", lag_events, 3);
     expect_eq("records free at the end", int'(busy != '0), 0);
 
