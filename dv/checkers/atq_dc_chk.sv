@@ -7,7 +7,6 @@ module atq_dc_chk #(
     parameter N_PORTS      = 16,
     parameter BUFFER_CELLS = 8,
     parameter COUNT_W      = 4,
-    parameter CREDIT_W     = 3,
     parameter ANSWER_DELAY = 4
 ) (
     input logic                    clk,
@@ -51,13 +50,14 @@ module atq_dc_chk #(
     input logic [            BUFFER_CELLS-1:0] used_reg,
     input logic [            BUFFER_CELLS-1:0] filled_reg,
     input logic [                 COUNT_W-1:0] used_count_reg,
-    input logic [    `ATQ_PLANES*CREDIT_W-1:0] credit_reg,
+    input logic [`ATQ_PLANES*$clog2(`ATQ_SE_QUEUE_DEPTH+1)-1:0] credit_reg,
     input logic [            ANSWER_DELAY-1:0] pipe_new,
     input logic [            ANSWER_DELAY-1:0] pipe_prot,
     input logic [ANSWER_DELAY*`ATQ_PORT_W-1:0] pipe_egress
 );
 
   localparam CREDIT_MAX = `ATQ_SE_QUEUE_DEPTH;
+  localparam CREDIT_W = $clog2(`ATQ_SE_QUEUE_DEPTH + 1);
 
   logic [`ATQ_PLANES-1:0] link_valid;
   logic [`ATQ_PLANES-1:0] link_credit;
@@ -211,7 +211,7 @@ module atq_dc_chk #(
       // First copy before second, identical headers
       for (int plane = 0; plane < `ATQ_PLANES; plane++) begin
         if (tw_sent_valid[plane]) begin
-          automatic logic [127:0] header = plane ? m_p1_data : m_p0_data;
+          automatic logic [127:0] header = (plane != 0) ? m_p1_data : m_p0_data;
           automatic logic [`ATQ_PAIR_W-1:0] pair = tw_sent_pair[plane*`ATQ_PAIR_W+:`ATQ_PAIR_W];
           if (!tw_sent_second[plane]) begin
             a_first_once :
@@ -293,7 +293,6 @@ bind atq_dc atq_dc_chk #(
     .N_PORTS     (N_PORTS),
     .BUFFER_CELLS(BUFFER_CELLS),
     .COUNT_W     (COUNT_W),
-    .CREDIT_W    (CREDIT_W),
     .ANSWER_DELAY(ANSWER_DELAY)
 ) u_atq_dc_chk (
     .clk              (clk),
@@ -308,10 +307,10 @@ bind atq_dc atq_dc_chk #(
     .fetch_mode       (fetch_mode),
     .cell_valid       (cell_valid),
     .cell_pair        (cell_pair),
-    .pipe_void        (pipe_void_reg),
-    .pipe_new         (pipe_new_reg),
-    .pipe_prot        (pipe_prot_reg),
-    .pipe_egress      (pipe_egress_reg),
+    .pipe_void        (u_fetch.pipe_void_reg),
+    .pipe_new         (u_fetch.pipe_new_reg),
+    .pipe_prot        (u_fetch.pipe_prot_reg),
+    .pipe_egress      (u_fetch.pipe_egress_reg),
     .m_p0_data        (m_p0_data),
     .m_p1_data        (m_p1_data),
     .tw_free_valid    (tw_free_valid),
@@ -336,5 +335,5 @@ bind atq_dc atq_dc_chk #(
     .used_reg         (used_reg),
     .filled_reg       (filled_reg),
     .used_count_reg   (used_count_reg),
-    .credit_reg       (credit_reg)
+    .credit_reg       (u_link.credit_reg)
 );

@@ -79,7 +79,6 @@ module atq_dc #(
   localparam BUFFER_CELLS = 6;
   localparam ENTRY_W = $clog2(BUFFER_CELLS);
   localparam COUNT_W = $clog2(BUFFER_CELLS + 1);
-  localparam CREDIT_W = $clog2(`ATQ_SE_QUEUE_DEPTH + 1);
   localparam BIT_W = 9;
   localparam PLANES = `ATQ_PLANES;
   localparam PORTS = `ATQ_MAX_PORTS;
@@ -91,15 +90,12 @@ module atq_dc #(
   localparam ANSWER_DELAY = 4;
 
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
-  localparam [CREDIT_W-1:0] CREDIT_INIT = `ATQ_SE_QUEUE_DEPTH;
   localparam [`ATQ_PORT_W-1:0] SRC_ID = PORT_INDEX[`ATQ_PORT_W-1:0];
   localparam [COUNT_W-1:0] ROOM_LIMIT = BUFFER_CELLS - 2;
 
   genvar plane;
-  genvar beat;
   integer plane_index;
   integer entry_index;
-  integer stage;
 
   // Buffer index plus 0 to 2, modulo the buffer size
   function [ENTRY_W-1:0] entry_step;
@@ -143,27 +139,6 @@ module atq_dc #(
   reg [ENTRY_W-1:0] tail_reg;
   reg [ENTRY_W-1:0] tail_next;
 
-  reg fetch_last_reg;
-  reg second_pending_reg;
-  reg second_pending_next;
-  reg [`ATQ_VOQ_W-1:0] second_voq_reg;
-  reg [`ATQ_VOQ_W-1:0] second_voq_next;
-  reg [ENTRY_W-1:0] second_entry_reg;
-  reg [ENTRY_W-1:0] second_entry_next;
-
-  // Fetches in flight, stage k answered ANSWER_DELAY - 1 - k cycles later
-  reg [ANSWER_DELAY-1:0] pipe_valid_reg;
-  reg [ANSWER_DELAY-1:0] pipe_new_reg;
-  reg [ANSWER_DELAY-1:0] pipe_void_reg;
-  reg [ANSWER_DELAY-1:0] pipe_prot_reg;
-  reg [ANSWER_DELAY*PORT_W-1:0] pipe_egress_reg;
-  reg [ANSWER_DELAY*ENTRY_W-1:0] pipe_entry_reg;
-  reg [`ATQ_VOQ_W-1:0] seq_voq_reg;
-  reg [`ATQ_VOQS-1:0] seq_known_reg;
-  reg [`ATQ_VOQS-1:0] seq_known_next;
-
-  reg stage_valid_reg;
-
   reg [PLANES-1:0] plan_valid_reg;
   reg [PLANES-1:0] plan_valid_next;
   reg [PLANES-1:0] plan_behind_reg;
@@ -180,35 +155,13 @@ module atq_dc #(
   reg [PLANES*PAIR_W-1:0] plan_pair_next;
   reg [BIT_W-1:0] inject_bit_reg;
   reg [BIT_W-1:0] inject_bit_next;
-  reg [PLANES-1:0] sending_reg;
-  reg [PLANES-1:0] sending_next;
-  reg inj_done_reg;
-  reg inj_done_next;
-
-  reg [PLANES*CREDIT_W-1:0] credit_reg;
-  reg [PLANES*CREDIT_W-1:0] credit_next;
-
-  reg void_valid_reg;
-  reg [PORT_W-1:0] void_dest_reg;
   reg cancel_valid_reg;
   reg [PAIR_W-1:0] cancel_pair_reg;
   reg ev_wait_reg;
-  reg ev_flush_reg;
 
   // --------------------------------------------------------------------------
   // Datapath registers, not reset
   // --------------------------------------------------------------------------
-  reg [`ATQ_PAYLOAD_W-1:0] stage_payload_reg;
-  reg stage_first_reg;
-  reg stage_last_reg;
-  reg [`ATQ_INDEX_W-1:0] stage_index_reg;
-  reg [`ATQ_BYTES_W-1:0] stage_bytes_reg;
-  reg [`ATQ_LEN_W-1:0] stage_len_reg;
-  reg stage_error_reg;
-  reg [ENTRY_W-1:0] stage_entry_reg;
-  reg stage_pair_reg;
-  reg [STAMP_W-1:0] stage_stamp_reg;
-
   reg [`ATQ_PAYLOAD_W-1:0] entry_payload_reg[0:BUFFER_CELLS-1];
   reg [`ATQ_CRC_W-1:0] entry_crc_reg[0:BUFFER_CELLS-1];
   reg [`ATQ_VOQ_W-1:0] entry_voq_reg[0:BUFFER_CELLS-1];
@@ -224,110 +177,110 @@ module atq_dc #(
   reg [`ATQ_TS_W-1:0] entry_ts_reg[0:BUFFER_CELLS-1];
   reg entry_plane_reg[0:BUFFER_CELLS-1];
 
-  reg [PLANES*`ATQ_BEAT_W-1:0] tx_data_reg;
-  reg [PLANES*`ATQ_BEAT_W-1:0] tx_data_next;
-  reg [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_reg;
-  reg [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_next;
-
   // --------------------------------------------------------------------------
-  // Fetch decision
+  // Fetches and answers
   // --------------------------------------------------------------------------
-  // A protected VOQ takes the second copy its egress owes first, then a
-  // phantom left by a flush, then a new cell. While a new fetch of the same
-  // protected VOQ is still unanswered, its pair flag is unknown, so the
-  // decision waits for the answer.
   wire [PORTS-1:0] flush_wide = {{(PORTS - N_PORTS) {1'b0}}, flush_active};
-  wire [PORTS-1:0] restore_wide = {{(PORTS - N_PORTS) {1'b0}}, flush_restore};
-
-  wire [`ATQ_VOQ_W-1:0] decide_voq = second_pending_reg ? second_voq_reg : sched_voq_a;
-  wire [ENTRY_W-1:0] decide_entry = second_pending_reg ? second_entry_reg : tail_reg;
-  wire [PORT_W-1:0] decide_egress = decide_voq[PORT_W-1:0];
-  wire decide_prot = decide_voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS;
+  wire has_room = used_count_reg <= ROOM_LIMIT;
+  wire decide;
+  wire [`ATQ_VOQ_W-1:0] decide_voq;
+  wire [ENTRY_W-1:0] decide_entry;
+  wire [PORT_W-1:0] decide_egress;
+  wire decide_void;
+  wire take_second;
+  wire take_phantom;
+  wire [ENTRY_W-1:0] tail_second;
   wire decide_owed;
   wire decide_phantom;
   wire [STAMP_W-1:0] decide_stamp;
-
-  reg unresolved;
-  always @* begin
-    unresolved = 1'b0;
-    for (stage = 0; stage < ANSWER_DELAY; stage = stage + 1) begin
-      if (pipe_valid_reg[stage] && pipe_new_reg[stage] && pipe_prot_reg[stage] &&
-          (pipe_egress_reg[stage*PORT_W+:PORT_W] == decide_egress))
-        unresolved = 1'b1;
-    end
-  end
-
-  wire take_second = decide_prot && decide_owed;
-  wire take_phantom = decide_prot && !decide_owed && decide_phantom;
-  wire hold = decide_prot && !decide_owed && !decide_phantom && unresolved;
-  wire decide_void = take_phantom || (!take_second && flush_wide[decide_egress]);
-
-  // A two-cell entry takes its second fetch two cycles after the first, and
-  // the next pop waits for the cycle after that, to keep one fetch per two
-  // cycles.
-  wire fetch_second = second_pending_reg && !fetch_last_reg && !hold;
-  wire has_room = used_count_reg <= ROOM_LIMIT;
-
-  assign sched_pop   = !rst && sched_valid && has_room && !second_pending_reg && !fetch_last_reg &&
-                       !hold;
-  wire decide = sched_pop || fetch_second;
-
-  assign fetch_valid = decide && !take_phantom;
-  assign fetch_voq   = decide_voq;
-  assign fetch_mode  = take_second ? `ATQ_FETCH_KEPT : `ATQ_FETCH_NEW;
-
-  wire [ENTRY_W-1:0] tail_second = entry_step(tail_reg, 2'd1);
-
-  // --------------------------------------------------------------------------
-  // Answers
-  // --------------------------------------------------------------------------
-  localparam LAST_STAGE = ANSWER_DELAY - 1;
-
-  wire [PORT_W-1:0] answer_egress = pipe_egress_reg[LAST_STAGE*PORT_W+:PORT_W];
-  wire answer_void = pipe_void_reg[LAST_STAGE];
-  wire              answer_pair = cell_valid && cell_pair && pipe_new_reg[LAST_STAGE] &&
-                                  pipe_prot_reg[LAST_STAGE];
+  wire answer_pair;
+  wire answer_void;
+  wire [PORT_W-1:0] answer_egress;
   wire [STAMP_W-1:0] answer_stamp;
+  wire kept_pending;
+  wire [PORT_W-1:0] kept_egress;
+  wire seq_pending;
+  wire [ENTRY_W-1:0] seq_entry;
+  wire [`ATQ_SEQ_W-1:0] seq_value;
+  wire stage_valid;
+  wire [ENTRY_W-1:0] stage_entry;
+  wire [`ATQ_PAYLOAD_W-1:0] stage_payload;
+  wire stage_first;
+  wire stage_last;
+  wire [`ATQ_INDEX_W-1:0] stage_index;
+  wire [`ATQ_BYTES_W-1:0] stage_bytes;
+  wire [`ATQ_LEN_W-1:0] stage_len;
+  wire stage_error;
+  wire stage_pair;
+  wire [STAMP_W-1:0] stage_stamp;
+  wire [`ATQ_CRC_W-1:0] stage_crc;
+  wire ev_flush;
 
-  // --------------------------------------------------------------------------
-  // Sequence numbers
-  // --------------------------------------------------------------------------
-  // Words of the sequence RAM are not reset, so a VOQ reads as zero until
-  // its first write. Only a new cell that is sent takes a number.
-  wire [ENTRY_W-1:0] seq_entry = pipe_entry_reg[0+:ENTRY_W];
-  wire seq_pending = pipe_valid_reg[0] && pipe_new_reg[0] && !pipe_void_reg[0];
-  wire [`ATQ_SEQ_W-1:0] seq_read;
-  wire [`ATQ_SEQ_W-1:0] seq_value = seq_known_reg[seq_voq_reg] ? seq_read : {`ATQ_SEQ_W{1'b0}};
-
-  atq_ram_2p #(
-      .DEPTH(`ATQ_VOQS),
-      .WIDTH(`ATQ_SEQ_W)
-  ) u_seq_ram (
-      .clk  (clk),
-      .wen  (seq_pending),
-      .waddr(seq_voq_reg),
-      .wdata(seq_value + 1'b1),
-      .ren  (fetch_valid),
-      .raddr(fetch_voq),
-      .rdata(seq_read)
+  atq_dc_fetch #(
+      .N_PORTS     (N_PORTS),
+      .BUFFER_CELLS(BUFFER_CELLS),
+      .ENTRY_W     (ENTRY_W),
+      .STAMP_W     (STAMP_W),
+      .ANSWER_DELAY(ANSWER_DELAY)
+  ) u_fetch (
+      .clk              (clk),
+      .rst              (rst),
+      .sched_valid      (sched_valid),
+      .sched_two        (sched_two),
+      .sched_voq_a      (sched_voq_a),
+      .sched_voq_b      (sched_voq_b),
+      .sched_pop        (sched_pop),
+      .fetch_valid      (fetch_valid),
+      .fetch_voq        (fetch_voq),
+      .fetch_mode       (fetch_mode),
+      .cell_valid       (cell_valid),
+      .cell_payload     (cell_payload),
+      .cell_first       (cell_first),
+      .cell_last        (cell_last),
+      .cell_index       (cell_index),
+      .cell_bytes       (cell_bytes),
+      .cell_pkt_len     (cell_pkt_len),
+      .cell_error       (cell_error),
+      .cell_pair        (cell_pair),
+      .flush_active     (flush_active),
+      .flush_restore    (flush_restore),
+      .has_room         (has_room),
+      .tail             (tail_reg),
+      .decide           (decide),
+      .decide_voq       (decide_voq),
+      .decide_entry     (decide_entry),
+      .decide_egress    (decide_egress),
+      .decide_void      (decide_void),
+      .take_second      (take_second),
+      .take_phantom     (take_phantom),
+      .tail_second      (tail_second),
+      .decide_owed      (decide_owed),
+      .decide_phantom   (decide_phantom),
+      .answer_pair      (answer_pair),
+      .answer_void      (answer_void),
+      .answer_egress    (answer_egress),
+      .answer_stamp     (answer_stamp),
+      .kept_pending     (kept_pending),
+      .kept_egress      (kept_egress),
+      .seq_pending      (seq_pending),
+      .seq_entry        (seq_entry),
+      .seq_value        (seq_value),
+      .stage_valid_reg  (stage_valid),
+      .stage_entry_reg  (stage_entry),
+      .stage_payload_reg(stage_payload),
+      .stage_first_reg  (stage_first),
+      .stage_last_reg   (stage_last),
+      .stage_index_reg  (stage_index),
+      .stage_bytes_reg  (stage_bytes),
+      .stage_len_reg    (stage_len),
+      .stage_error_reg  (stage_error),
+      .stage_pair_reg   (stage_pair),
+      .stage_stamp_reg  (stage_stamp),
+      .stage_crc        (stage_crc),
+      .void_valid_reg   (void_valid),
+      .void_dest_reg    (void_dest),
+      .ev_flush_reg     (ev_flush)
   );
-
-  // --------------------------------------------------------------------------
-  // Payload CRC term
-  // --------------------------------------------------------------------------
-  wire [`ATQ_CRC_W-1:0] payload_chain[0:`ATQ_PAYLOAD_BEATS];
-
-  assign payload_chain[0] = {`ATQ_CRC_W{1'b0}};
-
-  generate
-    for (beat = 0; beat < `ATQ_PAYLOAD_BEATS; beat = beat + 1) begin : g_payload_crc
-      atq_crc32_step u_crc_payload (
-          .crc_in (payload_chain[beat]),
-          .data   (stage_payload_reg[beat*`ATQ_BEAT_W+:`ATQ_BEAT_W]),
-          .crc_out(payload_chain[beat+1])
-      );
-    end
-  endgenerate
 
   // --------------------------------------------------------------------------
   // Twin records of this ingress
@@ -379,16 +332,8 @@ module atq_dc #(
 
   wire [   `ATQ_TS_W-1:0] send_ts = slot_count + 1'b1;
 
-  // Plane choice: a plane with more credits has fewer cells in its
-  // first-stage queue.
-  wire [CREDIT_W-1:0] credit_p0 = credit_reg[0+:CREDIT_W];
-  wire [CREDIT_W-1:0] credit_p1 = credit_reg[CREDIT_W+:CREDIT_W];
-  wire [  PLANES-1:0] plane_open;
-
-  assign plane_open[0] = planes_in_service[0] && (credit_p0 != {CREDIT_W{1'b0}});
-  assign plane_open[1] = planes_in_service[1] && (credit_p1 != {CREDIT_W{1'b0}});
-
-  wire first_plane = plane_open[1] && (!plane_open[0] || credit_p1 > credit_p0);
+  wire [PLANES-1:0] plane_open;
+  wire first_plane;
   wire inject_here = cfg_inj_enable && (cfg_inj_all || cfg_inj_ingress == SRC_ID);
 
   // Candidate kinds
@@ -484,17 +429,49 @@ module atq_dc #(
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Send commit
+  // Plane links
   // --------------------------------------------------------------------------
-  // The plan is made at the last phase with the service mask of that slot.
-  // A plane that leaves service at the boundary cancels its cell, and a
-  // cancelled head cancels the cell behind it so that the buffer frees in
-  // order.
-  wire [PLANES-1:0] plan_live = plan_valid_reg & planes_in_service;
-  wire              head_live = |(plan_live & ~plan_behind_reg);
-  wire [PLANES-1:0] plane_go = plan_live & (~plan_behind_reg | {PLANES{head_live}});
-  wire [PLANES-1:0] commit = slot_start ? plane_go : {PLANES{1'b0}};
-  wire [PLANES-1:0] link_valid = slot_start ? plane_go : sending_reg;
+  wire [PLANES-1:0] commit;
+  wire [PLANES*`ATQ_PAYLOAD_W-1:0] plan_payload;
+
+  generate
+    for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_payload
+      assign plan_payload[plane*`ATQ_PAYLOAD_W+:`ATQ_PAYLOAD_W] =
+          entry_payload_reg[plan_entry_reg[plane*ENTRY_W+:ENTRY_W]];
+    end
+  endgenerate
+
+  atq_dc_link #(
+      .BIT_W(BIT_W)
+  ) u_link (
+      .clk              (clk),
+      .rst              (rst),
+      .slot_phase       (slot_phase),
+      .slot_start       (slot_start),
+      .planes_in_service(planes_in_service),
+      .m_p0_credit      (m_p0_credit),
+      .m_p1_credit      (m_p1_credit),
+      .plane_open       (plane_open),
+      .first_plane      (first_plane),
+      .plan_valid       (plan_valid_reg),
+      .plan_behind      (plan_behind_reg),
+      .plan_inject      (plan_inject_reg),
+      .inject_bit       (inject_bit_reg),
+      .plan_payload     (plan_payload),
+      .commit           (commit),
+      .head_plane       (head_plane),
+      .head_header      (candidate_header[0]),
+      .head_sb          (candidate_sb[0]),
+      .behind_header    (candidate_header[1]),
+      .behind_sb        (candidate_sb[1]),
+      .m_p0_valid       (m_p0_valid),
+      .m_p0_data        (m_p0_data),
+      .m_p0_sb          (m_p0_sb),
+      .m_p1_valid       (m_p1_valid),
+      .m_p1_data        (m_p1_data),
+      .m_p1_sb          (m_p1_sb),
+      .inj_done         (inj_done)
+  );
 
   wire [       1:0] commit_count = {1'b0, commit[0]} + {1'b0, commit[1]};
   wire [       1:0] advance = drop ? 2'd1 : commit_count;
@@ -535,7 +512,7 @@ module atq_dc #(
       .answer_void   (answer_void),
       .answer_egress (answer_egress),
       .answer_stamp  (answer_stamp),
-      .find_egress   (pipe_egress_reg[0+:PORT_W]),
+      .find_egress   (kept_egress),
       .find_stamp    (entry_stamp_reg[seq_entry]),
       .find_hit      (find_hit),
       .find_pair     (find_pair),
@@ -560,7 +537,7 @@ module atq_dc #(
       .sent          ()
   );
 
-  wire find_valid = pipe_valid_reg[0] && !pipe_new_reg[0] && find_hit;
+  wire find_valid = kept_pending && find_hit;
 
   // --------------------------------------------------------------------------
   // Next state
@@ -580,10 +557,6 @@ module atq_dc #(
     tail_next = entry_step(tail_reg, alloc_count);
     used_count_next     = used_count_reg - {{(COUNT_W - 2) {1'b0}}, advance}
                           + {{(COUNT_W - 2) {1'b0}}, alloc_count};
-    second_pending_next = second_pending_reg;
-    second_voq_next = second_voq_reg;
-    second_entry_next = second_entry_reg;
-    seq_known_next = seq_known_reg;
     plan_valid_next = plan_valid_reg;
     plan_behind_next = plan_behind_reg;
     plan_entry_next = plan_entry_reg;
@@ -592,9 +565,6 @@ module atq_dc #(
     plan_copy2_next = plan_copy2_reg;
     plan_pair_next = plan_pair_reg;
     inject_bit_next = inject_bit_reg;
-    sending_next = (slot_phase == LAST_PHASE) ? {PLANES{1'b0}} : link_valid;
-    inj_done_next = |(commit & plan_inject_reg);
-    credit_next = credit_reg;
 
     // Free sent cells and dropped heads
     for (plane_index = 0; plane_index < PLANES; plane_index = plane_index + 1) begin
@@ -625,12 +595,7 @@ module atq_dc #(
         used_next[tail_second]   = 1'b1;
         filled_next[tail_second] = 1'b0;
         aged_next[tail_second]   = 1'b0;
-        second_pending_next      = 1'b1;
-        second_voq_next          = sched_voq_b;
-        second_entry_next        = tail_second;
       end
-    end else if (fetch_second) begin
-      second_pending_next = 1'b0;
     end
 
     // Kind of each cell, fixed at its fetch decision. A phantom has no fetch
@@ -647,9 +612,9 @@ module atq_dc #(
     end
 
     // Fill answered cells
-    if (stage_valid_reg) begin
-      filled_next[stage_entry_reg] = 1'b1;
-      pair_next[stage_entry_reg]   = stage_pair_reg;
+    if (stage_valid) begin
+      filled_next[stage_entry] = 1'b1;
+      pair_next[stage_entry]   = stage_pair;
     end
 
     // Link second copies to their records
@@ -673,12 +638,6 @@ module atq_dc #(
     if (wait_event) begin
       if (head_wait) waited_next[head_reg] = 1'b1;
       else waited_next[head_behind] = 1'b1;
-    end
-
-    // Sequence state of a flushed egress starts over
-    if (seq_pending) seq_known_next[seq_voq_reg] = 1'b1;
-    for (entry_index = 0; entry_index < `ATQ_VOQS; entry_index = entry_index + 1) begin
-      if (restore_wide[entry_index%PORTS]) seq_known_next[entry_index] = 1'b0;
     end
 
     // Plan the next slot
@@ -708,162 +667,82 @@ module atq_dc #(
       end
       plan_inject_next[cfg_inj_plane] = plan_valid_next[cfg_inj_plane] && inject_here;
     end
-
-    // Inlet credits
-    credit_next[0+:CREDIT_W]        = credit_p0 - commit[0] + m_p0_credit;
-    credit_next[CREDIT_W+:CREDIT_W] = credit_p1 - commit[1] + m_p1_credit;
   end
-
-  // --------------------------------------------------------------------------
-  // Link beats
-  // --------------------------------------------------------------------------
-  // The header is loaded at the last phase of the previous slot, and payload
-  // beat k is loaded at phase k-1. The injected bit flips on the wire only.
-  generate
-    for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_beat
-      wire [ENTRY_W-1:0] entry_sel = plan_entry_reg[plane*ENTRY_W+:ENTRY_W];
-      wire [`ATQ_PAYLOAD_W-1:0] payload = entry_payload_reg[entry_sel];
-      wire [`ATQ_BEAT_W-1:0] payload_beat = payload[slot_phase[1:0]*`ATQ_BEAT_W+:`ATQ_BEAT_W];
-      wire inject_beat = plan_inject_reg[plane] && (inject_bit_reg[BIT_W-1:BIT_W-2] == slot_phase[1:0]);
-      wire [`ATQ_BEAT_W-1:0] inject_mask = {{(`ATQ_BEAT_W - 1) {1'b0}}, inject_beat} << inject_bit_reg[BIT_W-3:0];
-      wire header_plane = (plane == 0) ? (head_plane == 1'b0) : (head_plane == 1'b1);
-
-      always @* begin
-        tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W] = payload_beat ^ inject_mask;
-        tx_sb_next[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W] = tx_sb_reg[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W];
-        if (slot_phase == LAST_PHASE) begin
-          tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W] =
-              header_plane ? candidate_header[0] : candidate_header[1];
-          tx_sb_next[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W] =
-              header_plane ? candidate_sb[0] : candidate_sb[1];
-        end
-      end
-    end
-  endgenerate
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      used_reg           <= {BUFFER_CELLS{1'b0}};
-      filled_reg         <= {BUFFER_CELLS{1'b0}};
-      aged_reg           <= {BUFFER_CELLS{1'b0}};
-      void_reg           <= {BUFFER_CELLS{1'b0}};
-      copy2_reg          <= {BUFFER_CELLS{1'b0}};
-      pair_reg           <= {BUFFER_CELLS{1'b0}};
-      linked_reg         <= {BUFFER_CELLS{1'b0}};
-      checked_reg        <= {BUFFER_CELLS{1'b0}};
-      cancel_reg         <= {BUFFER_CELLS{1'b0}};
-      waited_reg         <= {BUFFER_CELLS{1'b0}};
-      used_count_reg     <= {COUNT_W{1'b0}};
-      head_reg           <= {ENTRY_W{1'b0}};
-      tail_reg           <= {ENTRY_W{1'b0}};
-      fetch_last_reg     <= 1'b0;
-      second_pending_reg <= 1'b0;
-      second_voq_reg     <= {`ATQ_VOQ_W{1'b0}};
-      second_entry_reg   <= {ENTRY_W{1'b0}};
-      pipe_valid_reg     <= {ANSWER_DELAY{1'b0}};
-      seq_known_reg      <= {`ATQ_VOQS{1'b0}};
-      stage_valid_reg    <= 1'b0;
-      plan_valid_reg     <= {PLANES{1'b0}};
-      plan_behind_reg    <= {PLANES{1'b0}};
-      plan_entry_reg     <= {(PLANES * ENTRY_W) {1'b0}};
-      plan_inject_reg    <= {PLANES{1'b0}};
-      plan_paired_reg    <= {PLANES{1'b0}};
-      plan_copy2_reg     <= {PLANES{1'b0}};
-      plan_pair_reg      <= {(PLANES * PAIR_W) {1'b0}};
-      inject_bit_reg     <= {BIT_W{1'b0}};
-      sending_reg        <= {PLANES{1'b0}};
-      inj_done_reg       <= 1'b0;
-      credit_reg         <= {PLANES{CREDIT_INIT}};
-      void_valid_reg     <= 1'b0;
-      void_dest_reg      <= {PORT_W{1'b0}};
-      cancel_valid_reg   <= 1'b0;
-      cancel_pair_reg    <= {PAIR_W{1'b0}};
-      ev_wait_reg        <= 1'b0;
-      ev_flush_reg       <= 1'b0;
+      used_reg         <= {BUFFER_CELLS{1'b0}};
+      filled_reg       <= {BUFFER_CELLS{1'b0}};
+      aged_reg         <= {BUFFER_CELLS{1'b0}};
+      void_reg         <= {BUFFER_CELLS{1'b0}};
+      copy2_reg        <= {BUFFER_CELLS{1'b0}};
+      pair_reg         <= {BUFFER_CELLS{1'b0}};
+      linked_reg       <= {BUFFER_CELLS{1'b0}};
+      checked_reg      <= {BUFFER_CELLS{1'b0}};
+      cancel_reg       <= {BUFFER_CELLS{1'b0}};
+      waited_reg       <= {BUFFER_CELLS{1'b0}};
+      used_count_reg   <= {COUNT_W{1'b0}};
+      head_reg         <= {ENTRY_W{1'b0}};
+      tail_reg         <= {ENTRY_W{1'b0}};
+      plan_valid_reg   <= {PLANES{1'b0}};
+      plan_behind_reg  <= {PLANES{1'b0}};
+      plan_entry_reg   <= {(PLANES * ENTRY_W) {1'b0}};
+      plan_inject_reg  <= {PLANES{1'b0}};
+      plan_paired_reg  <= {PLANES{1'b0}};
+      plan_copy2_reg   <= {PLANES{1'b0}};
+      plan_pair_reg    <= {(PLANES * PAIR_W) {1'b0}};
+      inject_bit_reg   <= {BIT_W{1'b0}};
+      cancel_valid_reg <= 1'b0;
+      cancel_pair_reg  <= {PAIR_W{1'b0}};
+      ev_wait_reg      <= 1'b0;
     end else begin
-      used_reg           <= used_next;
-      filled_reg         <= filled_next;
-      aged_reg           <= aged_next;
-      void_reg           <= void_next;
-      copy2_reg          <= copy2_next;
-      pair_reg           <= pair_next;
-      linked_reg         <= linked_next;
-      checked_reg        <= checked_next;
-      cancel_reg         <= cancel_next;
-      waited_reg         <= waited_next;
-      used_count_reg     <= used_count_next;
-      head_reg           <= head_next;
-      tail_reg           <= tail_next;
-      fetch_last_reg     <= decide;
-      second_pending_reg <= second_pending_next;
-      second_voq_reg     <= second_voq_next;
-      second_entry_reg   <= second_entry_next;
-      pipe_valid_reg     <= {pipe_valid_reg[ANSWER_DELAY-2:0], fetch_valid};
-      seq_known_reg      <= seq_known_next;
-      stage_valid_reg    <= cell_valid;
-      plan_valid_reg     <= plan_valid_next;
-      plan_behind_reg    <= plan_behind_next;
-      plan_entry_reg     <= plan_entry_next;
-      plan_inject_reg    <= plan_inject_next;
-      plan_paired_reg    <= plan_paired_next;
-      plan_copy2_reg     <= plan_copy2_next;
-      plan_pair_reg      <= plan_pair_next;
-      inject_bit_reg     <= inject_bit_next;
-      sending_reg        <= sending_next;
-      inj_done_reg       <= inj_done_next;
-      credit_reg         <= credit_next;
-      void_valid_reg     <= decide && decide_void;
-      void_dest_reg      <= decide_egress;
-      cancel_valid_reg   <= cancel_now;
-      cancel_pair_reg    <= entry_rec_reg[head_reg];
-      ev_wait_reg        <= wait_event;
-      ev_flush_reg       <= decide && decide_void && !take_phantom;
+      used_reg         <= used_next;
+      filled_reg       <= filled_next;
+      aged_reg         <= aged_next;
+      void_reg         <= void_next;
+      copy2_reg        <= copy2_next;
+      pair_reg         <= pair_next;
+      linked_reg       <= linked_next;
+      checked_reg      <= checked_next;
+      cancel_reg       <= cancel_next;
+      waited_reg       <= waited_next;
+      used_count_reg   <= used_count_next;
+      head_reg         <= head_next;
+      tail_reg         <= tail_next;
+      plan_valid_reg   <= plan_valid_next;
+      plan_behind_reg  <= plan_behind_next;
+      plan_entry_reg   <= plan_entry_next;
+      plan_inject_reg  <= plan_inject_next;
+      plan_paired_reg  <= plan_paired_next;
+      plan_copy2_reg   <= plan_copy2_next;
+      plan_pair_reg    <= plan_pair_next;
+      inject_bit_reg   <= inject_bit_next;
+      cancel_valid_reg <= cancel_now;
+      cancel_pair_reg  <= entry_rec_reg[head_reg];
+      ev_wait_reg      <= wait_event;
     end
   end
 
-  // Fetch details in flight are qualified by their valid bits
   always @(posedge clk) begin
-    pipe_new_reg    <= {pipe_new_reg[ANSWER_DELAY-2:0], !take_second};
-    pipe_void_reg   <= {pipe_void_reg[ANSWER_DELAY-2:0], decide_void};
-    pipe_prot_reg   <= {pipe_prot_reg[ANSWER_DELAY-2:0], decide_prot};
-    pipe_egress_reg <= {pipe_egress_reg[(ANSWER_DELAY-1)*PORT_W-1:0], decide_egress};
-    pipe_entry_reg  <= {pipe_entry_reg[(ANSWER_DELAY-1)*ENTRY_W-1:0], decide_entry};
-    seq_voq_reg     <= decide_voq;
-  end
-
-  always @(posedge clk) begin
-    if (cell_valid) begin
-      stage_payload_reg <= cell_payload;
-      stage_first_reg   <= cell_first;
-      stage_last_reg    <= cell_last;
-      stage_index_reg   <= cell_index;
-      stage_bytes_reg   <= cell_bytes;
-      stage_len_reg     <= cell_pkt_len;
-      stage_error_reg   <= cell_error;
-      stage_entry_reg   <= pipe_entry_reg[LAST_STAGE*ENTRY_W+:ENTRY_W];
-      stage_pair_reg    <= answer_pair && !answer_void;
-      stage_stamp_reg   <= answer_stamp;
-    end
-
     if (decide) entry_voq_reg[decide_entry] <= decide_voq;
     if (decide && take_second) entry_stamp_reg[decide_entry] <= decide_stamp;
 
     if (seq_pending) entry_seq_reg[seq_entry] <= seq_value;
     if (find_valid) entry_rec_reg[seq_entry] <= find_pair;
 
-    if (stage_valid_reg) begin
-      entry_payload_reg[stage_entry_reg] <= stage_payload_reg;
-      entry_crc_reg[stage_entry_reg]     <= payload_chain[`ATQ_PAYLOAD_BEATS];
-      entry_first_reg[stage_entry_reg]   <= stage_first_reg;
-      entry_last_reg[stage_entry_reg]    <= stage_last_reg;
-      entry_index_reg[stage_entry_reg]   <= stage_index_reg;
-      entry_bytes_reg[stage_entry_reg]   <= stage_bytes_reg;
-      entry_len_reg[stage_entry_reg]     <= stage_len_reg;
-      entry_error_reg[stage_entry_reg]   <= stage_error_reg;
-      if (stage_pair_reg) entry_stamp_reg[stage_entry_reg] <= stage_stamp_reg;
+    if (stage_valid) begin
+      entry_payload_reg[stage_entry] <= stage_payload;
+      entry_crc_reg[stage_entry]     <= stage_crc;
+      entry_first_reg[stage_entry]   <= stage_first;
+      entry_last_reg[stage_entry]    <= stage_last;
+      entry_index_reg[stage_entry]   <= stage_index;
+      entry_bytes_reg[stage_entry]   <= stage_bytes;
+      entry_len_reg[stage_entry]     <= stage_len;
+      entry_error_reg[stage_entry]   <= stage_error;
+      if (stage_pair) entry_stamp_reg[stage_entry] <= stage_stamp;
     end
 
     // Record fields a second copy carries
@@ -881,23 +760,11 @@ module atq_dc #(
       entry_ts_reg[check_entry]    <= read_ts;
       entry_plane_reg[check_entry] <= check_plane;
     end
-
-    tx_data_reg <= tx_data_next;
-    tx_sb_reg   <= tx_sb_next;
   end
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign m_p0_valid      = link_valid[0];
-  assign m_p0_data       = tx_data_reg[0+:`ATQ_BEAT_W];
-  assign m_p0_sb         = tx_sb_reg[0+:`ATQ_SB_CODE_W];
-  assign m_p1_valid      = link_valid[1];
-  assign m_p1_data       = tx_data_reg[`ATQ_BEAT_W+:`ATQ_BEAT_W];
-  assign m_p1_sb         = tx_sb_reg[`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W];
-  assign inj_done        = inj_done_reg;
-  assign void_valid      = void_valid_reg;
-  assign void_dest       = void_dest_reg;
   assign tw_cancel_valid = cancel_valid_reg;
   assign tw_cancel_pair  = cancel_pair_reg;
 
@@ -906,7 +773,7 @@ module atq_dc #(
     ev_vector                      = {`ATQ_EV_W{1'b0}};
     ev_vector[`ATQ_EV_TWIN_WAIT]   = ev_wait_reg;
     ev_vector[`ATQ_EV_TWIN_CANCEL] = cancel_valid_reg;
-    ev_vector[`ATQ_EV_DC_FLUSH]    = ev_flush_reg;
+    ev_vector[`ATQ_EV_DC_FLUSH]    = ev_flush;
   end
 
   assign ev = ev_vector;

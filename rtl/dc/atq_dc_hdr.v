@@ -4,21 +4,21 @@
 `include "atq_defs.vh"
 
 module atq_dc_hdr (
-    input  wire [  `ATQ_PORT_W-1:0] src,
-    input  wire [   `ATQ_VOQ_W-1:0] voq,
-    input  wire                     first,
-    input  wire                     last,
-    input  wire                     prot,
-    input  wire                     paired,
-    input  wire [  `ATQ_PAIR_W-1:0] pair,
-    input  wire                     ierr,
-    input  wire [ `ATQ_INDEX_W-1:0] index,
-    input  wire [ `ATQ_BYTES_W-1:0] bytes,
-    input  wire [   `ATQ_LEN_W-1:0] pkt_len,
-    input  wire [   `ATQ_SEQ_W-1:0] seq,
-    input  wire [    `ATQ_TS_W-1:0] ts,
-    input  wire [   `ATQ_CRC_W-1:0] payload_crc,
-    output wire [  `ATQ_BEAT_W-1:0] header,
+    input  wire [   `ATQ_PORT_W-1:0] src,
+    input  wire [    `ATQ_VOQ_W-1:0] voq,
+    input  wire                      first,
+    input  wire                      last,
+    input  wire                      prot,
+    input  wire                      paired,
+    input  wire [   `ATQ_PAIR_W-1:0] pair,
+    input  wire                      ierr,
+    input  wire [  `ATQ_INDEX_W-1:0] index,
+    input  wire [  `ATQ_BYTES_W-1:0] bytes,
+    input  wire [    `ATQ_LEN_W-1:0] pkt_len,
+    input  wire [    `ATQ_SEQ_W-1:0] seq,
+    input  wire [     `ATQ_TS_W-1:0] ts,
+    input  wire [    `ATQ_CRC_W-1:0] payload_crc,
+    output wire [   `ATQ_BEAT_W-1:0] header,
     output wire [`ATQ_SB_CODE_W-1:0] sb
 );
 
@@ -47,13 +47,13 @@ module atq_dc_hdr (
     header_body[`ATQ_HDR_SEQ]    = seq;
     header_body[`ATQ_HDR_TS]     = ts;
 
-    sb_data                 = {`ATQ_SB_DATA_W{1'b0}};
-    sb_data[`ATQ_SB_DEST]   = voq[`ATQ_PORT_W-1:0];
-    sb_data[`ATQ_SB_SRC]    = src;
-    sb_data[`ATQ_SB_CLASS]  = voq[`ATQ_VOQ_W-1:`ATQ_PORT_W];
-    sb_data[`ATQ_SB_PAIRED] = paired;
-    sb_data[`ATQ_SB_PAIR]   = pair;
-    sb_data[`ATQ_SB_PROT]   = prot;
+    sb_data                      = {`ATQ_SB_DATA_W{1'b0}};
+    sb_data[`ATQ_SB_DEST]        = voq[`ATQ_PORT_W-1:0];
+    sb_data[`ATQ_SB_SRC]         = src;
+    sb_data[`ATQ_SB_CLASS]       = voq[`ATQ_VOQ_W-1:`ATQ_PORT_W];
+    sb_data[`ATQ_SB_PAIRED]      = paired;
+    sb_data[`ATQ_SB_PAIR]        = pair;
+    sb_data[`ATQ_SB_PROT]        = prot;
   end
 
   // --------------------------------------------------------------------------

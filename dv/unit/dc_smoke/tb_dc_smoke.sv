@@ -787,7 +787,8 @@ module tb_dc_smoke;
 
   always @(posedge clk) begin
     if (!rst) begin
-      if (u_dut.hold && (u_dut.sched_valid || u_dut.second_pending_reg)) reach_hold++;
+      if (u_dut.u_fetch.hold && (u_dut.sched_valid || u_dut.u_fetch.second_pending_reg))
+        reach_hold++;
       if (u_dut.check_valid && !u_dut.head_check) reach_behind_check++;
       if (u_dut.drop_cancelled) reach_late_cancel++;
       if (u_dut.decide && u_dut.take_phantom) reach_phantom++;
