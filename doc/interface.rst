@@ -494,9 +494,9 @@ slot of the actual send.
 
 Copies of two different pairs of one ingress can enter the two planes in
 the same slot. At most one of them is a first copy, because an ingress
-reserves at most one twin record per slot. A second copy is
-checked against the rule of section 7.5 at phases 1 to 3 of the slot before
-it is sent, and a cancelled copy is reported in that slot. A pair cell whose
+reserves at most one twin record per slot. A second copy is checked against
+the rule of section 7.5 at phases 1 to 3 of the slot before it is sent, and a
+cancelled copy is reported in that slot. A pair cell whose
 first copy is taken but still waiting already owes its second copy, so the
 next schedule entry of its VOQ fetches that copy, which then waits behind the
 first. A fetch of a protected VOQ waits while a new fetch of the same VOQ is
