@@ -169,6 +169,7 @@ module tb_top;
   longint run_cycles;
   int     next_id = 1;
   int     quiet_cycles = 400;
+  int     gap_age_slots = 256;
 
   function automatic logic [15:0] port_reg(int port, int offset);
     return 16'(`ATQ_PORT_BASE + port * `ATQ_PORT_STRIDE + offset);
@@ -268,17 +269,23 @@ module tb_top;
   task automatic drain(longint limit = 200000);
     longint start = cycle;
     bit     quiet;
+    longint hold_cycles;
 
     wait_sources_idle(limit);
     forever begin
       longint newest = 0;
       @(posedge clk);
       quiet = 1'b1;
+
+      // A packet behind a lost cell can stay held until a gap is declared,
+      // GAP_AGE slots plus 8N cycles after its first cell is held, so the
+      // quiet window covers that while any packet is still pending.
+      hold_cycles = (ref_pending_all() > 0) ? gap_age_slots * `ATQ_SLOT_CYCLES + 8 * N : 0;
       for (int k = 0; k < N; k++) begin
         if (sink[k].last_beat_cycle > newest) newest = sink[k].last_beat_cycle;
         if (sink[k].mid_packet()) quiet = 1'b0;
       end
-      if (newest + quiet_cycles > sink[0].cycle) quiet = 1'b0;
+      if (newest + quiet_cycles + hold_cycles > sink[0].cycle) quiet = 1'b0;
       if (ref_pending_unexcused() == 0 && quiet) break;
       if (total_errors() > 0 && quiet) begin
         report_pending();
@@ -338,6 +345,7 @@ module tb_top;
   // --------------------------------------------------------------------------
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
     apb.write_expect(addr, data, 1'b0);
+    if (addr == `ATQ_REG_GAP_AGE && data[15:0] != 16'd0) gap_age_slots = int'(data[15:0]);
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
