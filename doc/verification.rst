@@ -256,6 +256,18 @@ same slot. dr14 read the plane state before its cell had been sent, and its
 start offsets covered only four slots, while with tau N-2 the reservation
 interval of an ingress repeats every N/2 slots.
 
+Once copies of two pairs could enter the planes in one slot, failover on 8
+ports (seed 1) reported an unexpected class-3 packet at egress 5. The
+testbench was at fault. The last cells of the packet before it were lost on
+plane 1, so the packet stayed held until its flow declared a gap, GAP_AGE
+slots after its first cell was held (section 8.1 of the interface
+specification). The lost packets were excused, and the drain ended after
+400 quiet cycles, before that packet left. The drain now adds GAP_AGE slots
+plus 8N cycles to its quiet window while any packet is pending. With this
+change every top-level test of the 8-port build passes with seed 1, except
+twin_exhaust (known issue), and failover also passes with seed 2. The
+16-port build was not re-run.
+
 ``drops`` now stops the scheduler while it fills the ingress queues, so that
 queued cells equal admitted cells and every threshold and buffer-full drop
 is certain. Held sinks alone left the queues unknown by up to the credit
