@@ -68,7 +68,8 @@ The findings are listed in the following table.
        6.2).
      - atq_rsv unit test against the model (pair grants, replica picks);
        protected latency measurement m_latency
-     - model agrees; m_latency not run at full length
+     - model agrees; m_latency misses its target (1,170 cycles at the 99.9th
+       percentile against 320)
    * - DR-05
      - A shaped egress with a class-2 backlog holds every credit of an
        ingress, so protected cells cannot enter the egress buffer.
@@ -90,7 +91,7 @@ The findings are listed in the following table.
      - medium
      - Each input queue offers its oldest cell for each output.
      - Measurement m_load85 on the 16-port build
-     - short run only: 100 percent delivered
+     - passes: 100 percent delivered at full length, no fabric drop
    * - DR-08
      - The last cells of two packets of one (ingress, egress) fail their
        outlet check. Nothing is held, the open contexts keep their credits,
@@ -105,8 +106,9 @@ The findings are listed in the following table.
      - high
      - SECDED on the sideband, corrected at every element input, and a
        sideband that disagrees with the header fails the outlet check.
-     - Plane and switch-element testbenches flip one and two sideband bits inside the plane
-     - passes at plane level; no top-level run
+     - Plane and switch-element testbenches flip one and two sideband bits
+       inside the plane; top-level sb_flip on paired copies
+     - passes
    * - DR-10
      - A quota write with credits outstanding reloads the counters and
        overfills the egress buffer.
@@ -114,7 +116,7 @@ The findings are listed in the following table.
      - A quota write changes the live counter by the difference, and a
        negative counter grants nothing.
      - atq_rsv smoke test of a quota cut; atq_rsv model testbench episode with a decrease under load
-     - smoke passes; model testbench fails (known issue)
+     - passes
    * - DR-11
      - Both planes reach the error threshold in one slot and both are
        quarantined.
@@ -160,7 +162,9 @@ The findings are listed in the following table.
      - A weighted allowance per (ingress, egress), renewed when no ingress
        with demand has any left (6.3).
      - atq_rsv model testbench with one plane and a hot egress; measurement m_hotspot
-     - every ingress granted in the unit run; measurement not run
+     - every ingress granted in the unit run; m_hotspot delivers every cold
+       packet, and its share figure (5.61 percent from the weight against 5)
+       is within one packet of its window, so undecided
    * - DR-16
      - Two cells of one flow are lost within one gap age. After the first gap
        the flow waits for the second forever and blocks its credits.
@@ -178,7 +182,7 @@ The findings are listed in the following table.
        a write that makes the quotas of an egress sum above 1,024 is
        rejected.
      - atq_rsv smoke test of a held increase; atq_rsv model testbench quota-move episode
-     - smoke passes; model testbench fails (known issue)
+     - passes
    * - DR-18
      - After a gap with nothing held, the next packet's cells arrive out of
        order, the expected number jumps to the later one and the earlier
