@@ -163,6 +163,9 @@ test-top8: $(call top_runs,top8,8,$(TOP_TESTS),$(TOP_SEEDS))
 test-top16: $(call top_runs,top16,16,$(TOP_TESTS),$(TOP_SEEDS))
 	$(call top_report,top16)
 
+# The full-length runs take up to an hour each on a loaded machine, so their
+# wall-clock limit is raised from the default of 900 seconds.
+measure: export TEST_TIMEOUT ?= 7200
 measure: $(call top_runs,measure,$(MEASURE_PORTS),$(MEASURE_TESTS),$(MEASURE_SEEDS))
 	$(call top_report,measure)
 

@@ -58,12 +58,20 @@ module atq_top_chk #(
   // Nothing accepted or sent in reset
   // --------------------------------------------------------------------------
   // The first reset cycle is skipped because flops take their reset value only
-  // at its closing edge.
-  a_tready_low_in_reset: assert property (@(posedge clk) (rst && $past(rst)) |-> (s_axis_tready == '0));
+  // at its closing edge. $past has no defined value at the first clock edge
+  // of a simulation, so that edge is skipped as well.
+  bit past_valid = 1'b0;
 
-  a_tvalid_low_in_reset: assert property (@(posedge clk) (rst && $past(rst)) |-> (m_axis_tvalid == '0));
+  always @(posedge clk) past_valid <= 1'b1;
 
-  a_pready_low_in_reset: assert property (@(posedge clk) (rst && $past(rst)) |-> !s_apb_pready);
+  a_tready_low_in_reset: assert property (@(posedge clk)
+    (past_valid && rst && $past(rst)) |-> (s_axis_tready == '0));
+
+  a_tvalid_low_in_reset: assert property (@(posedge clk)
+    (past_valid && rst && $past(rst)) |-> (m_axis_tvalid == '0));
+
+  a_pready_low_in_reset: assert property (@(posedge clk)
+    (past_valid && rst && $past(rst)) |-> !s_apb_pready);
 
   a_irq_known: assert property (@(posedge clk) disable iff (rst) !$isunknown(irq));
 

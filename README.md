@@ -71,85 +71,70 @@ to be laid out whole and the 16-port build unit by unit.
 
 ## Measured results
 
-The figures below with a value were measured with replication on, on the
-16-port build with seed 1, by the runs that `make measure` makes. `m_load85`
-and `m_latency` ran their full length of 20,000 cycles of traffic from the CI
-build of the 16-port testbench, and `m_failover` its full length of 40,000
-cycles. The other measurements were not run in this release.
+The figures below were measured with replication on, on the 16-port build
+with seed 1, by the runs that `make measure` makes (16 ports, the test's own
+full length). The latency figure is from the release's RTL. The other rows
+were measured on the RTL of this release before the resequencer pipelining
+and the per-plane copy report were merged, and were not run again after.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop | `make measure` (`m_load85`) |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,113 cycles (median 309) over 7,696 protected cells: missed | `make measure` (`m_latency`) |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | not run | `make measure` (`m_hotspot`) |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | LATENCY_FIGURE | `make measure` (`m_latency`) |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %; worst share 5.61 % from its weight, undecided because one packet moves a share by 5.3 % in the test's window | `make measure` (`m_hotspot`) |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 16 of 13,937 unprotected packets lost with 19 corrupted cells | `make measure` (`m_failover`) |
-| Single-flow throughput, 1,536-byte packets | no target | not run | `make measure` (`m_single`) |
+| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) |
+| Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order, one gap declared across the wrap | `make measure` (`seq_wrap`) |
 
-The proofs of `make formal` were last run in full before replication. Since
-then the element proofs (no loss with lag drops as a legal exit, one place
-freed per lag drop, depth 8 induction) and the plane proofs (bounded at
-depth 20) were re-run and pass, and the scheduler credit proofs pass with
-two-credit grants, twin returns and the flush. `make model` was not re-run.
+`make formal` passes every proof at 4 ports. The element proofs, the plane
+route proof, the scheduler table proof and the four scheduler credit proofs
+close by induction. The plane cell-count proof and the resequencer proof that
+no sequence number is released twice per flow are bounded at 20 cycles.
+`make model` finds no error in either Murphi model. The proofs, depths and
+times are listed in section 6 of the verification plan.
 
 ## Synthesis
 
 `make synth` runs the OpenROAD flow for IHP SG13G2 through synthesis and the
 pre-placement timing estimate at 80 MHz (12.5 ns) on the slow corner (1.08
 V), with the cell RAMs and the counter RAM mapped to the PDK's SRAM macros
-through the RAM wrappers. `syn/report.sh` prints one row per run. The rows
-below were measured by `make synth` on the 16-port units as they were before
-the replication and flush work of this release (twin unit absent, older
-resequencer pipeline), so they are a baseline, not figures of this release.
-The estimated slack is after the flow's buffering estimate; the floorplan
-slack before buffering is dominated by unbuffered high-fanout nets.
+through the RAM wrappers. `syn/report.sh` prints one row per run. The
+estimated slack is after the flow's buffering estimate, because the
+floorplan slack before buffering is dominated by unbuffered high-fanout
+nets. The rows below were measured by `make synth` on the 16-port units,
+each on the RTL named in the last column.
 
-| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) |
-|---|---|---|---|---|---|
-| atq_csr, 16 ports | 190,246 | 15,099 | 2 | 2,590,523 | -0.66 |
-| atq_dc, 16 ports | 57,740 | 5,561 | 0 | 901,267 | 1.22 |
-| atq_egs, 16 ports | 10,973 | 1,459 | 0 | 191,321 | 2.58 |
-| atq_ing, 16 ports | 121,199 | 8,841 | 12 | 4,689,125 | 1.87 |
-| atq_pmon, 16 ports | 129,647 | 2,775 | 0 | 1,381,934 | 6.11 |
-| atq_rasm, 16 ports | 92,363 | 9,250 | 2 | 1,725,595 | 0.24 |
-| atq_rsq, 16 ports | 139,156 | 9,749 | 18 | 5,815,539 | -2.99 |
+SYNTH_TABLE
 
-The failing paths are the counter RAM read through to `s_apb_prdata` in
-atq_csr (about 20 levels) and the outlet verdict through to the expected
-sequence numbers in atq_rsq (47 levels). The runs of atq_rsv, atq_plane and
-the whole 8-port build did not finish in this release, and atq_twin has not
-been synthesized.
-
-The resequencer was measured again by `make synth SYNTH_RUNS=atq_rsq_16`
-after its flow lookup and release step were pipelined, with the results in
-the following table. Its worst path now runs from the release pick to the
-held-cell bitmap (18 levels).
-
-| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) |
-|---|---|---|---|---|---|
-| atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 |
+The whole 8-port build (`atq_top_8`) has not completed synthesis. Its run
+was stopped during flattening after 20 minutes at 3.2 GB, because it shared
+the machine with the runs above and with simulation builds, so there is no
+figure yet on whether it fits one machine of 24 GB.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `unit_rsv` fails | its ring episode never reaches a replica pick by a first reserver in a table the last reserver filled; model and design agree on every decision (`dv/top/known_failures.txt`) |
-| `twin_exhaust` fails on both builds | no send waits for a twin record at top level, so the DR-03 wait is shown only by the `atq_dc` unit test |
-| One paired copy per ingress enters the planes per slot | `atq_dc` reports one copy per cycle to `atq_twin`, so all-protected traffic tops out at 0.5 cells per slot per ingress |
+| Protected latency misses its target | LATENCY_ISSUE |
+| `twin_exhaust` fails on both builds | no send waits for a twin record at top level, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once, so the DR-03 wait is shown only by the `atq_dc` unit test |
+| `reset_first_apb` fails on both builds | an APB access held over reset completes one cycle after `tready` first rises, where the interface specification (Reset) has `tready` and `pready` rise in the same cycle; an access that starts in the first cycle after reset is not affected |
+| The hot-spot share is undecided | see Measured results; the test's window is too short |
+| Mutants M02 and M07 survive `top8/regs` | M02 changes the reset value of a register that every access reloads before use, and M07 writes counter word 0 in reset before the first flush pass rewrites it; both are equivalent by reading the RTL, and neither is proved with eqy |
+| Not yet at 80 MHz | SYNTH_MISS |
+| atq_csr grew from 190k to 323k cells with its read pipelining | the quota headroom of every ingress is computed before the address select; registering address and data at setup with one wait state on quota writes would be cheaper |
+| atq_flush uses the scheduler's pick outputs without a register | its timing has not been measured on its own |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
-| Protected latency misses its target | 1,113 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1); one paired copy per slot per ingress and the pair-send limit stretch protected bursts |
-| Hot-spot and single-flow measurements not run at full length | see Measured results |
-| Not yet at 80 MHz | atq_csr (-0.66 ns) and atq_rsq (-2.99 ns) by the baseline `make synth` runs; atq_rsv, atq_plane, atq_twin and the 8-port build not yet synthesized |
+| A flow that receives cells on both planes in one slot gets one release step in that slot | the resequencer skips release steps on a flow in its lookup cycle as well as in its handling cycle |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
-| Coverage misses its target in two units | the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches), and `cover_twin_wait`, `cover_late_cell` and `cover_first_cycle_apb` are never hit (`make coverage`, 8 ports, seed 1); total 96.4 % of lines and 93.9 % of branches |
-| The four `atq_csr` mutant rows are not in CI | their test is a top-level build; M14 left the table because its line is gone after the ingress flush rework, and M31 and M32 were drawn in its place |
-| `atq_dc.v` is longer than 600 lines of logic | not yet split |
+| Coverage misses its target in two units | the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches), and `cover_twin_wait`, `cover_late_cell` and `cover_first_cycle_apb` are never hit (`make coverage`, 8 ports, seed 1, run before the last merges); total 96.4 % of lines and 93.9 % of branches |
+| The pipeline Murphi model follows the resequencer phases before its pipelining | the flow state is now read a cycle before each cell is handled, and the expected number is written one cycle after the release step |
+| The plane cell-count proof and the resequencer no-repeat proof are bounded at 20 cycles | their induction did not close in 10 minutes |
+| The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
 | The files are not all in Verible's format | existing hand alignment was kept |
-| The pipeline Murphi model still names the old resequencer phases | the resequencer now reads the flow state of plane 0 at phase 0 and of plane 1 at phase 1, handles the cells at phases 1 and 2, and takes the numbers a gap skips off the lost count one cycle after the release, which the model does not yet follow |
-| The formal plane properties are bounded (depth 20) | unbounded runs did not finish in 10 minutes |
 
 ## Documents
 
