@@ -619,14 +619,14 @@ module atq_dc #(
 
     // Link second copies to their records
     if (find_valid) linked_next[seq_entry] = 1'b1;
-    if (plan_take) begin
-      linked_next[write_entry] = 1'b1;
-      for (entry_index = 0; entry_index < BUFFER_CELLS; entry_index = entry_index + 1) begin
-        if (used_reg[entry_index] && copy2_reg[entry_index] && !linked_reg[entry_index] &&
-            (entry_voq_reg[entry_index][PORT_W-1:0] == write_dest) &&
-            (entry_stamp_reg[entry_index] == entry_stamp_reg[write_entry]))
-          linked_next[entry_index] = 1'b1;
-      end
+    // The loop runs in every pass so that its index is never held as a latch
+    if (plan_take) linked_next[write_entry] = 1'b1;
+    for (entry_index = 0; entry_index < BUFFER_CELLS; entry_index = entry_index + 1) begin
+      if (plan_take && used_reg[entry_index] && copy2_reg[entry_index] &&
+          !linked_reg[entry_index] &&
+          (entry_voq_reg[entry_index][PORT_W-1:0] == write_dest) &&
+          (entry_stamp_reg[entry_index] == entry_stamp_reg[write_entry]))
+        linked_next[entry_index] = 1'b1;
     end
 
     // Second copy checks
