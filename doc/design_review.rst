@@ -47,7 +47,7 @@ The findings are listed in the following table.
      - A gap timer is armed only by the discard of a cell that was the only
        copy of its sequence number (8.1).
      - Top-level test gap_hold: GAP_AGE of one slot, an egress sink held, loaded fabric
-     - passes (8 ports)
+     - passes (8 and 16 ports)
    * - DR-03
      - Eight pair identifiers per ingress committed at reservation are too
        few, and identifiers of pairs later sent single or discarded leak.
@@ -77,7 +77,7 @@ The findings are listed in the following table.
      - Separate protected and other credit counters, one unprotected packet
        in progress per (ingress, egress), quotas of at least M + 1 and M.
      - Top-level test shaped: egress shaped to a fifth of line rate with a class-2 backlog and protected traffic
-     - passes (8 ports)
+     - passes (8 and 16 ports)
    * - DR-06
      - Packets of 16 bytes or less arrive at one cell per beat, five cells per
        slot into a RAM with room for three.
