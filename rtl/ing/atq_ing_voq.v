@@ -115,16 +115,25 @@ module atq_ing_voq #(
   // Per-VOQ state
   // --------------------------------------------------------------------------
   reg [COUNT_W-1:0] queued_reg[0:VOQS-1];
+  reg [COUNT_W-1:0] queued_next[0:VOQS-1];
   reg [COUNT_W-1:0] ungranted_reg[0:VOQS-1];
+  reg [COUNT_W-1:0] ungranted_next[0:VOQS-1];
   reg [ADDR_W-1:0] tail_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] tail_next[0:VOQS-1];
   reg [ADDR_W-1:0] cursor_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] cursor_next[0:VOQS-1];
   reg [ADDR_W-1:0] granted_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] granted_next[0:VOQS-1];
   reg [INDEX_W-1:0] left_reg[0:VOQS-1];
+  reg [INDEX_W-1:0] left_next[0:VOQS-1];
   reg [VOQS-1:0] start_reg;
   reg [VOQS-1:0] start_next;
   reg [ADDR_W-1:0] head_reg[0:VOQS-1];
+  reg [ADDR_W-1:0] head_next[0:VOQS-1];
   reg [LEN_W-1:0] length_reg[0:VOQS-1];
+  reg [LEN_W-1:0] length_next[0:VOQS-1];
   reg [INDEX_W-1:0] index_reg[0:VOQS-1];
+  reg [INDEX_W-1:0] index_next[0:VOQS-1];
   reg [CLASSES*COUNT_W-1:0] class_reg;
   reg [CLASSES*COUNT_W-1:0] class_next;
 
@@ -320,90 +329,88 @@ module atq_ing_voq #(
   assign chain_cells    = flush_cut ? flush_ungranted : cells_wide;
 
   // --------------------------------------------------------------------------
-  // Per-VOQ updates
+  // Per-VOQ next state
   // --------------------------------------------------------------------------
-  // Two events can name the same VOQ in one cycle. A count is written with the
-  // effect of every event on its VOQ so that such writes agree, and the other
-  // fields are written in priority order, where the last write wins.
-  function [COUNT_W-1:0] queued_after;
-    input [COUNT_W-1:0] queued_now;
-    input [COUNT_W-1:0] ungranted_now;
-    input [COUNT_W-1:0] cells;
-    input hit_admit;
-    input hit_fetch;
-    input hit_cut;
-    begin
-      queued_after = queued_now - {{(COUNT_W - 1) {1'b0}}, hit_fetch} +
-                     (hit_admit ? cells : {COUNT_W{1'b0}}) -
-                     (hit_cut ? ungranted_now : {COUNT_W{1'b0}});
-    end
-  endfunction
-
-  function [COUNT_W-1:0] ungranted_after;
-    input [COUNT_W-1:0] ungranted_now;
-    input [COUNT_W-1:0] cells;
-    input hit_admit;
-    input hit_grant;
-    input hit_cut;
-    begin
-      ungranted_after = hit_cut ? {COUNT_W{1'b0}} :
-                        ungranted_now - {{(COUNT_W - 1) {1'b0}}, hit_grant} +
-                        (hit_admit ? cells : {COUNT_W{1'b0}});
-    end
-  endfunction
-
-  // Events that meet on one VOQ
-  wire grant_at_admit = grant_valid && (grant_voq == pkt_voq);
-  wire fetch_at_admit = fetch_valid && (fetch_voq == pkt_voq);
-  wire cut_at_admit = flush_cut && (flush_voq_reg == pkt_voq);
-  wire admit_at_grant = admit && (pkt_voq == grant_voq);
-  wire cut_at_grant = flush_cut && (flush_voq_reg == grant_voq);
-  wire admit_at_fetch = admit && (pkt_voq == fetch_voq);
-  wire cut_at_fetch = flush_cut && (flush_voq_reg == fetch_voq);
-  wire admit_at_cut = admit && (pkt_voq == flush_voq_reg);
-  wire fetch_at_cut = fetch_valid && (fetch_voq == flush_voq_reg);
-
-  // Counts at each named VOQ
-  wire [COUNT_W-1:0] admit_ungranted = ungranted_reg[pkt_voq];
-  wire [COUNT_W-1:0] fetch_ungranted = ungranted_reg[fetch_voq];
-  wire [COUNT_W-1:0] flush_queued = queued_reg[flush_voq_reg];
-
-  wire [COUNT_W-1:0] queued_at_admit = queued_after(
-      listed_sel, admit_ungranted, cells_wide, 1'b1, fetch_at_admit, cut_at_admit
-  );
-  wire [COUNT_W-1:0] queued_at_fetch = queued_after(
-      fetch_queued, fetch_ungranted, cells_wide, admit_at_fetch, 1'b1, cut_at_fetch
-  );
-  wire [COUNT_W-1:0] queued_at_cut = queued_after(
-      flush_queued, flush_ungranted, cells_wide, admit_at_cut, fetch_at_cut, 1'b1
-  );
-  wire [COUNT_W-1:0] ungranted_at_grant = ungranted_after(
-      grant_ungranted, cells_wide, admit_at_grant, 1'b1, cut_at_grant
-  );
-  wire [COUNT_W-1:0] ungranted_at_admit = ungranted_after(
-      admit_ungranted, cells_wide, 1'b1, grant_at_admit, cut_at_admit
-  );
-
-  // Packet start on an empty VOQ
-  wire [COUNT_W-1:0] admit_ungranted_left = admit_ungranted -
-                                            {{(COUNT_W - 1) {1'b0}}, grant_at_admit};
-  wire [COUNT_W-1:0] admit_queued_left = listed_sel - {{(COUNT_W - 1) {1'b0}}, fetch_at_admit};
-  wire admit_start = admit && (admit_ungranted_left == {COUNT_W{1'b0}});
-  wire admit_head = admit && (admit_queued_left == {COUNT_W{1'b0}});
+  integer               voq;
+  integer               cls;
+  reg                   hit_admit;
+  reg                   hit_grant;
+  reg                   hit_fetch;
+  reg                   hit_cut;
+  reg     [COUNT_W-1:0] queued_now;
+  reg     [COUNT_W-1:0] ungranted_now;
+  reg     [COUNT_W-1:0] ungranted_left;
+  reg     [COUNT_W-1:0] queued_left;
 
   always @* begin
     start_next = start_reg;
-    if (grant_valid) start_next[grant_voq] = grant_last;
-    if (admit_start) start_next[pkt_voq] = 1'b1;
-  end
-
-  // --------------------------------------------------------------------------
-  // Class counts
-  // --------------------------------------------------------------------------
-  integer cls;
-
-  always @* begin
     class_next = class_reg;
+
+    for (voq = 0; voq < VOQS; voq = voq + 1) begin
+      tail_next[voq] = tail_reg[voq];
+      cursor_next[voq] = cursor_reg[voq];
+      granted_next[voq] = granted_reg[voq];
+      left_next[voq] = left_reg[voq];
+      head_next[voq] = head_reg[voq];
+      length_next[voq] = length_reg[voq];
+      index_next[voq] = index_reg[voq];
+
+      hit_admit = admit && (pkt_voq == voq[VOQ_W-1:0]);
+      hit_grant = grant_valid && (grant_voq == voq[VOQ_W-1:0]);
+      hit_fetch = fetch_valid && (fetch_voq == voq[VOQ_W-1:0]);
+      hit_cut = flush_cut && (flush_voq_reg == voq[VOQ_W-1:0]);
+      queued_now = queued_reg[voq];
+      ungranted_now = ungranted_reg[voq];
+      ungranted_left = ungranted_now - {{(COUNT_W - 1) {1'b0}}, hit_grant};
+      queued_left = queued_now - {{(COUNT_W - 1) {1'b0}}, hit_fetch};
+
+      // Counts
+      queued_next[voq] = queued_left +
+          (hit_admit ? cells_wide : {COUNT_W{1'b0}}) -
+          (hit_cut ? ungranted_now : {COUNT_W{1'b0}});
+      ungranted_next[voq] = hit_cut ? {COUNT_W{1'b0}} :
+          ungranted_left + (hit_admit ? cells_wide : {COUNT_W{1'b0}});
+
+      // Tail
+      if (hit_admit) tail_next[voq] = pkt_tail;
+      else if (hit_cut) tail_next[voq] = granted_reg[voq];
+
+      // Grant cursor
+      if (hit_grant) begin
+        granted_next[voq] = cursor_reg[voq];
+        if (left_reg[voq] == 1) begin
+          start_next[voq] = 1'b1;
+        end else begin
+          start_next[voq] = 1'b0;
+          left_next[voq]  = left_reg[voq] - 1'b1;
+        end
+      end
+      if (grant_wait_reg && (grant_wait_voq_reg == voq[VOQ_W-1:0])) begin
+        cursor_next[voq] = grant_rdata[ADDR_W-1:0];
+        if (grant_wait_last_reg) left_next[voq] = grant_next_cells;
+      end
+      if (hit_admit && (ungranted_left == {COUNT_W{1'b0}})) begin
+        cursor_next[voq] = pkt_head;
+        left_next[voq]   = pkt_cells[INDEX_W-1:0];
+        start_next[voq]  = 1'b1;
+      end
+
+      // Fetch head
+      if (hit_fetch) begin
+        index_next[voq] = fetch_last ? {INDEX_W{1'b0}} : fetch_index + 1'b1;
+      end
+      if (fetch_wait_reg && (fetch_wait_voq_reg == voq[VOQ_W-1:0])) begin
+        head_next[voq] = fetch_rdata[ADDR_W-1:0];
+        if (fetch_wait_last_reg) length_next[voq] = fetch_rdata[ADDR_W+:LEN_W];
+      end
+      if (hit_admit && (queued_left == {COUNT_W{1'b0}})) begin
+        head_next[voq]   = pkt_head;
+        length_next[voq] = pkt_len;
+        index_next[voq]  = {INDEX_W{1'b0}};
+      end
+    end
+
+    // Class counts
     for (cls = 0; cls < CLASSES; cls = cls + 1) begin
       class_next[cls*COUNT_W+:COUNT_W] = class_reg[cls*COUNT_W+:COUNT_W] +
           ((admit && (pkt_class == cls[CLASS_W-1:0])) ? cells_wide : {COUNT_W{1'b0}}) -
@@ -452,21 +459,12 @@ module atq_ing_voq #(
       ev_drop_reg        <= {DROPS{1'b0}};
       ev_rx_reg          <= 1'b0;
     end else begin
-      if (admit) queued_reg[pkt_voq] <= queued_at_admit;
-      if (fetch_valid) queued_reg[fetch_voq] <= queued_at_fetch;
-      if (flush_cut) queued_reg[flush_voq_reg] <= queued_at_cut;
-
-      if (grant_valid) ungranted_reg[grant_voq] <= ungranted_at_grant;
-      if (admit) ungranted_reg[pkt_voq] <= ungranted_at_admit;
-      if (flush_cut) ungranted_reg[flush_voq_reg] <= {COUNT_W{1'b0}};
-
-      if (grant_valid && !grant_last) left_reg[grant_voq] <= left_reg[grant_voq] - 1'b1;
-      if (grant_wait_reg && grant_wait_last_reg) left_reg[grant_wait_voq_reg] <= grant_next_cells;
-      if (admit_start) left_reg[pkt_voq] <= pkt_cells[INDEX_W-1:0];
-
-      if (fetch_valid) index_reg[fetch_voq] <= fetch_last ? {INDEX_W{1'b0}} : fetch_index + 1'b1;
-      if (admit_head) index_reg[pkt_voq] <= {INDEX_W{1'b0}};
-
+      for (entry = 0; entry < VOQS; entry = entry + 1) begin
+        queued_reg[entry]    <= queued_next[entry];
+        ungranted_reg[entry] <= ungranted_next[entry];
+        left_reg[entry]      <= left_next[entry];
+        index_reg[entry]     <= index_next[entry];
+      end
       start_reg          <= start_next;
       class_reg          <= class_next;
       grant_wait_reg     <= grant_ren;
@@ -488,23 +486,13 @@ module atq_ing_voq #(
 
   // List pointers and lengths are qualified by the counts
   always @(posedge clk) begin
-    if (flush_cut) tail_reg[flush_voq_reg] <= granted_reg[flush_voq_reg];
-    if (admit) tail_reg[pkt_voq] <= pkt_tail;
-
-    if (grant_valid) granted_reg[grant_voq] <= cursor_reg[grant_voq];
-
-    if (grant_wait_reg) cursor_reg[grant_wait_voq_reg] <= grant_rdata[ADDR_W-1:0];
-    if (admit_start) cursor_reg[pkt_voq] <= pkt_head;
-
-    if (fetch_wait_reg) head_reg[fetch_wait_voq_reg] <= fetch_rdata[ADDR_W-1:0];
-    if (fetch_wait_reg && fetch_wait_last_reg) begin
-      length_reg[fetch_wait_voq_reg] <= fetch_rdata[ADDR_W+:LEN_W];
+    for (entry = 0; entry < VOQS; entry = entry + 1) begin
+      tail_reg[entry]    <= tail_next[entry];
+      cursor_reg[entry]  <= cursor_next[entry];
+      granted_reg[entry] <= granted_next[entry];
+      head_reg[entry]    <= head_next[entry];
+      length_reg[entry]  <= length_next[entry];
     end
-    if (admit_head) begin
-      head_reg[pkt_voq]   <= pkt_head;
-      length_reg[pkt_voq] <= pkt_len;
-    end
-
     grant_wait_voq_reg  <= grant_voq;
     grant_wait_last_reg <= grant_last;
     fetch_wait_voq_reg  <= fetch_voq;
