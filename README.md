@@ -73,14 +73,15 @@ to be laid out whole and the 16-port build unit by unit.
 
 The figures below were measured with replication on, on the 16-port build
 with seed 1, by the runs that `make measure` makes (16 ports, the test's own
-full length). The latency figure is from the release's RTL. The other rows
+full length). The latency figure is from the release's RTL, run with the
+command that `make measure` uses. The other rows
 were measured on the RTL of this release before the resequencer pipelining
 and the per-plane copy report were merged, and were not run again after.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop | `make measure` (`m_load85`) |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | LATENCY_FIGURE | `make measure` (`m_latency`) |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,170 cycles (median 299) over 7,720 protected cells: missed | `make measure` (`m_latency`) |
 | Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %; worst share 5.61 % from its weight, undecided because one packet moves a share by 5.3 % in the test's window | `make measure` (`m_hotspot`) |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 16 of 13,937 unprotected packets lost with 19 corrupted cells | `make measure` (`m_failover`) |
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) |
@@ -122,8 +123,8 @@ takes over two hours, and the run on this release's RTL was stopped
 unfinished. A quicker Yosys and OpenROAD estimate of atq_rsv at 8 ports,
 which is not `make synth` and varied by up to 1.6 ns between two runs of the
 same RTL, moved the worst path from -5.98 ns to -1.09 ns with the pipelined
-credit update. The atq_twin run had not finished synthesis when these
-figures were taken. The atq_csr, atq_rsq, atq_plane and atq_rsv runs used
+credit update. The atq_twin run was stopped in technology mapping after an
+hour, when the shared machine ran short of memory, so it has no figure. The atq_csr, atq_rsq, atq_plane and atq_rsv runs used
 Yosys's SAT-based share pass, which `syn/config.mk` now skips because it did
 not end on atq_twin.
 
@@ -136,7 +137,7 @@ figure yet on whether it fits one machine of 24 GB.
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | LATENCY_ISSUE |
+| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299, so most of the delay is common to every cell; two paired copies per slot did not lower it at 16 ports (1,113 before), and the next cause has not been found |
 | `twin_exhaust` fails on both builds | no send waits for a twin record at top level, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once, so the DR-03 wait is shown only by the `atq_dc` unit test |
 | `reset_first_apb` fails on both builds | an APB access held over reset completes one cycle after `tready` first rises, where the interface specification (Reset) has `tready` and `pready` rise in the same cycle; an access that starts in the first cycle after reset is not affected |
 | The hot-spot share is undecided | see Measured results; the test's window is too short |
