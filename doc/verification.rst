@@ -237,7 +237,11 @@ with seed 1.
      - passes
    * - rsv
      - scheduler against the ``ref_rsv_*`` tables each pick
-     - passes in ``make unit NAME=rsv`` (seed 1), not yet re-run by ``.ci/run``
+     - passes, including the directed ring case
+   * - csr
+     - register block through APB: reset values, masks, rejections, W1C,
+       wait states and all 640 counters against a testbench count
+     - passes
    * - rsv_smoke, dc_smoke, pmon_smoke, plane_smoke, egress_smoke
      - designer smoke tests with testbench-side expectations
      - pass
@@ -258,41 +262,33 @@ with seed 1.
    * - twin_exhaust
      - top level, twin record exhaustion
      - fails on both builds (known issue: no send waits at top level)
+   * - reset_first_apb
+     - top level, APB access held over reset
+     - fails on both builds (known issue: completes one cycle after
+       ``tready`` rises)
 
 These states come from one run of ``.ci/run`` on a clean clone of the
-integrated design, seed 1. The mutant rows of the unit testbenches ran in
-the same run: 25 killed, M28 waived as equivalent, and M16 survived. M16 has
-since been proved equivalent with eqy (``dv/mutants/equiv.sh``) and waived.
-The states of failover and dr14 come from later runs of ``make test-top`` on
-both builds with seed 1, after faults in both tests were fixed. The
-failover bound on failed outlet checks did not allow for COUNT of INJ_CTRL
-passing zero within one cycle, when every ingress sends on the plane in the
-same slot. dr14 read the plane state before its cell had been sent, and its
-start offsets covered only four slots, while with tau N-2 the reservation
-interval of an ingress repeats every N/2 slots.
+release, seed 1, which gave 57 passed and 0 failed with the four known
+failures above. The mutant rows ran in the same run. Of the unit rows 25
+were killed, and M16 and M28 are waived as equivalent (M16 proved with eqy
+by ``dv/mutants/equiv.sh``, M28 by reading). Of the 8-port rows M03, M07 and
+M13 were killed, and M02 survives as a listed known issue. M02 changes the
+reset value of ``error_reg`` in atq_csr, which the setup cycle of every
+access loads before it is used. It is equivalent by reading the RTL, and an
+eqy run failed on the parameterized submodules that it leaves as black
+boxes.
 
-Once copies of two pairs could enter the planes in one slot, failover on 8
-ports (seed 1) reported an unexpected class-3 packet at egress 5. The
-testbench was at fault. The last cells of the packet before it were lost on
-plane 1, so the packet stayed held until its flow declared a gap, GAP_AGE
-slots after its first cell was held (section 8.1 of the interface
-specification). The lost packets were excused, and the drain ended after
-400 quiet cycles, before that packet left. The drain now adds GAP_AGE slots
-plus 8N cycles to its quiet window while any packet is pending. With this
-change every top-level test of the 8-port build passes with seed 1, except
-twin_exhaust (known issue), and failover also passes with seed 2. The
-16-port build was not re-run.
-
-``drops`` now stops the scheduler while it fills the ingress queues, so that
-queued cells equal admitted cells and every threshold and buffer-full drop
-is certain. Held sinks alone left the queues unknown by up to the credit
-quota, and the model then kept those drops in the uncertain band (the
-testbench was at fault). ``reset`` now judges the ports in the first cycle
-in which ``tready`` is high. It judged them after the APB access had
-completed, by which time a short packet could be over (the testbench was at
-fault, which explains ingresses 10 and 13 on the 16-port build). Neither has
-been re-run on 16 ports, because the 16-port build ran out of memory on the
-shared machine.
+Three test faults were found and fixed in this release. The failover bound
+on failed outlet checks did not allow for COUNT of INJ_CTRL passing zero
+within one cycle, when every ingress sends on the plane in the same slot.
+dr14 read the plane state before its cell had been sent, and its start
+offsets covered only four slots, while with tau N-2 the reservation interval
+of an ingress repeats every N/2 slots. Once copies of two pairs could enter
+the planes in one slot, the drain of failover ended before a packet held
+behind a lost one had left at its flow's gap, GAP_AGE slots after its first
+cell was held (section 8.1 of the interface specification). The drain now
+adds GAP_AGE slots plus 8N cycles to its quiet window while any packet is
+pending.
 
 6 Formal proofs
 ===============

@@ -60,8 +60,9 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 
-One run of `.ci/run` on a clean clone with an empty HOME took 18 min 20 s on
-8 cores while other jobs shared the machine.
+One run of `.ci/run` on a clean clone with an empty HOME took 36 min 14 s on
+8 cores while a second CI run and synthesis runs shared the machine, with 57
+passed and 0 failed. The previous release's CI run took 626 s.
 
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
 does not fail `make test`. A surviving mutant listed there as `mutant_<id>`
@@ -141,7 +142,7 @@ figure yet on whether it fits one machine of 24 GB.
 | `twin_exhaust` fails on both builds | no send waits for a twin record at top level, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once, so the DR-03 wait is shown only by the `atq_dc` unit test |
 | `reset_first_apb` fails on both builds | an APB access held over reset completes one cycle after `tready` first rises, where the interface specification (Reset) has `tready` and `pready` rise in the same cycle; an access that starts in the first cycle after reset is not affected |
 | The hot-spot share is undecided | see Measured results; the test's window is too short |
-| Mutants M02 and M07 survive `top8/regs` | M02 changes the reset value of a register that every access reloads before use, and M07 writes counter word 0 in reset before the first flush pass rewrites it; both are equivalent by reading the RTL, and neither is proved with eqy |
+| Mutant M02 survives `top8/regs` | it changes the reset value of a register that every access reloads before use, so it is equivalent by reading the RTL; an eqy run failed on the parameterized submodules that it leaves as black boxes, so it is not proved |
 | Not yet at 80 MHz | atq_ing (-6.87 ns) and atq_dc (-1.59 ns) by `make synth`, both worse than in the previous release after the VOQ array rewrite and the per-plane copy report; atq_rsv (-1.92 ns in the previous release) not measured again at 16 ports; atq_plane and atq_twin have no timing figure; the whole 8-port build has not completed synthesis |
 | atq_csr grew from 190k to 323k cells with its read pipelining | the quota headroom of every ingress is computed before the address select; registering address and data at setup with one wait state on quota writes would be cheaper |
 | atq_flush uses the scheduler's pick outputs without a register | its timing has not been measured on its own |
