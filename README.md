@@ -111,7 +111,7 @@ each on the RTL named in the last column.
 | atq_csr, 16 ports | 323,381 | 17,155 | 2 | 4,077,714 | 0.14 | APB address to the quota sum register |
 | atq_dc, 16 ports | 69,968 | 6,812 | 0 | 1,064,294 | -1.59 | slot count to the link data register, 35 cells |
 | atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | |
-| atq_ing, 16 ports | 123,671 | 10,988 | 12 | 4,776,286 | -6.87 | fetched VOQ to the VOQ cell counts, 22 cells of high fanout |
+| atq_ing, 16 ports | 141,185 | 10,988 | 12 | 4,946,376 | -3.37 | fetched VOQ to the VOQ state, through a decode net with a fanout of 496 |
 | atq_pmon, 16 ports | 129,629 | 2,775 | 0 | 1,381,972 | 1.92 | |
 | atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts |
 | atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 | release pick to the held-cell bitmap, 18 levels |
@@ -143,7 +143,7 @@ figure yet on whether it fits one machine of 24 GB.
 | `reset_first_apb` fails on both builds | an APB access held over reset completes one cycle after `tready` first rises, where the interface specification (Reset) has `tready` and `pready` rise in the same cycle; an access that starts in the first cycle after reset is not affected |
 | The hot-spot share is undecided | see Measured results; the test's window is too short |
 | Mutant M02 survives `top8/regs` | it changes the reset value of a register that every access reloads before use, so it is equivalent by reading the RTL; an eqy run failed on the parameterized submodules that it leaves as black boxes, so it is not proved |
-| Not yet at 80 MHz | atq_ing (-6.87 ns) and atq_dc (-1.59 ns) by `make synth`, both worse than in the previous release after the VOQ array rewrite and the per-plane copy report; atq_rsv (-1.92 ns in the previous release) not measured again at 16 ports; atq_plane and atq_twin have no timing figure; the whole 8-port build has not completed synthesis |
+| Not yet at 80 MHz | atq_ing (-3.37 ns) and atq_dc (-1.59 ns) by `make synth`, both worse than in the previous release after the ingress flush rework, the VOQ array rewrite and the per-plane copy report; atq_rsv (-1.92 ns in the previous release) not measured again at 16 ports; atq_plane and atq_twin have no timing figure; the whole 8-port build has not completed synthesis |
 | atq_csr grew from 190k to 323k cells with its read pipelining | the quota headroom of every ingress is computed before the address select; registering address and data at setup with one wait state on quota writes would be cheaper |
 | atq_flush uses the scheduler's pick outputs without a register | its timing has not been measured on its own |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
