@@ -60,7 +60,7 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 
-One run of `.ci/run` on a clean clone with an empty HOME took 36 min 14 s on
+One run of `.ci/run` on a clean clone with an empty HOME took 30 min 42 s on
 8 cores while a second CI run and synthesis runs shared the machine, with 57
 passed and 0 failed. The previous release's CI run took 626 s.
 
