@@ -2,29 +2,19 @@
 -- atq_rsq_pipe.m : atq_rsq flow tables, cycle model
 -- ============================================================================
 --
--- One rule is one clock cycle of atq_rsq with its flow tables (expected
--- number, held window, ready flag, lost count, timer state, gap flag) and the
--- forced-gap register. Both outlet verdicts come at phase 0. Plane 0's cell is
--- handled at phase 1 and plane 1's at phase 2. Phases 3 and 4 are one phase
--- that repeats any number of times, so slots of any length from four cycles
--- on are covered. The release engine registers its pick and steps the picked
--- flow in the next cycle, from that cycle's state. It never picks the flow
--- whose cell is handled in the next cycle. Unknown-flow failures arm every
--- flow one cycle later, through the registered arm output.
---
 -- Size: two unprotected flows into one egress over two planes, flow 0 with
 -- a quota of 2 and flow 1 with a quota of 1, a held window of 2 and
--- sequence numbers modulo 8. Flow 1 meets flow 0 at the outlets, in the
--- release engine and in the arming of every flow, which only a failure of
--- flow 0 triggers here. One outlet failure is allowed per run, because two
--- took the run past five minutes once the verdicts were staged over phases 1
--- and 2. Left out: a second loss within one gap age (the message model has
--- two), replication and elimination (the message model has them), flushes,
--- the RAM schedule and the release pipeline after the table update, which
--- only delays releases in order. The round-robin choice among release
--- candidates and the timer scan are nondeterministic. An expiry is allowed
--- only when no number it skips still has a cell in a plane, which stands for
--- a gap age above the spread of fabric delay within one flow.
+-- sequence numbers modulo 8. The slot has its five phases. Flow 1 meets
+-- flow 0 at the outlets, in the release pick and in the arming of every
+-- flow, which only a failure of flow 0 triggers here.
+--
+-- Left out: a second outlet failure per run (the message model has two),
+-- replication and elimination (the message model has them), flushes, the
+-- cell RAM, the held-address table and the two release stages after the
+-- step, which only delay releases in order. The round-robin choice among
+-- release candidates and the timer scan are nondeterministic. An expiry is
+-- allowed only when no number it skips still has a cell in a plane, which
+-- stands for a gap age above the spread of fabric delay within one flow.
 
 const
   SEQ_MOD   : 8;
@@ -35,7 +25,8 @@ const
   QUEUE_LEN : 2;
   LOST_MAX  : 5;
   FAIL_MAX  : 1;
-  PHASES    : 4;
+  PHASES    : 5;
+  LINK_PHASE: 3;
 
 type
   seq_t    : 0..SEQ_MOD-1;
@@ -59,6 +50,7 @@ type
     seq   : array [qidx_t] of seq_t;
   end;
 
+  -- exp_reg, held_reg, ready_reg, lost_reg, timer_reg, gap_next_reg
   flow_rec_t : record
     expected : seq_t;
     held     : array [win_t] of boolean;
@@ -76,10 +68,33 @@ type
     ghost      : array [seq_t] of ghost_t;
   end;
 
-  latch_t : record
+  cell_t : record
     verdict : verdict_t;
     flow    : flow_t;
     seq     : seq_t;
+  end;
+
+  -- arr_dist_reg, arr_forced_reg and the base they were taken from
+  lookup_t : record
+    valid  : boolean;
+    dist   : seq_t;
+    forced : boolean;
+    base   : seq_t;
+  end;
+
+  -- step_valid_reg, step_flow_reg, step_exp_reg, step_more_reg
+  step_t : record
+    valid : boolean;
+    flow  : flow_t;
+    exp   : seq_t;
+    more  : boolean;
+  end;
+
+  -- cover_valid_reg, cover_flow_reg, cover_count_reg
+  cover_t : record
+    valid : boolean;
+    flow  : flow_t;
+    count : win_t;
   end;
 
 var
@@ -87,7 +102,11 @@ var
   tab         : array [flow_t] of flow_rec_t;
   env         : array [flow_t] of env_rec_t;
   plane       : array [plane_t] of array [flow_t] of queue_t;
-  latch       : array [plane_t] of latch_t;
+  link        : array [plane_t] of cell_t;
+  latch       : array [plane_t] of cell_t;
+  look        : lookup_t;
+  step        : step_t;
+  covered     : cover_t;
   pick        : choice_t;
   arm_out     : boolean;
   force_on    : boolean;
@@ -110,6 +129,23 @@ begin
   return (a + SEQ_MOD - b) % SEQ_MOD;
 end;
 
+-- Expected number and ready flag as read, with the pending step write
+function exp_view(f : flow_t) : seq_t;
+begin
+  if step.valid then
+    if step.flow = f then return step.exp; endif;
+  endif;
+  return tab[f].expected;
+end;
+
+function ready_view(f : flow_t) : boolean;
+begin
+  if step.valid then
+    if step.flow = f then return step.more; endif;
+  endif;
+  return tab[f].ready;
+end;
+
 function held_any(f : flow_t) : boolean;
 begin
   return exists i : win_t do tab[f].held[i] endexists;
@@ -127,14 +163,14 @@ end;
 
 function is_held(f : flow_t; s : seq_t) : boolean;
 begin
-  return dist(s, tab[f].expected) < WINDOW & tab[f].held[s % WINDOW];
+  return dist(s, exp_view(f)) < WINDOW & tab[f].held[s % WINDOW];
 end;
 
 -- Offset of the lowest held cell from the expected number, WINDOW if none
 function lowest_held(f : flow_t) : 0..WINDOW;
 begin
   for k : win_t do
-    if tab[f].held[(tab[f].expected + k) % WINDOW] then return k; endif;
+    if tab[f].held[(exp_view(f) + k) % WINDOW] then return k; endif;
   endfor;
   return WINDOW;
 end;
@@ -148,18 +184,20 @@ begin
          endexists;
 end;
 
-function pending(f : flow_t; s : seq_t) : boolean;
+function staged_cell(f : flow_t; s : seq_t) : boolean;
 begin
   return exists p : plane_t do
-           latch[p].verdict != V_NONE & latch[p].flow = f & latch[p].seq = s
+           (link[p].verdict != V_NONE & link[p].flow = f & link[p].seq = s)
+           | (latch[p].verdict != V_NONE & latch[p].flow = f & latch[p].seq = s)
          endexists;
 end;
 
-function latched(f : flow_t) : 0..2;
-var n : 0..2;
+function staged_count(f : flow_t) : 0..4;
+var n : 0..4;
 begin
   n := 0;
   for p : plane_t do
+    if link[p].verdict != V_NONE & link[p].flow = f then n := n + 1; endif;
     if latch[p].verdict != V_NONE & latch[p].flow = f then n := n + 1; endif;
   endfor;
   return n;
@@ -167,18 +205,13 @@ end;
 
 function outstanding(f : flow_t; s : seq_t) : boolean;
 begin
-  return in_plane(f, s) | pending(f, s);
+  return in_plane(f, s) | staged_cell(f, s);
 end;
 
 function owns_force(f : flow_t) : boolean;
 begin
   if force_on then return force_flow = f; endif;
   return false;
-end;
-
-function candidate(f : flow_t) : boolean;
-begin
-  return tab[f].ready | tab[f].timer = T_PEND | owns_force(f);
 end;
 
 function every_cell_accounted(f : flow_t) : boolean;
@@ -197,7 +230,7 @@ function seq_room(f : flow_t) : boolean;
 var s : seq_t;
 begin
   s := env[f].next_seq;
-  if dist(s, tab[f].expected) >= SEQ_HALF - 1 then return false; endif;
+  if dist(s, exp_view(f)) >= SEQ_HALF - 1 then return false; endif;
   if owns_force(f) then
     if dist(s, force_target) >= SEQ_HALF - 1 then return false; endif;
   endif;
@@ -230,25 +263,35 @@ begin
   return o = 2 | o = 3 | o = 5;
 end;
 
--- Flow whose cell is handled in the next cycle, as a choice, 0 for none
-function next_arrival(o0 : outlet_t) : choice_t;
+-- Release blocks seen by the pick of this cycle. The hard block is the flow
+-- handled two cycles on, the soft block the flow looked up two cycles on.
+function hard_block(f : flow_t) : boolean;
 begin
-  if phase = 0 & o0 != 0 then return outlet_flow(o0) + 1; endif;
-  if phase = 1 & latch[1].verdict != V_NONE then return latch[1].flow + 1; endif;
-  return 0;
+  if phase = 0 & link[0].verdict != V_NONE then return link[0].flow = f; endif;
+  if phase = 1 & latch[1].verdict != V_NONE then return latch[1].flow = f; endif;
+  return false;
 end;
 
-function pick_choice_ok(rel : choice_t; o0 : outlet_t) : boolean;
-var g : choice_t;
-var any : boolean;
+function soft_block(f : flow_t) : boolean;
 begin
-  g := next_arrival(o0);
-  any := false;
-  for f : flow_t do
-    if candidate(f) & g != f + 1 then any := true; endif;
-  endfor;
-  if rel = 0 then return !any; endif;
-  return candidate(rel - 1) & g != rel;
+  if owns_force(f) then return false; endif;
+  if phase = PHASES - 1 & link[0].verdict != V_NONE then return link[0].flow = f; endif;
+  if phase = 0 & link[1].verdict != V_NONE then return link[1].flow = f; endif;
+  return false;
+end;
+
+function candidate(f : flow_t) : boolean;
+begin
+  return !hard_block(f) & !soft_block(f)
+         & (ready_view(f) | tab[f].timer = T_PEND | owns_force(f));
+end;
+
+function pick_choice_ok(rel : choice_t) : boolean;
+begin
+  if rel = 0 then
+    return !exists f : flow_t do candidate(f) endexists;
+  endif;
+  return candidate(rel - 1);
 end;
 
 -- Gap age above the delay spread: nothing skipped is still in a plane
@@ -259,7 +302,7 @@ begin
   if tab[x - 1].timer != T_RUN then return false; endif;
   o := lowest_held(x - 1);
   for k : win_t do
-    if k < o & outstanding(x - 1, (tab[x - 1].expected + k) % SEQ_MOD) then
+    if k < o & outstanding(x - 1, (exp_view(x - 1) + k) % SEQ_MOD) then
       return false;
     endif;
   endfor;
@@ -275,6 +318,13 @@ begin
   endfor;
   undefine plane[p][f].seq[n - 1];
   plane[p][f].count := n - 1;
+end;
+
+procedure clear_cell(var c : cell_t);
+begin
+  c.verdict := V_NONE;
+  undefine c.flow;
+  undefine c.seq;
 end;
 
 procedure give_credit(f : flow_t);
@@ -346,10 +396,20 @@ begin
     endfor;
   endfor;
   for p : plane_t do
-    latch[p].verdict := V_NONE;
-    undefine latch[p].flow;
-    undefine latch[p].seq;
+    clear_cell(link[p]);
+    clear_cell(latch[p]);
   endfor;
+  look.valid := false;
+  undefine look.dist;
+  undefine look.forced;
+  undefine look.base;
+  step.valid := false;
+  undefine step.flow;
+  undefine step.exp;
+  undefine step.more;
+  covered.valid := false;
+  undefine covered.flow;
+  undefine covered.count;
   pick := 0;
   arm_out := false;
   force_on := false;
@@ -391,44 +451,80 @@ endruleset;
 -- ----------------------------------------------------------------------------
 -- One cycle of atq_rsq
 -- ----------------------------------------------------------------------------
--- o0 and o1 pick the flow whose head cell ends on each outlet and its
--- verdict (phase 0 only), rel the release candidate picked for the next
--- cycle, exp the flow found expired by the timer scan, and stay repeats the
--- last phase.
+-- o0 and o1 choose the cell that holds each outlet link in the last phases
+-- of the slot and its coming verdict, rel the pick registered for the next
+-- cycle, and exp the flow found expired by the timer scan. The state at the
+-- start of the rule is the register state of the cycle.
 
-ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t; stay : boolean do
+ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   rule "cycle"
-    (phase = 0 | (o0 = 0 & o1 = 0))
-    & (phase = PHASES - 1 | !stay)
+    (phase = LINK_PHASE | (o0 = 0 & o1 = 0))
     & (o0 = 0 | plane[0][outlet_flow(o0)].count > 0)
     & (o1 = 0 | plane[1][outlet_flow(o1)].count > 0)
     & (!is_failure(o0) | fails < FAIL_MAX)
     & (!is_failure(o1) | fails + (is_failure(o0) ? 1 : 0) < FAIL_MAX)
     & expiry_ok(exp)
-    & pick_choice_ok(rel, o0)
+    & pick_choice_ok(rel)
   ==>
-  var a_valid  : boolean;
-  var a_verd   : verdict_t;
-  var a_flow   : flow_t;
-  var a_seq    : seq_t;
-  var d        : seq_t;
-  var forced   : boolean;
-  var rf       : flow_t;
-  var o        : 0..WINDOW;
-  var rseq     : seq_t;
-  var lost_add : array [flow_t] of 0..3;
-  var nt       : array [flow_t] of flow_rec_t;
-  var n_force  : boolean;
-  var n_flow   : flow_t;
-  var is_forced : boolean;
-  var n_target : seq_t;
-  var arm_in   : boolean;
-  var rgo      : boolean;
-  var settle   : boolean;
-  var covered    : 0..WINDOW;
-  var base     : seq_t;
+  var a_valid     : boolean;
+  var a_verd      : verdict_t;
+  var a_flow      : flow_t;
+  var a_seq       : seq_t;
+  var a_any       : boolean;
+  var a_behind    : boolean;
+  var a_in_win    : boolean;
+  var a_on_time   : boolean;
+  var a_slide     : seq_t;
+  var case_late   : boolean;
+  var case_extend : boolean;
+  var case_hold   : boolean;
+  var case_slide  : boolean;
+  var case_force  : boolean;
+  var case_settle : boolean;
+  var force_start : boolean;
+  var force_lost  : boolean;
+  var fail_arm    : boolean;
+  var lost_add    : array [flow_t] of 0..3;
+  var lost_base   : lost_t;
+  var lost_none   : array [flow_t] of boolean;
+  var nt          : array [flow_t] of flow_rec_t;
+  var n_force     : boolean;
+  var n_flow      : flow_t;
+  var n_target    : seq_t;
+  var n_look      : lookup_t;
+  var n_step      : step_t;
+  var n_cover     : cover_t;
+  var l_valid     : boolean;
+  var l_cell      : cell_t;
+  var l_base      : seq_t;
+  var rf          : flow_t;
+  var r_exp       : seq_t;
+  var o           : 0..WINDOW;
+  var r_seq       : seq_t;
+  var r_forced    : boolean;
+  var r_pend      : boolean;
+  var r_go        : boolean;
   begin
-    -- Cell handled in this cycle: plane 0 at phase 1, plane 1 at phase 2
+    nt := tab;
+    n_force := force_on;
+    if force_on then
+      n_flow := force_flow;
+      n_target := force_target;
+    endif;
+
+    -- Write of the last release step
+    if step.valid then
+      nt[step.flow].expected := step.exp;
+      nt[step.flow].ready := step.more;
+    endif;
+
+    -- Timer scan
+    if exp != 0 then
+      if held_any(exp - 1) then nt[exp - 1].timer := T_PEND;
+      else nt[exp - 1].timer := T_WAIT; endif;
+    endif;
+
+    -- Cell handled: plane 0 at phase 1, plane 1 at phase 2
     a_valid := false;
     for p : plane_t do
       if phase = p + 1 & latch[p].verdict != V_NONE then
@@ -439,168 +535,236 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t; stay : boo
       endif;
     endfor;
 
-    nt := tab;
-    n_force := force_on;
-    if force_on then
-      n_flow := force_flow;
-      n_target := force_target;
+    -- Arrival cases, from the lookup of the last cycle
+    case_late   := false;
+    case_extend := false;
+    case_hold   := false;
+    case_slide  := false;
+    case_force  := false;
+    case_settle := false;
+    fail_arm    := false;
+    if a_valid & a_verd = V_GOOD then
+      assert look.valid "cell handled without its lookup";
+      a_any     := held_any(a_flow);
+      a_behind  := look.dist >= SEQ_HALF;
+      a_in_win  := look.dist < WINDOW;
+      a_on_time := look.dist = 0;
+      a_slide   := (a_seq + SEQ_MOD - WINDOW + 1) % SEQ_MOD;
+      case_late   := a_behind;
+      case_extend := look.forced & a_any & !a_behind;
+      case_hold   := !case_extend & a_in_win;
+      case_slide  := !a_any & !a_behind & !a_in_win;
+      case_force  := !look.forced & a_any & !a_behind & !a_in_win;
+      case_settle := look.forced & (case_hold | case_slide);
+      if look.forced & force_on then
+        assert force_flow = a_flow "forced lookup of a flow that lost the gap";
+        assert force_target = look.base "forced gap target moved after the lookup";
+      endif;
     endif;
-    arm_in := arm_out;
-    for f : flow_t do lost_add[f] := 0; endfor;
-    if arm_in then
-      for f : flow_t do lost_add[f] := lost_add[f] + 1; endfor;
-    endif;
+    force_start := case_force & !force_on;
+    force_lost  := case_force & force_on;
+    if a_valid & a_verd = V_FAIL then fail_arm := true; endif;
 
-    -- Scan
-    if exp != 0 then
-      if held_any(exp - 1) then nt[exp - 1].timer := T_PEND;
-      else nt[exp - 1].timer := T_WAIT; endif;
-    endif;
+    -- Lost counts, less the numbers that the last step skipped
+    for f : flow_t do
+      lost_add[f] := 0;
+      if arm_out then lost_add[f] := lost_add[f] + 1; endif;
+      if (fail_arm | force_lost) & a_flow = f then lost_add[f] := lost_add[f] + 1; endif;
+      lost_base := tab[f].lost;
+      if covered.valid then
+        if covered.flow = f then
+          if tab[f].lost > covered.count then lost_base := tab[f].lost - covered.count;
+          else lost_base := 0; endif;
+        endif;
+      endif;
+      assert lost_base + lost_add[f] <= LOST_MAX "lost count overflow";
+      nt[f].lost := lost_base + lost_add[f];
+      if lost_add[f] > 0 & (tab[f].timer = T_IDLE | tab[f].timer = T_WAIT) then
+        nt[f].timer := T_RUN;
+      endif;
+      lost_none[f] := lost_add[f] = 0 & lost_base = 0;
+    endfor;
 
     -- Arrival
     arm_out := false;
-    if a_valid then
-      if a_verd = V_GOOD then
-        -- A flow that owns the forced gap measures from its target, and with
-        -- nothing left to release it settles on the target here.
-        forced := false;
-        if force_on then forced := force_flow = a_flow; endif;
-        if forced then
-          base := force_target;
-        else
-          base := tab[a_flow].expected;
-        endif;
-        d := dist(a_seq, base);
-        if d >= SEQ_HALF then
-          assert env[a_flow].ghost[a_seq] != G_OUT "late cell that was not skipped";
-          env[a_flow].ghost[a_seq] := G_DONE;
-          give_credit(a_flow);
-        elsif forced & held_any(a_flow) then
-          -- extend the forced gap over this cell
-          mark_skipped(a_flow, force_target, a_seq);
-          env[a_flow].ghost[a_seq] := G_DONE;
-          give_credit(a_flow);
-          n_target := (a_seq + 1) % SEQ_MOD;
-        elsif d < WINDOW then
-          if forced then
-            mark_skipped(a_flow, tab[a_flow].expected, base);
-            nt[a_flow].expected := base;
-            nt[a_flow].gap_next := true;
-            n_force := false;
-          endif;
-          assert !tab[a_flow].held[a_seq % WINDOW] "second cell on one held place";
-          nt[a_flow].held[a_seq % WINDOW] := true;
-          if d = 0 then nt[a_flow].ready := true; endif;
-          if d != 0 & tab[a_flow].timer = T_WAIT then nt[a_flow].timer := T_RUN; endif;
-          if forced & tab[a_flow].lost > 0 then nt[a_flow].timer := T_RUN; endif;
-        elsif !held_any(a_flow) then
-          -- slide the window up to the cell
-          if forced then n_force := false; endif;
-          mark_skipped(a_flow, tab[a_flow].expected, (a_seq + SEQ_MOD - WINDOW + 1) % SEQ_MOD);
-          nt[a_flow].expected := (a_seq + SEQ_MOD - WINDOW + 1) % SEQ_MOD;
-          nt[a_flow].gap_next := true;
-          nt[a_flow].held[a_seq % WINDOW] := true;
-          if tab[a_flow].lost > 0 then nt[a_flow].timer := T_RUN; endif;
-        elsif !force_on then
-          -- start the forced gap
-          mark_unheld(a_flow, tab[a_flow].expected, a_seq);
-          env[a_flow].ghost[a_seq] := G_DONE;
-          give_credit(a_flow);
+    if a_valid & a_verd = V_GOOD then
+      if case_late then
+        assert env[a_flow].ghost[a_seq] != G_OUT "late cell that was not skipped";
+        env[a_flow].ghost[a_seq] := G_DONE;
+        give_credit(a_flow);
+      elsif case_extend then
+        mark_skipped(a_flow, look.base, a_seq);
+        env[a_flow].ghost[a_seq] := G_DONE;
+        give_credit(a_flow);
+        n_target := (a_seq + 1) % SEQ_MOD;
+      elsif case_force then
+        if force_start then
+          mark_unheld(a_flow, exp_view(a_flow), a_seq);
           n_force := true;
           n_flow := a_flow;
           n_target := (a_seq + 1) % SEQ_MOD;
-        else
-          env[a_flow].ghost[a_seq] := G_DONE;
-          give_credit(a_flow);
-          lost_add[a_flow] := lost_add[a_flow] + 1;
         endif;
-      elsif a_verd = V_FAIL then
-        if env[a_flow].ghost[a_seq] = G_OUT | env[a_flow].ghost[a_seq] = G_LATE then
-          env[a_flow].ghost[a_seq] := G_DONE;
-        endif;
+        env[a_flow].ghost[a_seq] := G_DONE;
         give_credit(a_flow);
-        lost_add[a_flow] := lost_add[a_flow] + 1;
       else
-        if env[a_flow].ghost[a_seq] = G_OUT | env[a_flow].ghost[a_seq] = G_LATE then
-          env[a_flow].ghost[a_seq] := G_DONE;
+        assert !tab[a_flow].held[a_seq % WINDOW] "second cell on one held place";
+        nt[a_flow].held[a_seq % WINDOW] := true;
+        if case_hold & a_on_time then nt[a_flow].ready := true; endif;
+        if case_settle then
+          mark_skipped(a_flow, exp_view(a_flow), look.base);
+          nt[a_flow].expected := look.base;
+          nt[a_flow].gap_next := true;
+          n_force := false;
         endif;
-        env[a_flow].leaked := env[a_flow].leaked + 1;
-        arm_out := true;
+        if case_slide then
+          mark_skipped(a_flow, exp_view(a_flow), a_slide);
+          nt[a_flow].expected := a_slide;
+          nt[a_flow].gap_next := true;
+        endif;
+        if (case_slide | case_settle) & tab[a_flow].lost != 0 then
+          nt[a_flow].timer := T_RUN;
+        elsif !a_on_time & tab[a_flow].timer = T_WAIT then
+          nt[a_flow].timer := T_RUN;
+        endif;
       endif;
+    elsif a_valid & a_verd = V_FAIL then
+      if env[a_flow].ghost[a_seq] = G_OUT | env[a_flow].ghost[a_seq] = G_LATE then
+        env[a_flow].ghost[a_seq] := G_DONE;
+      endif;
+      give_credit(a_flow);
+    elsif a_valid then
+      if env[a_flow].ghost[a_seq] = G_OUT | env[a_flow].ghost[a_seq] = G_LATE then
+        env[a_flow].ghost[a_seq] := G_DONE;
+      endif;
+      env[a_flow].leaked := env[a_flow].leaked + 1;
+      arm_out := true;
     endif;
 
-    -- Lost counts and arming
-    for f : flow_t do
-      if lost_add[f] > 0 then
-        assert tab[f].lost + lost_add[f] <= LOST_MAX "lost count overflow";
-        nt[f].lost := tab[f].lost + lost_add[f];
-        if tab[f].timer = T_IDLE | tab[f].timer = T_WAIT then nt[f].timer := T_RUN; endif;
-      endif;
-    endfor;
-
     -- Release step of the flow picked in the last cycle
+    n_step.valid := false;
+    n_cover.valid := false;
     if pick != 0 then
-      rf := pick - 1;
-      o := lowest_held(rf);
-      is_forced := false;
-      if force_on then is_forced := force_flow = rf; endif;
-      rgo := o < WINDOW & (o = 0 | tab[rf].timer = T_PEND | is_forced);
-      settle := o = WINDOW & is_forced;
-      if rgo then
-        rseq := (tab[rf].expected + o) % SEQ_MOD;
-        mark_skipped(rf, tab[rf].expected, rseq);
-        if o > 0 then last_gap[rf] := true; endif;
-        if tab[rf].gap_next then last_gap[rf] := true; endif;
-        check_release(rf, rseq, tab[rf].gap_next | o > 0);
-        nt[rf].held[rseq % WINDOW] := false;
-        nt[rf].expected := (rseq + 1) % SEQ_MOD;
+      rf       := pick - 1;
+      r_exp    := exp_view(rf);
+      o        := lowest_held(rf);
+      r_forced := owns_force(rf);
+      r_pend   := tab[rf].timer = T_PEND;
+      r_go     := o < WINDOW & (ready_view(rf) | r_pend | r_forced);
+      if r_go then
+        r_seq := (r_exp + o) % SEQ_MOD;
+        mark_skipped(rf, r_exp, r_seq);
+        if o > 0 | tab[rf].gap_next then last_gap[rf] := true; endif;
+        check_release(rf, r_seq, tab[rf].gap_next | o > 0);
+        nt[rf].held[r_seq % WINDOW] := false;
         nt[rf].gap_next := false;
-        nt[rf].ready := o + 1 < WINDOW & tab[rf].held[(rseq + 1) % WINDOW];
-        covered := 0;
-        if o > 0 & tab[rf].timer = T_PEND & !is_forced then covered := o; endif;
-        if nt[rf].lost > covered then nt[rf].lost := nt[rf].lost - covered; else nt[rf].lost := 0; endif;
         nt[rf].timer := T_RUN;
-      elsif settle then
-        mark_skipped(rf, tab[rf].expected, force_target);
+        n_step.valid := true;
+        n_step.flow  := rf;
+        n_step.exp   := (r_seq + 1) % SEQ_MOD;
+        n_step.more  := tab[rf].held[(r_seq + 1) % WINDOW];
+        if o > 0 & r_pend & !r_forced then
+          n_cover.valid := true;
+          n_cover.flow  := rf;
+          n_cover.count := o;
+        endif;
+      elsif o = WINDOW & r_forced then
+        mark_skipped(rf, r_exp, force_target);
         nt[rf].expected := force_target;
         nt[rf].gap_next := true;
         nt[rf].ready := false;
         n_force := false;
-      elsif tab[rf].timer = T_PEND then
+      elsif o = WINDOW & r_pend then
         nt[rf].timer := T_WAIT;
       endif;
     endif;
 
     for f : flow_t do
-      if nt[f].lost = 0 then nt[f].timer := T_IDLE; endif;
+      if lost_none[f] then nt[f].timer := T_IDLE; endif;
     endfor;
 
-    -- Verdicts latched until their cells are handled
-    for p : plane_t do
-      if phase = p + 1 then
-        latch[p].verdict := V_NONE;
-        undefine latch[p].flow;
-        undefine latch[p].seq;
+    -- Lookup of the cell handled in the next cycle: plane 0 at phase 0,
+    -- plane 1 at phase 1. An arrival of the same flow in this cycle is
+    -- forwarded.
+    l_valid := false;
+    if phase = 0 & link[0].verdict = V_GOOD then
+      l_valid := true;
+      l_cell  := link[0];
+    endif;
+    if phase = 1 & latch[1].verdict = V_GOOD then
+      l_valid := true;
+      l_cell  := latch[1];
+    endif;
+    n_look.valid := l_valid;
+    if l_valid then
+      n_look.forced := owns_force(l_cell.flow);
+      if n_look.forced then
+        l_base := force_target;
+      else
+        l_base := exp_view(l_cell.flow);
       endif;
+      if a_valid & a_verd = V_GOOD & a_flow = l_cell.flow then
+        if case_slide then
+          l_base := a_slide;
+          n_look.forced := false;
+        elsif force_start | case_extend then
+          l_base := (a_seq + 1) % SEQ_MOD;
+          n_look.forced := true;
+        elsif case_settle then
+          n_look.forced := false;
+        endif;
+      endif;
+      n_look.dist := dist(l_cell.seq, l_base);
+      if n_look.forced then
+        n_look.base := l_base;
+      else
+        undefine n_look.base;
+      endif;
+    else
+      undefine n_look.dist;
+      undefine n_look.forced;
+      undefine n_look.base;
+    endif;
+
+    -- Verdicts at phase 0, cells on the links from LINK_PHASE
+    for p : plane_t do
+      if phase = p + 1 then clear_cell(latch[p]); endif;
     endfor;
-    if phase = 0 & o0 != 0 then
-      latch[0].verdict := outlet_verdict(o0);
-      latch[0].flow := outlet_flow(o0);
-      latch[0].seq := plane[0][outlet_flow(o0)].seq[0];
+    if phase = 0 then
+      for p : plane_t do
+        latch[p] := link[p];
+        clear_cell(link[p]);
+      endfor;
+    endif;
+    if o0 != 0 then
+      link[0].verdict := outlet_verdict(o0);
+      link[0].flow := outlet_flow(o0);
+      link[0].seq := plane[0][outlet_flow(o0)].seq[0];
       pop_head(0, outlet_flow(o0));
     endif;
-    if phase = 0 & o1 != 0 then
-      latch[1].verdict := outlet_verdict(o1);
-      latch[1].flow := outlet_flow(o1);
-      latch[1].seq := plane[1][outlet_flow(o1)].seq[0];
+    if o1 != 0 then
+      link[1].verdict := outlet_verdict(o1);
+      link[1].flow := outlet_flow(o1);
+      link[1].seq := plane[1][outlet_flow(o1)].seq[0];
       pop_head(1, outlet_flow(o1));
     endif;
-    pick := rel;
-
     if is_failure(o0) then fails := fails + 1; endif;
     if is_failure(o1) then fails := fails + 1; endif;
 
+    -- Registers
+    pick := rel;
     tab := nt;
+    look := n_look;
+    step := n_step;
+    if !step.valid then
+      undefine step.flow;
+      undefine step.exp;
+      undefine step.more;
+    endif;
+    covered := n_cover;
+    if !covered.valid then
+      undefine covered.flow;
+      undefine covered.count;
+    endif;
     force_on := n_force;
     if force_on then
       force_flow := n_flow;
@@ -609,7 +773,7 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t; stay : boo
       undefine force_flow;
       undefine force_target;
     endif;
-    if !stay then phase := (phase + 1) % PHASES; endif;
+    phase := (phase + 1) % PHASES;
   end;
 endruleset;
 
@@ -620,7 +784,7 @@ endruleset;
 invariant "credits conserved"
   forall f : flow_t do
     env[f].credit + plane[0][f].count + plane[1][f].count
-    + latched(f)
+    + staged_count(f)
     + held_count(f) + env[f].unreturned + env[f].leaked = quota(f)
   endforall;
 
@@ -629,7 +793,7 @@ invariant "every cell is delivered or lost by a counted discard"
 
 invariant "ready flag matches the held window"
   forall f : flow_t do
-    tab[f].ready = tab[f].held[tab[f].expected % WINDOW]
+    ready_view(f) = tab[f].held[exp_view(f) % WINDOW]
   endforall;
 
 invariant "timer idle exactly when not armed"
@@ -640,12 +804,12 @@ invariant "timer idle exactly when not armed"
 invariant "a held cell can always be released"
   forall f : flow_t do
     held_any(f) ->
-      (tab[f].ready | tab[f].lost > 0 | owns_force(f) | arm_out
-       | outstanding(f, tab[f].expected))
+      (ready_view(f) | tab[f].lost > 0 | owns_force(f) | arm_out
+       | outstanding(f, exp_view(f)))
   endforall;
 
 invariant "armed flow with held cells has a timer"
   forall f : flow_t do
-    tab[f].lost > 0 & held_any(f) & !tab[f].ready
+    tab[f].lost > 0 & held_any(f) & !ready_view(f)
     -> (tab[f].timer = T_RUN | tab[f].timer = T_PEND)
   endforall;
