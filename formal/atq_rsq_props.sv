@@ -373,8 +373,8 @@ module atq_rsq_props #(
     if (!rst) begin
       c_released : cover (delivered_reg == 2'd1);
       c_copy_after_release : cover (answer_after_release_reg);
-      c_forced_gap : cover (u_rsq.force_reg);
-      c_window_slide : cover (u_rsq.case_slide);
+      c_forced_gap : cover (u_rsq.u_flow.force_reg);
+      c_window_slide : cover (u_rsq.u_flow.case_slide);
     end
   end
 
