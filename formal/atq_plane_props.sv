@@ -28,6 +28,7 @@ module atq_plane_props #(
   localparam AGE_W = `ATQ_AGE_W;
   localparam AGING_MAX = 3;
   localparam COUNT_W = 8;
+  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
   // --------------------------------------------------------------------------
   // Reset and slot timing
@@ -161,6 +162,9 @@ module atq_plane_props #(
   wire [SE_COUNT*4-1:0] se_held;
   wire [SE_COUNT*2-1:0] queue_full;
   wire [SE_COUNT*4-1:0] se_drop;
+  wire [  SE_COUNT-1:0] se_balance_ok;
+  wire [SE_COUNT*4-1:0] se_count;
+  wire [SE_COUNT*COUNT_W-1:0] se_delta;
 
   genvar stage;
   genvar element;
@@ -179,17 +183,62 @@ module atq_plane_props #(
         assign se_held[SE*4+:4]    = ones(q0_held) + ones(q1_held);
         assign se_drop[SE*4+:4]    = ones(u_plane.g_stage[stage].g_element[element].u_se.lag_drop);
         assign queue_full[SE*2+:2] = {q1_valid == 4'hf, q0_valid == 4'hf};
+
+        // Held cells of the next cycle, from the next state of both queues
+        wire [3:0] q0_valid_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue0.valid_next;
+        wire [3:0] q1_valid_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue1.valid_next;
+        wire [1:0] q0_send_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue0.send_valid_next;
+        wire [1:0] q1_send_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue1.send_valid_next;
+        wire [3:0] q0_place_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue0.send_place_next;
+        wire [3:0] q1_place_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue1.send_place_next;
+        wire       start_next = slot_phase == LAST_PHASE;
+        wire [3:0] q0_sending_next = ({3'd0, q0_send_next[0]} << q0_place_next[1:0]) |
+                                     ({3'd0, q0_send_next[1]} << q0_place_next[3:2]);
+        wire [3:0] q1_sending_next = ({3'd0, q1_send_next[0]} << q1_place_next[1:0]) |
+                                     ({3'd0, q1_send_next[1]} << q1_place_next[3:2]);
+        wire [3:0] held_next = ones(q0_valid_next & ~(q0_sending_next & {4{!start_next}})) +
+                               ones(q1_valid_next & ~(q1_sending_next & {4{!start_next}}));
+
+        // Cells in by the inputs, and out by the sends of a slot start and the lag drops
+        wire [1:0] se_in = {
+          u_plane.g_stage[stage].g_element[element].u_se.s1_valid,
+          u_plane.g_stage[stage].g_element[element].u_se.s0_valid
+        } & {2{slot_start}};
+        wire [1:0] se_out = u_plane.g_stage[stage].g_element[element].u_se.out_valid_reg &
+            {2{slot_start}};
+
+        assign se_balance_ok[SE] = held_next == se_held[SE*4+:4] + ones({2'd0, se_in}) -
+            ones({2'd0, se_out}) - se_drop[SE*4+:4];
+
+        // Cells counted into this element, less those counted out
+        reg [3:0] count_reg;
+
+        assign se_delta[SE*COUNT_W+:COUNT_W] = {{(COUNT_W - 4) {1'b0}}, ones({2'd0, se_in})} -
+            {{(COUNT_W - 4) {1'b0}}, ones({2'd0, se_out})} -
+            {{(COUNT_W - 4) {1'b0}}, se_drop[SE*4+:4]};
+        assign se_count[SE*4+:4] = count_reg;
+
+        always @(posedge clk) begin
+          if (rst) count_reg <= 4'd0;
+          else count_reg <= count_reg + se_delta[SE*COUNT_W+:4];
+        end
       end
     end
   endgenerate
 
   reg     [COUNT_W-1:0] occupancy;
+  reg     [COUNT_W-1:0] counted;
+  reg     [COUNT_W-1:0] moved;
   integer               se_index;
 
   always @* begin
     occupancy = {COUNT_W{1'b0}};
+    counted   = {COUNT_W{1'b0}};
+    moved     = {COUNT_W{1'b0}};
     for (se_index = 0; se_index < SE_COUNT; se_index = se_index + 1) begin
       occupancy = occupancy + {{(COUNT_W - 4) {1'b0}}, se_held[se_index*4+:4]};
+      counted   = counted + {{(COUNT_W - 4) {1'b0}}, se_count[se_index*4+:4]};
+      moved     = moved + se_delta[se_index*COUNT_W+:COUNT_W];
     end
   end
 
@@ -265,7 +314,6 @@ module atq_plane_props #(
   // agrees with the element that holds it and with its route.
   localparam PLACES = DEPTH;
   localparam SPACE_W = 3;
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
   wire [SE_COUNT-1:0] se_route_ok;
   wire [SE_COUNT-1:0] se_count_ok;
@@ -388,6 +436,18 @@ module atq_plane_props #(
       end
     end
   endgenerate
+
+  // The cell count is also kept per element, and the inlet and outlet count
+  // of a cycle is matched to the sum of the element counts, so that the
+  // induction step never has to regroup the sum over the whole plane.
+  always @* begin
+    if (!rst && PART == 0) begin
+      a_element_balance : assert (se_balance_ok == {SE_COUNT{1'b1}});
+      a_element_counted : assert (se_count == se_held);
+      a_counted_total : assert (inside_reg == counted);
+      a_moved_total : assert (inside_next - inside_reg == moved);
+    end
+  end
 
   always @* begin
     if (!rst) begin

@@ -3,10 +3,8 @@ count
 route
 
 [options]
-# The count is bounded at 20 cycles, the reset cycle and almost four slots
-# after it, because its induction did not close in 10 minutes
-count: mode bmc
-count: depth 20
+count: mode prove
+count: depth 2
 route: mode prove
 route: depth 5
 
@@ -18,9 +16,11 @@ count: read_slang -G N_PORTS=4 -G PART=0 --top atq_plane_props atq_secded_enc.v 
 route: read_slang -G N_PORTS=4 -G PART=1 --top atq_plane_props atq_secded_enc.v atq_secded_dec.v atq_slot.v atq_se_queue.v atq_se_arb.v atq_se.v atq_plane.v atq_plane_props.sv
 prep -top atq_plane_props
 flatten
-# The cell count holds for any route and any contention count, so both
-# are left free
+# The cell count holds for any route, contention count, pair flag, payload
+# and sideband, so all of them are left free
 count: cutpoint w:u_plane.g_stage*.g_element*.u_se.u_queue*.route_in w:u_plane.g_stage*.g_element*.u_se.g_out*.u_arb.offer_count
+count: cutpoint w:u_plane.g_stage*.g_element*.u_se.u_queue*.paired_in
+count: cutpoint w:u_plane.g_stage*.g_element*.u_se.u_queue*.m_data w:u_plane.g_stage*.g_element*.u_se.u_queue*.m_sb
 opt_clean
 memory_map
 opt -fast
