@@ -14,7 +14,8 @@ CFLAGS     := -O2 -mcx16
 
 # The planes of the message model are a symmetric type
 atq_msg_FLAGS      := --symmetry-reduction heuristic
-atq_rsq_pipe_FLAGS :=
+# Unpacked states run faster, and this model fits in memory unpacked
+atq_rsq_pipe_FLAGS := --pack-state off
 
 .PHONY: all clean $(MODELS)
 

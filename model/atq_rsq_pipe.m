@@ -11,10 +11,12 @@
 -- Left out: a second outlet failure per run (the message model has two),
 -- replication and elimination (the message model has them), flushes, the
 -- cell RAM, the held-address table and the two release stages after the
--- step, which only delay releases in order. The round-robin choice among
--- release candidates and the timer scan are nondeterministic. An expiry is
--- allowed only when no number it skips still has a cell in a plane, which
--- stands for a gap age above the spread of fabric delay within one flow.
+-- step, which only delay releases in order. A release returns its credit at
+-- once, which loses nothing because a send may wait any number of cycles.
+-- The round-robin choice among release candidates and the timer scan are
+-- nondeterministic. An expiry is allowed only when no number it skips still
+-- has a cell in a plane, which stands for a gap age above the spread of
+-- fabric delay within one flow.
 
 const
   SEQ_MOD   : 8;
@@ -63,7 +65,6 @@ type
   env_rec_t : record
     credit     : credit_t;
     next_seq   : seq_t;
-    unreturned : credit_t;
     leaked     : credit_t;
     ghost      : array [seq_t] of ghost_t;
   end;
@@ -366,7 +367,7 @@ begin
     assert !last_gap[f] "gap flag lost";
   endif;
   env[f].ghost[s] := G_DONE;
-  env[f].unreturned := env[f].unreturned + 1;
+  give_credit(f);
   last_gap[f] := false;
 end;
 
@@ -386,7 +387,6 @@ begin
     tab[f].gap_next := false;
     env[f].credit := quota(f);
     env[f].next_seq := 0;
-    env[f].unreturned := 0;
     env[f].leaked := 0;
     for s : seq_t do env[f].ghost[s] := G_DONE; endfor;
     last_gap[f] := false;
@@ -435,16 +435,6 @@ ruleset p : plane_t; f : flow_t do
     plane[p][f].seq[plane[p][f].count] := s;
     plane[p][f].count := plane[p][f].count + 1;
     env[f].next_seq := (s + 1) % SEQ_MOD;
-  end;
-endruleset;
-
-ruleset f : flow_t do
-  rule "credit return"
-    env[f].unreturned > 0
-  ==>
-  begin
-    env[f].unreturned := env[f].unreturned - 1;
-    give_credit(f);
   end;
 endruleset;
 
@@ -785,7 +775,7 @@ invariant "credits conserved"
   forall f : flow_t do
     env[f].credit + plane[0][f].count + plane[1][f].count
     + staged_count(f)
-    + held_count(f) + env[f].unreturned + env[f].leaked = quota(f)
+    + held_count(f) + env[f].leaked = quota(f)
   endforall;
 
 invariant "every cell is delivered or lost by a counted discard"
