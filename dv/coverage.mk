@@ -1,17 +1,19 @@
 # ============================================================================
-# coverage.mk : line and branch coverage of the top-level tests
+# coverage.mk : line and branch coverage of top-level and unit tests
 # ============================================================================
 
 COV_PORTS   ?= 8
 COV_TESTS   ?= $(TOP_TESTS)
+COV_UNITS   ?= common rsq
 COV_SEED    ?= 1
 COV_LIMIT   ?= 90
 COV_TIMEOUT ?= 2700
 COV_DIR     := $(BUILD)/cov$(COV_PORTS)
 COV_VFLAGS  := $(TOP_VFLAGS) --coverage-line --coverage-user \
                -DATQ_TB_PORTS=$(COV_PORTS) -DATQ_TB_COVERAGE
+COV_UFLAGS  := $(VFLAGS) --coverage-line
 
-.PHONY: coverage coverage-build coverage-runs coverage-report
+.PHONY: coverage coverage-build coverage-runs coverage-units coverage-report
 
 # Build, runs and report are started in order by one recipe, so that the
 # runs share the job slots and a failed build stops before any run.
@@ -21,7 +23,7 @@ coverage: | $(BUILD)
 	@mkdir -p $(COV_DIR)/data
 	@$(MAKE) --no-print-directory coverage-build
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) coverage-runs || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) coverage-runs coverage-units || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
@@ -38,14 +40,31 @@ cov-run-%: FORCE
 	  $(COV_DIR)/$*.log $(COV_DIR)/sim +verilator+rand+reset+2 +verilator+seed+$(COV_SEED) \
 	  +test=$* +seed=$(COV_SEED) +verilator+coverage+file+$(COV_DIR)/data/$*.dat || true
 
-# Every test must leave a data file. The summary counts the RTL only.
+# The unit benches add lines and branches of the blocks that the top level
+# cannot reach, such as a double SECDED error. They are built without user
+# cover points, because the points of the test plan are those at the ports.
+coverage-units: $(addprefix cov-unit-,$(COV_UNITS))
+
+cov-unit-%: FORCE | $(BUILD)
+	$(call model_build,$(COV_DIR)/unit_$*,tb_$*,$(COV_UFLAGS) -f dv/unit/$*/files.f)
+	@if [ -x $(COV_DIR)/unit_$*/sim ]; then \
+	  TEST_TIMEOUT=$(COV_TIMEOUT) dv/scripts/run_test.sh $(COV_DIR)/results.txt unit_$* \
+	    $(COV_DIR)/unit_$*.log $(COV_DIR)/unit_$*/sim $(RUNFLAGS) \
+	    +verilator+coverage+file+$(COV_DIR)/data/unit_$*.dat || true; \
+	else \
+	  echo "FAIL unit_$* (coverage build)"; echo "FAIL unit_$*" >> $(COV_DIR)/results.txt; \
+	fi
+
+# Every test must leave a data file. The summary counts the RTL only, less
+# the functions listed with their reasons in dv/coverage_exclude.txt.
 coverage-report:
 	@missing=0; \
-	for t in $(COV_TESTS); do \
+	for t in $(COV_TESTS) $(addprefix unit_,$(COV_UNITS)); do \
 	  test -s $(COV_DIR)/data/$$t.dat || { echo "coverage: no data from $$t"; missing=1; }; \
 	done; \
 	test $$missing -eq 0
 	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
-	@dv/scripts/coverage_summary.sh $(COV_DIR)/merged.info $(COV_DIR)/merged.dat $(COV_LIMIT)
+	@awk -f dv/coverage_exclude.awk dv/coverage_exclude.txt $(COV_DIR)/merged.info > $(COV_DIR)/kept.info
+	@dv/scripts/coverage_summary.sh $(COV_DIR)/kept.info $(COV_DIR)/merged.dat $(COV_LIMIT)
 	@dv/scripts/summary.sh $(COV_DIR)/results.txt
