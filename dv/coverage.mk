@@ -11,7 +11,7 @@ COV_TIMEOUT ?= 2700
 COV_DIR     := $(BUILD)/cov$(COV_PORTS)
 COV_VFLAGS  := $(TOP_VFLAGS) --coverage-line --coverage-user \
                -DATQ_TB_PORTS=$(COV_PORTS) -DATQ_TB_COVERAGE
-COV_UFLAGS  := $(VFLAGS) --coverage-line
+COV_UFLAGS  := $(VFLAGS) --coverage-line -DATQ_TB_PORTS=$(COV_PORTS)
 
 .PHONY: coverage coverage-build coverage-runs coverage-units coverage-report
 
@@ -42,7 +42,9 @@ cov-run-%: FORCE
 
 # The unit benches add lines and branches of the blocks that the top level
 # cannot reach, such as a double SECDED error. They are built without user
-# cover points, because the points of the test plan are those at the ports.
+# cover points, because the points of the test plan are those at the ports,
+# and at the port count of the top-level runs, because Verilator gives every
+# iteration of an unrolled loop its own branch points.
 coverage-units: $(addprefix cov-unit-,$(COV_UNITS))
 
 cov-unit-%: FORCE | $(BUILD)

@@ -354,6 +354,76 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // twin_unid: every twin record held, then a send waits for one
+  // --------------------------------------------------------------------------
+  // One copy of each of 16 one-cell pairs from ingress a gets two sideband
+  // bits and one payload bit flipped on a last-stage link, so its outlet
+  // check finds no identity and the copy is never accounted for. Its twin
+  // delivers the cell, and the record stays busy until the record timer
+  // frees it, 8,192 to 16,384 slots later. The next pair of a must then
+  // wait for a record, exactly once, and still be delivered. PMON_THRESH is
+  // raised so that the 16 failures quarantine no plane.
+  localparam int RECORD_TICK = 8192;
+
+  task automatic test_twin_unid();
+    int          a = 1;
+    int          hot[2] = '{2, 3};
+    int          records = 16;
+    logic [31:0] data;
+    longint      twin_wait;
+    longint      out_err;
+    longint      count;
+    longint      start;
+    longint      first;
+
+    reg_write(`ATQ_REG_PMON_THRESH, 32'd255);
+    for (int p = 0; p < N; p++) allow_fault_counters(p);
+    first = cycle;
+    for (int k = 0; k < records; k++) begin
+      int e = hot[k % 2];
+      arm_flip(a, e, 1'b1, 22'h000003, 128'h100);
+      send(a, e, 0, 64, 0);
+      wait_flip(k + 1, 20000, "twin_unid");
+      wait_flow_empty(a, e, 0, 20000, "twin_unid");
+      cycles(100);
+    end
+    read_count(a, `ATQ_EV_TWIN_WAIT, twin_wait);
+    if (twin_wait != 0) fail($sformatf("twin_unid: TWIN_WAIT %0d before every record is held", twin_wait));
+
+    // The next pair waits for the record timer
+    start = cycle;
+    send(a, hot[0], 0, 64, 0);
+    wait_flow_empty(a, hot[0], 0, 20 * RECORD_TICK, "twin_unid");
+    $display("twin_unid: pair after %0d held records delivered in %0d cycles, %0d after the first",
+             records, cycle - start, cycle - first);
+    if (cycle - first < 5 * RECORD_TICK)
+      fail($sformatf("twin_unid: pair delivered %0d cycles after the first held record", cycle - first));
+
+    drain();
+    check_counters();
+
+    read_count(a, `ATQ_EV_TWIN_WAIT, twin_wait);
+    if (twin_wait != 1) fail($sformatf("twin_unid: TWIN_WAIT %0d, expected 1", twin_wait));
+    out_err = 0;
+    foreach (hot[h]) begin
+      read_count(hot[h], `ATQ_EV_OUT_ERR_P0, count);
+      out_err += count;
+      read_count(hot[h], `ATQ_EV_OUT_ERR_P1, count);
+      out_err += count;
+    end
+    if (out_err != records) fail($sformatf("twin_unid: OUT_ERR %0d, expected %0d", out_err, records));
+    reg_read(`ATQ_REG_SB_UNC, data);
+    if (data != 32'(records)) fail($sformatf("twin_unid: SB_UNC %0d, expected %0d", data, records));
+    reg_read(`ATQ_REG_UNID_STAT, data);
+    if (data != 32'((1 << hot[0]) | (1 << hot[1])))
+      fail($sformatf("twin_unid: UNID_STAT %h", data));
+    expect_irq_bit(`ATQ_IRQ_UNID, 1'b1);
+    reg_write(`ATQ_REG_UNID_STAT, 32'hFFFF);
+    reg_write(`ATQ_REG_IRQ_STATUS, 32'hFFFFFFFF);
+    reg_write(`ATQ_REG_PMON_THRESH, 32'd4);
+  endtask
+
+  // --------------------------------------------------------------------------
   // pair_aging: a pair behind singles from two busy ingresses
   // --------------------------------------------------------------------------
   // Ingresses 1 and 2 are loaded with class-1 backlog for egress 0 while the

@@ -605,6 +605,46 @@
   endtask
 
   // --------------------------------------------------------------------------
+  // late_window: a cell one window ahead forces the gap and is dropped late
+  // --------------------------------------------------------------------------
+  // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW, and its first cell
+  // fails its outlet check. The returned credit lets cell SEQ_WINDOW enter
+  // while cells 1 to SEQ_WINDOW - 1 are held, so that cell does not fit
+  // the window. The held cells are released by a forced gap, and the cell
+  // itself is dropped and counted in RSQ_LATE. GAP_AGE is raised so that
+  // the timer cannot declare the gap first. The packets of cell 0 and of
+  // cell SEQ_WINDOW are lost.
+  task automatic test_late_window();
+    int     a = 1;
+    int     e = 2;
+    int     window = 1024 / N;
+    longint late;
+
+    reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
+    gap_age_slots = 4000;
+    raise_quotas(16'(1 << a), e, window);
+    set_voq_thresh(a, 1023);
+    set_class_thresh(a, 1, 1023);
+    ref_allow_flow_loss(a, e, 1, 2);
+    allow_fault_counters(e);
+
+    arm_flip(a, e, 1'b0, 22'h0, 128'h100);
+    for (int k = 0; k < 8; k++) send(a, e, 1, 1536, 0);
+    wait_flip(1, 20000, "late_window");
+    drain();
+    check_counters();
+
+    read_count(e, `ATQ_EV_RSQ_LATE, late);
+    $display("late_window: window %0d, RSQ_LATE %0d, packets lost %0d", window, late, ref_lost_count());
+    if (late != 1) fail($sformatf("late_window: RSQ_LATE %0d, expected 1", late));
+    if (ref_lost_count() != 2)
+      fail($sformatf("late_window: %0d packets lost, expected 2", ref_lost_count()));
+    reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+    gap_age_slots = 256;
+    restore_quotas(16'(1 << a), e);
+  endtask
+
+  // --------------------------------------------------------------------------
   // plane: each plane taken out of service in mid-traffic, then re-admitted
   // --------------------------------------------------------------------------
   task automatic take_plane_out(int plane);
@@ -869,6 +909,7 @@
       "reset":     test_reset();
       "reset_first_apb": test_reset_first_apb();
       "crc":       test_crc();
+      "late_window": test_late_window();
       "plane":     test_plane();
       "gap_hold":  test_gap_hold();
       "shaped":    test_shaped();

@@ -112,12 +112,12 @@ endtask
 task automatic case_slide();
   send(0, 12, 0, 0, V_CRC);
   wait_idle(4000, 0);
-  send(0, 12, 0, 70);
+  send(0, 12, 0, SEQ_WINDOW + 6);
   wait_slots(2);
-  for (int seq = 7; seq < 70; seq++) send(1, 12, 0, seq);
+  for (int seq = 7; seq < SEQ_WINDOW + 6; seq++) send(1, 12, 0, seq);
   wait_idle();
   for (int seq = 1; seq < 7; seq++) send(0, 12, 0, seq);
-  send(0, 12, 0, 71);
+  send(0, 12, 0, SEQ_WINDOW + 7);
   finish_case("slide");
 endtask
 
@@ -128,10 +128,10 @@ task automatic case_flush();
   send(1, 13, 3, 2);
   send(1, 13, 3, 3);
   wait_slots(6);
-  send(0, 13, 3, 70);
+  send(0, 13, 3, SEQ_WINDOW + 6);
   wait_slots(6);
-  send(0, 13, 3, 71);
-  send(0, 13, 3, 72);
+  send(0, 13, 3, SEQ_WINDOW + 7);
+  send(0, 13, 3, SEQ_WINDOW + 8);
   wait_slots(4);
   send(1, 13, 3, 4);
   finish_case("flush");
@@ -145,10 +145,10 @@ task automatic case_flush_reorder();
   send(1, 13, 2, 2);
   send(1, 13, 2, 3);
   wait_slots(6);
-  send(0, 13, 2, 70);
+  send(0, 13, 2, SEQ_WINDOW + 6);
   wait_slots(3);
-  send(0, 13, 2, 72);
-  send(1, 13, 2, 71);
+  send(0, 13, 2, SEQ_WINDOW + 8);
+  send(1, 13, 2, SEQ_WINDOW + 7);
   finish_case("flush_reorder");
 endtask
 
@@ -381,9 +381,9 @@ task automatic case_settle_arrival();
   send(1, 11, 2, 2);
   send(1, 11, 2, 3);
   wait_idle(4000, 0);
-  send(0, 11, 2, 70);
-  send(0, 11, 2, 71);
-  send(0, 11, 2, 72);
+  send(0, 11, 2, SEQ_WINDOW + 6);
+  send(0, 11, 2, SEQ_WINDOW + 7);
+  send(0, 11, 2, SEQ_WINDOW + 8);
   finish_case("settle_arrival");
 endtask
 

@@ -6,7 +6,11 @@
 
 module tb_rsq;
 
+`ifdef ATQ_TB_PORTS
+  localparam int N_PORTS    = `ATQ_TB_PORTS;
+`else
   localparam int N_PORTS    = 16;
+`endif
   localparam int PORT_INDEX = 5;
   localparam int CELL_DEPTH = 1024;
   localparam int SEQ_WINDOW = CELL_DEPTH / N_PORTS;
@@ -173,8 +177,10 @@ module tb_rsq;
     logic [`ATQ_CELL_W-1:0] bits;
   } cell_t;
 
+  // Sources of the cases are taken modulo the port count, so that the
+  // bench also runs at 8 ports
   function automatic int flow_of(int src, int cls);
-    return src * `ATQ_CLASSES + cls;
+    return (src % N_PORTS) * `ATQ_CLASSES + cls;
   endfunction
 
   function automatic int key_of(int flow, int seq);
@@ -185,7 +191,7 @@ module tb_rsq;
     cell_t c;
     logic [`ATQ_BEAT_W-1:0] hdr;
     int index;
-    c.src = src;
+    c.src = src % N_PORTS;
     c.cls = cls;
     c.seq = seq & 16'hFFFF;
     c.verdict = verdict;
@@ -194,7 +200,7 @@ module tb_rsq;
     index = c.seq % 24;
     hdr = '0;
     hdr[`ATQ_HDR_DEST]  = PORT_INDEX[3:0];
-    hdr[`ATQ_HDR_SRC]   = src[3:0];
+    hdr[`ATQ_HDR_SRC]   = c.src[3:0];
     hdr[`ATQ_HDR_CLASS] = cls[1:0];
     hdr[`ATQ_HDR_FIRST] = (index == 0);
     hdr[`ATQ_HDR_LAST]  = (index == 23);
