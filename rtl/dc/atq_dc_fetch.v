@@ -89,7 +89,6 @@ module atq_dc_fetch #(
   localparam VOQ_W = `ATQ_VOQ_W;
   localparam LAST_STAGE = ANSWER_DELAY - 1;
 
-  genvar beat;
   integer stage;
   integer voq_index;
 
@@ -199,21 +198,12 @@ module atq_dc_fetch #(
   // --------------------------------------------------------------------------
   // Payload CRC term
   // --------------------------------------------------------------------------
-  wire [`ATQ_CRC_W-1:0] payload_chain[0:`ATQ_PAYLOAD_BEATS];
-
-  assign payload_chain[0] = {`ATQ_CRC_W{1'b0}};
-
-  generate
-    for (beat = 0; beat < `ATQ_PAYLOAD_BEATS; beat = beat + 1) begin : g_payload_crc
-      atq_crc32_step u_crc_payload (
-          .crc_in (payload_chain[beat]),
-          .data   (stage_payload_reg[beat*`ATQ_BEAT_W+:`ATQ_BEAT_W]),
-          .crc_out(payload_chain[beat+1])
-      );
-    end
-  endgenerate
-
-  assign stage_crc = payload_chain[`ATQ_PAYLOAD_BEATS];
+  atq_dc_crc #(
+      .DATA_W(`ATQ_PAYLOAD_W)
+  ) u_crc_payload (
+      .data(stage_payload_reg),
+      .crc (stage_crc)
+  );
 
   // --------------------------------------------------------------------------
   // Next state

@@ -62,28 +62,18 @@ module atq_dc_hdr (
   // The CRC is linear, so the header term is advanced over 64 zero bytes and
   // added to the payload term stored at fill time. This lets the timestamp
   // be chosen in the cycle before the send.
-  wire [`ATQ_CRC_W-1:0] crc_chain[0:`ATQ_PAYLOAD_BEATS+1];
+  wire [`ATQ_CRC_W-1:0] header_crc;
 
-  assign crc_chain[0] = CRC_INIT;
-
-  atq_crc32_step u_crc_header (
-      .crc_in (crc_chain[0]),
-      .data   (header_body),
-      .crc_out(crc_chain[1])
+  atq_dc_crc #(
+      .DATA_W(`ATQ_BEAT_W),
+      .ZERO_W(`ATQ_PAYLOAD_W),
+      .INIT  (CRC_INIT)
+  ) u_crc_header (
+      .data(header_body),
+      .crc (header_crc)
   );
 
-  genvar beat;
-  generate
-    for (beat = 1; beat <= `ATQ_PAYLOAD_BEATS; beat = beat + 1) begin : g_zero_beat
-      atq_crc32_step u_crc_zero (
-          .crc_in (crc_chain[beat]),
-          .data   ({`ATQ_BEAT_W{1'b0}}),
-          .crc_out(crc_chain[beat+1])
-      );
-    end
-  endgenerate
-
-  wire [`ATQ_CRC_W-1:0] cell_crc = ~(crc_chain[`ATQ_PAYLOAD_BEATS+1] ^ payload_crc);
+  wire [`ATQ_CRC_W-1:0] cell_crc = ~(header_crc ^ payload_crc);
 
   assign header = {cell_crc, header_body[`ATQ_BEAT_W-`ATQ_CRC_W-1:0]};
 

@@ -1,3 +1,4 @@
+rtl/dc/atq_dc_crc.v
 rtl/dc/atq_dc_hdr.v
 rtl/dc/atq_dc_twin.v
 rtl/dc/atq_dc_fetch.v
