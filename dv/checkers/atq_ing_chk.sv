@@ -57,7 +57,8 @@ module atq_ing_chk #(
     input logic                            ram_read,
     input logic [              ADDR_W-1:0] ram_read_addr,
     input logic [`ATQ_VOQS*(ADDR_W+1)-1:0] queued_flat,
-    input logic [`ATQ_VOQS*(ADDR_W+1)-1:0] ungranted_flat
+    input logic [`ATQ_VOQS*(ADDR_W+1)-1:0] ungranted_flat,
+    input logic [           `ATQ_VOQS-1:0] pending
 );
 
   localparam COUNT_W = ADDR_W + 1;
@@ -162,6 +163,19 @@ module atq_ing_chk #(
 
   a_absent_voq :
   assert property (@(posedge clk) disable iff (rst) (voq_pending & absent_voqs) == '0);
+
+  // --------------------------------------------------------------------------
+  // Pending flags against the delayed counts
+  // --------------------------------------------------------------------------
+  logic [VOQS-1:0] ungranted_any;
+  always_comb begin
+    for (int voq = 0; voq < VOQS; voq++) begin
+      ungranted_any[voq] = ungranted_flat[voq*COUNT_W+:COUNT_W] != 0;
+    end
+  end
+
+  a_pending_count :
+  assert property (@(posedge clk) disable iff (rst) pending == ungranted_any);
 
   // --------------------------------------------------------------------------
   // Egress flush
@@ -403,5 +417,6 @@ bind atq_ing atq_ing_chk #(
     .ram_read        (read_valid),
     .ram_read_addr   (read_addr),
     .queued_flat     (queued_flat),
-    .ungranted_flat  (ungranted_flat)
+    .ungranted_flat  (ungranted_flat),
+    .pending         (u_voq.pending_reg)
 );

@@ -308,7 +308,7 @@ module atq_ing #(
       .grant_addr     (grant_addr),
       .fetch_valid    (fetch_valid),
       .fetch_mode     (fetch_mode),
-      .fetch_voq      (fetch_voq),
+      .fetch_egress   (fetch_voq[`ATQ_PORT_W-1:0]),
       .fetch_flush    (fetch_flush),
       .head_addr      (fetch_addr),
       .head_index     (fetch_index),

@@ -20,7 +20,7 @@ module atq_ing_kept #(
     // Fetch, with the head cell for a new fetch
     input wire                    fetch_valid,
     input wire                    fetch_mode,
-    input wire [  `ATQ_VOQ_W-1:0] fetch_voq,
+    input wire [ `ATQ_PORT_W-1:0] fetch_egress,
     input wire                    fetch_flush,
     input wire [      ADDR_W-1:0] head_addr,
     input wire [`ATQ_INDEX_W-1:0] head_index,
@@ -55,7 +55,6 @@ module atq_ing_kept #(
   // --------------------------------------------------------------------------
   localparam PORTS = `ATQ_MAX_PORTS;
   localparam PORT_W = `ATQ_PORT_W;
-  localparam VOQ_W = `ATQ_VOQ_W;
   localparam INDEX_W = `ATQ_INDEX_W;
   localparam LEN_W = `ATQ_LEN_W;
   localparam BYTES_W = `ATQ_BYTES_W;
@@ -116,15 +115,13 @@ module atq_ing_kept #(
   reg pend_flush_reg;
   reg pend_hit_reg;
   reg [PORT_W-1:0] pend_egress_reg;
-  reg pend_prot_reg;
   reg [ADDR_W-1:0] pend_addr_reg;
   reg [INDEX_W-1:0] pend_index_reg;
   reg [LEN_W-1:0] pend_len_reg;
 
-  wire [PORT_W-1:0] fetch_egress = fetch_voq[PORT_W-1:0];
-  wire [KEPT_W-1:0] fetch_out = out_count_reg[fetch_egress*KEPT_W+:KEPT_W];
-
-  // Kept fetch lookup
+  // Kept fetch lookup. Each entry knows from the registers alone whether it
+  // is the next to leave its egress, so the fetch only compares the egress.
+  reg [KEPT_CELLS-1:0] due;
   reg [KEPT_CELLS-1:0] match;
   reg [ADDR_W-1:0] match_addr;
   reg [INDEX_W-1:0] match_index;
@@ -137,13 +134,12 @@ module atq_ing_kept #(
     match_index = {INDEX_W{1'b0}};
     match_len   = {LEN_W{1'b0}};
     for (entry = 0; entry < KEPT_CELLS; entry = entry + 1) begin
-      match[entry] = valid_reg[entry] && (egress_reg[entry] == fetch_egress) &&
-                     (tag_reg[entry] == fetch_out);
-      if (match[entry]) begin
-        match_addr  = match_addr | addr_reg[entry];
-        match_index = match_index | index_reg[entry];
-        match_len   = match_len | len_reg[entry];
-      end
+      due[entry] = valid_reg[entry] &&
+                   (tag_reg[entry] == out_count_reg[egress_reg[entry]*KEPT_W+:KEPT_W]);
+      match[entry] = due[entry] && (egress_reg[entry] == fetch_egress);
+      match_addr = match_addr | ({ADDR_W{match[entry]}} & addr_reg[entry]);
+      match_index = match_index | ({INDEX_W{match[entry]}} & index_reg[entry]);
+      match_len = match_len | ({LEN_W{match[entry]}} & len_reg[entry]);
     end
   end
 
@@ -164,6 +160,7 @@ module atq_ing_kept #(
   // A flushed egress takes its cells back even when they carry the pair flag.
   wire keep = pend_valid_reg && !pend_kept_reg && flag_read && !pend_flush_reg;
   wire [KEPT_W-1:0] pend_in = in_count_reg[pend_egress_reg*KEPT_W+:KEPT_W];
+  integer port;
 
   always @* begin
     valid_next     = valid_reg;
@@ -171,9 +168,11 @@ module atq_ing_kept #(
     out_count_next = out_count_reg;
     class_next     = class_reg;
 
-    if (fetch_kept) begin
-      valid_next                                  = valid_reg & ~match;
-      out_count_next[fetch_egress*KEPT_W+:KEPT_W] = fetch_out + KEPT_ONE;
+    if (fetch_kept) valid_next = valid_reg & ~match;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      if (fetch_kept && (fetch_egress == port[PORT_W-1:0])) begin
+        out_count_next[port*KEPT_W+:KEPT_W] = out_count_reg[port*KEPT_W+:KEPT_W] + KEPT_ONE;
+      end
     end
 
     if (keep) begin
@@ -218,7 +217,6 @@ module atq_ing_kept #(
     pend_flush_reg  <= fetch_flush;
     pend_hit_reg    <= match != {KEPT_CELLS{1'b0}};
     pend_egress_reg <= fetch_egress;
-    pend_prot_reg   <= fetch_voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS;
     pend_addr_reg   <= fetch_kept ? match_addr : head_addr;
     pend_index_reg  <= fetch_kept ? match_index : head_index;
     pend_len_reg    <= fetch_kept ? match_len : head_len;
@@ -242,19 +240,17 @@ module atq_ing_kept #(
   assign cell_free_valid = pend_valid_reg && !keep;
   assign cell_free_addr = pend_addr_reg;
 
-  // A new protected fetch counts as kept until its flag is read
-  wire pend_new_prot = pend_valid_reg && !pend_kept_reg && pend_prot_reg;
-
+  // A new fetch stays in the VOQ count until the cycle after it, which is
+  // when a kept cell enters these counts
   genvar egress;
   generate
     for (egress = 0; egress < PORTS; egress = egress + 1) begin : g_kept_voq
       assign kept_voq_flat[egress*KEPT_W+:KEPT_W] =
-          in_count_reg[egress*KEPT_W+:KEPT_W] - out_count_reg[egress*KEPT_W+:KEPT_W] +
-          {{(KEPT_W - 1) {1'b0}}, pend_new_prot && (pend_egress_reg == egress)};
+          in_count_reg[egress*KEPT_W+:KEPT_W] - out_count_reg[egress*KEPT_W+:KEPT_W];
     end
   endgenerate
 
-  assign kept_class = class_reg + {{(COUNT_W - 1) {1'b0}}, pend_new_prot};
+  assign kept_class = class_reg;
   assign kept_hit   = pend_hit_reg;
   assign keep_now   = keep;
   assign kept_valid = valid_reg;

@@ -93,6 +93,7 @@ module atq_ing_voq #(
   localparam DROPS = 9;
   localparam SUM_W = ((COUNT_W > LEN_W) ? COUNT_W : LEN_W) + 1;
   localparam [COUNT_W-1:0] ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  localparam [COUNT_W-1:0] TWO = {{(COUNT_W - 2) {1'b0}}, 2'd2};
   localparam PORTS = `ATQ_MAX_PORTS;
 
   // Cut states
@@ -112,6 +113,23 @@ module atq_ing_voq #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // One-hot VOQ selects
+  // --------------------------------------------------------------------------
+  function [VOQS-1:0] onehot_of;
+    input [VOQ_W-1:0] number;
+    integer position;
+    begin
+      for (position = 0; position < VOQS; position = position + 1) begin
+        onehot_of[position] = number == position[VOQ_W-1:0];
+      end
+    end
+  endfunction
+
+  wire [VOQS-1:0] pkt_onehot = onehot_of(pkt_voq);
+  wire [VOQS-1:0] grant_onehot = onehot_of(grant_voq);
+  wire [VOQS-1:0] fetch_onehot = onehot_of(fetch_voq);
+
+  // --------------------------------------------------------------------------
   // Per-VOQ state
   // --------------------------------------------------------------------------
   reg [COUNT_W-1:0] queued_reg[0:VOQS-1];
@@ -128,6 +146,8 @@ module atq_ing_voq #(
   reg [INDEX_W-1:0] left_next[0:VOQS-1];
   reg [VOQS-1:0] start_reg;
   reg [VOQS-1:0] start_next;
+  reg [VOQS-1:0] pending_reg;
+  reg [VOQS-1:0] pending_next;
   reg [ADDR_W-1:0] head_reg[0:VOQS-1];
   reg [ADDR_W-1:0] head_next[0:VOQS-1];
   reg [LEN_W-1:0] length_reg[0:VOQS-1];
@@ -137,13 +157,23 @@ module atq_ing_voq #(
   reg [CLASSES*COUNT_W-1:0] class_reg;
   reg [CLASSES*COUNT_W-1:0] class_next;
 
-  // Link reads in flight
+  // Grant and fetch applied in the next cycle
+  reg [VOQS-1:0] grant_hit_reg;
+  reg grant_pend_reg;
   reg grant_wait_reg;
+  reg grant_fill_reg;
   reg [VOQ_W-1:0] grant_wait_voq_reg;
-  reg grant_wait_last_reg;
+  reg grant_last_reg;
+  reg [VOQS-1:0] fetch_hit_reg;
+  reg fetch_pend_reg;
   reg fetch_wait_reg;
-  reg [VOQ_W-1:0] fetch_wait_voq_reg;
-  reg fetch_wait_last_reg;
+  reg fetch_fill_reg;
+  reg [CLASS_W-1:0] fetch_class_reg;
+  reg fetch_last_reg;
+  reg [INDEX_W-1:0] fetch_step_reg;
+  reg [ADDR_W-1:0] fill_head_reg;
+  reg [LEN_W-1:0] fill_len_reg;
+  reg [INDEX_W-1:0] fill_cells_reg;
 
   // Flush
   reg [1:0] cut_state_reg;
@@ -171,12 +201,69 @@ module atq_ing_voq #(
   reg ev_rx_reg;
 
   // --------------------------------------------------------------------------
+  // Counts as seen in this cycle
+  // --------------------------------------------------------------------------
+  // A grant or fetch updates its VOQ one cycle late, so the registered counts
+  // still hold it for that cycle. These are the counts without it.
+  wire [COUNT_W-1:0] queued_now[0:VOQS-1];
+  wire [COUNT_W-1:0] ungranted_now[0:VOQS-1];
+  wire [VOQS-1:0] queued_empty;
+  wire [VOQS-1:0] queued_more;
+  wire [VOQS-1:0] ungranted_empty;
+  wire [VOQS-1:0] ungranted_one;
+  wire [VOQS-1:0] ungranted_more;
+  wire [VOQS-1:0] left_one;
+
+  genvar count_voq;
+  generate
+    for (count_voq = 0; count_voq < VOQS; count_voq = count_voq + 1) begin : g_counts
+      assign queued_now[count_voq] = queued_reg[count_voq] -
+                                     {{(COUNT_W - 1) {1'b0}}, fetch_hit_reg[count_voq]};
+      assign ungranted_now[count_voq] = ungranted_reg[count_voq] -
+                                        {{(COUNT_W - 1) {1'b0}}, grant_hit_reg[count_voq]};
+      assign queued_empty[count_voq] = fetch_hit_reg[count_voq] ?
+                                       (queued_reg[count_voq] == ONE) :
+                                       (queued_reg[count_voq] == {COUNT_W{1'b0}});
+      assign queued_more[count_voq] = fetch_hit_reg[count_voq] ?
+                                      (queued_reg[count_voq] > TWO) : (queued_reg[count_voq] > ONE);
+      assign ungranted_empty[count_voq] = grant_hit_reg[count_voq] ?
+                                          (ungranted_reg[count_voq] == ONE) :
+                                          (ungranted_reg[count_voq] == {COUNT_W{1'b0}});
+      assign ungranted_one[count_voq] = grant_hit_reg[count_voq] ?
+                                        (ungranted_reg[count_voq] == TWO) :
+                                        (ungranted_reg[count_voq] == ONE);
+      assign ungranted_more[count_voq] = grant_hit_reg[count_voq] ?
+                                         (ungranted_reg[count_voq] > TWO) :
+                                         (ungranted_reg[count_voq] > ONE);
+      assign left_one[count_voq] = left_reg[count_voq] == 1;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Admission
   // --------------------------------------------------------------------------
+  reg     [COUNT_W-1:0] listed_sel;
+  reg     [ ADDR_W-1:0] tail_sel;
+  integer               admit_voq;
+
+  always @* begin
+    listed_sel = {COUNT_W{1'b0}};
+    tail_sel   = {ADDR_W{1'b0}};
+    for (admit_voq = 0; admit_voq < VOQS; admit_voq = admit_voq + 1) begin
+      listed_sel = listed_sel | ({COUNT_W{pkt_onehot[admit_voq]}} & queued_reg[admit_voq]);
+      tail_sel   = tail_sel | ({ADDR_W{pkt_onehot[admit_voq]}} & tail_reg[admit_voq]);
+    end
+  end
+
+  // A fetch of the last cycle is still in listed_sel and class_reg. A
+  // protected one is also missing from the kept counts, which cancels it.
   wire [CLASS_W-1:0] pkt_class = pkt_voq[VOQ_W-1:PORT_W];
-  wire [COUNT_W-1:0] cells_wide = {{(COUNT_W - CELLS_W) {1'b0}}, pkt_cells};
-  wire [COUNT_W-1:0] listed_sel = queued_reg[pkt_voq];
   wire pkt_prot = pkt_class == `ATQ_PROT_CLASS;
+  wire listed_fetched = !pkt_prot && |(pkt_onehot & fetch_hit_reg);
+  wire listed_empty = |(pkt_onehot & queued_empty);
+  wire class_fetched = !pkt_prot && fetch_pend_reg && (fetch_class_reg == pkt_class);
+
+  wire [COUNT_W-1:0] cells_wide = {{(COUNT_W - CELLS_W) {1'b0}}, pkt_cells};
   wire [KEPT_W-1:0] kept_sel = pkt_prot ? kept_voq_flat[pkt_voq[PORT_W-1:0]*KEPT_W+:KEPT_W] :
                                           {KEPT_W{1'b0}};
   wire [COUNT_W-1:0] voq_sel = listed_sel + {{(COUNT_W - KEPT_W) {1'b0}}, kept_sel};
@@ -187,8 +274,12 @@ module atq_ing_voq #(
   wire [SUM_W-1:0]   class_sum    = {{(SUM_W - COUNT_W) {1'b0}}, class_sel} +
                                     {{(SUM_W - COUNT_W) {1'b0}}, cells_wide};
   wire [LEN_W-1:0] class_limit = cfg_class_thresh[pkt_class*LEN_W+:LEN_W];
-  wire class_over = class_sum > {{(SUM_W - LEN_W) {1'b0}}, class_limit};
-  wire voq_over = voq_sum > {{(SUM_W - LEN_W) {1'b0}}, cfg_voq_thresh};
+  wire [SUM_W-1:0]   voq_bound    = {{(SUM_W - LEN_W) {1'b0}}, cfg_voq_thresh} +
+                                    {{(SUM_W - 1) {1'b0}}, listed_fetched};
+  wire [SUM_W-1:0]   class_bound  = {{(SUM_W - LEN_W) {1'b0}}, class_limit} +
+                                    {{(SUM_W - 1) {1'b0}}, class_fetched};
+  wire class_over = class_sum > class_bound;
+  wire voq_over = voq_sum > voq_bound;
   wire admit = pkt_valid && !pkt_drop && !class_over && !voq_over;
   wire reject = pkt_valid && !admit;
 
@@ -200,34 +291,61 @@ module atq_ing_voq #(
   end
 
   // Splice onto the VOQ tail, which is read only while cells are queued
-  assign link_we    = admit && (listed_sel != {COUNT_W{1'b0}});
-  assign link_addr  = tail_reg[pkt_voq];
+  assign link_we    = admit && !listed_empty;
+  assign link_addr  = tail_sel;
   assign link_wdata = {pkt_len, pkt_head};
 
   // --------------------------------------------------------------------------
   // Grant side
   // --------------------------------------------------------------------------
-  wire [COUNT_W-1:0] grant_ungranted = ungranted_reg[grant_voq];
-  wire               grant_more = grant_ungranted > ONE;
-  wire               grant_last = left_reg[grant_voq] == 1;
+  reg     [ADDR_W-1:0] cursor_sel;
+  integer              grant_sel_voq;
+
+  always @* begin
+    cursor_sel = {ADDR_W{1'b0}};
+    for (grant_sel_voq = 0; grant_sel_voq < VOQS; grant_sel_voq = grant_sel_voq + 1) begin
+      cursor_sel = cursor_sel | ({ADDR_W{grant_onehot[grant_sel_voq]}} & cursor_reg[grant_sel_voq]);
+    end
+  end
+
+  wire grant_more = |(grant_onehot & ungranted_more);
+  wire grant_last = |(grant_onehot & left_one);
+  wire grant_fill = grant_valid && !grant_more && admit && |(grant_onehot & pkt_onehot);
 
   wire [INDEX_W-1:0] grant_next_cells = cells_of(grant_rdata[ADDR_W+:LEN_W]);
 
   assign grant_ren   = grant_valid && grant_more;
-  assign grant_raddr = cursor_reg[grant_voq];
-  assign grant_addr  = grant_raddr;
+  assign grant_raddr = cursor_sel;
+  assign grant_addr  = cursor_sel;
 
   // --------------------------------------------------------------------------
   // Fetch side
   // --------------------------------------------------------------------------
-  wire [COUNT_W-1:0] fetch_queued = queued_reg[fetch_voq];
-  wire fetch_more = fetch_queued > ONE;
+  reg     [ ADDR_W-1:0] head_sel;
+  reg     [  LEN_W-1:0] length_sel;
+  reg     [INDEX_W-1:0] index_sel;
+  integer               fetch_sel_voq;
+
+  always @* begin
+    head_sel   = {ADDR_W{1'b0}};
+    length_sel = {LEN_W{1'b0}};
+    index_sel  = {INDEX_W{1'b0}};
+    for (fetch_sel_voq = 0; fetch_sel_voq < VOQS; fetch_sel_voq = fetch_sel_voq + 1) begin
+      head_sel   = head_sel | ({ADDR_W{fetch_onehot[fetch_sel_voq]}} & head_reg[fetch_sel_voq]);
+      length_sel = length_sel | ({LEN_W{fetch_onehot[fetch_sel_voq]}} & length_reg[fetch_sel_voq]);
+      index_sel  = index_sel | ({INDEX_W{fetch_onehot[fetch_sel_voq]}} & index_reg[fetch_sel_voq]);
+    end
+  end
+
+  wire fetch_more = |(fetch_onehot & queued_more);
   wire [INDEX_W-1:0] fetch_cells = cells_of(fetch_len);
   wire fetch_last = fetch_index == fetch_cells - 1'b1;
+  wire [INDEX_W-1:0] fetch_step = fetch_last ? {INDEX_W{1'b0}} : fetch_index + 1'b1;
+  wire fetch_fill = fetch_valid && !fetch_more && admit && |(fetch_onehot & pkt_onehot);
 
-  assign fetch_addr  = head_reg[fetch_voq];
-  assign fetch_len   = length_reg[fetch_voq];
-  assign fetch_index = index_reg[fetch_voq];
+  assign fetch_addr  = head_sel;
+  assign fetch_len   = length_sel;
+  assign fetch_index = index_sel;
   assign fetch_ren   = fetch_valid && fetch_more;
   assign fetch_raddr = fetch_addr;
 
@@ -239,13 +357,12 @@ module atq_ing_voq #(
   // progress is granted to its end first. A VOQ is hidden from the scheduler
   // for a few cycles before its cut, so that no grant can be in flight.
   wire [PORTS-1:0] out_flush_wide = {{(PORTS - N_PORTS) {1'b0}}, cfg_out_flush};
-  wire [ VOQS-1:0] has_ungranted;
+  wire [ VOQS-1:0] has_ungranted = pending_reg;
   wire [ VOQS-1:0] out_flush_voq;
 
   genvar flag_voq;
   generate
     for (flag_voq = 0; flag_voq < VOQS; flag_voq = flag_voq + 1) begin : g_flush_flags
-      assign has_ungranted[flag_voq] = ungranted_reg[flag_voq] != {COUNT_W{1'b0}};
       assign out_flush_voq[flag_voq] = out_flush_wide[flag_voq%PORTS];
     end
   endgenerate
@@ -263,11 +380,13 @@ module atq_ing_voq #(
     end
   end
 
+  // A grant of the last cycle is still being applied to its VOQ
+  wire [VOQS-1:0] flush_onehot = onehot_of(flush_voq_reg);
   wire [COUNT_W-1:0] flush_ungranted = ungranted_reg[flush_voq_reg];
   wire [CLASS_W-1:0] flush_class = flush_voq_reg[VOQ_W-1:PORT_W];
   wire               flush_blocked   = pkt_valid || seg_link_we ||
                                        (grant_valid && (grant_voq == flush_voq_reg)) ||
-                                       (grant_wait_reg && (grant_wait_voq_reg == flush_voq_reg));
+                                       (grant_pend_reg && (grant_wait_voq_reg == flush_voq_reg));
   wire flush_cut = (cut_state_reg == CUT_ACT) && !flush_blocked && cut_want[flush_voq_reg];
   wire flush_hiding = cut_state_reg != CUT_IDLE;
   wire in_flush_start = cfg_in_flush && !flush_level_reg && !in_flush_reg;
@@ -331,20 +450,20 @@ module atq_ing_voq #(
   // --------------------------------------------------------------------------
   // Per-VOQ next state
   // --------------------------------------------------------------------------
-  integer               voq;
-  integer               cls;
-  reg                   hit_admit;
-  reg                   hit_grant;
-  reg                   hit_fetch;
-  reg                   hit_cut;
-  reg     [COUNT_W-1:0] queued_now;
-  reg     [COUNT_W-1:0] ungranted_now;
-  reg     [COUNT_W-1:0] ungranted_left;
-  reg     [COUNT_W-1:0] queued_left;
+  // The start and pending flags follow a grant at once, because the scheduler
+  // reads them for its next pick. Counts, cursor and head follow one cycle
+  // later from registered one-hot selects. A packet admitted in the cycle of
+  // a grant or fetch that empties its VOQ is linked in then from fill_*_reg.
+  integer voq;
+  integer cls;
+  reg     hit_admit;
+  reg     hit_grant;
+  reg     hit_cut;
 
   always @* begin
-    start_next = start_reg;
-    class_next = class_reg;
+    start_next   = start_reg;
+    pending_next = pending_reg;
+    class_next   = class_reg;
 
     for (voq = 0; voq < VOQS; voq = voq + 1) begin
       tail_next[voq] = tail_reg[voq];
@@ -355,55 +474,61 @@ module atq_ing_voq #(
       length_next[voq] = length_reg[voq];
       index_next[voq] = index_reg[voq];
 
-      hit_admit = admit && (pkt_voq == voq[VOQ_W-1:0]);
-      hit_grant = grant_valid && (grant_voq == voq[VOQ_W-1:0]);
-      hit_fetch = fetch_valid && (fetch_voq == voq[VOQ_W-1:0]);
-      hit_cut = flush_cut && (flush_voq_reg == voq[VOQ_W-1:0]);
-      queued_now = queued_reg[voq];
-      ungranted_now = ungranted_reg[voq];
-      ungranted_left = ungranted_now - {{(COUNT_W - 1) {1'b0}}, hit_grant};
-      queued_left = queued_now - {{(COUNT_W - 1) {1'b0}}, hit_fetch};
+      hit_admit = admit && pkt_onehot[voq];
+      hit_grant = grant_valid && grant_onehot[voq];
+      hit_cut = flush_cut && flush_onehot[voq];
 
       // Counts
-      queued_next[voq] = queued_left +
-          (hit_admit ? cells_wide : {COUNT_W{1'b0}}) -
-          (hit_cut ? ungranted_now : {COUNT_W{1'b0}});
-      ungranted_next[voq] = hit_cut ? {COUNT_W{1'b0}} :
-          ungranted_left + (hit_admit ? cells_wide : {COUNT_W{1'b0}});
+      if (hit_admit) begin
+        queued_next[voq]    = queued_now[voq] + cells_wide;
+        ungranted_next[voq] = ungranted_now[voq] + cells_wide;
+      end else if (hit_cut) begin
+        queued_next[voq]    = queued_now[voq] - ungranted_now[voq];
+        ungranted_next[voq] = {COUNT_W{1'b0}};
+      end else begin
+        queued_next[voq]    = queued_now[voq];
+        ungranted_next[voq] = ungranted_now[voq];
+      end
+      pending_next[voq] = hit_admit ||
+          (!hit_cut && (ungranted_more[voq] || (ungranted_one[voq] && !hit_grant)));
 
       // Tail
       if (hit_admit) tail_next[voq] = pkt_tail;
       else if (hit_cut) tail_next[voq] = granted_reg[voq];
 
       // Grant cursor
-      if (hit_grant) begin
+      if (hit_grant) start_next[voq] = left_one[voq];
+      if (grant_hit_reg[voq]) begin
         granted_next[voq] = cursor_reg[voq];
-        if (left_reg[voq] == 1) begin
-          start_next[voq] = 1'b1;
-        end else begin
-          start_next[voq] = 1'b0;
-          left_next[voq]  = left_reg[voq] - 1'b1;
+        if (!grant_last_reg) left_next[voq] = left_reg[voq] - 1'b1;
+        if (grant_wait_reg) begin
+          cursor_next[voq] = grant_rdata[ADDR_W-1:0];
+          if (grant_last_reg) left_next[voq] = grant_next_cells;
+        end
+        if (grant_fill_reg) begin
+          cursor_next[voq] = fill_head_reg;
+          left_next[voq]   = fill_cells_reg;
         end
       end
-      if (grant_wait_reg && (grant_wait_voq_reg == voq[VOQ_W-1:0])) begin
-        cursor_next[voq] = grant_rdata[ADDR_W-1:0];
-        if (grant_wait_last_reg) left_next[voq] = grant_next_cells;
-      end
-      if (hit_admit && (ungranted_left == {COUNT_W{1'b0}})) begin
+      if (hit_admit && ungranted_empty[voq]) begin
         cursor_next[voq] = pkt_head;
         left_next[voq]   = pkt_cells[INDEX_W-1:0];
         start_next[voq]  = 1'b1;
       end
 
       // Fetch head
-      if (hit_fetch) begin
-        index_next[voq] = fetch_last ? {INDEX_W{1'b0}} : fetch_index + 1'b1;
+      if (fetch_hit_reg[voq]) begin
+        index_next[voq] = fetch_step_reg;
+        if (fetch_wait_reg) begin
+          head_next[voq] = fetch_rdata[ADDR_W-1:0];
+          if (fetch_last_reg) length_next[voq] = fetch_rdata[ADDR_W+:LEN_W];
+        end
+        if (fetch_fill_reg) begin
+          head_next[voq]   = fill_head_reg;
+          length_next[voq] = fill_len_reg;
+        end
       end
-      if (fetch_wait_reg && (fetch_wait_voq_reg == voq[VOQ_W-1:0])) begin
-        head_next[voq] = fetch_rdata[ADDR_W-1:0];
-        if (fetch_wait_last_reg) length_next[voq] = fetch_rdata[ADDR_W+:LEN_W];
-      end
-      if (hit_admit && (queued_left == {COUNT_W{1'b0}})) begin
+      if (hit_admit && queued_empty[voq]) begin
         head_next[voq]   = pkt_head;
         length_next[voq] = pkt_len;
         index_next[voq]  = {INDEX_W{1'b0}};
@@ -414,7 +539,7 @@ module atq_ing_voq #(
     for (cls = 0; cls < CLASSES; cls = cls + 1) begin
       class_next[cls*COUNT_W+:COUNT_W] = class_reg[cls*COUNT_W+:COUNT_W] +
           ((admit && (pkt_class == cls[CLASS_W-1:0])) ? cells_wide : {COUNT_W{1'b0}}) -
-          {{(COUNT_W - 1) {1'b0}}, fetch_valid && (fetch_voq[VOQ_W-1:PORT_W] == cls[CLASS_W-1:0])} -
+          {{(COUNT_W - 1) {1'b0}}, fetch_pend_reg && (fetch_class_reg == cls[CLASS_W-1:0])} -
           ((flush_cut && (flush_class == cls[CLASS_W-1:0])) ? flush_ungranted : {COUNT_W{1'b0}});
     end
   end
@@ -443,9 +568,16 @@ module atq_ing_voq #(
         index_reg[entry]     <= {INDEX_W{1'b0}};
       end
       start_reg          <= {VOQS{1'b0}};
+      pending_reg        <= {VOQS{1'b0}};
       class_reg          <= {(CLASSES * COUNT_W) {1'b0}};
+      grant_hit_reg      <= {VOQS{1'b0}};
+      grant_pend_reg     <= 1'b0;
       grant_wait_reg     <= 1'b0;
+      grant_fill_reg     <= 1'b0;
+      fetch_hit_reg      <= {VOQS{1'b0}};
+      fetch_pend_reg     <= 1'b0;
       fetch_wait_reg     <= 1'b0;
+      fetch_fill_reg     <= 1'b0;
       cut_state_reg      <= CUT_IDLE;
       flush_voq_reg      <= {VOQ_W{1'b0}};
       flush_wait_reg     <= 2'd0;
@@ -466,9 +598,16 @@ module atq_ing_voq #(
         index_reg[entry]     <= index_next[entry];
       end
       start_reg          <= start_next;
+      pending_reg        <= pending_next;
       class_reg          <= class_next;
+      grant_hit_reg      <= grant_valid ? grant_onehot : {VOQS{1'b0}};
+      grant_pend_reg     <= grant_valid;
       grant_wait_reg     <= grant_ren;
+      grant_fill_reg     <= grant_fill;
+      fetch_hit_reg      <= fetch_valid ? fetch_onehot : {VOQS{1'b0}};
+      fetch_pend_reg     <= fetch_valid;
       fetch_wait_reg     <= fetch_ren;
+      fetch_fill_reg     <= fetch_fill;
       cut_state_reg      <= cut_state_next;
       flush_voq_reg      <= flush_voq_next;
       flush_wait_reg     <= flush_wait_next;
@@ -493,10 +632,14 @@ module atq_ing_voq #(
       head_reg[entry]    <= head_next[entry];
       length_reg[entry]  <= length_next[entry];
     end
-    grant_wait_voq_reg  <= grant_voq;
-    grant_wait_last_reg <= grant_last;
-    fetch_wait_voq_reg  <= fetch_voq;
-    fetch_wait_last_reg <= fetch_last;
+    grant_wait_voq_reg <= grant_voq;
+    grant_last_reg     <= grant_last;
+    fetch_class_reg    <= fetch_voq[VOQ_W-1:PORT_W];
+    fetch_last_reg     <= fetch_last;
+    fetch_step_reg     <= fetch_step;
+    fill_head_reg      <= pkt_head;
+    fill_len_reg       <= pkt_len;
+    fill_cells_reg     <= pkt_cells[INDEX_W-1:0];
   end
 
   // --------------------------------------------------------------------------
@@ -508,9 +651,9 @@ module atq_ing_voq #(
       assign voq_pending[out_voq] = has_ungranted[out_voq] && !in_hold[out_voq] &&
                                     !out_flush_voq[out_voq] &&
                                     !(flush_hiding && (flush_voq_reg == out_voq));
-      assign voq_head_last[out_voq] = voq_pending[out_voq] && (left_reg[out_voq] == 1);
-      assign queued_flat[out_voq*COUNT_W+:COUNT_W] = queued_reg[out_voq];
-      assign ungranted_flat[out_voq*COUNT_W+:COUNT_W] = ungranted_reg[out_voq];
+      assign voq_head_last[out_voq] = voq_pending[out_voq] && left_one[out_voq];
+      assign queued_flat[out_voq*COUNT_W+:COUNT_W] = queued_now[out_voq];
+      assign ungranted_flat[out_voq*COUNT_W+:COUNT_W] = ungranted_now[out_voq];
     end
   endgenerate
 
