@@ -795,6 +795,7 @@
       end
     join
     drain();
+    u_latency.report();
     p999 = percentile(cell_latency, 0.999);
     measure_line("latency80_prot_cell_p999_cycles", $sformatf("%0d", p999));
     measure_line("latency80_prot_cell_p50_cycles",

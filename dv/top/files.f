@@ -10,5 +10,6 @@ dv/bfm/atq_bfm_pkg.sv
 dv/top/atq_tb_pkg.sv
 dv/top/atq_tb_probes.sv
 dv/top/atq_tb_cover.sv
+dv/top/atq_tb_latency.sv
 dv/top/tb_top.sv
 dv/model/atq_ref.c

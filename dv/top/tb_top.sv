@@ -158,6 +158,20 @@ module tb_top;
       .irq          (irq)
   );
 
+  atq_tb_latency #(
+      .N(N)
+  ) u_latency (
+      .clk          (clk),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tuser (s_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser)
+  );
+
   // --------------------------------------------------------------------------
   // Reset rules at the ports
   // --------------------------------------------------------------------------
