@@ -167,8 +167,11 @@ register field to its reset value. RAM contents are not reset and no RAM word
 is read before it is written, because every free list hands out never-used
 addresses first. The internal reset is released four cycles after ``rst_n``
 rises. ``tready`` and ``pready`` are low while ``rst_n`` is low and until the
-internal reset is released, and rise in the next cycle. The first slot begins
-in the first cycle after the internal reset is released. A reset in
+internal reset is released, and rise in the next cycle. An APB access whose
+setup phase falls in reset and that is held over it completes in that cycle,
+with the read data and PSLVERR of the last reset cycle. A read of a counter
+low word held over reset therefore returns zero and has no wait states. The
+first slot begins in the first cycle after the internal reset is released. A reset in
 mid-traffic discards every packet and cell in the switch.
 
 4 Cells

@@ -8,6 +8,7 @@ module atq_csr_chk #(
 ) (
     input wire                      clk,
     input wire                      rst,
+    input wire                      rst_last,
     input wire                      psel,
     input wire                      penable,
     input wire                      pwrite,
@@ -44,6 +45,9 @@ module atq_csr_chk #(
   // APB4 protocol
   // --------------------------------------------------------------------------
   a_pready_low_in_reset: assert property (@(posedge clk) (rst && $past(rst)) |-> !pready);
+
+  a_held_access_completes_first: assert property (@(posedge clk)
+    (rst_last && psel) |=> !psel || pready);
 
   a_pready_only_in_access: assert property (@(posedge clk) disable iff (rst)
     pready |-> access);
@@ -135,6 +139,7 @@ bind atq_csr atq_csr_chk #(
 ) u_atq_csr_chk (
     .clk       (clk),
     .rst       (rst),
+    .rst_last  (rst_last),
     .psel      (s_apb_psel),
     .penable   (s_apb_penable),
     .pwrite    (s_apb_pwrite),

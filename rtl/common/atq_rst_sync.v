@@ -8,7 +8,8 @@ module atq_rst_sync #(
 ) (
     input  wire clk,
     input  wire rst_n_in,
-    output wire rst
+    output wire rst,
+    output wire rst_last
 );
 
   // Assertion is asynchronous so that the switch is held in reset without a
@@ -24,6 +25,7 @@ module atq_rst_sync #(
     end
   end
 
-  assign rst = shift_reg[STRETCH-1];
+  assign rst      = shift_reg[STRETCH-1];
+  assign rst_last = shift_reg[STRETCH-1] && !shift_reg[STRETCH-2];
 
 endmodule

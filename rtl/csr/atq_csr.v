@@ -9,6 +9,7 @@ module atq_csr #(
 ) (
     input wire clk,
     input wire rst,
+    input wire rst_last,
 
     // APB4 slave
     input  wire                       s_apb_psel,
@@ -89,11 +90,17 @@ module atq_csr #(
   localparam integer CNT_PORT_LSB = $clog2(CNT_STRIDE);
   localparam integer CNT_SPACE_LSB = CNT_PORT_LSB + `ATQ_PORT_W;
   localparam [CNT_J_W-1:0] CNT_USED = EVW;
+  localparam integer CW = `ATQ_CREDIT_W;
+  localparam integer QSW = CW + 6;
+  localparam integer QUOTA_LIMIT = N_PORTS * (CELL_DEPTH / N_PORTS);
+  localparam [QSW-1:0] QUOTA_LIMIT_W = QUOTA_LIMIT[QSW-1:0];
+  localparam [7:0] P_QUOTA = `ATQ_P_QUOTA;
 
   // --------------------------------------------------------------------------
   // APB transfer tracking
   // --------------------------------------------------------------------------
-  // Decode takes the first cycle of PSEL, so an access begun in reset waits.
+  // The setup phase is also taken in the last reset cycle, so that an access
+  // held over reset completes in the first cycle after it, with tready.
   reg                    setup_seen_reg;
   reg                    setup_seen_next;
   reg  [           31:0] rd_data_reg;
@@ -104,10 +111,17 @@ module atq_csr #(
   reg                    cnt_wait_next;
   reg  [           31:0] cnt_hi_latch_reg;
   reg  [           31:0] cnt_hi_latch_next;
+  reg                    quota_check_reg;
+  reg                    quota_check_next;
+  reg  [        QSW-1:0] quota_total_reg;
+  reg  [        QSW-1:0] quota_total_next;
+  reg  [        QSW-1:0] quota_old_reg;
+  reg  [        QSW-1:0] quota_old_next;
+  reg  [        QSW-1:0] quota_new_reg;
+  reg  [        QSW-1:0] quota_new_next;
 
   wire                   capture = s_apb_psel && !setup_seen_reg;
   wire                   complete = s_apb_psel && s_apb_penable && setup_seen_reg && !cnt_wait_reg;
-  wire                   write_ok = complete && s_apb_pwrite && !error_reg;
 
   // --------------------------------------------------------------------------
   // Address decode
@@ -125,6 +139,8 @@ module atq_csr #(
   wire [ PORT_IDX_W-1:0] port_index = port_sel[PORT_IDX_W-1:0];
   wire [  CNT_IDX_W-1:0] cnt_index = {cnt_port_sel[PORT_IDX_W-1:0], cnt_j};
   wire                   strobe_ok = &s_apb_pstrb;
+  wire                   quota_word = port_space && (s_apb_paddr[7:6] == P_QUOTA[7:6]);
+  wire [        QSW-1:0] new_pair = {6'd0, s_apb_pwdata[CW-1:0]} + {6'd0, s_apb_pwdata[16+:CW]};
 
   // --------------------------------------------------------------------------
   // Global registers
@@ -192,42 +208,26 @@ module atq_csr #(
   wire [ N_PORTS*32-1:0] port_rd_data;
   wire [    N_PORTS-1:0] port_rd_hit;
   wire [    N_PORTS-1:0] port_wr_reject;
+  wire [N_PORTS*QSW-1:0] port_quota_sum;
 
-  genvar p;
-  generate
-    for (p = 0; p < N_PORTS; p = p + 1) begin : g_port
-      atq_csr_port #(
-          .N_PORTS   (N_PORTS),
-          .CELL_DEPTH(CELL_DEPTH)
-      ) u_port (
-          .clk              (clk),
-          .rst              (rst),
-          .wr_en            (write_ok && port_space && (port_sel == p)),
-          .word             (s_apb_paddr[7:2]),
-          .wdata            (s_apb_pwdata),
-          .rd_data          (port_rd_data[p*32+:32]),
-          .rd_hit           (port_rd_hit[p]),
-          .wr_reject        (port_wr_reject[p]),
-          .cfg_voq_thresh   (cfg_voq_thresh[p*`ATQ_CREDIT_W+:`ATQ_CREDIT_W]),
-          .cfg_class_thresh (cfg_class_thresh[p*4*`ATQ_CREDIT_W+:4*`ATQ_CREDIT_W]),
-          .cfg_prot_bucket  (cfg_prot_bucket[p*32+:32]),
-          .cfg_shaper       (cfg_shaper[p*32+:32]),
-          .cfg_class_quantum(cfg_class_quantum[p*24+:24]),
-          .cfg_in_weight    (cfg_in_weight[p*N_PORTS*4+:N_PORTS*4]),
-          .cfg_quota        (cfg_quota[p*N_PORTS*2*`ATQ_CREDIT_W+:N_PORTS*2*`ATQ_CREDIT_W])
-      );
-    end
-  endgenerate
+  wire [           31:0] sel_rd_data = port_rd_data[port_index*32+:32];
+  wire                   sel_rd_hit = port_rd_hit[port_index];
+  wire                   sel_wr_reject = port_wr_reject[port_index];
+  wire [        QSW-1:0] sel_quota_sum = port_quota_sum[port_index*QSW+:QSW];
+  wire [        QSW-1:0] old_pair = {6'd0, sel_rd_data[CW-1:0]} + {6'd0, sel_rd_data[16+:CW]};
 
-  wire [31:0] sel_rd_data = port_rd_data[port_index*32+:32];
-  wire        sel_rd_hit = port_rd_hit[port_index];
-  wire        sel_wr_reject = port_wr_reject[port_index];
+  // The sum check of a quota write runs in its access cycle on values
+  // registered at setup, so that no adder sits behind the APB address.
+  wire [        QSW-1:0] quota_sum_new = quota_total_reg - quota_old_reg + quota_new_reg;
+  wire                   quota_over = quota_check_reg && (quota_sum_new > QUOTA_LIMIT_W);
+  wire                   access_error = error_reg || quota_over;
+  wire                   write_ok = complete && s_apb_pwrite && !access_error;
 
   // --------------------------------------------------------------------------
   // Counters
   // --------------------------------------------------------------------------
-  wire        cnt_valid;
-  wire [63:0] cnt_value;
+  wire                   cnt_valid;
+  wire [           63:0] cnt_value;
 
   atq_csr_cnt #(
       .N_PORTS(N_PORTS)
@@ -363,21 +363,61 @@ module atq_csr #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Per-port bank instances
+  // --------------------------------------------------------------------------
+  genvar p;
+  generate
+    for (p = 0; p < N_PORTS; p = p + 1) begin : g_port
+      atq_csr_port #(
+          .N_PORTS   (N_PORTS),
+          .CELL_DEPTH(CELL_DEPTH)
+      ) u_port (
+          .clk              (clk),
+          .rst              (rst),
+          .wr_en            (write_ok && port_space && (port_sel == p)),
+          .word             (s_apb_paddr[7:2]),
+          .wdata            (s_apb_pwdata),
+          .rd_data          (port_rd_data[p*32+:32]),
+          .rd_hit           (port_rd_hit[p]),
+          .wr_reject        (port_wr_reject[p]),
+          .quota_sum        (port_quota_sum[p*QSW+:QSW]),
+          .new_quota_sum    (quota_sum_new),
+          .cfg_voq_thresh   (cfg_voq_thresh[p*`ATQ_CREDIT_W+:`ATQ_CREDIT_W]),
+          .cfg_class_thresh (cfg_class_thresh[p*4*`ATQ_CREDIT_W+:4*`ATQ_CREDIT_W]),
+          .cfg_prot_bucket  (cfg_prot_bucket[p*32+:32]),
+          .cfg_shaper       (cfg_shaper[p*32+:32]),
+          .cfg_class_quantum(cfg_class_quantum[p*24+:24]),
+          .cfg_in_weight    (cfg_in_weight[p*N_PORTS*4+:N_PORTS*4]),
+          .cfg_quota        (cfg_quota[p*N_PORTS*2*`ATQ_CREDIT_W+:N_PORTS*2*`ATQ_CREDIT_W])
+      );
+    end
+  endgenerate
+
+
   always @* begin
     setup_seen_next   = setup_seen_reg;
     rd_data_next      = rd_data_reg;
     error_next        = error_reg;
     cnt_wait_next     = cnt_wait_reg;
     cnt_hi_latch_next = cnt_hi_latch_reg;
+    quota_check_next  = quota_check_reg;
+    quota_total_next  = quota_total_reg;
+    quota_old_next    = quota_old_reg;
+    quota_new_next    = quota_new_reg;
 
     if (!s_apb_psel || complete) begin
       setup_seen_next = 1'b0;
       cnt_wait_next   = 1'b0;
     end else if (capture) begin
-      setup_seen_next = 1'b1;
-      rd_data_next    = rd_word;
-      cnt_wait_next   = cnt_space && cnt_used && !cnt_high && !s_apb_pwrite;
-      error_next      = !mapped || (s_apb_pwrite && (!writable || !strobe_ok || value_bad));
+      setup_seen_next  = 1'b1;
+      rd_data_next     = rd_word;
+      cnt_wait_next    = cnt_space && cnt_used && !cnt_high && !s_apb_pwrite && !rst;
+      error_next       = !mapped || (s_apb_pwrite && (!writable || !strobe_ok || value_bad));
+      quota_check_next = quota_word && s_apb_pwrite;
+      quota_total_next = sel_quota_sum;
+      quota_old_next   = old_pair;
+      quota_new_next   = new_pair;
     end else if (cnt_wait_reg && cnt_valid) begin
       rd_data_next      = cnt_value[31:0];
       cnt_hi_latch_next = cnt_value[63:32];
@@ -389,7 +429,7 @@ module atq_csr #(
   // is summed, so that PRDATA always comes straight from a register.
   assign s_apb_pready  = complete;
   assign s_apb_prdata  = rd_data_reg;
-  assign s_apb_pslverr = complete && error_reg;
+  assign s_apb_pslverr = complete && access_error;
 
   // --------------------------------------------------------------------------
   // Write decode
@@ -525,12 +565,31 @@ module atq_csr #(
   // Registers
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst && !rst_last) begin
       setup_seen_reg   <= 1'b0;
       rd_data_reg      <= 32'd0;
       error_reg        <= 1'b0;
       cnt_wait_reg     <= 1'b0;
       cnt_hi_latch_reg <= 32'd0;
+      quota_check_reg  <= 1'b0;
+      quota_total_reg  <= {QSW{1'b0}};
+      quota_old_reg    <= {QSW{1'b0}};
+      quota_new_reg    <= {QSW{1'b0}};
+    end else begin
+      setup_seen_reg   <= setup_seen_next;
+      rd_data_reg      <= rd_data_next;
+      error_reg        <= error_next;
+      cnt_wait_reg     <= cnt_wait_next;
+      cnt_hi_latch_reg <= cnt_hi_latch_next;
+      quota_check_reg  <= quota_check_next;
+      quota_total_reg  <= quota_total_next;
+      quota_old_reg    <= quota_old_next;
+      quota_new_reg    <= quota_new_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
       sched_en_reg     <= 1'b1;
       tau_reg          <= `ATQ_RST_TAU;
       depth_reg        <= `ATQ_RST_DEPTH;
@@ -560,11 +619,6 @@ module atq_csr #(
       sb_unc_reg       <= {SAT_W{1'b0}};
       unid_stat_reg    <= {N_PORTS{1'b0}};
     end else begin
-      setup_seen_reg   <= setup_seen_next;
-      rd_data_reg      <= rd_data_next;
-      error_reg        <= error_next;
-      cnt_wait_reg     <= cnt_wait_next;
-      cnt_hi_latch_reg <= cnt_hi_latch_next;
       sched_en_reg     <= sched_en_next;
       tau_reg          <= tau_next;
       depth_reg        <= depth_next;

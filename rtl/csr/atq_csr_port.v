@@ -15,6 +15,8 @@ module atq_csr_port #(
     output reg  [                       31:0] rd_data,
     output reg                                rd_hit,
     output reg                                wr_reject,
+    output wire [          `ATQ_CREDIT_W+5:0] quota_sum,
+    input  wire [          `ATQ_CREDIT_W+5:0] new_quota_sum,
     output wire [          `ATQ_CREDIT_W-1:0] cfg_voq_thresh,
     output wire [        4*`ATQ_CREDIT_W-1:0] cfg_class_thresh,
     output wire [                       31:0] cfg_prot_bucket,
@@ -55,7 +57,6 @@ module atq_csr_port #(
   localparam [CW-1:0] RST_PROT_W = RST_PROT[CW-1:0];
   localparam [CW-1:0] RST_OTHER_W = RST_OTHER[CW-1:0];
   localparam [SUM_W-1:0] RST_SUM_W = RST_SUM[SUM_W-1:0];
-  localparam [SUM_W-1:0] SUM_LIMIT = RST_SUM[SUM_W-1:0];
   localparam [CW-1:0] QUOTA_MAX = SEQ_WINDOW[CW-1:0];
   localparam [CW-1:0] MIN_PROT_W = MIN_PROT[CW-1:0];
   localparam [CW-1:0] MIN_OTHER_W = MIN_OTHER[CW-1:0];
@@ -102,7 +103,6 @@ module atq_csr_port #(
   reg [N_PORTS*QW-1:0] quota_next;
   reg [SUM_W-1:0] quota_sum_reg;
   reg [SUM_W-1:0] quota_sum_next;
-  reg [SUM_W-1:0] new_sum_reg;
 
   // --------------------------------------------------------------------------
   // Offset decode
@@ -115,11 +115,7 @@ module atq_csr_port #(
   wire [CW-1:0] new_other = wdata[16+:CW];
 
   reg [16*QW-1:0] quota_wide;
-  reg [16*SUM_W-1:0] headroom;
   reg [QW-1:0] old_quota;
-  reg [SUM_W-1:0] room;
-  reg [SUM_W-1:0] new_pair;
-  reg [SUM_W-1:0] new_sum;
   reg [63:0] weight_wide;
   reg [N_PORTS*4-1:0] weight_lo_written;
   reg [N_PORTS*4-1:0] weight_hi_written;
@@ -127,20 +123,10 @@ module atq_csr_port #(
   reg weight_hi_zero;
   integer i;
 
-  // The headroom of every ingress is summed from registers in each cycle, so
-  // that the address select comes after the adders and not before them
   always @* begin
-    quota_wide = {(16 * QW) {1'b0}};
+    quota_wide                 = {(16 * QW) {1'b0}};
     quota_wide[N_PORTS*QW-1:0] = quota_reg;
-    headroom = {(16 * SUM_W) {1'b0}};
-    for (i = 0; i < N_PORTS; i = i + 1) begin
-      headroom[i*SUM_W+:SUM_W] = SUM_LIMIT - quota_sum_reg + {6'd0, quota_reg[i*QW+:CW]} +
-                                 {6'd0, quota_reg[i*QW+CW+:CW]};
-    end
     old_quota                  = quota_wide[quota_index*QW+:QW];
-    room                       = headroom[quota_index*SUM_W+:SUM_W];
-    new_pair                   = {6'd0, new_prot} + {6'd0, new_other};
-    new_sum                    = SUM_LIMIT - room + new_pair;
 
     weight_wide                = 64'd0;
     weight_wide[N_PORTS*4-1:0] = weight_reg;
@@ -197,8 +183,7 @@ module atq_csr_port #(
           rd_data[CW-1:0] = old_quota[CW-1:0];
           rd_data[16+:CW] = old_quota[CW+:CW];
           wr_reject = (new_prot < MIN_PROT_W) || (new_other < MIN_OTHER_W) ||
-                      (new_prot > QUOTA_MAX) || (new_other > QUOTA_MAX) ||
-                      (new_pair > room);
+                      (new_prot > QUOTA_MAX) || (new_other > QUOTA_MAX);
         end else begin
           rd_hit = 1'b0;
         end
@@ -209,9 +194,8 @@ module atq_csr_port #(
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
-  // A quota write takes the sum checked in its setup cycle, one cycle old.
-  // APB holds the address and data from setup to access, and no other write
-  // completes in between, so the registered sum is the one that was checked.
+  // The sum of the quotas is checked once for the addressed bank, by the
+  // caller, which also supplies the new sum with the write.
   always @* begin
     voq_thresh_next   = voq_thresh_reg;
     class_thresh_next = class_thresh_reg;
@@ -252,7 +236,7 @@ module atq_csr_port #(
         default: begin
           if (quota_hit) begin
             quota_next[quota_index*QW+:QW] = {new_other, new_prot};
-            quota_sum_next = new_sum_reg;
+            quota_sum_next = new_quota_sum;
           end
         end
       endcase
@@ -271,7 +255,6 @@ module atq_csr_port #(
       weight_reg       <= {N_PORTS{RST_WEIGHT}};
       quota_reg        <= {N_PORTS{RST_OTHER_W, RST_PROT_W}};
       quota_sum_reg    <= RST_SUM_W;
-      new_sum_reg      <= RST_SUM_W;
     end else begin
       voq_thresh_reg   <= voq_thresh_next;
       class_thresh_reg <= class_thresh_next;
@@ -283,7 +266,6 @@ module atq_csr_port #(
       weight_reg       <= weight_next;
       quota_reg        <= quota_next;
       quota_sum_reg    <= quota_sum_next;
-      new_sum_reg      <= new_sum;
     end
   end
 
@@ -297,5 +279,6 @@ module atq_csr_port #(
   assign cfg_class_quantum = quantum_reg;
   assign cfg_in_weight     = weight_reg;
   assign cfg_quota         = quota_reg;
+  assign quota_sum         = quota_sum_reg;
 
 endmodule

@@ -65,6 +65,7 @@ module atq_top #(
   // Reset and slot timing
   // --------------------------------------------------------------------------
   wire                    rst;
+  wire                    rst_last;
   wire [`ATQ_PHASE_W-1:0] slot_phase;
   wire                    slot_start;
   wire [ `ATQ_SLOT_W-1:0] slot_count;
@@ -72,7 +73,8 @@ module atq_top #(
   atq_rst_sync u_rst_sync (
       .clk     (clk),
       .rst_n_in(rst_n),
-      .rst     (rst)
+      .rst     (rst),
+      .rst_last(rst_last)
   );
 
   atq_slot u_slot (
@@ -825,6 +827,7 @@ module atq_top #(
   ) u_csr (
       .clk              (clk),
       .rst              (rst),
+      .rst_last         (rst_last),
       .s_apb_psel       (s_apb_psel),
       .s_apb_penable    (s_apb_penable),
       .s_apb_pwrite     (s_apb_pwrite),

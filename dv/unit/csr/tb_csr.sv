@@ -59,6 +59,7 @@ module tb_csr;
   // --------------------------------------------------------------------------
   logic   clk = 1'b0;
   logic   rst = 1'b1;
+  logic   rst_last = 1'b0;
   wire    rst_n = !rst;
   int     errors = 0;
   longint cycle = 0;
@@ -130,6 +131,7 @@ module tb_csr;
   ) u_dut (
       .clk              (clk),
       .rst              (rst),
+      .rst_last         (rst_last),
       .s_apb_psel       (apb_if.psel),
       .s_apb_penable    (apb_if.penable),
       .s_apb_pwrite     (apb_if.pwrite),
@@ -314,12 +316,21 @@ module tb_csr;
       fail($sformatf("irq %b with status %h and enable %h", irq, status, enable));
   endtask
 
+  // Reset for the given cycles, the last one marked as the synchronizer
+  // marks it
+  task automatic hold_reset(input int cycles);
+    rst = 1'b1;
+    idle(cycles - 1);
+    rst_last = 1'b1;
+    idle(1);
+    rst = 1'b0;
+    rst_last = 1'b0;
+  endtask
+
   // Reset with the bus idle
   task automatic reset_dut(input int cycles = 4);
     @(negedge clk);
-    rst = 1'b1;
-    idle(cycles);
-    rst = 1'b0;
+    hold_reset(cycles);
   endtask
 
   // A counter read returns a count between those before and after the access
@@ -807,9 +818,7 @@ module tb_csr;
       end
       begin
         @(negedge clk iff apb_if.psel && (apb_if.penable == in_access));
-        rst = 1'b1;
-        idle(3);
-        rst = 1'b0;
+        hold_reset(3);
       end
     join
   endtask
@@ -818,11 +827,9 @@ module tb_csr;
     while (apb.busy) @(negedge clk);
     apb.busy = 1'b1;
     @(negedge clk);
-    rst = 1'b1;
-    idle(3);
+    hold_reset(3);
 
     // Setup phase in the first cycle in which the design sees rst low
-    rst = 1'b0;
     apb_if.psel = 1'b1;
     apb_if.penable = 1'b0;
     apb_if.pwrite = 1'b0;
@@ -840,6 +847,48 @@ module tb_csr;
     @(negedge clk);
     apb_if.psel = 1'b0;
     apb_if.penable = 1'b0;
+    apb.busy = 1'b0;
+  endtask
+
+  // Setup phase in reset and the access phase held over it. PREADY stays low
+  // in every reset cycle and is high in the first cycle after reset, with
+  // the read data and PSLVERR of the access.
+  task automatic held_over_reset(input logic [15:0] addr, input bit write,
+                                 input logic [31:0] data, input bit expect_err,
+                                 input logic [31:0] expect_data);
+    while (apb.busy) @(negedge clk);
+    apb.busy = 1'b1;
+    @(negedge clk);
+    rst = 1'b1;
+    apb_if.psel = 1'b1;
+    apb_if.penable = 1'b0;
+    apb_if.pwrite = write;
+    apb_if.paddr = addr;
+    apb_if.pwdata = data;
+    apb_if.pstrb = 4'hF;
+
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk);
+      apb_if.penable = 1'b1;
+      rst_last = (k == 2);
+      if (apb_if.pready !== 1'b0) fail($sformatf("access %h held over reset: pready in reset", addr));
+    end
+    @(negedge clk);
+    rst = 1'b0;
+    rst_last = 1'b0;
+    #1;
+    if (apb_if.pready !== 1'b1)
+      fail($sformatf("access %h held over reset: no pready in the first cycle", addr));
+    else if (apb_if.pslverr !== expect_err || (!write && apb_if.prdata !== expect_data))
+      fail($sformatf("access %h held over reset: prdata %h pslverr %b, expected %h %b", addr,
+                     apb_if.prdata, apb_if.pslverr, expect_data, expect_err));
+
+    @(negedge clk);
+    apb_if.psel = 1'b0;
+    apb_if.penable = 1'b0;
+    #1;
+    if (apb_if.pready !== 1'b0)
+      fail($sformatf("access %h held over reset: pready after completion", addr));
     apb.busy = 1'b0;
   endtask
 
@@ -862,6 +911,20 @@ module tb_csr;
     first_cycle_access(CTRL, 32'h1);
     first_cycle_access(counter_reg(3, 5), 32'h0);
 
+    // Accesses held over reset complete in the first cycle after it
+    wr(AGING, 32'd40);
+    held_over_reset(AGING, 1'b0, 32'h0, 1'b0, 32'd16);
+    held_over_reset(AGING, 1'b1, 32'd33, 1'b0, 32'h0);
+    rd(AGING, 32'd33);
+    held_over_reset(ID, 1'b0, 32'h0, 1'b0, 32'h41545153);
+    held_over_reset(ID, 1'b1, 32'h0, 1'b1, 32'h0);
+    held_over_reset(TAU, 1'b1, 32'd3, 1'b1, 32'h0);
+    rd(TAU, 32'd2);
+    held_over_reset(16'h0FFC, 1'b0, 32'h0, 1'b1, 32'h0);
+    held_over_reset(counter_reg(3, 5), 1'b0, 32'h0, 1'b0, 32'h0);
+    held_over_reset(counter_reg(3, 5) + 16'h4, 1'b0, 32'h0, 1'b0, 32'h0);
+    wr(AGING, 32'd16);
+
     // Reset under traffic, in the wait states of a counter read
     traffic = 1'b1;
     density = 1;
@@ -883,9 +946,7 @@ module tb_csr;
   initial begin
     apb = new(apb_if);
     apb.reset_bus();
-    rst = 1'b1;
-    idle(5);
-    rst = 1'b0;
+    hold_reset(5);
     idle(2);
 
     test_reset_values();
