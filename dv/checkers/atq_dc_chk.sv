@@ -9,10 +9,11 @@ module atq_dc_chk #(
     parameter COUNT_W      = 4,
     parameter ANSWER_DELAY = 4
 ) (
-    input logic                    clk,
-    input logic                    rst,
-    input logic [`ATQ_PHASE_W-1:0] slot_phase,
-    input logic                    slot_start,
+    input logic                        clk,
+    input logic                        rst,
+    input logic [    `ATQ_PHASE_W-1:0] slot_phase,
+    input logic                        slot_start,
+    input logic [`ATQ_SLOT_CYCLES-1:0] phase,
 
     input logic                    sched_valid,
     input logic                    sched_pop,
@@ -47,13 +48,13 @@ module atq_dc_chk #(
     input logic                      m_p1_credit,
     input logic [   `ATQ_PLANES-1:0] planes_in_service,
 
-    input logic [            BUFFER_CELLS-1:0] used_reg,
-    input logic [            BUFFER_CELLS-1:0] filled_reg,
-    input logic [                 COUNT_W-1:0] used_count_reg,
+    input logic [                             BUFFER_CELLS-1:0] used_reg,
+    input logic [                             BUFFER_CELLS-1:0] filled_reg,
+    input logic [                                  COUNT_W-1:0] used_count_reg,
     input logic [`ATQ_PLANES*$clog2(`ATQ_SE_QUEUE_DEPTH+1)-1:0] credit_reg,
-    input logic [            ANSWER_DELAY-1:0] pipe_new,
-    input logic [            ANSWER_DELAY-1:0] pipe_prot,
-    input logic [ANSWER_DELAY*`ATQ_PORT_W-1:0] pipe_egress
+    input logic [                             ANSWER_DELAY-1:0] pipe_new,
+    input logic [                             ANSWER_DELAY-1:0] pipe_prot,
+    input logic [                 ANSWER_DELAY*`ATQ_PORT_W-1:0] pipe_egress
 );
 
   localparam CREDIT_MAX = `ATQ_SE_QUEUE_DEPTH;
@@ -64,6 +65,14 @@ module atq_dc_chk #(
 
   assign link_valid  = {m_p1_valid, m_p0_valid};
   assign link_credit = {m_p1_credit, m_p0_credit};
+
+  // --------------------------------------------------------------------------
+  // Local slot phase
+  // --------------------------------------------------------------------------
+  // The unit decodes the phase a cycle ahead, which holds only while the slot
+  // bus counts without a gap.
+  a_phase_follows_slot_bus :
+  assert property (@(posedge clk) disable iff (rst) phase == (1 << slot_phase));
 
   // --------------------------------------------------------------------------
   // Inlet links
@@ -154,8 +163,7 @@ module atq_dc_chk #(
   assert property (@(posedge clk) disable iff (rst) tw_take_valid |-> slot_phase == 3'd4);
 
   a_one_first_copy :
-  assert property (@(posedge clk) disable iff (rst)
-      &tw_sent_valid |-> |tw_sent_second);
+  assert property (@(posedge clk) disable iff (rst) &tw_sent_valid |-> |tw_sent_second);
 
   a_two_records :
   assert property (@(posedge clk) disable iff (rst)
@@ -299,6 +307,7 @@ bind atq_dc atq_dc_chk #(
     .rst              (rst),
     .slot_phase       (slot_phase),
     .slot_start       (slot_start),
+    .phase            (phase_reg),
     .sched_valid      (sched_valid),
     .sched_pop        (sched_pop),
     .fetch_valid      (fetch_valid),

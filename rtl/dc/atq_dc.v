@@ -89,7 +89,10 @@ module atq_dc #(
   localparam PHANTOM_W = 5;
   localparam ANSWER_DELAY = 4;
 
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
+
+  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = SLOT_CYCLES - 1;
+  localparam [SLOT_CYCLES-1:0] PHASE_FIRST = 1;
   localparam [`ATQ_PORT_W-1:0] SRC_ID = PORT_INDEX[`ATQ_PORT_W-1:0];
   localparam [COUNT_W-1:0] ROOM_LIMIT = BUFFER_CELLS - 2;
 
@@ -108,6 +111,31 @@ module atq_dc #(
       entry_step = sum[ENTRY_W-1:0];
     end
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Slot phase
+  // --------------------------------------------------------------------------
+  // The phase is decoded a cycle ahead into one flop per phase, because
+  // slot_phase reaches the unit late and enables every buffer entry.
+  reg [SLOT_CYCLES-1:0] phase_reg;
+  reg [SLOT_CYCLES-1:0] phase_next;
+
+  always @* begin : ahead
+    integer phase_index;
+    phase_next[0] = slot_phase == LAST_PHASE;
+    phase_next[1] = slot_start;
+    for (phase_index = 2; phase_index < SLOT_CYCLES; phase_index = phase_index + 1) begin
+      phase_next[phase_index] = slot_phase == phase_index[`ATQ_PHASE_W-1:0] - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) phase_reg <= PHASE_FIRST;
+    else phase_reg <= phase_next;
+  end
+
+  wire phase_start = phase_reg[0];
+  wire phase_last = phase_reg[SLOT_CYCLES-1];
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -289,7 +317,7 @@ module atq_dc #(
 
   // Second copies are checked and cancelled at phases 1 to 3, in the slot
   // before they are sent, when the record state is that of the send slot.
-  wire tidy_phase = (slot_phase != LAST_PHASE) && !slot_start;
+  wire tidy_phase = !phase_last && !phase_start;
 
   wire head_filled = used_reg[head_reg] && filled_reg[head_reg];
   wire head_check = head_filled && aged_reg[head_reg] && copy2_reg[head_reg] &&
@@ -379,7 +407,7 @@ module atq_dc #(
                    !tw_free_valid;
   wire behind_wait = head_go && !cand_first[0] && cand_ready[1] && cand_first[1] &&
                      !cand_linked[1] && plane_open[!head_plane] && !tw_free_valid;
-  wire plan_phase = slot_phase == LAST_PHASE;
+  wire plan_phase = phase_last;
   wire wait_event = plan_phase && ((head_wait && !waited_reg[head_reg]) ||
                                    (behind_wait && !waited_reg[head_behind]));
 
@@ -446,8 +474,7 @@ module atq_dc #(
   ) u_link (
       .clk              (clk),
       .rst              (rst),
-      .slot_phase       (slot_phase),
-      .slot_start       (slot_start),
+      .phase            (phase_reg),
       .planes_in_service(planes_in_service),
       .m_p0_credit      (m_p0_credit),
       .m_p1_credit      (m_p1_credit),
@@ -581,7 +608,7 @@ module atq_dc #(
     end
 
     // Age cells popped in an earlier slot, check second copies again
-    if (slot_start) begin
+    if (phase_start) begin
       aged_next    = aged_next | used_next;
       checked_next = {BUFFER_CELLS{1'b0}};
     end

@@ -6,11 +6,10 @@
 module atq_dc_link #(
     parameter BIT_W = 9
 ) (
-    input wire                    clk,
-    input wire                    rst,
-    input wire [`ATQ_PHASE_W-1:0] slot_phase,
-    input wire                    slot_start,
-    input wire [ `ATQ_PLANES-1:0] planes_in_service,
+    input wire                        clk,
+    input wire                        rst,
+    input wire [`ATQ_SLOT_CYCLES-1:0] phase,
+    input wire [     `ATQ_PLANES-1:0] planes_in_service,
 
     // Inlet credits and the plane choice they give
     input  wire                   m_p0_credit,
@@ -45,7 +44,8 @@ module atq_dc_link #(
   localparam PLANES = `ATQ_PLANES;
   localparam CREDIT_W = $clog2(`ATQ_SE_QUEUE_DEPTH + 1);
   localparam [CREDIT_W-1:0] CREDIT_INIT = `ATQ_SE_QUEUE_DEPTH;
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam BEATS = `ATQ_PAYLOAD_BEATS;
+  localparam LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
   genvar plane;
 
@@ -79,9 +79,9 @@ module atq_dc_link #(
   wire [PLANES-1:0] plan_live = plan_valid & planes_in_service;
   wire              head_live = |(plan_live & ~plan_behind);
   wire [PLANES-1:0] plane_go = plan_live & (~plan_behind | {PLANES{head_live}});
-  wire [PLANES-1:0] link_valid = slot_start ? plane_go : sending_reg;
+  wire [PLANES-1:0] link_valid = phase[0] ? plane_go : sending_reg;
 
-  assign commit = slot_start ? plane_go : {PLANES{1'b0}};
+  assign commit = phase[0] ? plane_go : {PLANES{1'b0}};
 
   // --------------------------------------------------------------------------
   // Link beats
@@ -91,15 +91,28 @@ module atq_dc_link #(
   generate
     for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_beat
       wire [`ATQ_PAYLOAD_W-1:0] payload = plan_payload[plane*`ATQ_PAYLOAD_W+:`ATQ_PAYLOAD_W];
-      wire [`ATQ_BEAT_W-1:0] payload_beat = payload[slot_phase[1:0]*`ATQ_BEAT_W+:`ATQ_BEAT_W];
-      wire inject_beat = plan_inject[plane] && (inject_bit[BIT_W-1:BIT_W-2] == slot_phase[1:0]);
+      reg [`ATQ_BEAT_W-1:0] payload_beat;
+      reg inject_beat;
+
+      always @* begin : select
+        integer beat;
+        payload_beat = {`ATQ_BEAT_W{1'b0}};
+        inject_beat  = 1'b0;
+        for (beat = 0; beat < BEATS; beat = beat + 1) begin
+          payload_beat = payload_beat |
+              ({`ATQ_BEAT_W{phase[beat]}} & payload[beat*`ATQ_BEAT_W+:`ATQ_BEAT_W]);
+          inject_beat = inject_beat || (phase[beat] && (inject_bit[BIT_W-1:BIT_W-2] == beat[1:0]));
+        end
+        inject_beat = inject_beat && plan_inject[plane];
+      end
+
       wire [`ATQ_BEAT_W-1:0] inject_mask = {{(`ATQ_BEAT_W - 1) {1'b0}}, inject_beat} << inject_bit[BIT_W-3:0];
       wire header_plane = (plane == 0) ? (head_plane == 1'b0) : (head_plane == 1'b1);
 
       always @* begin
         tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W] = payload_beat ^ inject_mask;
         tx_sb_next[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W] = tx_sb_reg[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W];
-        if (slot_phase == LAST_PHASE) begin
+        if (phase[LAST_PHASE]) begin
           tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W] = header_plane ? head_header : behind_header;
           tx_sb_next[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W] = header_plane ? head_sb : behind_sb;
         end
@@ -122,7 +135,7 @@ module atq_dc_link #(
       inj_done_reg <= 1'b0;
     end else begin
       credit_reg   <= credit_next;
-      sending_reg  <= (slot_phase == LAST_PHASE) ? {PLANES{1'b0}} : link_valid;
+      sending_reg  <= phase[LAST_PHASE] ? {PLANES{1'b0}} : link_valid;
       inj_done_reg <= |(commit & plan_inject);
     end
   end
