@@ -309,7 +309,7 @@ reset (``slot_count``; tau*t is taken modulo N). At phase 0 of slot t+1
 ingress i receives the table that ingress ``(i + 1 + tau) mod N`` held in
 slot t. In slot 0 ingress i holds table i. The ingress with CRI = N-1, the
 first reserver, clears every count of the table it receives and sets its cap
-before it picks.
+before it picks. The ring step and the CRI read TAU with one cycle of delay.
 
 A cell granted by ingress i in slot t is sent in slot ``t + CRI_i(t) + 3``.
 

@@ -68,6 +68,7 @@ module atq_rsv #(
 
   localparam [`ATQ_PHASE_W-1:0] PHASE_PICK_A = 3'd1;
   localparam [`ATQ_PHASE_W-1:0] PHASE_PICK_B = 3'd3;
+  localparam [`ATQ_PHASE_W-1:0] PHASE_LAST   = `ATQ_SLOT_CYCLES - 1;
   localparam [RING_W-1:0]       CRI_FIRST    = {RING_W{1'b1}};
   localparam [COUNT_W-1:0]      CAP_RESET    = `ATQ_PLANES;
 
@@ -78,37 +79,60 @@ module atq_rsv #(
   // at phase 0, so the picks use a copy from the cycle before. Only the cap
   // of a cleared table reads the port itself.
   reg  [`ATQ_PLANES-1:0] planes_pick_reg;
+  reg  [RING_W-1:0]      tau_reg;
 
+  // Tau is used from the cycle after it is written, by the ring step and by
+  // the CRI terms alike, so that the two never disagree.
   always @(posedge clk) begin
     planes_pick_reg <= planes_in_service;
+    tau_reg         <= cfg_tau[RING_W-1:0];
   end
 
-  wire [1:0]        planes_cap = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
-  wire [1:0]        planes_up  = {1'b0, planes_pick_reg[0]} + {1'b0, planes_pick_reg[1]};
-  wire              pick_phase = (slot_phase == PHASE_PICK_A) || (slot_phase == PHASE_PICK_B);
-  wire              pair_mode  = &planes_pick_reg;
-  wire [RING_W-1:0] tau        = cfg_tau[RING_W-1:0];
-  wire [RING_W-1:0] ring_base  = tau * slot_count[RING_W-1:0];
+  wire [1:0] planes_cap = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
+  wire [1:0] planes_up  = {1'b0, planes_pick_reg[0]} + {1'b0, planes_pick_reg[1]};
+  wire       pick_phase = (slot_phase == PHASE_PICK_A) || (slot_phase == PHASE_PICK_B);
+  wire       pair_mode  = &planes_pick_reg;
 
   // --------------------------------------------------------------------------
-  // CRI, target slot and ring source per ingress
+  // CRI terms per ingress, one cycle ahead
   // --------------------------------------------------------------------------
-  reg  [N_PORTS*RING_W-1:0] cri;
+  // The terms of the next cycle's slot are registered, which keeps the tau
+  // product and the target adder out of the pick enable. Out of reset they
+  // hold the terms of slot 0.
+  wire [SLOT_W-1:0]         slot_ahead = slot_count + (slot_phase == PHASE_LAST);
+  wire [RING_W-1:0]         base_ahead = cfg_tau[RING_W-1:0] * slot_ahead[RING_W-1:0];
   reg  [N_PORTS*RING_W-1:0] ring_source;
-  reg  [N_PORTS*SLOT_W-1:0] target_slot;
-  reg  [N_PORTS-1:0]        first_reserver;
+  reg  [N_PORTS-1:0]        first_ahead;
+  reg  [N_PORTS*SLOT_W-1:0] target_ahead;
+  reg  [N_PORTS-1:0]        first_reset;
+  reg  [N_PORTS*SLOT_W-1:0] target_reset;
+  reg  [N_PORTS-1:0]        first_reserver_reg;
+  reg  [N_PORTS*SLOT_W-1:0] target_slot_reg;
   reg  [RING_W-1:0]         position;
+  reg  [RING_W-1:0]         cri_ahead;
 
   always @* begin : ring_terms
     integer ingress;
 
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      position = ingress[RING_W-1:0];
-      cri[ingress*RING_W+:RING_W]         = position + ring_base;
-      ring_source[ingress*RING_W+:RING_W] = position + tau + 1'b1;
-      first_reserver[ingress]             = cri[ingress*RING_W+:RING_W] == CRI_FIRST;
-      target_slot[ingress*SLOT_W+:SLOT_W] = slot_count +
-          {{(SLOT_W - RING_W) {1'b0}}, cri[ingress*RING_W+:RING_W]} + 1'b1;
+      position                            = ingress[RING_W-1:0];
+      cri_ahead                           = position + base_ahead;
+      ring_source[ingress*RING_W+:RING_W] = position + tau_reg + 1'b1;
+      first_ahead[ingress]                = cri_ahead == CRI_FIRST;
+      target_ahead[ingress*SLOT_W+:SLOT_W] = slot_ahead +
+          {{(SLOT_W - RING_W) {1'b0}}, cri_ahead} + 1'b1;
+      first_reset[ingress]                = position == CRI_FIRST;
+      target_reset[ingress*SLOT_W+:SLOT_W] = {{(SLOT_W - RING_W) {1'b0}}, position} + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      first_reserver_reg <= first_reset;
+      target_slot_reg    <= target_reset;
+    end else begin
+      first_reserver_reg <= first_ahead;
+      target_slot_reg    <= target_ahead;
     end
   end
 
@@ -126,12 +150,14 @@ module atq_rsv #(
   wire [TABLE_W-1:0]         table_held [0:N_PORTS-1];
   wire [COUNT_W-1:0]         cap_held   [0:N_PORTS-1];
 
-  // Every table grant, ordinary or replica
+  // Every table grant, ordinary or replica, also as one bit per egress
   wire [N_PORTS-1:0]         pick_valid_w;
   wire [N_PORTS*PORT_W-1:0]  pick_dest_w;
+  wire [N_PORTS*N_PORTS-1:0] pick_hit;
 
   wire [N_PORTS-1:0]         grant_valid_w;
   wire [N_PORTS*VOQ_W-1:0]   grant_voq_w;
+  wire [N_PORTS*VOQS-1:0]    grant_onehot;
   wire [N_PORTS*N_PORTS-1:0] replica_owed_by;
 
   genvar i;
@@ -149,7 +175,7 @@ module atq_rsv #(
       // Ring step, then the first reserver clears what it received. The step
       // in slot 0 moves identical reset tables, so it needs no exception.
       assign table_cap_next[i*COUNT_W+:COUNT_W] =
-          !slot_start ? cap : first_reserver[i] ? planes_cap : cap_held[source];
+          !slot_start ? cap : first_reserver_reg[i] ? planes_cap : cap_held[source];
 
       assign picks_next[i*PICKS_W+:PICKS_W] =
           slot_start ? {PICKS_W{1'b0}} :
@@ -157,12 +183,12 @@ module atq_rsv #(
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_entry
         wire [COUNT_W-1:0] count = table_count_reg[i*TABLE_W+e*COUNT_W+:COUNT_W];
-        wire               hit   = pick_valid_w[i] && (pick_dest_w[i*PORT_W+:PORT_W] == e);
+        wire               hit   = pick_hit[i*N_PORTS+e];
 
         assign table_room[i*N_PORTS+e] = count < cap;
         assign table_count_next[i*TABLE_W+e*COUNT_W+:COUNT_W] =
             !slot_start     ? count + {{(COUNT_W - 1) {1'b0}}, hit} :
-            first_reserver[i] ? {COUNT_W{1'b0}} : received[e*COUNT_W+:COUNT_W];
+            first_reserver_reg[i] ? {COUNT_W{1'b0}} : received[e*COUNT_W+:COUNT_W];
       end
     end
   endgenerate
@@ -222,7 +248,7 @@ module atq_rsv #(
       wire [VOQ_W-1:0]  take_voq  = take_voq_reg[i*VOQ_W+:VOQ_W];
       wire [PORT_W-1:0] twin_dest = tw_credit_dest[i*PORT_W+:PORT_W];
 
-      assign grant_last[i]                  = head_last[grant_voq_w[i*VOQ_W+:VOQ_W]];
+      assign grant_last[i]                  = |(head_last & grant_onehot[i*VOQS+:VOQS]);
       assign take_class[i*CLASS_W+:CLASS_W] = take_voq[PORT_W+:CLASS_W];
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
@@ -338,6 +364,9 @@ module atq_rsv #(
       wire [N_PORTS-1:0] owed;
       wire               ordinary_en;
       wire               pair_grant;
+      wire [N_PORTS-1:0] pair_add;
+      wire [N_PORTS-1:0] grant_hit;
+      reg  [N_PORTS-1:0] replica_hit;
 
       // An entry holding more cells than this slot's grants is left from a lap
       // that the data path has not sent yet.
@@ -357,8 +386,7 @@ module atq_rsv #(
           .rst           (rst),
           .replica_en    (replica_en),
           .table_room    (table_room[i*N_PORTS+:N_PORTS]),
-          .pair_grant    (pair_grant),
-          .pair_egress   (grant_voq_w[i*VOQ_W+:PORT_W]),
+          .pair_add      (pair_add),
           .replica_valid (replica_valid),
           .replica_egress(replica_egress),
           .replica_owed  (owed)
@@ -379,8 +407,32 @@ module atq_rsv #(
           .cfg_depth   (cfg_depth),
           .cfg_class_wt(cfg_class_wt),
           .grant_valid (grant_valid_w[i]),
-          .grant_voq   (grant_voq_w[i*VOQ_W+:VOQ_W])
+          .grant_voq   (grant_voq_w[i*VOQ_W+:VOQ_W]),
+          .grant_onehot(grant_onehot[i*VOQS+:VOQS])
       );
+
+      // Table and replica updates from the one-hot grant, so that no egress
+      // compare follows the class choice
+      always @* begin : replica_decode
+        integer egress;
+
+        for (egress = 0; egress < N_PORTS; egress = egress + 1) begin
+          replica_hit[egress] = replica_valid && (replica_egress == egress[PORT_W-1:0]);
+        end
+      end
+
+      for (e = 0; e < N_PORTS; e = e + 1) begin : g_hit
+        wire [CLASSES-1:0] classes_hit = {
+          grant_onehot[i*VOQS+3*CLASS_VOQ+e],
+          grant_onehot[i*VOQS+2*CLASS_VOQ+e],
+          grant_onehot[i*VOQS+1*CLASS_VOQ+e],
+          grant_onehot[i*VOQS+e]
+        };
+
+        assign grant_hit[e]            = |classes_hit;
+        assign pair_add[e]             = pair_mode && classes_hit[`ATQ_PROT_CLASS];
+        assign pick_hit[i*N_PORTS+e]   = grant_hit[e] || replica_hit[e];
+      end
 
       assign pick_valid_w[i] = grant_valid_w[i] || replica_valid;
       assign pick_dest_w[i*PORT_W+:PORT_W] =
@@ -396,7 +448,7 @@ module atq_rsv #(
           .clk        (clk),
           .rst        (rst),
           .slot_count (slot_count),
-          .target_slot(target_slot[i*SLOT_W+:SLOT_W]),
+          .target_slot(target_slot_reg[i*SLOT_W+:SLOT_W]),
           .target_fill(target_fill),
           .behind     (sched_behind),
           .write_valid(pick_valid_w[i]),

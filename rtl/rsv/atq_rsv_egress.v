@@ -131,7 +131,7 @@ module atq_rsv_egress #(
       wire [QUOTA_W-1:0]  quota_new   = cfg_quota[counter*QUOTA_W+:QUOTA_W];
       wire [QUOTA_W-1:0]  quota_old   = applied_reg[counter*QUOTA_W+:QUOTA_W];
       wire                quota_lower = quota_new < quota_old;
-      wire                quota_raise = (quota_new > quota_old) && raise_allowed;
+      wire                quota_up    = quota_new > quota_old;
       wire [CREDIT_W-1:0] quota_delta = {1'b0, quota_new} - {1'b0, quota_old};
 
       // Returns for an egress under flush are dropped
@@ -141,15 +141,18 @@ module atq_rsv_egress #(
       wire take     = take_hit[INGRESS] &&
           ((take_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
 
-      wire [CREDIT_W-1:0] return_amount = returned ? {1'b0, credit_count} : {CREDIT_W{1'b0}};
       wire [CREDIT_W-1:0] twin_amount = {{(CREDIT_W - 1) {1'b0}}, twin};
       wire [CREDIT_W-1:0] lower_amount = quota_lower ? quota_delta : {CREDIT_W{1'b0}};
       wire [CREDIT_W-1:0] take_amount =
           !take ? {CREDIT_W{1'b0}} :
           ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? TAKE_PAIR : TAKE_SINGLE;
 
-      wire [CREDIT_W-1:0] credit_base =
-          credit_now + return_amount + twin_amount + lower_amount - take_amount;
+      // The sum with the return is formed whether or not the return is for
+      // this counter, so that the source match and the flush only select.
+      wire [CREDIT_W-1:0] credit_kept =
+          credit_now + twin_amount + lower_amount - take_amount;
+      wire [CREDIT_W-1:0] credit_back = credit_kept + {1'b0, credit_count};
+      wire [CREDIT_W-1:0] credit_base = returned ? credit_back : credit_kept;
 
       assign base_negative[counter] = credit_base[CREDIT_W-1];
       assign counter_full[counter]  = credit_now == {1'b0, quota_old};
@@ -159,12 +162,18 @@ module atq_rsv_egress #(
           (credit_now != {CREDIT_W{1'b0}}) &&
           !((GROUP == GROUP_PROT) && pair_mode && (credit_now == TAKE_SINGLE));
 
-      // The restore also applies an increase that was still held
-      assign credit_next[counter*CREDIT_W+:CREDIT_W] =
-          flush_restore ? {1'b0, quota_new} :
-          quota_raise   ? credit_base + quota_delta : credit_base;
-      assign applied_next[counter*QUOTA_W+:QUOTA_W] =
-          (flush_restore || quota_lower || quota_raise) ? quota_new : quota_old;
+      // The restore also applies an increase that was still held. Both
+      // outcomes are formed before the egress-wide raise test, which selects
+      // last.
+      wire [CREDIT_W-1:0] credit_held   = flush_restore ? {1'b0, quota_new} : credit_base;
+      wire [CREDIT_W-1:0] credit_raised = flush_restore ? {1'b0, quota_new} :
+          quota_up ? credit_base + quota_delta : credit_base;
+      wire [QUOTA_W-1:0]  applied_held  = (flush_restore || quota_lower) ? quota_new : quota_old;
+      wire [QUOTA_W-1:0]  applied_raised = (flush_restore || quota_lower || quota_up) ?
+          quota_new : quota_old;
+
+      assign credit_next[counter*CREDIT_W+:CREDIT_W] = raise_allowed ? credit_raised : credit_held;
+      assign applied_next[counter*QUOTA_W+:QUOTA_W]  = raise_allowed ? applied_raised : applied_held;
     end
   endgenerate
 

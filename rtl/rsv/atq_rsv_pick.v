@@ -14,7 +14,8 @@ module atq_rsv_pick #(
     input  wire [4:0]            cfg_depth,
     input  wire [15:0]           cfg_class_wt,
     output wire                  grant_valid,
-    output wire [`ATQ_VOQ_W-1:0] grant_voq
+    output wire [`ATQ_VOQ_W-1:0] grant_voq,
+    output wire [`ATQ_VOQS-1:0]  grant_onehot
 );
 
   function integer log2;
@@ -32,6 +33,8 @@ module atq_rsv_pick #(
   localparam WEIGHT_W  = 4;
   localparam CLASSES   = `ATQ_CLASSES;
   localparam CLASS_W   = `ATQ_CLASS_W;
+  localparam CLASS_VOQ = `ATQ_MAX_PORTS;
+  localparam PORT_W    = `ATQ_PORT_W;
 
   // --------------------------------------------------------------------------
   // WRR and VOQ pointers
@@ -56,78 +59,111 @@ module atq_rsv_pick #(
   end
 
   // --------------------------------------------------------------------------
-  // Search window per class
+  // Search per class
   // --------------------------------------------------------------------------
-  // The window test counts the candidates ahead of every position, which
-  // needs no eligible VOQ, so it runs beside the search for the first
-  // eligible VOQ instead of after it.
-  reg [N_PORTS-1:0]        ring_pending;
-  reg [N_PORTS-1:0]        ring_eligible;
-  reg [N_PORTS-1:0]        first_onehot;
-  reg [N_PORTS-1:0]        in_window;
-  reg [WINDOW_W-1:0]       ahead_count;
-  reg [RING_W-1:0]         first_offset;
-  reg [RING_W-1:0]         position;
-  reg [`ATQ_VOQ_W-1:0]     voq_index;
-  reg [CLASSES-1:0]        class_found;
-  reg [CLASSES*RING_W-1:0] class_egress;
+  // The window counts the candidates ahead of every position in pointer order
+  // with a prefix tree. The first eligible VOQ is searched beside it in egress
+  // order, from the pointer and then from egress 0, so no adder follows the
+  // search.
+  localparam LEVELS = RING_W;
 
-  always @* begin : window_search
-    integer class_idx;
-    integer slot_idx;
+  wire [CLASSES-1:0]          class_found;
+  wire [CLASSES*RING_W-1:0]   class_egress;
+  wire [CLASSES*N_PORTS-1:0]  class_onehot;
 
-    class_found  = {CLASSES{1'b0}};
-    class_egress = {CLASSES * RING_W{1'b0}};
+  genvar class_gen;
+  genvar slot;
+  genvar level;
+  generate
+    for (class_gen = 0; class_gen < CLASSES; class_gen = class_gen + 1) begin : g_class
+      wire [RING_W-1:0]  pointer  = voq_ptr_reg[class_gen*RING_W+:RING_W];
+      wire [N_PORTS-1:0] pending  = voq_pending[class_gen*CLASS_VOQ+:N_PORTS];
+      wire [N_PORTS-1:0] eligible = voq_eligible[class_gen*CLASS_VOQ+:N_PORTS];
 
-    for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
-      for (slot_idx = 0; slot_idx < N_PORTS; slot_idx = slot_idx + 1) begin
-        position                = voq_ptr_reg[class_idx*RING_W+:RING_W] + slot_idx[RING_W-1:0];
-        voq_index               = {class_idx[CLASS_W-1:0], {(`ATQ_PORT_W - RING_W) {1'b0}}, position};
-        ring_pending[slot_idx]  = voq_pending[voq_index];
-        ring_eligible[slot_idx] = voq_eligible[voq_index];
+      // Pointer order
+      wire [2*N_PORTS-1:0] pending_twice  = {pending, pending} >> pointer;
+      wire [2*N_PORTS-1:0] eligible_twice = {eligible, eligible} >> pointer;
+      wire [N_PORTS-1:0]   ring_pending   = pending_twice[N_PORTS-1:0];
+      wire [N_PORTS-1:0]   ring_eligible  = eligible_twice[N_PORTS-1:0];
+
+      // Candidates up to and including each position, one level per power of
+      // two, level l at bits [l*N_PORTS*WINDOW_W +: N_PORTS*WINDOW_W]
+      wire [(LEVELS+1)*N_PORTS*WINDOW_W-1:0] upto;
+
+      for (slot = 0; slot < N_PORTS; slot = slot + 1) begin : g_leaf
+        assign upto[slot*WINDOW_W+:WINDOW_W] = {{RING_W{1'b0}}, ring_pending[slot]};
+      end
+
+      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+        for (slot = 0; slot < N_PORTS; slot = slot + 1) begin : g_node
+          localparam HERE = (level * N_PORTS + slot) * WINDOW_W;
+          localparam NEXT = HERE + N_PORTS * WINDOW_W;
+          localparam BACK = HERE - (1 << level) * WINDOW_W;
+
+          if (slot >= (1 << level)) begin : g_add
+            assign upto[NEXT+:WINDOW_W] = upto[HERE+:WINDOW_W] + upto[BACK+:WINDOW_W];
+          end else begin : g_pass
+            assign upto[NEXT+:WINDOW_W] = upto[HERE+:WINDOW_W];
+          end
+        end
       end
 
       // Positions with fewer than d candidates ahead
-      ahead_count = {WINDOW_W{1'b0}};
-      for (slot_idx = 0; slot_idx < N_PORTS; slot_idx = slot_idx + 1) begin
-        in_window[slot_idx] =
-            {{(DEPTH_W + 1 - WINDOW_W) {1'b0}}, ahead_count} < {1'b0, depth_reg};
-        ahead_count = ahead_count + {{RING_W{1'b0}}, ring_pending[slot_idx]};
+      wire [N_PORTS-1:0] in_window;
+
+      assign in_window[0] = depth_reg != {DEPTH_W{1'b0}};
+      for (slot = 1; slot < N_PORTS; slot = slot + 1) begin : g_window
+        localparam AHEAD = (LEVELS * N_PORTS + slot - 1) * WINDOW_W;
+
+        assign in_window[slot] =
+            {{(DEPTH_W + 1 - WINDOW_W) {1'b0}}, upto[AHEAD+:WINDOW_W]} < {1'b0, depth_reg};
       end
 
-      // First eligible VOQ
-      first_onehot = ring_eligible & ~(ring_eligible - 1'b1);
-      first_offset = {RING_W{1'b0}};
-      for (slot_idx = 0; slot_idx < N_PORTS; slot_idx = slot_idx + 1) begin
-        first_offset = first_offset | ({RING_W{first_onehot[slot_idx]}} & slot_idx[RING_W-1:0]);
+      // First eligible VOQ in egress order from the pointer
+      wire [N_PORTS-1:0] from_pointer = eligible & ({N_PORTS{1'b1}} << pointer);
+      wire [N_PORTS-1:0] search       = (|from_pointer) ? from_pointer : eligible;
+      wire [N_PORTS-1:0] first        = search & ~(search - 1'b1);
+      reg  [RING_W-1:0]  first_egress;
+
+      always @* begin : encode
+        integer bit_idx;
+
+        first_egress = {RING_W{1'b0}};
+        for (bit_idx = 0; bit_idx < N_PORTS; bit_idx = bit_idx + 1) begin
+          first_egress = first_egress | ({RING_W{first[bit_idx]}} & bit_idx[RING_W-1:0]);
+        end
       end
 
-      class_found[class_idx] = |(ring_eligible & in_window);
-      class_egress[class_idx*RING_W+:RING_W] = voq_ptr_reg[class_idx*RING_W+:RING_W] + first_offset;
+      // The upper halves of the rotation and the total count are not needed
+      wire unused_rotation = &{
+        1'b0,
+        pending_twice[2*N_PORTS-1:N_PORTS],
+        eligible_twice[2*N_PORTS-1:N_PORTS],
+        upto[(LEVELS*N_PORTS+N_PORTS-1)*WINDOW_W+:WINDOW_W]
+      };
+
+      assign class_found[class_gen]                    = |(ring_eligible & in_window);
+      assign class_egress[class_gen*RING_W+:RING_W]    = first_egress;
+      assign class_onehot[class_gen*N_PORTS+:N_PORTS]  = first;
     end
-  end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Class choice
   // --------------------------------------------------------------------------
   // The first class from p among the ready classes, and among the found
-  // classes for a reload, are both searched before the reload is known.
-  reg  [CLASSES-1:0]          class_ready;
-  reg  [CLASS_W-1:0]          ready_first;
-  reg  [CLASS_W-1:0]          found_first;
-  reg  [CLASS_W-1:0]          class_try;
-  reg                         ready_taken;
-  reg                         found_taken;
-  reg  [CLASSES*WEIGHT_W-1:0] count_less;
-  reg  [CLASSES*WEIGHT_W-1:0] weight_less;
+  // classes for a reload, are both searched before the reload is known. The
+  // choice is kept one-hot, because it selects every grant output.
+  reg  [CLASSES-1:0] class_ready;
+  reg  [CLASSES-1:0] ready_first;
+  reg  [CLASSES-1:0] found_first;
+  reg  [CLASS_W-1:0] class_try;
+  reg                ready_taken;
+  reg                found_taken;
 
-  wire                        any_found     = |class_found;
-  wire                        counts_reload = !(|class_ready) && any_found;
-  wire [CLASS_W-1:0]          class_chosen  = counts_reload ? found_first : ready_first;
-  wire [CLASSES*WEIGHT_W-1:0] counts_base   = counts_reload ? cfg_class_wt : class_count_reg;
-  wire [CLASSES*WEIGHT_W-1:0] counts_less   = counts_reload ? weight_less : count_less;
-  wire [WEIGHT_W-1:0]         chosen_count  = counts_less[class_chosen*WEIGHT_W+:WEIGHT_W];
-  wire [RING_W-1:0]           chosen_egress = class_egress[class_chosen*RING_W+:RING_W];
+  wire               any_found     = |class_found;
+  wire               counts_reload = !(|class_ready) && any_found;
+  wire [CLASSES-1:0] class_select  = counts_reload ? found_first : ready_first;
 
   always @* begin : class_choice
     integer class_idx;
@@ -136,46 +172,101 @@ module atq_rsv_pick #(
     for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
       class_ready[class_idx] = class_found[class_idx] &&
           (class_count_reg[class_idx*WEIGHT_W+:WEIGHT_W] != {WEIGHT_W{1'b0}});
-      count_less[class_idx*WEIGHT_W+:WEIGHT_W] =
-          class_count_reg[class_idx*WEIGHT_W+:WEIGHT_W] - 1'b1;
-      weight_less[class_idx*WEIGHT_W+:WEIGHT_W] =
-          cfg_class_wt[class_idx*WEIGHT_W+:WEIGHT_W] - 1'b1;
     end
 
     // Order p, p+1, p+2, p+3
-    ready_first = class_ptr_reg;
-    found_first = class_ptr_reg;
+    ready_first = {CLASSES{1'b0}};
+    found_first = {CLASSES{1'b0}};
     ready_taken = 1'b0;
     found_taken = 1'b0;
     for (order_idx = 0; order_idx < CLASSES; order_idx = order_idx + 1) begin
       class_try = class_ptr_reg + order_idx[CLASS_W-1:0];
       if (!ready_taken && class_ready[class_try]) begin
-        ready_first = class_try;
-        ready_taken = 1'b1;
+        ready_first[class_try] = 1'b1;
+        ready_taken            = 1'b1;
       end
       if (!found_taken && class_found[class_try]) begin
-        found_first = class_try;
-        found_taken = 1'b1;
+        found_first[class_try] = 1'b1;
+        found_taken            = 1'b1;
       end
     end
   end
 
-  assign grant_valid = pick_en && any_found;
-  assign grant_voq   = {class_chosen, {(`ATQ_PORT_W - RING_W) {1'b0}}, chosen_egress};
+  // --------------------------------------------------------------------------
+  // Grant
+  // --------------------------------------------------------------------------
+  reg [`ATQ_VOQ_W-1:0] voq_chosen;
+  reg [`ATQ_VOQS-1:0]  onehot_chosen;
+
+  always @* begin : grant_select
+    integer class_idx;
+
+    voq_chosen    = {`ATQ_VOQ_W{1'b0}};
+    onehot_chosen = {`ATQ_VOQS{1'b0}};
+    for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
+      voq_chosen = voq_chosen | ({`ATQ_VOQ_W{class_select[class_idx]}} & {
+          class_idx[CLASS_W-1:0],
+          {(PORT_W - RING_W) {1'b0}},
+          class_egress[class_idx*RING_W+:RING_W]
+      });
+      onehot_chosen[class_idx*CLASS_VOQ+:N_PORTS] =
+          {N_PORTS{class_select[class_idx]}} & class_onehot[class_idx*N_PORTS+:N_PORTS];
+    end
+  end
+
+  assign grant_valid  = pick_en && any_found;
+  assign grant_voq    = voq_chosen;
+  assign grant_onehot = {`ATQ_VOQS{grant_valid}} & onehot_chosen;
 
   // --------------------------------------------------------------------------
   // Pointer and count update
   // --------------------------------------------------------------------------
+  // The pointers and counts take a grant one cycle after the pick, which
+  // keeps the class choice off their muxes. The next pick comes two cycles
+  // later and already sees them.
+  reg                taken_reg;
+  reg                reload_reg;
+  reg [CLASSES-1:0]  select_reg;
+  reg [CLASS_W-1:0]  chosen_reg;
+  reg [RING_W-1:0]   egress_reg;
+  reg [WEIGHT_W-1:0] chosen_count;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      taken_reg  <= 1'b0;
+      reload_reg <= 1'b0;
+      select_reg <= {CLASSES{1'b0}};
+      chosen_reg <= {CLASS_W{1'b0}};
+      egress_reg <= {RING_W{1'b0}};
+    end else begin
+      taken_reg  <= grant_valid;
+      reload_reg <= counts_reload;
+      select_reg <= class_select;
+      chosen_reg <= voq_chosen[PORT_W+:CLASS_W];
+      egress_reg <= voq_chosen[RING_W-1:0];
+    end
+  end
+
   always @* begin : pointer_update
+    integer class_idx;
+
     class_ptr_next   = class_ptr_reg;
     class_count_next = class_count_reg;
     voq_ptr_next     = voq_ptr_reg;
+    chosen_count     = {WEIGHT_W{1'b0}};
 
-    if (grant_valid) begin
-      class_count_next = counts_base;
-      class_count_next[class_chosen*WEIGHT_W+:WEIGHT_W] = chosen_count;
-      class_ptr_next = (chosen_count == {WEIGHT_W{1'b0}}) ? class_chosen + 1'b1 : class_chosen;
-      voq_ptr_next[class_chosen*RING_W+:RING_W] = chosen_egress + 1'b1;
+    if (taken_reg) begin
+      if (reload_reg) begin
+        class_count_next = cfg_class_wt;
+      end
+      for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
+        if (select_reg[class_idx]) begin
+          chosen_count = class_count_next[class_idx*WEIGHT_W+:WEIGHT_W] - 1'b1;
+          class_count_next[class_idx*WEIGHT_W+:WEIGHT_W] = chosen_count;
+          voq_ptr_next[class_idx*RING_W+:RING_W] = egress_reg + 1'b1;
+        end
+      end
+      class_ptr_next = (chosen_count == {WEIGHT_W{1'b0}}) ? chosen_reg + 1'b1 : chosen_reg;
     end
   end
 

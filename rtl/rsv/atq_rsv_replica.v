@@ -10,8 +10,7 @@ module atq_rsv_replica #(
     input  wire                   rst,
     input  wire                   replica_en,
     input  wire [N_PORTS-1:0]     table_room,
-    input  wire                   pair_grant,
-    input  wire [`ATQ_PORT_W-1:0] pair_egress,
+    input  wire [N_PORTS-1:0]     pair_add,
     output wire                   replica_valid,
     output reg  [`ATQ_PORT_W-1:0] replica_egress,
     output wire [N_PORTS-1:0]     replica_owed
@@ -45,7 +44,7 @@ module atq_rsv_replica #(
   generate
     for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
       wire [REPLICA_W-1:0] count = replicas_reg[e*REPLICA_W+:REPLICA_W];
-      wire                 add   = pair_grant && (pair_egress == e);
+      wire                 add   = pair_add[e];
       wire                 take  = replica_valid && (replica_egress == e);
 
       // Both sums are formed ahead of the late pair grant, which only selects

@@ -61,6 +61,34 @@ module atq_rsv_sched #(
   reg [SLOT_W-1:0]         read_slot_next;
 
   // --------------------------------------------------------------------------
+  // Write held for one cycle
+  // --------------------------------------------------------------------------
+  // A grant is appended in the cycle after the pick, which keeps the class
+  // choice off the entry muxes. The next pick comes two cycles later, and an
+  // entry is read at the earliest in the next slot, so neither sees the delay.
+  reg                      append_reg;
+  reg [INDEX_W-1:0]        append_index_reg;
+  reg                      append_lap_reg;
+  reg [VOQ_W-1:0]          append_voq_reg;
+  reg                      append_pair_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      append_reg       <= 1'b0;
+      append_index_reg <= {INDEX_W{1'b0}};
+      append_lap_reg   <= 1'b0;
+      append_voq_reg   <= {VOQ_W{1'b0}};
+      append_pair_reg  <= 1'b0;
+    end else begin
+      append_reg       <= write_valid;
+      append_index_reg <= target_slot[INDEX_W-1:0];
+      append_lap_reg   <= target_slot[INDEX_W];
+      append_voq_reg   <= write_voq;
+      append_pair_reg  <= write_pair;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Offer
   // --------------------------------------------------------------------------
   wire [INDEX_W-1:0] read_index  = read_slot_reg[INDEX_W-1:0];
@@ -69,6 +97,7 @@ module atq_rsv_sched #(
 
   wire [FILL_W-1:0]  read_fill   = fill_reg[read_index*FILL_W+:FILL_W];
   wire [FILL_W-1:0]  write_fill  = fill_reg[write_index*FILL_W+:FILL_W];
+  wire [FILL_W-1:0]  append_fill = fill_reg[append_index_reg*FILL_W+:FILL_W];
 
   // An entry holding cells of a later lap is passed over as empty, because the
   // read pointer can fall more than N slots behind while the data path waits.
@@ -111,16 +140,16 @@ module atq_rsv_sched #(
       read_slot_next = read_slot_reg + 1'b1;
     end
 
-    if (write_valid) begin
-      if (write_fill == FILL_EMPTY) begin
-        fill_next[write_index*FILL_W+:FILL_W] = FILL_ONE;
-        lap_next[write_index]                 = target_slot[INDEX_W];
-        voq_a_next[write_index*VOQ_W+:VOQ_W]  = write_voq;
-        pair_a_next[write_index]              = write_pair;
+    if (append_reg) begin
+      if (append_fill == FILL_EMPTY) begin
+        fill_next[append_index_reg*FILL_W+:FILL_W] = FILL_ONE;
+        lap_next[append_index_reg]                 = append_lap_reg;
+        voq_a_next[append_index_reg*VOQ_W+:VOQ_W]  = append_voq_reg;
+        pair_a_next[append_index_reg]              = append_pair_reg;
       end else begin
-        fill_next[write_index*FILL_W+:FILL_W] = FILL_TWO;
-        voq_b_next[write_index*VOQ_W+:VOQ_W]  = write_voq;
-        pair_b_next[write_index]              = write_pair;
+        fill_next[append_index_reg*FILL_W+:FILL_W] = FILL_TWO;
+        voq_b_next[append_index_reg*VOQ_W+:VOQ_W]  = append_voq_reg;
+        pair_b_next[append_index_reg]              = append_pair_reg;
       end
     end
   end
