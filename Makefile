@@ -55,13 +55,17 @@ ci: | $(BUILD)
 # Model builds
 # ----------------------------------------------------------------------------
 # $(1) model directory, $(2) top module, $(3) Verilator arguments. The log is
-# $(1).build.log, and a failed build leaves no sim behind.
+# $(1).build.log, and a failed build leaves no sim behind. The wall time of
+# each step is printed, to find the long steps of a CI run.
 define model_build
 	@rm -rf $(1)/sim
 	@mkdir -p $(1)
-	+@$(VERILATOR) $(3) --top-module $(2) -Mdir $(1) -o sim > $(1).build.log 2>&1 && \
+	+@start=$$(date +%s); \
+	$(VERILATOR) $(3) --top-module $(2) -Mdir $(1) -o sim > $(1).build.log 2>&1 && \
+	  verilated=$$(date +%s) && \
 	  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(VMAKEFLAGS) $(CXXCACHE) \
-	    $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) >> $(1).build.log 2>&1 || \
+	    $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) >> $(1).build.log 2>&1 && \
+	  echo "built $(1): Verilator $$((verilated - start)) s, C++ $$(($$(date +%s) - verilated)) s" || \
 	  { rm -f $(1)/sim; tail -40 $(1).build.log; }
 endef
 

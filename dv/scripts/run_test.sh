@@ -10,8 +10,13 @@ log="$3"
 shift 3
 
 mkdir -p "$(dirname "$results")" "$(dirname "$log")"
+start=$(date +%s)
 timeout "${TEST_TIMEOUT:-900}" "$@" > "$log" 2>&1
 status=$?
+
+# Processor time of the simulation, from the child times of this shell
+wall=$(($(date +%s) - start))
+cpu=$(awk -v tick="$(getconf CLK_TCK)" '{ printf "%d", ($16 + $17) / tick }' /proc/$$/stat)
 
 known=""
 if [ -f dv/top/known_failures.txt ] && grep -q "^${name}[[:space:]]" dv/top/known_failures.txt; then
@@ -26,6 +31,6 @@ else
   verdict="FAIL"
 fi
 echo "$verdict $name" >> "$results"
-echo "$verdict $name ($log)"
+echo "$verdict $name ($log, ${wall} s, ${cpu} s processor)"
 grep "^MEASURE" "$log" || true
 [ "$verdict" != "FAIL" ]
