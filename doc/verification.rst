@@ -306,8 +306,13 @@ target.
 
 The proofs and the results of the last ``make formal`` run are listed in the
 following table. The times are wall-clock seconds on 8 cores shared with
-other jobs, and they vary with that load (plane_route took 511 seconds in an
-earlier run).
+other jobs, and they vary with that load. The last run was split over three
+``make formal`` runs side by side (with ``PROOFS`` set) at a load average of
+35 to 50, so its times are several times those of a quiet machine. rsq_order,
+for example, used 200 seconds of processor time in 1,984 seconds. The
+proofs plane_route and rsv_credits_e1 to rsv_credits_e3 had not finished
+when this table was written, so their times (all but the first of
+rsv_credits) are those of the run before, made on the same RTL.
 
 .. list-table:: Formal proofs at 4 ports
    :header-rows: 1
@@ -329,16 +334,16 @@ earlier run).
      - prove, 8
      - smtbmc yices
      - pass
-     - 7, 5
+     - 13, 23
    * - plane_count
-     - One plane with free routes and contention counters. The cells
-       counted in at the inlets, less those counted out at the outlets and
-       by lag drops, equal the cells held. At most 32 cells are held, and no
-       header enters a full first-stage queue.
-     - bmc, 20
+     - One plane with free routes, contention counters, pair flags, payload
+       and sidebands. The cells counted in at the inlets, less those counted
+       out at the outlets and by lag drops, equal the cells held. At most 32
+       cells are held, and no header enters a full first-stage queue.
+     - prove, 2
      - smtbmc yices
      - pass
-     - 35
+     - 133
    * - plane_route
      - One plane. Every cell leaves on the outlet of its destination with a
        clean sideband.
@@ -355,7 +360,7 @@ earlier run).
      - prove, 2
      - smtbmc yices
      - pass
-     - 7
+     - 112
    * - rsv_credits_e0 to rsv_credits_e3
      - Scheduler, one egress each, with the pick free under the grant
        contract that rsv_tables proves. Each credit counter equals its
@@ -366,14 +371,14 @@ earlier run).
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 374, 393, 295, 299
+     - 2396, 393, 295, 299
    * - rsq_order
      - Resequencer. No sequence number of a flow is released twice, and no
        place of the cell RAM is written while it is in use.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 76
+     - 1984
    * - rsq_reach
      - Covers for rsq_order. The watched cell is released, a later copy of
        it reaches the outlet after that release, and a forced gap and a
@@ -381,7 +386,7 @@ earlier run).
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 22
+     - 267
 
 An offered cell whose output has space at a slot end loses at most
 max(AGING, 1) such decisions and wins the next one. With space at every slot
@@ -392,11 +397,17 @@ aging limits up to 3.
 The route proof of the plane closes by k-induction at depth 5 with the
 strengthening invariants of its harness, which hold every queued sideband to
 a clean codeword whose destination agrees with its element and its route.
-The count proof is bounded at 20 cycles, that is the reset cycle and almost
-four slots, which lets a cell cross both stages of the 4-port plane. In
-prove mode its base case passed, but its induction step was still undecided
-after 10 minutes at depth 5 and again at depth 2, and both runs were
-stopped.
+The count proof closes by k-induction at depth 2. Its harness keeps a
+second count for every element, which the element's inputs at a slot start
+raise and its sends at a slot start and its lag drops lower. It asserts that
+this count equals the cells that the element holds, that the cells held in
+the next cycle follow from it, and that in every cycle the change of the
+plane count equals the sum of the element changes. Without these terms the
+induction step did not finish in runs of 5 to 10 minutes at depths 1, 2, 4
+and 5, and abc pdr had not closed it after 14 minutes, because the solver
+then has to regroup the sum over the whole plane. The payload, sidebands and
+pair flags are left free in this proof, because the count does not depend
+on them. The per-element terms have no simulation form.
 
 The resequencer proof watches one sequence number of one flow, both chosen
 freely. Its environment follows sections 7.5 and 8.1 of the interface
@@ -415,9 +426,14 @@ flight, and the covers of rsq_reach show that a forced gap and a window
 slide occur. The cell RAM and the packet-field RAM are cut out, because the
 harness follows every written place through the RAM wrapper's write port.
 Within 20 cycles, three slots of verdicts (six cells) reach the
-resequencer. A deeper bound was not run. The last step took 50 seconds and
-each step took about 2.4 times as long as the one before it, which puts
-depth 25 at about two hours.
+resequencer. A deeper bound was not run, because the last step alone took
+200 seconds in the less loaded of two runs. The proof stays bounded. In prove mode at depth 1 the
+induction step fails within seconds, from an unreachable state in which the
+free list hands out a place that the harness counts as in use. Closing it
+needs invariants that tie the free-list ring and its read-ahead queue, the
+held-address table, the flow tables, the lookup registers and the release
+pipeline to the places and numbers that the harness follows, and these have
+not been written.
 
 The scheduler takes the credits of a grant one cycle after the pick, from
 its registered copy of the grant. The credit proofs count those credits as
@@ -431,7 +447,7 @@ grant exactly while both planes are in service. The
 pending terms have no simulation form.
 
 Of the invariants of the requirements, the scheduler proofs cover the table
-cap and the plane proofs the loss inside a plane, the latter to depth 20.
+cap and the plane proofs the loss inside a plane, both without bound.
 Delivery exactly once and in order for each flow is shown by the top-level
 tests against the reference model. The resequencer proof covers only its
 no-repeat part, to depth 20.
@@ -445,20 +461,29 @@ egress ordering protocol with replication, elimination, quarantine and the
 gap timers. The pipeline model (``model/atq_rsq_pipe.m``) steps atq_rsq one
 clock cycle per rule, with its flow tables and the forced-gap register.
 
-The pipeline model follows the phases of the present atq_rsq. Both outlet
-verdicts come at phase 0, plane 0's cell is handled at phase 1 and plane 1's
-at phase 2. Phases 3 and 4 are one phase that may repeat, which covers slots
-of four cycles and more. The release engine registers its pick, excludes the
-flow whose cell is handled in the next cycle, and steps the picked flow from
-the state of the next cycle. One outlet failure is allowed per run. With
-two, as the message model allows, the run did not finish within 15 minutes
-on two threads (2.85 million states explored), so a second loss within one
-gap age is left to the message model.
+The pipeline model follows the pipelined atq_rsq over the five phases of a
+slot. The cells on both outlet links are chosen at phase 3, both verdicts
+come at phase 0, and plane 0's cell is handled at phase 1 and plane 1's at
+phase 2. The flow state of a cell is read in the cycle before it is handled,
+and a slide, forced gap or settle that the arrival of that cycle makes on
+the same flow is forwarded to the lookup. A release step writes the expected
+number and the ready flag one cycle later, and every reader takes the
+pending values. The numbers that a timed-out gap skips leave the lost count
+one cycle after the step. The release pick is registered. It leaves alone
+the flow handled two cycles on (hard block) and, unless that flow owns the
+forced gap, the flow looked up two cycles on (soft block). A release returns
+its credit at once, which loses nothing because a send may wait. One outlet
+failure is allowed per run, and a second loss within one gap age is left to
+the message model, because with two an earlier form of this model ran past
+15 minutes.
+
+Two faults planted in copies of the model were found. Without the soft
+block a cell is lost, and without the forwarding of a window slide to the
+lookup the ready flag disagrees with the held window.
 
 The results of the last ``make model`` run are listed in the following
 table. Both models ran on two threads, the default of ``THREADS`` in
-``model/Makefile``, on a machine shared with other jobs, so the pipeline
-model came within a minute of the time limit.
+``model/Makefile``, on a machine shared with other jobs.
 
 .. list-table:: Murphi models
    :header-rows: 1
@@ -469,11 +494,11 @@ model came within a minute of the time limit.
      - Result
    * - atq_msg
      - 962,112
-     - 59
+     - 125
      - no error
    * - atq_rsq_pipe
-     - 977,472
-     - 245
+     - 910,336
+     - 137
      - no error
 
 8 Not yet verified
@@ -498,8 +523,8 @@ one copy per such slot, but it does not observe which plane's copy was
 eliminated. The twin checker asserts that the plane 1 copy is the one. The
 pair_aging bound is the testbench's own (section 4), because the
 specification states a wait bound per element only. The SymbiYosys proofs
-of ``make formal`` and the models of ``make model`` are not in CI. The plane
-proofs and the resequencer proof are bounded (section 6), and the concurrent
+of ``make formal`` and the models of ``make model`` are not in CI. The
+resequencer proof is bounded (section 6), and the concurrent
 SVA of the resequencer proof (``atq_formal_rsq_chk``) ran only in the atq_rsq
 unit test and the 8-port top-level tests, not in a 16-port run.
 
