@@ -310,9 +310,9 @@ other jobs, and they vary with that load. The last run was split over three
 ``make formal`` runs side by side (with ``PROOFS`` set) at a load average of
 35 to 50, so its times are several times those of a quiet machine. rsq_order,
 for example, used 200 seconds of processor time in 1,984 seconds. The
-proofs plane_route and rsv_credits_e1 to rsv_credits_e3 had not finished
-when this table was written, so their times (all but the first of
-rsv_credits) are those of the run before, made on the same RTL.
+proofs rsv_credits_e1 and rsv_credits_e2 had not finished when this table
+was written, so their times (the second and third of rsv_credits) are those
+of the run before, made on the same RTL.
 
 .. list-table:: Formal proofs at 4 ports
    :header-rows: 1
@@ -350,7 +350,7 @@ rsv_credits) are those of the run before, made on the same RTL.
      - prove, 5
      - smtbmc yices
      - pass
-     - 623
+     - 5020
    * - rsv_tables
      - Scheduler with the credit terms free. No table entry counts more
        cells than its cap, and no cap exceeds the planes. The picks of one
@@ -371,7 +371,7 @@ rsv_credits) are those of the run before, made on the same RTL.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 2396, 393, 295, 299
+     - 2396, 393, 295, 1490
    * - rsq_order
      - Resequencer. No sequence number of a flow is released twice, and no
        place of the cell RAM is written while it is in use.
