@@ -309,10 +309,7 @@ following table. The times are wall-clock seconds on 8 cores shared with
 other jobs, and they vary with that load. The last run was split over three
 ``make formal`` runs side by side (with ``PROOFS`` set) at a load average of
 35 to 50, so its times are several times those of a quiet machine. rsq_order,
-for example, used 200 seconds of processor time in 1,984 seconds. The
-proofs rsv_credits_e1 and rsv_credits_e2 had not finished when this table
-was written, so their times (the second and third of rsv_credits) are those
-of the run before, made on the same RTL.
+for example, used 200 seconds of processor time in 1,984 seconds.
 
 .. list-table:: Formal proofs at 4 ports
    :header-rows: 1
@@ -371,7 +368,7 @@ of the run before, made on the same RTL.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 2396, 393, 295, 1490
+     - 2396, 1103, 442, 1490
    * - rsq_order
      - Resequencer. No sequence number of a flow is released twice, and no
        place of the cell RAM is written while it is in use.
