@@ -74,11 +74,13 @@ The targets that run tests are listed in the following table.
      - no
    * - ``make coverage``
      - The CI set of top-level tests on an 8-port build with line coverage
-       and cover points, merged by ``verilator_coverage``. It prints lines
-       and branches per unit and in total, and fails below 90 percent, when
-       a cover point is never hit, or when a run leaves no data. Branches
-       are the block, ``if`` and ``case`` points of Verilator's line
-       coverage.
+       and cover points, and the common library and atq_rsq unit
+       testbenches built for 8 ports with line coverage, merged by
+       ``verilator_coverage``. It prints lines and branches per unit and in
+       total, and fails below 90 percent, when a cover point is never hit,
+       or when a run leaves no data. Branches are the block, ``if`` and
+       ``case`` points of Verilator's line coverage. The functions listed in
+       ``dv/coverage_exclude.txt`` are left out, each with its reason.
      - no
    * - ``make model``
      - The Murphi models of section 7.
@@ -124,9 +126,9 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - atq_se unit test against the model
      - aging win; full tie; each role pairing
    * - Outlet check and gap recovery
-     - top-level error-injection test; atq_rsq unit test
+     - top-level error-injection test, late_window; atq_rsq unit test
      - gap with cells held; gap with nothing held; two losses in one gap age;
-       sequence wrap during a gap
+       sequence wrap during a gap; cell one window ahead dropped late
    * - Reassembly and egress scheduling
      - top-level uniform and shaped tests
      - protected bucket empty; DRR deficit carry; back-to-back packets
@@ -143,8 +145,9 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - copy sum rule; both copies at their outlets in one slot; lag drop
        with the leader held at the egress; single and double sideband flips
    * - Twin records and pair contention
-     - twin_exhaust, pair_aging
-     - TWIN_WAIT above zero; pair wins by aging within the stated bound
+     - twin_exhaust, twin_unid, pair_aging
+     - TWIN_WAIT above zero; every record held by a copy of no identity;
+       pair wins by aging within the stated bound
    * - Failover of second copies
      - failover, dr14, m_failover
      - first copy failed on the plane then quarantined with its second copy
@@ -224,7 +227,10 @@ with seed 1.
      - Level
      - State
    * - common
-     - SECDED, CRC-32 and FIFO against testbench references
+     - SECDED codewords against the code definition with every single and
+       double flip, CRC-32, FIFOs of depth 1, 2, 4 and 5, both RAM wrappers,
+       the round-robin arbiter, the reset synchronizer and the slot counter
+       through its wrap
      - passes
    * - ing
      - ingress admission, drop reasons, line rate, fetches, reset
@@ -259,9 +265,16 @@ with seed 1.
    * - failover, dr14
      - top level, failover of second copies
      - pass on both builds
+   * - late_window
+     - top level, forced gap and late cell
+     - not yet run
+   * - twin_unid
+     - top level, every twin record held, then a send waits
+     - not yet run
    * - twin_exhaust
-     - top level, twin record exhaustion
-     - fails on both builds (known issue: no send waits at top level)
+     - top level, twin record exhaustion by congestion
+     - fails on both builds (known issue: no send waits for a record under
+       congestion alone)
    * - reset_first_apb
      - top level, APB access held over reset
      - fails on both builds (known issue: completes one cycle after
@@ -488,10 +501,19 @@ declared across the wrap. A first run of ``seq_wrap`` passed without reaching
 the wrap, because packets dropped at the VOQ threshold took no sequence
 numbers. The test now paces its source by the packets the flow still owes and
 checks that every packet was admitted. The share of the hot egress in
-``m_hotspot`` is counted in packets of 512 bytes over a window of 10,000
-cycles, in which each ingress delivers about 19 packets, so one packet moves
-a share by 5.3 percent and the 5 percent target cannot be decided by this
-run. The
+``m_hotspot`` is counted in packets of 512 bytes over a window of half the
+run. At the former length of 20,000 cycles each ingress delivered about 19
+packets in the window, so one packet moved a share by 5.3 percent and the 5
+percent target could not be decided. The length of ``make measure`` for
+``m_hotspot`` is now 240,000 cycles, at which one packet is under 0.5
+percent of a share, but that run has not been made. A run of the same build
+with ``+cycles=48000`` (16 ports, seed 1, about 43 packets per ingress in
+the window, one packet 2.3 percent of a share) gave a worst share deviation
+of 3.17 percent, within the target, and a cold-egress delivery of 0.9886,
+below the 0.99 target. It is a listed failure. The cold-egress packets
+that were not delivered were admission drops, which the model accepts in
+the uncertain band, and no packet was lost in the fabric. The drop reasons
+were not read in that run. The
 twins_same_cycle test confirms with the outlet probe that both copies
 reached their outlets in one slot and that the egress eliminated at least
 one copy per such slot, but it does not observe which plane's copy was
@@ -502,6 +524,23 @@ of ``make formal`` and the models of ``make model`` are not in CI. The plane
 proofs and the resequencer proof are bounded (section 6), and the concurrent
 SVA of the resequencer proof (``atq_formal_rsq_chk``) ran only in the atq_rsq
 unit test and the 8-port top-level tests, not in a 16-port run.
+
+A send that waits for a twin record needs all 16 records of one ingress
+busy at once. An ingress takes at most one record per slot, and without a
+failed copy a record stays busy only while a copy of its pair is in a plane
+or its second copy is still to be sent. Sixteen busy records therefore need
+pairs that each stay at least 16 slots between the first send and the last
+outlet check. The twin_exhaust stimulus congests the planes only while the
+credits of the held egresses last, and at most 11 pairs (8 ports) and 10
+pairs (16 ports) of ingress 0 were in the planes at once. Whether congestion
+alone can hold 16 records has been neither shown by a stimulus nor ruled
+out, so twin_exhaust stays a listed failure. The twin_unid test reaches the
+wait another way. A copy that fails its outlet check with no identity is
+never accounted for, so its record stays busy until the record timer frees
+it, 8,192 to 16,384 slots later (interface specification, section 7.5).
+After 16 such copies, each with a twin that delivers the cell, the next pair
+of that ingress waits for a record, TWIN_WAIT counts once, and every packet
+is delivered.
 
 Coverage was run once (``make coverage``, 8 ports, seed 1), with no
 exclusion. The result per unit is given in the following table. The common

@@ -378,6 +378,10 @@
 
     reg_write(`ATQ_REG_PMON_THRESH, 32'd255);
     for (int p = 0; p < N; p++) allow_fault_counters(p);
+    foreach (hot[h]) begin
+      ref_counter_allow(hot[h], `ATQ_EV_OUT_ERR_P0, 0, records);
+      ref_counter_allow(hot[h], `ATQ_EV_OUT_ERR_P1, 0, records);
+    end
     first = cycle;
     for (int k = 0; k < records; k++) begin
       int e = hot[k % 2];

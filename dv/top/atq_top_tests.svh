@@ -607,13 +607,13 @@
   // --------------------------------------------------------------------------
   // late_window: a cell one window ahead forces the gap and is dropped late
   // --------------------------------------------------------------------------
-  // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW, and its first cell
-  // fails its outlet check. The returned credit lets cell SEQ_WINDOW enter
-  // while cells 1 to SEQ_WINDOW - 1 are held, so that cell does not fit
-  // the window. The held cells are released by a forced gap, and the cell
-  // itself is dropped and counted in RSQ_LATE. GAP_AGE is raised so that
-  // the timer cannot declare the gap first. The packets of cell 0 and of
-  // cell SEQ_WINDOW are lost.
+  // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW, and its first cell, a
+  // packet of its own, fails its outlet check. The returned credit lets
+  // cell SEQ_WINDOW enter while cells 1 to SEQ_WINDOW - 1 are held, so that
+  // cell does not fit the window. The held cells are released by a forced
+  // gap, and the cell itself is dropped and counted in RSQ_LATE. GAP_AGE is
+  // raised so that the timer cannot declare the gap first. The packets of
+  // cell 0 and of cell SEQ_WINDOW are lost.
   task automatic test_late_window();
     int     a = 1;
     int     e = 2;
@@ -627,10 +627,14 @@
     set_class_thresh(a, 1, 1023);
     ref_allow_flow_loss(a, e, 1, 2);
     allow_fault_counters(e);
+    ref_counter_allow(e, `ATQ_EV_OUT_ERR_P0, 0, 1);
+    ref_counter_allow(e, `ATQ_EV_OUT_ERR_P1, 0, 1);
 
+    // Cell 0 alone, so that no later cell of the flow can be the one flipped
     arm_flip(a, e, 1'b0, 22'h0, 128'h100);
-    for (int k = 0; k < 8; k++) send(a, e, 1, 1536, 0);
+    send(a, e, 1, 64, 0);
     wait_flip(1, 20000, "late_window");
+    for (int k = 0; k < 8; k++) send(a, e, 1, 1536, 0);
     drain();
     check_counters();
 
@@ -782,8 +786,11 @@
     check_copies("load85", 1'b1);
   endtask
 
+  // The window is half the run. At 240,000 cycles each ingress delivers
+  // about 230 packets of 512 bytes to the hot egress in it, so one packet
+  // moves a share by less than 0.5 percent of the weight.
   task automatic test_m_hotspot();
-    longint span = duration_or(20000);
+    longint span = duration_or(240000);
     longint cold_offered = 0;
     longint cold_delivered = 0;
     longint hot_total = 0;
@@ -921,6 +928,7 @@
       "twins_same_cycle": test_twins_same_cycle();
       "lag_drop":         test_lag_drop();
       "twin_exhaust":     test_twin_exhaust();
+      "twin_unid":        test_twin_unid();
       "pair_aging":       test_pair_aging();
       "sb_flip":          test_sb_flip();
       "failover":         test_failover();
