@@ -542,10 +542,11 @@ After 16 such copies, each with a twin that delivers the cell, the next pair
 of that ingress waits for a record, TWIN_WAIT counts once, and every packet
 is delivered.
 
-Coverage was run once (``make coverage``, 8 ports, seed 1), with no
-exclusion. The result per unit is given in the following table. The common
-library misses the 90 percent target in lines and branches, and atq_rsq in
-branches. Their uncovered points have not been examined. Of the 32 cover
+The last complete coverage run (``make coverage``, 8 ports, seed 1) was
+made before the unit testbenches and the exclusions were added to the
+target. Its result per unit is given in the first table below. The common
+library missed the 90 percent target in lines and branches, and atq_rsq in
+branches. Of the 32 cover
 points at the ports, 29 were hit. ``cover_twin_wait``, ``cover_late_cell``
 and ``cover_first_cycle_apb`` were never hit. In that run the cover points
 were not yet disabled in reset, so a point whose flag started at one
@@ -591,3 +592,27 @@ each test. The cover points inside the units are not collected.
    * - total
      - 2,576 of 2,673 (96.4 %)
      - 5,981 of 6,368 (93.9 %)
+
+The 42 lines that the common library missed there are the bodies of three
+constant functions (``position_list`` of the SECDED encoder and decoder,
+``masks`` of the CRC step), which the simulator runs only at elaboration.
+They are now excluded with that reason. The two unit testbenches
+were then run alone with coverage (``make cov-unit-common cov-unit-rsq``,
+built for 8 ports), which gave the figures in the following table. The
+complete ``make coverage`` with them has not been run again, so the merged
+figures per unit and the cover points ``cover_twin_wait`` and
+``cover_late_cell``, which twin_unid and late_window are written to hit,
+are not measured.
+
+.. list-table:: Coverage of the unit testbenches alone, 8 ports
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common (exclusions applied)
+     - 83 of 83 (100 %)
+     - 266 of 268 (99.3 %)
+   * - rsq
+     - 383 of 388 (98.7 %)
+     - 161 of 164 (98.2 %)
