@@ -267,10 +267,11 @@ with seed 1.
      - pass on both builds
    * - late_window
      - top level, forced gap and late cell
-     - not yet run
+     - fails on the 8-port build (known issue: RSQ_LATE 11 where 1 is
+       expected, section 8), not run on the 16-port build
    * - twin_unid
      - top level, every twin record held, then a send waits
-     - not yet run
+     - not run since a testbench fault was fixed (known issue)
    * - twin_exhaust
      - top level, twin record exhaustion by congestion
      - fails on both builds (known issue: no send waits for a record under
@@ -540,7 +541,19 @@ never accounted for, so its record stays busy until the record timer frees
 it, 8,192 to 16,384 slots later (interface specification, section 7.5).
 After 16 such copies, each with a twin that delivers the cell, the next pair
 of that ingress waits for a record, TWIN_WAIT counts once, and every packet
-is delivered.
+is delivered. Its one run so far (8 ports, seed 1) held the 17th pair
+waiting as intended, but stopped at a testbench fault before the wait ended.
+The fault is fixed and the test has not been run since.
+
+The late_window test loses cell 0 of a flow whose OTHER quota equals
+``SEQ_WINDOW``, so that cell ``SEQ_WINDOW`` arrives while cells 1 to
+``SEQ_WINDOW`` - 1 are held and forces a gap. On 8 ports the two expected
+packets were lost, but RSQ_LATE counted 11. Cells 129 to 139, which arrived
+while the 127 held cells were being released, were dropped as late, where
+the interface specification has the flow expect cell 129 once cell 128 is
+dropped. The specification does not state the outcome for a cell of the
+flow that arrives during that release, so either it or the design must be
+settled.
 
 The last complete coverage run (``make coverage``, 8 ports, seed 1) was
 made before the unit testbenches and the exclusions were added to the

@@ -397,6 +397,7 @@
     // The next pair waits for the record timer
     start = cycle;
     send(a, hot[0], 0, 64, 0);
+    wait_sources_idle(20000);
     wait_flow_empty(a, hot[0], 0, 20 * RECORD_TICK, "twin_unid");
     $display("twin_unid: pair after %0d held records delivered in %0d cycles, %0d after the first",
              records, cycle - start, cycle - first);
