@@ -541,8 +541,9 @@ never accounted for, so its record stays busy until the record timer frees
 it, 8,192 to 16,384 slots later (interface specification, section 7.5).
 After 16 such copies, each with a twin that delivers the cell, the next pair
 of that ingress waits for a record, TWIN_WAIT counts once, and every packet
-is delivered. Its one run so far (8 ports, seed 1) held the 17th pair
-waiting as intended, but stopped at a testbench fault before the wait ended.
+is delivered. Its one run so far (8 ports, seed 1) stopped at a testbench fault
+about 1,600 cycles after the 17th pair was sent, with that pair still
+undelivered and TWIN_WAIT not read.
 The fault is fixed and the test has not been run since.
 
 The late_window test loses cell 0 of a flow whose OTHER quota equals
