@@ -507,8 +507,8 @@ run. At the former length of 20,000 cycles each ingress delivered about 19
 packets in the window, so one packet moved a share by 5.3 percent and the 5
 percent target could not be decided. The length of ``make measure`` for
 ``m_hotspot`` is now 240,000 cycles, at which one packet is under 0.5
-percent of a share, but that run has not been made. A run of the same build
-with ``+cycles=48000`` (16 ports, seed 1, about 43 packets per ingress in
+percent of a share, but that run has not been made. A run of the 16-port build with the
+command of ``make measure`` and ``+cycles=48000`` (seed 1, about 43 packets per ingress in
 the window, one packet 2.3 percent of a share) gave a worst share deviation
 of 3.17 percent, within the target, and a cold-egress delivery of 0.9886,
 below the 0.99 target. It is a listed failure. The cold-egress packets
@@ -548,13 +548,13 @@ The fault is fixed and the test has not been run since.
 
 The late_window test loses cell 0 of a flow whose OTHER quota equals
 ``SEQ_WINDOW``, so that cell ``SEQ_WINDOW`` arrives while cells 1 to
-``SEQ_WINDOW`` - 1 are held and forces a gap. On 8 ports the two expected
-packets were lost, but RSQ_LATE counted 11. Cells 129 to 139, which arrived
-while the 127 held cells were being released, were dropped as late, where
-the interface specification has the flow expect cell 129 once cell 128 is
-dropped. The specification does not state the outcome for a cell of the
-flow that arrives during that release, so either it or the design must be
-settled.
+``SEQ_WINDOW`` - 1 are held and forces a gap. On 8 ports (``make cov-run-late_window``,
+seed 1) the two expected packets were lost, but RSQ_LATE counted 11 where 1
+is expected, because the interface specification has the flow expect cell
+129 once cell 128 is dropped. Which cells the ten others were was not
+recorded. Cells after 128 arrive while the 127 held cells are released, and
+the specification does not state the outcome for a cell of the flow that
+arrives during that release, so either it or the design must be settled.
 
 The last complete coverage run (``make coverage``, 8 ports, seed 1) was
 made before the unit testbenches and the exclusions were added to the
