@@ -271,7 +271,7 @@ with seed 1.
        expected, section 8), not run on the 16-port build
    * - twin_unid
      - top level, every twin record held, then a send waits
-     - not run since a testbench fault was fixed (known issue)
+     - passes on the 8-port build, not run on the 16-port build
    * - twin_exhaust
      - top level, twin record exhaustion by congestion
      - fails on both builds (known issue: no send waits for a record under
@@ -541,10 +541,10 @@ never accounted for, so its record stays busy until the record timer frees
 it, 8,192 to 16,384 slots later (interface specification, section 7.5).
 After 16 such copies, each with a twin that delivers the cell, the next pair
 of that ingress waits for a record, TWIN_WAIT counts once, and every packet
-is delivered. Its one run so far (8 ports, seed 1) stopped at a testbench fault
-about 1,600 cycles after the 17th pair was sent, with that pair still
-undelivered and TWIN_WAIT not read.
-The fault is fixed and the test has not been run since.
+is delivered. On 8 ports (``make cov-run-twin_unid``, seed 1) the 17th pair was
+delivered 78,746 cycles after it was queued, TWIN_WAIT of the ingress read
+1, and all 17 packets arrived once and in order. It has not been run on the
+16-port build.
 
 The late_window test loses cell 0 of a flow whose OTHER quota equals
 ``SEQ_WINDOW``, so that cell ``SEQ_WINDOW`` arrives while cells 1 to
