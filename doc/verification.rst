@@ -614,9 +614,9 @@ They are now excluded with that reason. The two unit testbenches
 were then run alone with coverage (``make cov-unit-common cov-unit-rsq``,
 built for 8 ports), which gave the figures in the following table. The
 complete ``make coverage`` with them has not been run again, so the merged
-figures per unit and the cover points ``cover_twin_wait`` and
-``cover_late_cell``, which twin_unid and late_window are written to hit,
-are not measured.
+figures per unit are not measured. The coverage runs of twin_unid and
+late_window (``make cov-run-twin_unid cov-run-late_window``) hit
+``cover_twin_wait`` and ``cover_late_cell``.
 
 .. list-table:: Coverage of the unit testbenches alone, 8 ports
    :header-rows: 1
