@@ -74,11 +74,13 @@ The targets that run tests are listed in the following table.
      - no
    * - ``make coverage``
      - The CI set of top-level tests on an 8-port build with line coverage
-       and cover points, merged by ``verilator_coverage``. It prints lines
-       and branches per unit and in total, and fails below 90 percent, when
-       a cover point is never hit, or when a run leaves no data. Branches
-       are the block, ``if`` and ``case`` points of Verilator's line
-       coverage.
+       and cover points, and the common library and atq_rsq unit
+       testbenches built for 8 ports with line coverage, merged by
+       ``verilator_coverage``. It prints lines and branches per unit and in
+       total, and fails below 90 percent, when a cover point is never hit,
+       or when a run leaves no data. Branches are the block, ``if`` and
+       ``case`` points of Verilator's line coverage. The functions listed in
+       ``dv/coverage_exclude.txt`` are left out, each with its reason.
      - no
    * - ``make model``
      - The Murphi models of section 7.
@@ -124,9 +126,9 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - atq_se unit test against the model
      - aging win; full tie; each role pairing
    * - Outlet check and gap recovery
-     - top-level error-injection test; atq_rsq unit test
+     - top-level error-injection test, late_window; atq_rsq unit test
      - gap with cells held; gap with nothing held; two losses in one gap age;
-       sequence wrap during a gap
+       sequence wrap during a gap; cell one window ahead dropped late
    * - Reassembly and egress scheduling
      - top-level uniform and shaped tests
      - protected bucket empty; DRR deficit carry; back-to-back packets
@@ -143,8 +145,9 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - copy sum rule; both copies at their outlets in one slot; lag drop
        with the leader held at the egress; single and double sideband flips
    * - Twin records and pair contention
-     - twin_exhaust, pair_aging
-     - TWIN_WAIT above zero; pair wins by aging within the stated bound
+     - twin_exhaust, twin_unid, pair_aging
+     - TWIN_WAIT above zero; every record held by a copy of no identity;
+       pair wins by aging within the stated bound
    * - Failover of second copies
      - failover, dr14, m_failover
      - first copy failed on the plane then quarantined with its second copy
@@ -224,7 +227,10 @@ with seed 1.
      - Level
      - State
    * - common
-     - SECDED, CRC-32 and FIFO against testbench references
+     - SECDED codewords against the code definition with every single and
+       double flip, CRC-32, FIFOs of depth 1, 2, 4 and 5, both RAM wrappers,
+       the round-robin arbiter, the reset synchronizer and the slot counter
+       through its wrap
      - passes
    * - ing
      - ingress admission, drop reasons, line rate, fetches, reset
@@ -259,9 +265,17 @@ with seed 1.
    * - failover, dr14
      - top level, failover of second copies
      - pass on both builds
+   * - late_window
+     - top level, forced gap and late cell
+     - fails on the 8-port build (known issue: RSQ_LATE 11 where 1 is
+       expected, section 8), not run on the 16-port build
+   * - twin_unid
+     - top level, every twin record held, then a send waits
+     - passes on the 8-port build, not run on the 16-port build
    * - twin_exhaust
-     - top level, twin record exhaustion
-     - fails on both builds (known issue: no send waits at top level)
+     - top level, twin record exhaustion by congestion
+     - fails on both builds (known issue: no send waits for a record under
+       congestion alone)
    * - reset_first_apb
      - top level, APB access held over reset
      - fails on both builds (known issue: completes one cycle after
@@ -510,10 +524,19 @@ declared across the wrap. A first run of ``seq_wrap`` passed without reaching
 the wrap, because packets dropped at the VOQ threshold took no sequence
 numbers. The test now paces its source by the packets the flow still owes and
 checks that every packet was admitted. The share of the hot egress in
-``m_hotspot`` is counted in packets of 512 bytes over a window of 10,000
-cycles, in which each ingress delivers about 19 packets, so one packet moves
-a share by 5.3 percent and the 5 percent target cannot be decided by this
-run. The
+``m_hotspot`` is counted in packets of 512 bytes over a window of half the
+run. At the former length of 20,000 cycles each ingress delivered about 19
+packets in the window, so one packet moved a share by 5.3 percent and the 5
+percent target could not be decided. The length of ``make measure`` for
+``m_hotspot`` is now 240,000 cycles, at which one packet is under 0.5
+percent of a share, but that run has not been made. A run of the 16-port build with the
+command of ``make measure`` and ``+cycles=48000`` (seed 1, about 43 packets per ingress in
+the window, one packet 2.3 percent of a share) gave a worst share deviation
+of 3.17 percent, within the target, and a cold-egress delivery of 0.9886,
+below the 0.99 target. It is a listed failure. The cold-egress packets
+that were not delivered were admission drops, which the model accepts in
+the uncertain band, and no packet was lost in the fabric. The drop reasons
+were not read in that run. The
 twins_same_cycle test confirms with the outlet probe that both copies
 reached their outlets in one slot and that the egress eliminated at least
 one copy per such slot, but it does not observe which plane's copy was
@@ -525,10 +548,41 @@ resequencer proof is bounded (section 6), and the concurrent
 SVA of the resequencer proof (``atq_formal_rsq_chk``) ran only in the atq_rsq
 unit test and the 8-port top-level tests, not in a 16-port run.
 
-Coverage was run once (``make coverage``, 8 ports, seed 1), with no
-exclusion. The result per unit is given in the following table. The common
-library misses the 90 percent target in lines and branches, and atq_rsq in
-branches. Their uncovered points have not been examined. Of the 32 cover
+A send that waits for a twin record needs all 16 records of one ingress
+busy at once. An ingress takes at most one record per slot, and without a
+failed copy a record stays busy only while a copy of its pair is in a plane
+or its second copy is still to be sent. Sixteen busy records therefore need
+pairs that each stay at least 16 slots between the first send and the last
+outlet check. The twin_exhaust stimulus congests the planes only while the
+credits of the held egresses last, and at most 11 pairs (8 ports) and 10
+pairs (16 ports) of ingress 0 were in the planes at once. Whether congestion
+alone can hold 16 records has been neither shown by a stimulus nor ruled
+out, so twin_exhaust stays a listed failure. The twin_unid test reaches the
+wait another way. A copy that fails its outlet check with no identity is
+never accounted for, so its record stays busy until the record timer frees
+it, 8,192 to 16,384 slots later (interface specification, section 7.5).
+After 16 such copies, each with a twin that delivers the cell, the next pair
+of that ingress waits for a record, TWIN_WAIT counts once, and every packet
+is delivered. On 8 ports (``make cov-run-twin_unid``, seed 1) the 17th pair was
+delivered 78,746 cycles after it was queued, TWIN_WAIT of the ingress read
+1, and all 17 packets arrived once and in order. It has not been run on the
+16-port build.
+
+The late_window test loses cell 0 of a flow whose OTHER quota equals
+``SEQ_WINDOW``, so that cell ``SEQ_WINDOW`` arrives while cells 1 to
+``SEQ_WINDOW`` - 1 are held and forces a gap. On 8 ports (``make cov-run-late_window``,
+seed 1) the two expected packets were lost, but RSQ_LATE counted 11 where 1
+is expected, because the interface specification has the flow expect cell
+129 once cell 128 is dropped. Which cells the ten others were was not
+recorded. Cells after 128 arrive while the 127 held cells are released, and
+the specification does not state the outcome for a cell of the flow that
+arrives during that release, so either it or the design must be settled.
+
+The last complete coverage run (``make coverage``, 8 ports, seed 1) was
+made before the unit testbenches and the exclusions were added to the
+target. Its result per unit is given in the first table below. The common
+library missed the 90 percent target in lines and branches, and atq_rsq in
+branches. Of the 32 cover
 points at the ports, 29 were hit. ``cover_twin_wait``, ``cover_late_cell``
 and ``cover_first_cycle_apb`` were never hit. In that run the cover points
 were not yet disabled in reset, so a point whose flag started at one
@@ -574,3 +628,27 @@ each test. The cover points inside the units are not collected.
    * - total
      - 2,576 of 2,673 (96.4 %)
      - 5,981 of 6,368 (93.9 %)
+
+The 42 lines that the common library missed there are the bodies of three
+constant functions (``position_list`` of the SECDED encoder and decoder,
+``masks`` of the CRC step), which the simulator runs only at elaboration.
+They are now excluded with that reason. The two unit testbenches
+were then run alone with coverage (``make cov-unit-common cov-unit-rsq``,
+built for 8 ports), which gave the figures in the following table. The
+complete ``make coverage`` with them has not been run again, so the merged
+figures per unit are not measured. The coverage runs of twin_unid and
+late_window (``make cov-run-twin_unid cov-run-late_window``) hit
+``cover_twin_wait`` and ``cover_late_cell``.
+
+.. list-table:: Coverage of the unit testbenches alone, 8 ports
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common (exclusions applied)
+     - 83 of 83 (100 %)
+     - 266 of 268 (99.3 %)
+   * - rsq
+     - 383 of 388 (98.7 %)
+     - 161 of 164 (98.2 %)
