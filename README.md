@@ -142,7 +142,6 @@ figure yet on whether it fits one machine of 24 GB.
 | `twin_exhaust` fails on both builds | no send waits for a twin record at top level, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once, so the DR-03 wait is shown only by the `atq_dc` unit test |
 | `reset_first_apb` fails on both builds | an APB access held over reset completes one cycle after `tready` first rises, where the interface specification (Reset) has `tready` and `pready` rise in the same cycle; an access that starts in the first cycle after reset is not affected |
 | The hot-spot share is undecided | see Measured results; the test's window is too short |
-| Mutant M02 survives `top8/regs` | it changes the reset value of a register that every access reloads before use, so it is equivalent by reading the RTL; an eqy run failed on the parameterized submodules that it leaves as black boxes, so it is not proved |
 | Not yet at 80 MHz | atq_ing (-3.37 ns) and atq_dc (-1.59 ns) by `make synth`, both worse than in the previous release after the ingress flush rework, the VOQ array rewrite and the per-plane copy report; atq_rsv (-1.92 ns in the previous release) not measured again at 16 ports; atq_plane and atq_twin have no timing figure; the whole 8-port build has not completed synthesis |
 | atq_csr grew from 190k to 323k cells with its read pipelining | the quota headroom of every ingress is computed before the address select; registering address and data at setup with one wait state on quota writes would be cheaper |
 | atq_flush uses the scheduler's pick outputs without a register | its timing has not been measured on its own |
