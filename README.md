@@ -140,7 +140,7 @@ figure yet on whether it fits one machine of 24 GB.
 |---|---|
 | Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299, so most of the delay is common to every cell; two paired copies per slot did not lower it at 16 ports (1,113 before), and the next cause has not been found |
 | `twin_exhaust` fails on both builds | no send waits for a twin record at top level, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once, so the DR-03 wait is shown only by the `atq_dc` unit test |
-| `reset_first_apb` fails on both builds | an APB access held over reset completes one cycle after `tready` first rises, where the interface specification (Reset) has `tready` and `pready` rise in the same cycle; an access that starts in the first cycle after reset is not affected |
+| `reset_first_apb` is not yet run on the 16-port build | it passes on the 8-port build (`make test-top TOP_PORTS=8`, seed 1) since `atq_csr` takes an APB setup held over reset in the last reset cycle; the 16-port build was not run with that change |
 | The hot-spot share is undecided | see Measured results; the test's window is too short |
 | Not yet at 80 MHz | atq_ing (-3.37 ns) and atq_dc (-1.59 ns) by `make synth`, both worse than in the previous release after the ingress flush rework, the VOQ array rewrite and the per-plane copy report; atq_rsv (-1.92 ns in the previous release) not measured again at 16 ports; atq_plane and atq_twin have no timing figure; the whole 8-port build has not completed synthesis |
 | atq_csr grew from 190k to 323k cells with its read pipelining | the quota headroom of every ingress is computed before the address select; registering address and data at setup with one wait state on quota writes would be cheaper |
