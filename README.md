@@ -108,7 +108,7 @@ each on the RTL named in the last column.
 
 | Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path |
 |---|---|---|---|---|---|---|
-| atq_csr, 16 ports | 323,381 | 17,155 | 2 | 4,077,714 | 0.14 | APB address to the quota sum register |
+| atq_csr, 16 ports | 194,245 | 16,925 | 2 | 2,878,255 | 1.57 | APB address to the registered old quota pair |
 | atq_dc, 16 ports | 69,968 | 6,812 | 0 | 1,064,294 | -1.59 | slot count to the link data register, 35 cells |
 | atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | |
 | atq_ing, 16 ports | 141,185 | 10,988 | 12 | 4,946,376 | -3.37 | fetched VOQ to the VOQ state, through a decode net with a fanout of 496 |
@@ -143,7 +143,6 @@ figure yet on whether it fits one machine of 24 GB.
 | `reset_first_apb` is not yet run on the 16-port build | it passes on the 8-port build (`make test-top TOP_PORTS=8`, seed 1) since `atq_csr` takes an APB setup held over reset in the last reset cycle; the 16-port build was not run with that change |
 | The hot-spot share is undecided | see Measured results; the test's window is too short |
 | Not yet at 80 MHz | atq_ing (-3.37 ns) and atq_dc (-1.59 ns) by `make synth`, both worse than in the previous release after the ingress flush rework, the VOQ array rewrite and the per-plane copy report; atq_rsv (-1.92 ns in the previous release) not measured again at 16 ports; atq_plane and atq_twin have no timing figure; the whole 8-port build has not completed synthesis |
-| atq_csr grew from 190k to 323k cells with its read pipelining | the quota headroom of every ingress is computed before the address select; registering address and data at setup with one wait state on quota writes would be cheaper |
 | atq_flush uses the scheduler's pick outputs without a register | its timing has not been measured on its own |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
