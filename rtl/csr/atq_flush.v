@@ -68,6 +68,8 @@ module atq_flush #(
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
+  reg  [        N_PORTS-1:0] pick_valid_reg;
+  reg  [     N_PORTS*PW-1:0] pick_dest_reg;
   reg  [N_PORTS*COUNT_W-1:0] count_reg;
   wire [N_PORTS*COUNT_W-1:0] count_next;
   reg  [  N_PORTS*POP_W-1:0] pick_pop_reg;
@@ -93,22 +95,26 @@ module atq_flush #(
   // --------------------------------------------------------------------------
   // Per-egress counts
   // --------------------------------------------------------------------------
-  // Stage 1 decodes and adds up the events of each egress, stage 2 applies
-  // them to the count. A restore looks at both stages and at the events of
-  // its own cycle.
+  // Picks are registered first, because they leave the scheduler late in
+  // its pick cycle. Stage 1 decodes and adds up the events of each egress,
+  // stage 2 applies them to the count. A restore looks at every stage and at
+  // the events of its own cycle, the picks included.
   genvar egress;
   genvar ingress;
   generate
     for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_egress
       localparam [PW-1:0] EGRESS = egress;
 
+      wire [N_PORTS-1:0] pick_now;
       wire [N_PORTS-1:0] pick_hit;
       wire [N_PORTS-1:0] void_hit;
       wire [N_PORTS-1:0] twin_hit;
       wire [        1:0] outlet_hit = {chk_valid[N_PORTS+egress], chk_valid[egress]};
 
       for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin : g_ingress
-        assign pick_hit[ingress] = pick_valid[ingress] && (pick_dest[ingress*PW+:PW] == EGRESS);
+        assign pick_now[ingress] = pick_valid[ingress] && (pick_dest[ingress*PW+:PW] == EGRESS);
+        assign pick_hit[ingress] = pick_valid_reg[ingress] &&
+                                   (pick_dest_reg[ingress*PW+:PW] == EGRESS);
         assign void_hit[ingress] = void_valid[ingress] && (void_dest[ingress*PW+:PW] == EGRESS);
         assign twin_hit[ingress] = tw_credit_valid[ingress] &&
                                    (tw_credit_dest[ingress*PW+:PW] == EGRESS);
@@ -120,7 +126,7 @@ module atq_flush #(
       assign twin_pop_next[egress*POP_W+:POP_W] = ones(twin_hit);
       assign outlet_pop_next[egress*2+:2] = {1'b0, outlet_hit[0]} + {1'b0, outlet_hit[1]};
 
-      assign event_now[egress] = |{pick_hit, void_hit, twin_hit, outlet_hit};
+      assign event_now[egress] = |{pick_now, pick_hit, void_hit, twin_hit, outlet_hit};
 
       // Stage 2
       wire [COUNT_W-1:0] up = {{(COUNT_W - POP_W) {1'b0}}, pick_pop_reg[egress*POP_W+:POP_W]};
@@ -176,6 +182,7 @@ module atq_flush #(
 
   always @(posedge clk) begin
     if (rst) begin
+      pick_valid_reg <= {N_PORTS{1'b0}};
       count_reg      <= {(N_PORTS * COUNT_W) {1'b0}};
       pick_pop_reg   <= {(N_PORTS * POP_W) {1'b0}};
       void_pop_reg   <= {(N_PORTS * POP_W) {1'b0}};
@@ -186,6 +193,7 @@ module atq_flush #(
       done_reg       <= {N_PORTS{1'b0}};
       slots_reg      <= {(N_PORTS * SLOT_W) {1'b0}};
     end else begin
+      pick_valid_reg <= pick_valid;
       count_reg      <= count_next;
       pick_pop_reg   <= pick_pop_next;
       void_pop_reg   <= void_pop_next;
@@ -196,6 +204,10 @@ module atq_flush #(
       done_reg       <= restore_reg;
       slots_reg      <= slots_next;
     end
+  end
+
+  always @(posedge clk) begin
+    pick_dest_reg <= pick_dest;
   end
 
   // --------------------------------------------------------------------------

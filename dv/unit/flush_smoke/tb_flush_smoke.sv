@@ -75,12 +75,14 @@ module tb_flush_smoke;
   // Reference state
   // --------------------------------------------------------------------------
   // outstanding holds every event up to and including the last sampled
-  // cycle. The count in the design lags it by two cycles.
+  // cycle. The count in the design lags it by two cycles for retirements
+  // and three for picks.
   int  errors = 0;
   int  cycle = 0;
   int  outstanding[N];
   int  lag1[N];
   int  lag2[N];
+  int  picks_prev[N];
   bit  model_active[N];
   bit  restore_seen[N];
   int  rise_cycle[N];
@@ -170,6 +172,7 @@ module tb_flush_smoke;
         outstanding[e]       = 0;
         lag1[e]              = 0;
         lag2[e]              = 0;
+        picks_prev[e]        = 0;
         model_active[e]      = 1'b0;
         restore_seen[e]      = 1'b0;
         first_start[e]       = -1;
@@ -194,13 +197,14 @@ module tb_flush_smoke;
         if (picks > max_pick_count) max_pick_count = picks;
         if (falls > max_fall_count) max_fall_count = falls;
 
-        // Count, two cycles behind the events
+        // Count, two cycles behind the retirements and three behind the picks
         if (design_count != lag2[e])
           fail($sformatf("egress %0d count %0d expected %0d", e, design_count, lag2[e]));
         lag2[e] = lag1[e];
-        lag1[e] = outstanding[e] + picks - falls;
-        if (lag1[e] < 0) fail($sformatf("egress %0d stimulus retired an uncounted cell", e));
-        outstanding[e] = lag1[e];
+        lag1[e] = lag1[e] + picks_prev[e] - falls;
+        picks_prev[e] = picks;
+        outstanding[e] = outstanding[e] + picks - falls;
+        if (outstanding[e] < 0) fail($sformatf("egress %0d stimulus retired an uncounted cell", e));
 
         // Sequence outputs against the model of this cycle
         if (flush_active[e] != model_active[e])
@@ -327,11 +331,17 @@ module tb_flush_smoke;
     tb_picks_stop[5] = 1'b0;
 
     // Two egresses flushed at once, a third later, a repeated request
-    // ignored while running
-    tb_picks_stop[2] = 1'b1;
+    // ignored while running. Both hold cells whatever the seed.
     tb_retire_stop[2] = 1'b1;
-    tb_picks_stop[9] = 1'b1;
     tb_retire_stop[9] = 1'b1;
+    forced_pick_egress = 2;
+    cycles(1);
+    forced_pick_egress = 9;
+    cycles(1);
+    forced_pick_egress = -1;
+    tb_picks_stop[2] = 1'b1;
+    tb_picks_stop[9] = 1'b1;
+    cycles(3);
     request((N'(1) << 2) | (N'(1) << 9));
     cycles(7);
     tb_picks_stop[11] = 1'b1;
@@ -352,6 +362,7 @@ module tb_flush_smoke;
 
     // Each condition alone holds back an idle egress
     pick_percent   = 0;
+    wait (outstanding[7] == 0);
     retire_percent = 0;
     cycles(4);
     for (int condition = 0; condition < 4; condition++) begin
