@@ -25,6 +25,16 @@ forces chosen sideband and payload bits of one selected cell on an element
 input link, so that a flipped sideband is seen by exactly one element before
 the outlet check.
 
+The latency probe is placed in ``tb_top`` and reads the switch by
+hierarchical names. For every protected cell it records the cycle of each
+step: first beat in, admission, the original and replica grants, the sends of
+both copies, their arrivals at the outlets, release by the resequencer,
+release of the last cell of its packet, and first beat out. Grants name a VOQ,
+so the k-th grant of a protected VOQ is counted as the grant of its k-th
+admitted cell. ``m_latency`` prints ``LATENCY_SPLIT`` lines with the steps of
+the median cell and of the 99th percentile cell, the mean of every step over
+all cells and over the slowest 0.1 percent, and each of the slowest cells.
+
 At cell level the model predicts, for every flow (ingress, egress, class),
 the packets that must arrive, in order and exactly once, and the range of
 every counter. Replication does not change the delivered packets. For the
