@@ -159,8 +159,8 @@ The findings are listed in the following table.
      - With tau even the first reserver always has the parity of N-1. With
        one plane and a hot egress the even ingresses never get a grant.
      - high
-     - A weighted allowance per (ingress, egress) and class group, renewed
-       when no ingress with demand of that group has any left (6.3).
+     - A weighted allowance per (ingress, egress), renewed when no ingress
+       with demand has any left (6.3).
      - atq_rsv model testbench with one plane and a hot egress; measurement m_hotspot
      - every ingress granted in the unit run; m_hotspot delivers every cold
        packet, and its share figure (5.61 percent from the weight against 5)

@@ -330,7 +330,7 @@ A VOQ (e, c) of ingress i is a candidate when:
 - the credit counter of (i, e) for its class group is at least 1 (protected
   for class 0, other for classes 1 to 3);
 - for c not 0, no packet of another class from i to e is in progress;
-- the allowance of (i, e) for its class group is above zero.
+- the allowance of (i, e) is above zero.
 
 A candidate is eligible when, in addition, the table's count for e is below
 the table's cap. The search depth limits only the match against the table, as
@@ -375,7 +375,7 @@ The following details are part of the rule:
   to other target slots.
 
 A grant increments the table's count for e, takes one credit of (i, e) for the
-class group, decrements the allowance of (i, e) for the class group, and sets or clears the
+class group, decrements the allowance of (i, e), and sets or clears the
 in-progress lock of (i, e). The granted VOQ's cell is appended to the
 send-schedule entry of the target slot.
 
@@ -414,22 +414,16 @@ send slots of the second copies that hold every record.
 6.3 Allowances
 --------------
 
-Every (ingress i, egress e) has two allowances, one for each class group
-(protected for class 0, other for classes 1 to 3). Each is reset and reloaded
-to 8 * IN_WEIGHT[i] of egress e. At phase 0 of every slot, for each egress e
-and each group, if no ingress both has a demand of that group for e and an
-allowance of that group above zero, every allowance of that group for e is
-reloaded. Ingress i has a demand of a group for e when some VOQ (e, c) of
-that group holds an ungranted cell, has credit, and is free of the
-in-progress lock. Its credit is the candidate's credit condition of 6.2, so a
-class 0 VOQ with both planes in service needs two protected credits, and a VOQ
-of an egress under flush gives no demand. The allowance makes shares of a
-congested egress follow the weights rather than the table order, because
-with tau even the first reserver is always an ingress of the parity of N-1.
-
-The protected group has allowances of its own, because with one allowance
-per (i, e) the other classes can use up the round, and a protected cell then
-waits until every other ingress with demand for e has used up its own.
+Every (ingress i, egress e) has an allowance, reset and reloaded to
+8 * IN_WEIGHT[i] of egress e. At phase 0 of every slot, for each egress e, if
+no ingress both has a demand for e and an allowance above zero, every
+allowance for e is reloaded. Ingress i has a demand for e when some VOQ
+(e, c) holds an ungranted cell, has credit, and is free of the in-progress
+lock. Its credit is the candidate's credit condition of 6.2, so a class 0 VOQ
+with both planes in service needs two protected credits, and a VOQ of an
+egress under flush gives no demand. The allowance makes shares of a congested
+egress follow the weights rather than the table order, because with tau even
+the first reserver is always an ingress of the parity of N-1.
 
 6.4 Credits
 -----------

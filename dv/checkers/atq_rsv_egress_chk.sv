@@ -16,7 +16,7 @@ module atq_rsv_egress_chk #(
     input logic [N_PORTS-1:0]                     take_pair,
     input logic [N_PORTS*2*(`ATQ_CREDIT_W+1)-1:0] credit_reg,
     input logic [N_PORTS*2*`ATQ_CREDIT_W-1:0]     applied_reg,
-    input logic [N_PORTS*2*7-1:0]                 allowance_reg,
+    input logic [N_PORTS*7-1:0]                   allowance_reg,
     input logic [N_PORTS-1:0]                     lock_active_reg,
     input logic [N_PORTS*`ATQ_CLASS_W-1:0]        lock_class_reg
 );
@@ -90,8 +90,7 @@ module atq_rsv_egress_chk #(
     end
     for (int i = 0; i < port_total; i++) begin
       flush_bad[i]     = take_hit[i] && flush_last;
-      allowance_bad[i] = take_hit[i] &&
-          (allowance_reg[(i*2+(take_class[i*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS))*ALLOW_W+:ALLOW_W] == '0);
+      allowance_bad[i] = take_hit[i] && (allowance_reg[i*ALLOW_W+:ALLOW_W] == '0);
       lock_bad[i]      = take_hit[i] && (take_class[i*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) &&
                          lock_active_reg[i] &&
                          (lock_class_reg[i*CLASS_W+:CLASS_W] != take_class[i*CLASS_W+:CLASS_W]);

@@ -955,7 +955,7 @@ typedef struct {
   int       take_due[REF_MAX_PORTS][REF_MAX_PORTS][2];
   int       quota_applied[REF_MAX_PORTS][REF_MAX_PORTS][2];
   int       quota_target[REF_MAX_PORTS][REF_MAX_PORTS][2];
-  int       allowance[REF_MAX_PORTS][REF_MAX_PORTS][2];
+  int       allowance[REF_MAX_PORTS][REF_MAX_PORTS];
   int       weight[REF_MAX_PORTS][REF_MAX_PORTS];
   int       lock[REF_MAX_PORTS][REF_MAX_PORTS];
   int       cls_ptr[REF_MAX_PORTS];
@@ -1009,8 +1009,7 @@ void ref_rsv_init(int ports, int tau, int depth, int class_wt, int planes) {
         rsv.quota_target[i][e][g]  = quota[g];
       }
       rsv.weight[e][i]    = 1;
-      rsv.allowance[i][e][RSV_PROT]  = 8;
-      rsv.allowance[i][e][RSV_OTHER] = 8;
+      rsv.allowance[i][e] = 8;
     }
   }
 }
@@ -1073,14 +1072,13 @@ static int rsv_candidate(int i, int e, int c) {
     return 0;
   }
   return rsv_voq_bit(rsv.pending[i], e, c) && rsv_has_credit(i, e, c) &&
-         rsv_lock_free(i, e, c) && rsv.allowance[i][e][c == 0 ? RSV_PROT : RSV_OTHER] > 0;
+         rsv_lock_free(i, e, c) && rsv.allowance[i][e] > 0;
 }
 
-static int rsv_demand(int i, int e, int g) {
+static int rsv_demand(int i, int e) {
   int c;
   for (c = 0; c < REF_CLASSES; c++) {
-    if ((c == 0 ? RSV_PROT : RSV_OTHER) == g && rsv_voq_bit(rsv.pending[i], e, c) &&
-        rsv_has_credit(i, e, c) &&
+    if (rsv_voq_bit(rsv.pending[i], e, c) && rsv_has_credit(i, e, c) &&
         rsv_lock_free(i, e, c)) {
       return 1;
     }
@@ -1119,20 +1117,17 @@ void ref_rsv_slot(int slot) {
     }
   }
 
-  /* Allowance reload, protected and other each on its own */
+  /* Allowance reload */
   for (e = 0; e < n; e++) {
-    int g;
-    for (g = 0; g < 2; g++) {
-      int active = 0;
-      for (i = 0; i < n; i++) {
-        if (rsv_demand(i, e, g) && rsv.allowance[i][e][g] > 0) {
-          active = 1;
-        }
+    int active = 0;
+    for (i = 0; i < n; i++) {
+      if (rsv_demand(i, e) && rsv.allowance[i][e] > 0) {
+        active = 1;
       }
-      if (!active) {
-        for (i = 0; i < n; i++) {
-          rsv.allowance[i][e][g] = 8 * rsv.weight[e][i];
-        }
+    }
+    if (!active) {
+      for (i = 0; i < n; i++) {
+        rsv.allowance[i][e] = 8 * rsv.weight[e][i];
       }
     }
   }
@@ -1216,7 +1211,7 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
     int pair = chosen == 0 && rsv.planes == 2;
     rsv.count[i][e]++;
     rsv.take_new[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER] += pair ? 2 : 1;
-    rsv.allowance[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER]--;
+    rsv.allowance[i][e]--;
     if (chosen != 0) {
       rsv.lock[i][e] = rsv_voq_bit(rsv.head_last[i], e, chosen) ? 0 : chosen;
     }
@@ -1328,7 +1323,7 @@ int ref_rsv_credits(int ingress, int egress, int prot) {
 }
 
 int ref_rsv_allowance(int ingress, int egress) {
-  return rsv.allowance[ingress][egress][RSV_OTHER];
+  return rsv.allowance[ingress][egress];
 }
 
 int ref_rsv_lock(int ingress, int egress) {

@@ -51,8 +51,8 @@ module atq_rsv_egress #(
   wire [COUNTERS*CREDIT_W-1:0] credit_next;
   reg [COUNTERS*QUOTA_W-1:0]  applied_reg;
   wire [COUNTERS*QUOTA_W-1:0] applied_next;
-  reg [COUNTERS*ALLOW_W-1:0]  allowance_reg;
-  reg [COUNTERS*ALLOW_W-1:0]  allowance_next;
+  reg [N_PORTS*ALLOW_W-1:0]   allowance_reg;
+  reg [N_PORTS*ALLOW_W-1:0]   allowance_next;
   reg [N_PORTS-1:0]           lock_active_reg;
   reg [N_PORTS-1:0]           lock_active_next;
   reg [N_PORTS*CLASS_W-1:0]   lock_class_reg;
@@ -62,18 +62,19 @@ module atq_rsv_egress #(
   // Reload values
   // --------------------------------------------------------------------------
   reg [COUNTERS*CREDIT_W-1:0] credit_reset;
-  reg [COUNTERS*ALLOW_W-1:0]  allowance_full;
+  reg [N_PORTS*ALLOW_W-1:0]   allowance_full;
   reg [WEIGHT_W-1:0]          weight;
 
   always @* begin : reload_values
+    integer ingress;
     integer counter;
 
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
       credit_reset[counter*CREDIT_W+:CREDIT_W] = {1'b0, cfg_quota[counter*QUOTA_W+:QUOTA_W]};
     end
-    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-      weight = cfg_in_weight[(counter/GROUPS)*WEIGHT_W+:WEIGHT_W];
-      allowance_full[counter*ALLOW_W+:ALLOW_W] = {weight, 3'b000};
+    for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
+      weight = cfg_in_weight[ingress*WEIGHT_W+:WEIGHT_W];
+      allowance_full[ingress*ALLOW_W+:ALLOW_W] = {weight, 3'b000};
     end
   end
 
@@ -81,30 +82,26 @@ module atq_rsv_egress #(
   // Eligibility terms and demand
   // --------------------------------------------------------------------------
   wire [COUNTERS-1:0]        credit_ok;
-  reg [COUNTERS-1:0]         allowance_ok;
+  reg [N_PORTS-1:0]          allowance_ok;
   reg [N_PORTS*CLASSES-1:0]  lock_free;
-  reg [COUNTERS-1:0]         demand;
+  reg [N_PORTS-1:0]          demand;
   reg                        group_of_class;
 
   always @* begin : eligibility_terms
     integer ingress;
     integer class_idx;
-    integer entry;
 
-    for (entry = 0; entry < COUNTERS; entry = entry + 1) begin
-      allowance_ok[entry] = allowance_reg[entry*ALLOW_W+:ALLOW_W] != {ALLOW_W{1'b0}};
-      demand[entry]       = 1'b0;
-    end
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
+      allowance_ok[ingress] = allowance_reg[ingress*ALLOW_W+:ALLOW_W] != {ALLOW_W{1'b0}};
+      demand[ingress]       = 1'b0;
       for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
         group_of_class = (class_idx != 0);
         lock_free[ingress*CLASSES+class_idx] = (class_idx == 0) ||
             !lock_active_reg[ingress] ||
             (lock_class_reg[ingress*CLASS_W+:CLASS_W] == class_idx[CLASS_W-1:0]);
         voq_ok[ingress*CLASSES+class_idx] = credit_ok[ingress*GROUPS+group_of_class] &&
-            lock_free[ingress*CLASSES+class_idx] &&
-            allowance_ok[ingress*GROUPS+group_of_class] && !flush_active;
-        demand[ingress*GROUPS+group_of_class] = demand[ingress*GROUPS+group_of_class] ||
+            lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress] && !flush_active;
+        demand[ingress] = demand[ingress] ||
             (voq_pending[ingress*CLASSES+class_idx] && !flush_active &&
              credit_ok[ingress*GROUPS+group_of_class] &&
              lock_free[ingress*CLASSES+class_idx]);
@@ -176,34 +173,18 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   // Allowances and in-progress locks
   // --------------------------------------------------------------------------
-  // Protected and other cells keep allowances of their own, each renewed on
-  // its own, so that a protected cell never waits for a round that the other
-  // classes have used up.
-  reg [GROUPS-1:0]   group_active;
-  reg [COUNTERS-1:0] take_group;
+  wire allowance_reload = slot_start && !(|(demand & allowance_ok));
 
   always @* begin : allowance_update
     integer ingress;
-    integer entry;
 
     allowance_next   = allowance_reg;
     lock_active_next = lock_active_reg;
     lock_class_next  = lock_class_reg;
-    group_active     = {GROUPS{1'b0}};
-
-    for (entry = 0; entry < COUNTERS; entry = entry + 1) begin
-      group_active[entry%GROUPS] = group_active[entry%GROUPS] ||
-          (demand[entry] && allowance_ok[entry]);
-      take_group[entry] = take_hit[entry/GROUPS] &&
-          ((take_class[(entry/GROUPS)*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) ==
-           (entry % GROUPS == GROUP_OTHER));
-      if (take_group[entry]) begin
-        allowance_next[entry*ALLOW_W+:ALLOW_W] = allowance_reg[entry*ALLOW_W+:ALLOW_W] - 1'b1;
-      end
-    end
 
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
       if (take_hit[ingress]) begin
+        allowance_next[ingress*ALLOW_W+:ALLOW_W] = allowance_reg[ingress*ALLOW_W+:ALLOW_W] - 1'b1;
         if (take_class[ingress*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) begin
           lock_active_next[ingress] = !take_last[ingress];
           lock_class_next[ingress*CLASS_W+:CLASS_W] = take_class[ingress*CLASS_W+:CLASS_W];
@@ -211,10 +192,8 @@ module atq_rsv_egress #(
       end
     end
 
-    for (entry = 0; entry < COUNTERS; entry = entry + 1) begin
-      if (slot_start && !group_active[entry%GROUPS]) begin
-        allowance_next[entry*ALLOW_W+:ALLOW_W] = allowance_full[entry*ALLOW_W+:ALLOW_W];
-      end
+    if (allowance_reload) begin
+      allowance_next = allowance_full;
     end
 
     // A packet cut short by the flush never has its last cell granted
