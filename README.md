@@ -138,7 +138,7 @@ figure yet on whether it fits one machine of 24 GB.
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299. The latency probe of `m_latency`, run for 4,000 cycles (`+cycles=4000`) on the same RTL, puts the slowest cells' delay between admission and the original grant of their VOQ (776 of 958 cycles), where a protected VOQ can wait for an allowance round that the other classes have used up. Separate allowances for protected and other cells cut that run to 496 cycles (median 284), but the `atq_rsv` unit test then found an 8-port ingress with backlog and no grant for 256 slots, so the change was withdrawn |
+| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299. The latency probe of `m_latency`, run for 4,000 cycles (`+cycles=4000`) on the same RTL, puts the slowest cells' delay between admission and the original grant of their VOQ (776 of 958 cycles), where a protected VOQ can wait for an allowance round that the other classes have used up. Separate allowances for protected and other cells cut that short run to 496 cycles, but the full `make measure` run gave 1,350 cycles (median 296, 7,720 cells), still with 886 cycles before the original grant in the slowest 0.1 percent, and the `atq_rsv` unit test found an 8-port ingress with backlog and no grant for 256 slots, so the change was withdrawn |
 | `twin_exhaust` fails on both builds | no send waits for a twin record at top level, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once, so the DR-03 wait is shown only by the `atq_dc` unit test |
 | `reset_first_apb` fails on both builds | an APB access held over reset completes one cycle after `tready` first rises, where the interface specification (Reset) has `tready` and `pready` rise in the same cycle; an access that starts in the first cycle after reset is not affected |
 | The hot-spot share is undecided | see Measured results; the test's window is too short |
