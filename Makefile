@@ -62,6 +62,7 @@ define model_build
 	@mkdir -p $(1)
 	+@start=$$(date +%s); \
 	$(VERILATOR) $(3) --top-module $(2) -Mdir $(1) -o sim > $(1).build.log 2>&1 && \
+	  dv/scripts/cold_initial.sh $(1) V$(2) >> $(1).build.log && \
 	  verilated=$$(date +%s) && \
 	  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(VMAKEFLAGS) $(CXXCACHE) \
 	    $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) >> $(1).build.log 2>&1 && \
