@@ -9,9 +9,11 @@ prefix="$2"
 classes="$dir/${prefix}_classes.mk"
 
 # Verilator inlines every test task into the coroutine of the main initial
-# block, which grows to about 60,000 lines. Its file is moved to the cold
-# list, which is compiled at -O0, because -O1 takes ten times longer on it
-# and the test sequence is not where a run spends its time.
+# block, which grows to about 60,000 lines in tb_top. Its file is moved to
+# the cold list, which is compiled at -O0, because -O1 takes ten times longer
+# on it and the top-level runs spend their time in the design. The shorter
+# coroutines of the unit testbenches drive their unit on every cycle and stay
+# at -O1 (unit_rsv ran three times slower with them at -O0).
 grep -q '^VM_PARALLEL_BUILDS = 1' "$classes" || exit 0
 
 for file in "$dir/${prefix}___024root__"[0-9]*.cpp; do
@@ -22,7 +24,7 @@ for file in "$dir/${prefix}___024root__"[0-9]*.cpp; do
     inside { count++ }
     END { print longest + 0 }
   ' "$file")
-  [ "$longest" -ge 20000 ] || continue
+  [ "$longest" -ge 40000 ] || continue
 
   class=$(basename "$file" .cpp)
   sed -i -E "/^[[:space:]]+${class}( \\\\)?\$/d" "$classes"
