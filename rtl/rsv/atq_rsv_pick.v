@@ -251,21 +251,19 @@ module atq_rsv_pick #(
     integer class_idx;
 
     class_ptr_next   = class_ptr_reg;
-    class_count_next = class_count_reg;
+    class_count_next = (taken_reg && reload_reg) ? cfg_class_wt : class_count_reg;
     voq_ptr_next     = voq_ptr_reg;
     chosen_count     = {WEIGHT_W{1'b0}};
 
+    for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
+      if (taken_reg && select_reg[class_idx]) begin
+        chosen_count = class_count_next[class_idx*WEIGHT_W+:WEIGHT_W] - 1'b1;
+        class_count_next[class_idx*WEIGHT_W+:WEIGHT_W] = chosen_count;
+        voq_ptr_next[class_idx*RING_W+:RING_W] = egress_reg + 1'b1;
+      end
+    end
+
     if (taken_reg) begin
-      if (reload_reg) begin
-        class_count_next = cfg_class_wt;
-      end
-      for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
-        if (select_reg[class_idx]) begin
-          chosen_count = class_count_next[class_idx*WEIGHT_W+:WEIGHT_W] - 1'b1;
-          class_count_next[class_idx*WEIGHT_W+:WEIGHT_W] = chosen_count;
-          voq_ptr_next[class_idx*RING_W+:RING_W] = egress_reg + 1'b1;
-        end
-      end
       class_ptr_next = (chosen_count == {WEIGHT_W{1'b0}}) ? chosen_reg + 1'b1 : chosen_reg;
     end
   end
