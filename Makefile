@@ -256,6 +256,9 @@ SYNTH_UNITS ?= atq_ing atq_rsv atq_dc atq_plane atq_pmon atq_rsq atq_rasm atq_eg
 SYNTH_RUNS  ?= $(addsuffix _16,$(SYNTH_UNITS)) atq_top_8
 SYNTH_JOBS  ?= 3
 SYNTH_CORES ?= 2
+# These runs skip the flow's floorplan step, which did not end on them in an
+# hour, and time the synthesized netlist in a bare core area instead.
+SYNTH_BARE  ?= atq_plane_16 atq_twin_16 atq_top_8
 SYNTH_BUILD := $(abspath $(BUILD))/synth
 FLOW_HOME   ?= /opt/orfs/flow
 
@@ -282,7 +285,8 @@ $(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl
 	    DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    ATQ_RUN=$* ATQ_TOP=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*) \
 	    ATQ_PORTS=$(lastword $(subst _, ,$*)) NUM_CORES=$(SYNTH_CORES) \
-	    2_1_floorplan run RUN_SCRIPT=$(abspath syn/timing.tcl) \
+	    $(if $(filter $*,$(SYNTH_BARE)),1_synth ATQ_FROM_SYNTH=1,2_1_floorplan) \
+	    run RUN_SCRIPT=$(abspath syn/timing.tcl) \
 	    RUN_LOG_NAME_STEM=atq_timing > flow.log 2>&1 \
 	  || { echo "synth: $* failed, $(SYNTH_BUILD)/$*/flow.log"; tail -5 flow.log; exit 1; }
 	@echo "synth: $* done in $$(cat $(SYNTH_BUILD)/$*/time.txt)"

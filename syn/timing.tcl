@@ -2,7 +2,16 @@
 # timing.tcl : slow-corner setup report after the floorplan step
 # ============================================================================
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+
+# The largest units start from the synthesized netlist with a bare core
+# area, because the flow's floorplan step did not end on them in an hour.
+if {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)} {
+  load_design 1_synth.odb 1_synth.sdc
+  initialize_floorplan -utilization $::env(CORE_UTILIZATION) \
+    -aspect_ratio 1 -core_space 10 -site $::env(PLACE_SITE)
+} else {
+  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+}
 
 set report $::env(REPORTS_DIR)/atq_timing.rpt
 
