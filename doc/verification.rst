@@ -278,29 +278,30 @@ with seed 1.
    * - late_window
      - top level, forced gap and late cell
      - fails on the 8-port build (known issue: RSQ_LATE 11 where 1 is
-       expected, section 8), not run on the 16-port build
+       expected, section 8), passes on the 16-port build
    * - twin_unid
      - top level, every twin record held, then a send waits
-     - passes on the 8-port build, not run on the 16-port build
+     - pass on both builds
    * - twin_exhaust
      - top level, twin record exhaustion by congestion
      - fails on both builds (known issue: no send waits for a record under
        congestion alone)
    * - reset_first_apb
      - top level, APB access held over reset
-     - fails on both builds (known issue: completes one cycle after
-       ``tready`` rises)
+     - pass on both builds
 
 These states come from one run of ``.ci/run`` on a clean clone of the
-release, seed 1, which gave 57 passed and 0 failed with the four known
+release, seed 1, which gave 62 passed and 0 failed with the three known
 failures above. The mutant rows ran in the same run. Of the unit rows 25
-were killed, and M16 and M28 are waived as equivalent (M16 proved with eqy
-by ``dv/mutants/equiv.sh``, M28 by reading). Of the 8-port rows M03, M07 and
-M13 were killed, and M02 survives as a listed known issue. M02 changes the
-reset value of ``error_reg`` in atq_csr, which the setup cycle of every
-access loads before it is used. It is equivalent by reading the RTL, and an
-eqy run failed on the parameterized submodules that it leaves as black
-boxes.
+were killed, and M16 and M28 are waived as equivalent. Of the 8-port rows
+M03, M07 and M13 were killed, and M02 is waived as equivalent. M02 changes
+the reset value of ``error_reg`` in atq_csr, which the setup cycle of every
+access loads before it is used, and it was proved equivalent with eqy by
+``dv/mutants/equiv.sh``. M28 is equivalent by reading. M16 was proved with
+an earlier form of ``equiv.sh`` that tried a SAT strategy first, and that
+strategy was later found to pass a deliberately broken copy, so the M16
+proof was run again with PDR alone on the release's atq_ing_voq (see the
+README for its outcome).
 
 Three test faults were found and fixed in this release. The failover bound
 on failed outlet checks did not allow for COUNT of INJ_CTRL passing zero
@@ -575,8 +576,8 @@ After 16 such copies, each with a twin that delivers the cell, the next pair
 of that ingress waits for a record, TWIN_WAIT counts once, and every packet
 is delivered. On 8 ports (``make cov-run-twin_unid``, seed 1) the 17th pair was
 delivered 78,746 cycles after it was queued, TWIN_WAIT of the ingress read
-1, and all 17 packets arrived once and in order. It has not been run on the
-16-port build.
+1, and all 17 packets arrived once and in order. It also passes on the
+16-port build in ``make ci`` (seed 1).
 
 The late_window test loses cell 0 of a flow whose OTHER quota equals
 ``SEQ_WINDOW``, so that cell ``SEQ_WINDOW`` arrives while cells 1 to
@@ -586,7 +587,8 @@ is expected, because the interface specification has the flow expect cell
 129 once cell 128 is dropped. Which cells the ten others were was not
 recorded. Cells after 128 arrive while the 127 held cells are released, and
 the specification does not state the outcome for a cell of the flow that
-arrives during that release, so either it or the design must be settled.
+arrives during that release, so either it or the design must be settled. The
+same test passes on the 16-port build in ``make ci`` (seed 1).
 
 The last complete coverage run (``make coverage``, 8 ports, seed 1) was
 made before the unit testbenches and the exclusions were added to the

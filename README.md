@@ -60,9 +60,13 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 
-One run of `.ci/run` on a clean clone with an empty HOME took 30 min 42 s on
-8 cores while a second CI run and synthesis runs shared the machine, with 57
-passed and 0 failed. The previous release's CI run took 626 s.
+One run of `.ci/run` on a clean clone of this release with an empty HOME
+took 1,308 s (21 min 48 s) on 8 cores, with 62 passed and 0 failed, while
+synthesis runs, an eqy proof and a 16-port measurement build shared the
+machine. The previous release's CI run took 859 s on the CI machine. The
+two tb_top builds set the length: at 16 ports Verilator took 256 s and the
+C++ compile 627 s of wall time. Each model build prints its Verilator and
+C++ times, and each test its wall and processor time.
 
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
 does not fail `make test`. A surviving mutant listed there as `mutant_<id>`
@@ -74,25 +78,27 @@ to be laid out whole and the 16-port build unit by unit.
 
 The figures below were measured with replication on, on the 16-port build
 with seed 1, by the runs that `make measure` makes (16 ports, the test's own
-full length). The latency figure is from the release's RTL, run with the
-command that `make measure` uses. The other rows
-were measured on the RTL of this release before the resequencer pipelining
-and the per-plane copy report were merged, and were not run again after.
+full length). The latency row was measured on this release's RTL. The
+hot-spot row was measured on the RTL of the previous release, run for
+48,000 cycles. The other rows were measured on earlier RTL, before the
+resequencer pipelining and the per-plane copy report, and were not run
+again.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop | `make measure` (`m_load85`) |
 | Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,170 cycles (median 299) over 7,720 protected cells: missed | `make measure` (`m_latency`) |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %; worst share 5.61 % from its weight, undecided because one packet moves a share by 5.3 % in the test's window | `make measure` (`m_hotspot`) |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 98.86 %: missed; worst share 3.17 % from its weight, undecided because one packet moves a share by 2.3 % in a run of 48,000 cycles | `make measure` (`m_hotspot`, `+cycles=48000`) |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 16 of 13,937 unprotected packets lost with 19 corrupted cells | `make measure` (`m_failover`) |
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) |
 | Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order, one gap declared across the wrap | `make measure` (`seq_wrap`) |
 
 `make formal` passes every proof at 4 ports. The element proofs, the plane
-route proof, the scheduler table proof and the four scheduler credit proofs
-close by induction. The plane cell-count proof and the resequencer proof that
-no sequence number is released twice per flow are bounded at 20 cycles.
-`make model` finds no error in either Murphi model. The proofs, depths and
+route and cell-count proofs, the scheduler table proof and the four
+scheduler credit proofs close by induction. The resequencer proof
+that no sequence number is released twice per flow is bounded at 20 cycles.
+`make model` finds no error in either Murphi model, and the pipeline model
+follows the pipelined resequencer. The proofs, depths and
 times are listed in section 6 of the verification plan.
 
 ## Synthesis
@@ -103,47 +109,54 @@ V), with the cell RAMs and the counter RAM mapped to the PDK's SRAM macros
 through the RAM wrappers. `syn/report.sh` prints one row per run. The
 estimated slack is after the flow's buffering estimate, because the
 floorplan slack before buffering is dominated by unbuffered high-fanout
-nets. The rows below were measured by `make synth` on the 16-port units,
-each on the RTL named in the last column.
+nets. The rows below were measured by `make synth`.
 
 | Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path |
 |---|---|---|---|---|---|---|
 | atq_csr, 16 ports | 194,245 | 16,925 | 2 | 2,878,255 | 1.57 | APB address to the registered old quota pair |
-| atq_dc, 16 ports | 69,968 | 6,812 | 0 | 1,064,294 | -1.59 | slot count to the link data register, 35 cells |
+| atq_dc, 16 ports | 72,011 | 6,817 | 0 | 1,011,870 | 1.20 | fetch VOQ input through the fetch decision to the twin phantom register |
 | atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | |
-| atq_ing, 16 ports | 141,185 | 10,988 | 12 | 4,946,376 | -3.37 | fetched VOQ to the VOQ state, through a decode net with a fanout of 496 |
+| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register |
+| atq_ing, 16 ports | 145,401 | 11,208 | 12 | 4,949,909 | 0.71 | grant link RAM read through the cell count to the VOQ cells-left register |
 | atq_pmon, 16 ports | 129,629 | 2,775 | 0 | 1,381,972 | 1.92 | |
 | atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts |
 | atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 | release pick to the held-cell bitmap, 18 levels |
-| atq_plane, 16 ports | 1,562,630 | 175,568 | 0 | 23,045,864 | not reached | the floorplan step had not ended after an hour |
-| atq_rsv, 16 ports, previous release | 597,096 | 23,392 | 0 | 6,328,418 | -1.92 | VOQ pending flags through the picks to the credit counters |
+| atq_rsv, 8 ports | 237,251 | 7,294 | 0 | 2,367,621 | -0.22 | QUOTA input to the applied quota register of the credit block, 25 levels |
+| atq_plane, 16 ports | 1,562,630 | 175,568 | 0 | 23,045,864 | not reached | |
 
-The atq_rsv row is from the previous release, before replica picks and
-before the credit update was moved to the cycle after the pick. Its run
-takes over two hours, and the run on this release's RTL was stopped
-unfinished. A quicker Yosys and OpenROAD estimate of atq_rsv at 8 ports,
-which is not `make synth` and varied by up to 1.6 ns between two runs of the
-same RTL, moved the worst path from -5.98 ns to -1.09 ns with the pipelined
-credit update. The atq_twin run was stopped in technology mapping after an
-hour, when the shared machine ran short of memory, so it has no figure. The atq_csr, atq_rsq, atq_plane and atq_rsv runs used
-Yosys's SAT-based share pass, which `syn/config.mk` now skips because it did
-not end on atq_twin.
+The atq_egs, atq_pmon, atq_rasm, atq_rsq and atq_plane rows are from the
+previous release's RTL, whose units did not change since. The atq_rsq and
+atq_plane runs used Yosys's SAT-based share pass, which `syn/config.mk` now
+skips because it did not end on atq_twin. The atq_rsv row
+is at 8 ports, where the run takes about 70 minutes. Before this release's
+pick pipelining the same run gave -1.40 ns (217,209 cells) with the worst
+paths from the flush state and TAU through the pick to the grant outputs.
+Pick depth grows with log2 N in the pointer rotation, the window prefix
+count and the first-eligible search, so the 16-port pick is expected to be
+about four gate levels deeper. The quota raise of the credit block is an OR
+of 2N sign bits.
 
-The whole 8-port build (`atq_top_8`) has not completed synthesis. Its run
-was stopped during flattening after 20 minutes at 3.2 GB, because it shared
-the machine with the runs above and with simulation builds, so there is no
-figure yet on whether it fits one machine of 24 GB.
+The 16-port atq_rsv run on the previous release's RTL (-1.92 ns) took over
+two hours, and its run on this release's RTL did not end in time for it.
+The atq_plane run ended synthesis, but the flow's floorplan step did not end
+within an hour, so `make synth` now times atq_plane, atq_twin and the whole
+8-port build from the synthesized netlist in a bare core area. That run of
+atq_plane, the atq_twin run and the whole 8-port run were stopped when the
+shared machine ran short of memory, so none of them has a timing figure.
+The whole 8-port build has not completed synthesis, so there is no figure
+yet on whether it fits one machine of 24 GB.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299. The latency probe of `m_latency`, run for 4,000 cycles (`+cycles=4000`) on the same RTL, puts the slowest cells' delay between admission and the original grant of their VOQ (776 of 958 cycles), where a protected VOQ can wait for an allowance round that the other classes have used up. Separate allowances for protected and other cells cut that short run to 496 cycles, but the full `make measure` run gave 1,350 cycles (median 296, 7,720 cells), still with 886 cycles before the original grant in the slowest 0.1 percent, and the `atq_rsv` unit test found an 8-port ingress with backlog and no grant for 256 slots, so the change was withdrawn |
-| `twin_exhaust` fails on both builds | no send waits for a twin record at top level, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once, so the DR-03 wait is shown only by the `atq_dc` unit test |
-| `reset_first_apb` is not yet run on the 16-port build | it passes on the 8-port build (`make test-top TOP_PORTS=8`, seed 1) since `atq_csr` takes an APB setup held over reset in the last reset cycle; the 16-port build was not run with that change |
-| The hot-spot share is undecided | see Measured results; the test's window is too short |
-| Not yet at 80 MHz | atq_ing (-3.37 ns) and atq_dc (-1.59 ns) by `make synth`, both worse than in the previous release after the ingress flush rework, the VOQ array rewrite and the per-plane copy report; atq_rsv (-1.92 ns in the previous release) not measured again at 16 ports; atq_plane and atq_twin have no timing figure; the whole 8-port build has not completed synthesis |
-| atq_flush uses the scheduler's pick outputs without a register | its timing has not been measured on its own |
+| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1, this release's RTL), with a median of 299 over 7,720 cells. The latency probe of `m_latency` puts the slowest 0.1 percent in one packet (ingress 13 to egress 4), whose cells waited 439 to 966 cycles between admission and the original grant of their VOQ, and whose early cells then waited up to 569 cycles for the packet's last cell. Separate allowances for protected and other cells were tried and withdrawn: the full run gave 1,350 cycles, and the `atq_rsv` unit test found an ingress with backlog and no grant for 256 slots. The pair-send limit and the protected quota per (ingress, egress) are the next suspects and were not tried |
+| `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
+| `late_window` fails on the 8-port build | RSQ_LATE counts 11 where 1 is expected (seed 1) after a forced gap of a full window; the interface specification does not state the outcome for a cell of the flow that arrives while the held cells are released, so the specification or the design must be settled. It passes on the 16-port build |
+| The hot spot misses its cold-egress target and its share is undecided | 98.86 % delivered to cold egresses against 99 %, worst share 3.17 % from its weight, in a 48,000-cycle run on the previous release's RTL; `make measure` now runs `m_hotspot` for 240,000 cycles, which has not been run |
+| Not yet at 80 MHz | atq_rsv at 8 ports (-0.22 ns by `make synth`, the QUOTA input to the applied quota register); atq_rsv at 16 ports, atq_plane and atq_twin have no timing figure on this release's RTL; the whole 8-port build has not completed synthesis |
+| CI takes longer than ten minutes | 1,308 s for `.ci/run` on 8 cores shared with other runs (859 s for the previous release on the CI machine); the two tb_top builds dominate, with 318 MB of C++ at 16 ports, of which atq_ing_voq is about 36 MB, atq_rsq_flow 25 MB and the two twin record classes 19 MB each |
+| The scheduler credit proofs for egresses 1 to 3 were run before the pick pipelining | see the verification plan, section 6, for the runs made on this release's RTL |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | A flow that receives cells on both planes in one slot gets one release step in that slot | the resequencer skips release steps on a flow in its lookup cycle as well as in its handling cycle |
@@ -151,9 +164,8 @@ figure yet on whether it fits one machine of 24 GB.
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
-| Coverage misses its target in two units | the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches), and `cover_twin_wait`, `cover_late_cell` and `cover_first_cycle_apb` are never hit (`make coverage`, 8 ports, seed 1, run before the last merges); total 96.4 % of lines and 93.9 % of branches |
-| The pipeline Murphi model follows the resequencer phases before its pipelining | the flow state is now read a cycle before each cell is handled, and the expected number is written one cycle after the release step |
-| The plane cell-count proof and the resequencer no-repeat proof are bounded at 20 cycles | their induction did not close in 10 minutes |
+| Coverage of the whole set was not measured again | the last full `make coverage` (8 ports, seed 1) missed the target in the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches); the unit testbenches alone now give 100 % of lines and 99.3 % of branches in the common library and 98.7 % and 98.2 % in atq_rsq, and `twin_unid` and `late_window` hit `cover_twin_wait` and `cover_late_cell`, but the merged figures were not measured |
+| The resequencer no-repeat proof is bounded at 20 cycles | its induction step fails from unreachable states of the free list, and the invariants that tie the free list, the held-address table and the flow tables together are not written |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
 | The files are not all in Verible's format | existing hand alignment was kept |
 
