@@ -336,6 +336,12 @@ other jobs, and they vary with that load. The last run was split over three
 35 to 50, so its times are several times those of a quiet machine. rsq_order,
 for example, used 200 seconds of processor time in 1,984 seconds.
 
+That run was made before the scheduler pick was pipelined. On the pipelined
+scheduler, rsv_tables (131 seconds) and rsv_credits_e0 (2,274 seconds) were
+run again at that load, and rsv_credits_e1 to rsv_credits_e3 at a lower
+load (332, 316 and 326 seconds), and every one passed. The other harnesses
+read units that did not change after that run.
+
 .. list-table:: Formal proofs at 4 ports
    :header-rows: 1
    :widths: 16 42 11 13 8 10

@@ -9,6 +9,12 @@ if {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)} {
   load_design 1_synth.odb 1_synth.sdc
   initialize_floorplan -utilization $::env(CORE_UTILIZATION) \
     -aspect_ratio 1 -core_space 10 -site $::env(PLACE_SITE)
+  if {[file exists $::env(PLATFORM_DIR)/make_tracks.tcl]} {
+    source $::env(PLATFORM_DIR)/make_tracks.tcl
+  } else {
+    make_tracks
+  }
+  set_routing_layers -signal $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER)
 } else {
   load_design 2_1_floorplan.odb 2_1_floorplan.sdc
 }

@@ -93,7 +93,9 @@ again.
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) |
 | Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order, one gap declared across the wrap | `make measure` (`seq_wrap`) |
 
-`make formal` passes every proof at 4 ports. The element proofs, the plane
+`make formal` passes every proof at 4 ports. The proofs were run in parts:
+the scheduler proofs on this release's scheduler RTL, the others on RTL
+that this release did not change. The element proofs, the plane
 route and cell-count proofs, the scheduler table proof and the four
 scheduler credit proofs close by induction. The resequencer proof
 that no sequence number is released twice per flow is bounded at 20 cycles.
@@ -156,7 +158,6 @@ yet on whether it fits one machine of 24 GB.
 | The hot spot misses its cold-egress target and its share is undecided | 98.86 % delivered to cold egresses against 99 %, worst share 3.17 % from its weight, in a 48,000-cycle run on the previous release's RTL; `make measure` now runs `m_hotspot` for 240,000 cycles, which has not been run |
 | Not yet at 80 MHz | atq_rsv at 8 ports (-0.22 ns by `make synth`, the QUOTA input to the applied quota register); atq_rsv at 16 ports, atq_plane and atq_twin have no timing figure on this release's RTL; the whole 8-port build has not completed synthesis |
 | CI takes longer than ten minutes | 1,308 s for `.ci/run` on 8 cores shared with other runs (859 s for the previous release on the CI machine); the two tb_top builds dominate, with 318 MB of C++ at 16 ports, of which atq_ing_voq is about 36 MB, atq_rsq_flow 25 MB and the two twin record classes 19 MB each |
-| The scheduler credit proofs for egresses 1 to 3 were run before the pick pipelining | see the verification plan, section 6, for the runs made on this release's RTL |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | A flow that receives cells on both planes in one slot gets one release step in that slot | the resequencer skips release steps on a flow in its lookup cycle as well as in its handling cycle |
