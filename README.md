@@ -78,9 +78,9 @@ to be laid out whole and the 16-port build unit by unit.
 
 The figures below were measured with replication on, on the 16-port build
 with seed 1, by the runs that `make measure` makes (16 ports, the test's own
-full length). The latency row was measured on this release's RTL. The
-hot-spot row was measured on the RTL of the previous release, run for
-48,000 cycles. The other rows were measured on earlier RTL, before the
+full length). The load and latency rows were measured on this release's
+RTL. The hot-spot row was measured on the RTL of the previous release, run
+for 48,000 cycles. The other rows were measured on earlier RTL, before the
 resequencer pipelining and the per-plane copy report, and were not run
 again.
 
