@@ -142,9 +142,14 @@ The 16-port atq_rsv run on the previous release's RTL (-1.92 ns) took over
 two hours, and its run on this release's RTL did not end in time for it.
 The atq_plane run ended synthesis, but the flow's floorplan step did not end
 within an hour, so `make synth` now times atq_plane, atq_twin and the whole
-8-port build from the synthesized netlist in a bare core area. That run of
-atq_plane, the atq_twin run and the whole 8-port run were stopped when the
-shared machine ran short of memory, so none of them has a timing figure.
+8-port build from the synthesized netlist in a bare core area. On the
+atq_plane netlist of the previous release (its RTL is unchanged) the slack
+before buffering is -84.24 ns, and all of the 20 worst paths start at the
+slot phase input, through a net with a fanout of 2,327 and 9 cells. OpenROAD
+then crashed with a segmentation fault twice, right after buffering the
+ports, so atq_plane has no buffered estimate. The atq_twin run and the whole
+8-port run were stopped when the shared machine ran short of memory, so
+neither has a timing figure.
 The whole 8-port build has not completed synthesis, so there is no figure
 yet on whether it fits one machine of 24 GB.
 
@@ -156,7 +161,7 @@ yet on whether it fits one machine of 24 GB.
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
 | `late_window` fails on the 8-port build | RSQ_LATE counts 11 where 1 is expected (seed 1) after a forced gap of a full window; the interface specification does not state the outcome for a cell of the flow that arrives while the held cells are released, so the specification or the design must be settled. It passes on the 16-port build |
 | The hot spot misses its cold-egress target and its share is undecided | 98.86 % delivered to cold egresses against 99 %, worst share 3.17 % from its weight, in a 48,000-cycle run on the previous release's RTL; `make measure` now runs `m_hotspot` for 240,000 cycles, which has not been run |
-| Not yet at 80 MHz | atq_rsv at 8 ports (-0.22 ns by `make synth`, the QUOTA input to the applied quota register); atq_rsv at 16 ports, atq_plane and atq_twin have no timing figure on this release's RTL; the whole 8-port build has not completed synthesis |
+| Not yet at 80 MHz | atq_rsv at 8 ports (-0.22 ns by `make synth`, the QUOTA input to the applied quota register); atq_rsv at 16 ports and atq_twin have no timing figure, and atq_plane has only one before buffering (-84.24 ns, set by a slot phase net with a fanout of 2,327), because OpenROAD crashed in its buffered estimate; the whole 8-port build has not completed synthesis |
 | CI takes longer than ten minutes | 1,308 s for `.ci/run` on 8 cores shared with other runs (859 s for the previous release on the CI machine); the two tb_top builds dominate, with 318 MB of C++ at 16 ports, of which atq_ing_voq is about 36 MB, atq_rsq_flow 25 MB and the two twin record classes 19 MB each |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
