@@ -51,7 +51,7 @@ module atq_twin_ingress #(
     output wire [                           `ATQ_TWIN_RECORDS-1:0] busy
 );
 
-  // One C++ class for every instance keeps the simulation build small
+  // Kept as a Verilator module of its own
   /* verilator no_inline_module */
 
   localparam RECORDS = `ATQ_TWIN_RECORDS;

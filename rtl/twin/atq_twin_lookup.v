@@ -22,7 +22,7 @@ module atq_twin_lookup #(
     output wire [              3:0] offer_lag
 );
 
-  // One C++ class for every instance keeps the simulation build small
+  // Kept as a Verilator module of its own
   /* verilator no_inline_module */
 
   localparam ROLE_W = `ATQ_ROLE_W;

@@ -45,7 +45,7 @@ module atq_twin_record #(
     output wire [                           1:0] sole
 );
 
-  // One C++ class for every instance keeps the simulation build small
+  // Kept as a Verilator module of its own
   /* verilator no_inline_module */
 
   localparam VIEW_W = `ATQ_ROLE_W + `ATQ_POS_W;
