@@ -546,14 +546,14 @@ run. At the former length of 20,000 cycles each ingress delivered about 19
 packets in the window, so one packet moved a share by 5.3 percent and the 5
 percent target could not be decided. The length of ``make measure`` for
 ``m_hotspot`` is now 240,000 cycles, at which one packet is under 0.5
-percent of a share, but that run has not been made. A run of the 16-port build with the
-command of ``make measure`` and ``+cycles=48000`` (seed 1, about 43 packets per ingress in
-the window, one packet 2.3 percent of a share) gave a worst share deviation
-of 3.17 percent, within the target, and a cold-egress delivery of 0.9886,
-below the 0.99 target. It is a listed failure. The cold-egress packets
-that were not delivered were admission drops, which the model accepts in
-the uncertain band, and no packet was lost in the fabric. The drop reasons
-were not read in that run. The
+percent of a share. That run on this release (seed 1, 16 ports, 314,549
+cycles with the drain) gave a worst share deviation of 0.52 percent, within
+the target, and a cold-egress delivery of 0.9155, below the 0.99 target. It
+is a listed failure. A 48,000-cycle run had given 0.9886 and the 10,000-cycle
+window 1.0000, so the fraction falls as the hot egress's backlog grows. The
+cold-egress packets that were not delivered were admission drops, which the
+model accepts in the uncertain band, and no packet was lost in the fabric.
+The drop reasons were not read. The
 twins_same_cycle test confirms with the outlet probe that both copies
 reached their outlets in one slot and that the egress eliminated at least
 one copy per such slot, but it does not observe which plane's copy was

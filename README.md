@@ -78,9 +78,8 @@ to be laid out whole and the 16-port build unit by unit.
 
 The figures below were measured with replication on, on the 16-port build
 with seed 1, by the runs that `make measure` makes (16 ports, the test's own
-full length). The load and latency rows were measured on this release's
-RTL. The hot-spot row was measured on the RTL of the previous release, run
-for 48,000 cycles. The other rows were measured on earlier RTL, before the
+full length). The load, latency and hot-spot rows were measured on this
+release's RTL. The other rows were measured on earlier RTL, before the
 resequencer pipelining and the per-plane copy report, and were not run
 again.
 
@@ -88,7 +87,7 @@ again.
 |---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop | `make measure` (`m_load85`) |
 | Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,170 cycles (median 299) over 7,720 protected cells: missed | `make measure` (`m_latency`) |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 98.86 %: missed; worst share 3.17 % from its weight, undecided because one packet moves a share by 2.3 % in a run of 48,000 cycles | `make measure` (`m_hotspot`, `+cycles=48000`) |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 91.55 %: missed; worst share 0.52 % from its weight: met, over 314,549 cycles | `make measure` (`m_hotspot`) |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 16 of 13,937 unprotected packets lost with 19 corrupted cells | `make measure` (`m_failover`) |
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) |
 | Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order, one gap declared across the wrap | `make measure` (`seq_wrap`) |
@@ -160,7 +159,7 @@ yet on whether it fits one machine of 24 GB.
 | Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1, this release's RTL), with a median of 299 over 7,720 cells. The latency probe of `m_latency` puts the slowest 0.1 percent in one packet (ingress 13 to egress 4), whose cells waited 439 to 966 cycles between admission and the original grant of their VOQ, and whose early cells then waited up to 569 cycles for the packet's last cell. Separate allowances for protected and other cells were tried and withdrawn: the full run gave 1,350 cycles, and the `atq_rsv` unit test found an ingress with backlog and no grant for 256 slots. The pair-send limit and the protected quota per (ingress, egress) are the next suspects and were not tried |
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
 | `late_window` fails on the 8-port build | RSQ_LATE counts 11 where 1 is expected (seed 1) after a forced gap of a full window; the interface specification does not state the outcome for a cell of the flow that arrives while the held cells are released, so the specification or the design must be settled. It passes on the 16-port build |
-| The hot spot misses its cold-egress target and its share is undecided | 98.86 % delivered to cold egresses against 99 %, worst share 3.17 % from its weight, in a 48,000-cycle run on the previous release's RTL; `make measure` now runs `m_hotspot` for 240,000 cycles, which has not been run |
+| The hot spot misses its cold-egress target | 91.55 % of the packets offered to cold egresses are delivered against 99 % (`make measure`, `m_hotspot`, 16 ports, seed 1, 314,549 cycles); the fraction fell from 100 % in 10,000 cycles and 98.86 % in 48,000 as the run grew, and no packet was lost in the fabric, so the shortfall is admission drops at ingresses whose buffer fills with cells for the hot egress. Which drop reasons were counted was not read. The shares of the hot egress are met (worst 0.52 % from its weight) |
 | Not yet at 80 MHz | atq_rsv at 8 ports (-0.22 ns by `make synth`, the QUOTA input to the applied quota register); atq_rsv at 16 ports and atq_twin have no timing figure, and atq_plane has only one before buffering (-84.24 ns, set by a slot phase net with a fanout of 2,327), because OpenROAD crashed in its buffered estimate; the whole 8-port build has not completed synthesis |
 | CI takes longer than ten minutes | 1,308 s for `.ci/run` on 8 cores shared with other runs (859 s for the previous release on the CI machine); the two tb_top builds dominate, with 318 MB of C++ at 16 ports, of which atq_ing_voq is about 36 MB, atq_rsq_flow 25 MB and the two twin record classes 19 MB each |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
