@@ -61,11 +61,11 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 
 One run of `.ci/run` on a clean clone of this release with an empty HOME
-took 1,308 s (21 min 48 s) on 8 cores, with 62 passed and 0 failed, while
-synthesis runs, an eqy proof and a 16-port measurement build shared the
-machine. The previous release's CI run took 859 s on the CI machine. The
-two tb_top builds set the length: at 16 ports Verilator took 256 s and the
-C++ compile 627 s of wall time. Each model build prints its Verilator and
+took 975 s (16 min 15 s) on 8 cores, with 62 passed and 0 failed, while two
+synthesis runs and a 16-port measurement shared the machine. The previous
+release's CI run took 859 s on the CI machine. The two tb_top builds set
+the length: in an earlier run of the same tests at 16 ports, Verilator took
+256 s and the C++ compile 627 s of wall time. Each model build prints its Verilator and
 C++ times, and each test its wall and processor time.
 
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
@@ -161,7 +161,7 @@ yet on whether it fits one machine of 24 GB.
 | `late_window` fails on the 8-port build | RSQ_LATE counts 11 where 1 is expected (seed 1) after a forced gap of a full window; the interface specification does not state the outcome for a cell of the flow that arrives while the held cells are released, so the specification or the design must be settled. It passes on the 16-port build |
 | The hot spot misses its cold-egress target | 91.55 % of the packets offered to cold egresses are delivered against 99 % (`make measure`, `m_hotspot`, 16 ports, seed 1, 314,549 cycles); the fraction fell from 100 % in 10,000 cycles and 98.86 % in 48,000 as the run grew, and no packet was lost in the fabric, so the shortfall is admission drops at ingresses whose buffer fills with cells for the hot egress. Which drop reasons were counted was not read. The shares of the hot egress are met (worst 0.52 % from its weight) |
 | Not yet at 80 MHz | atq_rsv at 8 ports (-0.22 ns by `make synth`, the QUOTA input to the applied quota register); atq_rsv at 16 ports and atq_twin have no timing figure, and atq_plane has only one before buffering (-84.24 ns, set by a slot phase net with a fanout of 2,327), because OpenROAD crashed in its buffered estimate; the whole 8-port build has not completed synthesis |
-| CI takes longer than ten minutes | 1,308 s for `.ci/run` on 8 cores shared with other runs (859 s for the previous release on the CI machine); the two tb_top builds dominate, with 318 MB of C++ at 16 ports, of which atq_ing_voq is about 36 MB, atq_rsq_flow 25 MB and the two twin record classes 19 MB each |
+| CI takes longer than ten minutes | 975 s for `.ci/run` on 8 cores shared with other runs (859 s for the previous release on the CI machine); the two tb_top builds dominate, with 318 MB of C++ at 16 ports, of which atq_ing_voq is about 36 MB, atq_rsq_flow 25 MB and the two twin record classes 19 MB each |
 | A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | A flow that receives cells on both planes in one slot gets one release step in that slot | the resequencer skips release steps on a flow in its lookup cycle as well as in its handling cycle |
