@@ -11,7 +11,9 @@ cases through the plan step by step, recomputed its budgets, and reported
 only faults they could show with a failing case. A second review of the plan
 added cases DR-14 to DR-19. Cases DR-20 and DR-21 were found by working
 the replication and egress flush rules through step by step while they were
-specified, and have not had an independent review. Each fault, its fix and the test or run that
+specified, and have not had an independent review. Cases DR-22 to DR-24
+were found from measurements and a failing top-level test after the design
+was built, and their fixes change the architecture. Each fault, its fix and the test or run that
 covers it are listed below. The status column says whether that test runs
 today.
 
@@ -223,6 +225,43 @@ The findings are listed in the following table.
      - atq_dc unit test (flush voids); top-level out_flush with protected
        traffic
      - pass
+   * - DR-22
+     - A 512-byte protected packet is eight cells and spends the whole
+       allowance of its (ingress, egress), which all four classes share.
+       The next protected packet of that ingress for that egress waits
+       until every other ingress with demand for the egress has spent its
+       own allowance, about 120 cells, so protected latency has no bound of
+       a few tens of slots.
+     - high
+     - The protected class is not metered by the allowance. It is bounded
+       by its own credit counter, which the egress returns at the rate of
+       its strict priority under PROT_BUCKET (interface 6.3).
+     - atq_rsv unit test against the model; protected latency measured
+       at 80 percent load (make measure, m_latency)
+     - see README
+   * - DR-23
+     - With the reset thresholds (VOQ_THRESH 256) the four class VOQs of a
+       hot egress hold 1,024 cells, the whole ingress buffer, and packets
+       for the other egresses are dropped as buffer full.
+     - high
+     - Reset values with which the four VOQs of one egress hold at most a
+       quarter of the buffer, and a rule that software keeps when it
+       changes them (interface 5.1).
+     - Top-level test that bursts one ingress to one egress up to its
+       thresholds while its other destinations run; hot spot measured at
+       full length (make measure, m_hotspot)
+     - see README
+   * - DR-24
+     - A busy flow loses one cell, and 64 more of its cells arrive before
+       GAP_AGE. The cell one window ahead forces a gap, and every good cell
+       of the flow that arrives while the held cells are released is
+       dropped as late, so several packets more are lost.
+     - high
+     - A good cell ahead of the expected number is never dropped during a
+       forced release. It is held and delivered in order (interface 8.1).
+     - Top-level late_window and the forced-release test at full rate on
+       both builds; atq_rsq unit case; Murphi pipeline model
+     - see README
 
 3 Status
 ========
