@@ -703,10 +703,61 @@ can skip a slow cell that later arrives late.
 A cell ahead of the expected number by SEQ_WINDOW or more does not fit the
 held window. With nothing held the window moves up to the cell (the expected
 number becomes the cell's number minus SEQ_WINDOW plus 1) and the next
-release carries a gap. With cells held a forced gap releases every held cell
-in order, the cell is dropped and counted in RSQ_LATE with its credit
-returned, and the flow then expects the number after it. One forced gap is
-handled at a time. A forced gap leaves the lost count unchanged.
+release carries a gap.
+
+With cells held, such a cell s forces a gap. The cell is parked and the
+expected number of the flow becomes s at once. The held cells are then
+released in order, lowest first. Once none is left, the parked cells are
+placed in the window and s is released next. Each of these releases, s
+included, carries a gap when the numbers just before it were skipped, so s
+carries none when the last held cell was s-1. The flow then goes on from s
+as after any other release. A forced gap drops no cell and leaves the lost
+count unchanged.
+
+The table below gives the outcome of an arrival on the flow while its held
+cells are being released, that is from the forcing arrival until s is
+placed.
+
+.. list-table:: Arrivals during a forced release
+   :header-rows: 1
+
+   * - Arrival
+     - Outcome
+   * - Good cell behind s
+     - Late. Dropped, counted in RSQ_LATE and its credit returned.
+   * - Good cell from s+1 to s+SEQ_WINDOW-1
+     - Parked, and released in order after s.
+   * - Good cell at s+SEQ_WINDOW or beyond
+     - Dropped, counted in RSQ_LATE and its credit returned. It also
+       counts as a lost cell of the flow, so the gap timer will skip it.
+   * - Failed cell
+     - Counted, and arms the flow, as in any other state. The release goes
+       on unchanged.
+   * - Eliminated copy
+     - Discarded by the rule of section 7.5 and not seen here.
+
+The egress has one park store. It is taken by the forcing arrival and is
+free again once every parked cell of that flow has been released. While it
+is taken, a good cell that would force a gap on any flow, the owner
+included, is dropped, counted in RSQ_LATE with its credit returned, and
+counted as a lost cell of its flow. Credits allow a flow at most
+SEQ_WINDOW cells in the planes and the egress together, so a cell can force
+a gap only after a loss in its flow, and this case needs a second loss while
+the store is taken. An egress flush discards held and parked cells alike
+and frees the store.
+
+When requests meet on one flow or resource, the outcome is as follows:
+
+* Two cells that would force a gap arrive in one slot. Plane 0's cell is
+  handled first and takes a free store. Plane 1's cell is then an arrival
+  during that release, or the cell of another flow that finds the store
+  taken.
+* A release step and an arrival of the same flow fall in one cycle. The
+  step is taken first, and the arrival is compared with the expected number
+  that the step leaves. A cell whose number a timed gap skips in that cycle
+  is therefore late.
+* A timer expiry and a forced gap on the same flow. The forced gap takes
+  over and its release is the same.
 
 A failed cell whose identity names another egress, or a source of N or
 above, is treated as of unknown flow.
