@@ -70,7 +70,7 @@ bind atq_rsq atq_formal_rsq_chk #(
 ) u_formal_rsq_chk (
     .clk          (clk),
     .rst          (rst),
-    .write_valid  (store),
+    .write_valid  (alloc),
     .write_addr   (alloc_addr),
     .write_head   (arr_cell[`ATQ_BEAT_W-1:0]),
     .rel_valid    (rel_valid),

@@ -48,6 +48,7 @@ module atq_rsq_chk #(
     input logic                       arr_good,
     input logic [FLOW_W-1:0]          arr_flow,
     input logic                       store,
+    input logic                       park,
     input logic [`ATQ_ADDR_W-1:0]     store_addr,
     input logic [$clog2(SEQ_WINDOW)-1:0] store_pos,
     input logic                       alloc_ready,
@@ -57,8 +58,11 @@ module atq_rsq_chk #(
     input logic [`ATQ_SEQ_W-1:0]      rel_seq,
     input logic                       rel_gap,
     input logic                       rel_settle,
-    input logic                       case_settle,
+    input logic                       rel_parked,
     input logic                       case_slide,
+    input logic                       force_on,
+    input logic [FLOW_W-1:0]          force_flow,
+    input logic [SEQ_WINDOW-1:0]      parked,
     input logic                       credit_push,
     input logic [2:0]                 credit_count,
     input logic [FLOWS-1:0]           ready,
@@ -128,15 +132,15 @@ module atq_rsq_chk #(
       in_use <= '0;
     end else begin
       if (list_free) in_use[list_addr] <= 1'b0;
-      if (store) in_use[store_addr] <= 1'b1;
+      if (store || park) in_use[store_addr] <= 1'b1;
     end
   end
 
   a_write_needs_place :
-  assert property (@(posedge clk) disable iff (rst) store |-> alloc_ready);
+  assert property (@(posedge clk) disable iff (rst) store || park |-> alloc_ready);
 
   a_write_free_place :
-  assert property (@(posedge clk) disable iff (rst) store |-> !in_use[store_addr]);
+  assert property (@(posedge clk) disable iff (rst) store || park |-> !in_use[store_addr]);
 
   // Every place is freed exactly once, by the reassembly or by a flush
   a_free_once :
@@ -155,7 +159,7 @@ module atq_rsq_chk #(
 
   a_write_phase :
   assert property (@(posedge clk) disable iff (rst)
-      store |-> slot_phase == 3'd1 || slot_phase == 3'd2);
+      store || park |-> slot_phase == 3'd1 || slot_phase == 3'd2);
 
   a_read_spacing :
   assert property (@(posedge clk) disable iff (rst) rd_req |=> !rd_req [* 3]);
@@ -168,7 +172,7 @@ module atq_rsq_chk #(
   // --------------------------------------------------------------------------
   a_hold_new_place :
   assert property (@(posedge clk) disable iff (rst)
-      store && !case_slide && !case_settle |-> !held[arr_flow][store_pos]);
+      store && !case_slide |-> !held[arr_flow][store_pos]);
 
   a_release_held :
   assert property (@(posedge clk) disable iff (rst)
@@ -190,6 +194,40 @@ module atq_rsq_chk #(
 
   a_settle_empty :
   assert property (@(posedge clk) disable iff (rst) rel_settle |-> held[rel_flow] == '0);
+
+  // --------------------------------------------------------------------------
+  // Park store
+  // --------------------------------------------------------------------------
+  // A cell is parked only by the owner of the forced gap or by the cell that
+  // takes the store, and never on a parked place.
+  a_park_owner :
+  assert property (@(posedge clk) disable iff (rst)
+      park |-> (force_on && force_flow == arr_flow) || (!force_on && parked == '0));
+
+  a_park_new_place :
+  assert property (@(posedge clk) disable iff (rst) park |-> !parked[store_pos]);
+
+  a_park_not_store :
+  assert property (@(posedge clk) disable iff (rst) !(park && store));
+
+  // The forcing cell is parked at the target, so the store is never empty
+  // while the gap is open, and the placed cell is the expected one.
+  a_park_target :
+  assert property (@(posedge clk) disable iff (rst)
+      force_on |-> parked[force_target[WIN_W-1:0]]);
+
+  // Once placed, every parked place is a held place of the owner
+  a_park_placed_held :
+  assert property (@(posedge clk) disable iff (rst)
+      !force_on |-> (parked & ~held[force_flow]) == '0);
+
+  a_park_release :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_go && rel_parked |-> !force_on && rel_flow == force_flow);
+
+  a_park_settle_owner :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_settle |-> force_on && rel_flow == force_flow);
 
   a_gap_with_release :
   assert property (@(posedge clk) disable iff (rst) gap_valid |-> rel_valid);
@@ -261,6 +299,7 @@ module atq_rsq_chk #(
   // flow, every cell it holds is less than the window above its expected
   // number, so no two held cells share a place of the bitmap.
   bit          held_seq[FLOWS][int];
+  bit          park_seq[int];
   logic        window_error;
   int unsigned touched_flow;
   logic        touched;
@@ -268,17 +307,24 @@ module atq_rsq_chk #(
   always_ff @(posedge clk) begin
     if (rst) begin
       foreach (held_seq[index]) held_seq[index].delete();
+      park_seq.delete();
       window_error <= 1'b0;
       touched      <= 1'b0;
     end else begin
       window_error <= 1'b0;
       if (flush_restore) begin
         foreach (held_seq[index]) held_seq[index].delete();
+        park_seq.delete();
       end
       if (rel_go) held_seq[rel_flow].delete(int'(rel_seq));
       if (store) held_seq[arr_flow][int'(arr_seq)] = 1'b1;
-      touched      <= store;
-      touched_flow <= int'(arr_flow);
+      if (park) park_seq[int'(arr_seq)] = 1'b1;
+      if (rel_settle) begin
+        foreach (park_seq[seq]) held_seq[rel_flow][seq] = 1'b1;
+        park_seq.delete();
+      end
+      touched      <= store || rel_settle;
+      touched_flow <= rel_settle ? int'(rel_flow) : int'(arr_flow);
       if (touched) begin
         if (held_seq[touched_flow].size() > SEQ_WINDOW) window_error <= 1'b1;
         foreach (held_seq[touched_flow][seq]) begin
@@ -373,6 +419,7 @@ bind atq_rsq atq_rsq_chk #(
     .arr_good        (arr_good),
     .arr_flow        (arr_flow),
     .store           (store),
+    .park            (park),
     .store_addr      (alloc_addr),
     .store_pos       (store_pos),
     .alloc_ready     (u_free.alloc_ready),
@@ -382,8 +429,11 @@ bind atq_rsq atq_rsq_chk #(
     .rel_seq         (u_flow.rel_seq),
     .rel_gap         (rel_gap),
     .rel_settle      (u_flow.rel_settle),
-    .case_settle     (u_flow.case_settle),
+    .rel_parked      (rel_parked),
     .case_slide      (u_flow.case_slide),
+    .force_on        (u_flow.force_reg),
+    .force_flow      (u_flow.force_flow_reg),
+    .parked          (u_flow.park_reg),
     .credit_push     (credit_push),
     .credit_count    (u_credit.count),
     .ready           (u_flow.ready_view),

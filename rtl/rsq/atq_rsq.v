@@ -192,6 +192,8 @@ module atq_rsq #(
   // Flow state and release pick
   // ==========================================================================
   wire                    store;
+  wire                    park;
+  wire                    alloc = store || park;
   wire [FLOW_W-1:0]       arr_flow;
   wire [WIN_W-1:0]        store_pos;
   wire                    dropped;
@@ -202,6 +204,7 @@ module atq_rsq #(
   wire [FLOW_W-1:0]       rel_flow;
   wire [WIN_W-1:0]        rel_pos;
   wire                    rel_gap;
+  wire                    rel_parked;
   wire [FLOWS-1:0]        flow_ready;
   wire [FLOWS-1:0]        flow_pend;
   wire [FLOWS-1:0]        flow_held;
@@ -229,12 +232,14 @@ module atq_rsq #(
       .flush_step    (flush_step),
       .arr_flow      (arr_flow),
       .store         (store),
+      .park          (park),
       .store_pos     (store_pos),
       .dropped       (dropped),
       .rel_go        (rel_go),
       .rel_flow      (rel_flow),
       .rel_pos       (rel_pos),
       .rel_gap       (rel_gap),
+      .rel_parked    (rel_parked),
       .flow_ready    (flow_ready),
       .flow_pend     (flow_pend),
       .flow_held     (flow_held),
@@ -297,7 +302,7 @@ module atq_rsq #(
   ) u_free (
       .clk          (clk),
       .rst          (rst),
-      .alloc        (store),
+      .alloc        (alloc),
       .alloc_ready  (),
       .alloc_addr   (alloc_addr),
       .free_valid   (list_free),
@@ -311,7 +316,7 @@ module atq_rsq #(
       .clk       (clk),
       .rst       (rst),
       .slot_phase(slot_phase),
-      .wr_valid  (store),
+      .wr_valid  (alloc),
       .wr_addr   (alloc_addr),
       .wr_cell   (arr_cell),
       .rd_req    (rd_req),
@@ -328,9 +333,9 @@ module atq_rsq #(
   always @(posedge clk) begin
     if (rst) begin
       used_reg <= {USED_W{1'b0}};
-    end else if (store && !list_free) begin
+    end else if (alloc && !list_free) begin
       used_reg <= used_reg + 1'b1;
-    end else if (list_free && !store) begin
+    end else if (list_free && !alloc) begin
       used_reg <= used_reg - 1'b1;
     end
   end
@@ -350,6 +355,7 @@ module atq_rsq #(
       .rst         (rst),
       .flush_active(flush_active),
       .store       (store),
+      .park        (park),
       .store_flow  (arr_flow),
       .store_pos   (store_pos),
       .store_addr  (alloc_addr),
@@ -358,6 +364,7 @@ module atq_rsq #(
       .rel_flow    (rel_flow),
       .rel_pos     (rel_pos),
       .rel_gap     (rel_gap),
+      .rel_parked  (rel_parked),
       .busy        (out_busy),
       .in_flight   (out_in_flight),
       .rel_valid   (rel_valid),
@@ -428,7 +435,7 @@ module atq_rsq #(
     if (rst) begin
       idle_reg <= 1'b0;
     end else begin
-      idle_reg <= (used_reg == {USED_W{1'b0}}) && !store && !staged && !pick_valid
+      idle_reg <= (used_reg == {USED_W{1'b0}}) && !alloc && !staged && !pick_valid
                && !out_busy && !disc_valid && !credit_valid;
     end
   end

@@ -27,12 +27,14 @@ module atq_rsq_flow #(
     input  wire                    flush_step,
     output wire [FLOW_W-1:0]       arr_flow,
     output wire                    store,
+    output wire                    park,
     output wire [WIN_W-1:0]        store_pos,
     output wire                    dropped,
     output wire                    rel_go,
     output wire [FLOW_W-1:0]       rel_flow,
     output wire [WIN_W-1:0]        rel_pos,
     output wire                    rel_gap,
+    output wire                    rel_parked,
     output wire [FLOWS-1:0]        flow_ready,
     output wire [FLOWS-1:0]        flow_pend,
     output wire [FLOWS-1:0]        flow_held,
@@ -67,13 +69,18 @@ module atq_rsq_flow #(
   reg [FLOWS-1:0]      gap_next_reg;
   reg [FLOWS-1:0]      gap_next_next;
 
-  // One forced gap at a time, for a cell that lands beyond the held window
+  // One forced gap at a time, for a cell that lands beyond the held window.
+  // The park bits mark the cells of the owner whose addresses sit in the park
+  // table: the cells that arrive while the held cells are released, and the
+  // same cells after they are placed, until each has been released.
   reg                  force_reg;
   reg                  force_next;
   reg [FLOW_W-1:0]     force_flow_reg;
   reg [FLOW_W-1:0]     force_flow_next;
   reg [SEQ_W-1:0]      force_target_reg;
   reg [SEQ_W-1:0]      force_target_next;
+  reg [SEQ_WINDOW-1:0] park_reg;
+  reg [SEQ_WINDOW-1:0] park_next;
 
   reg [FLOW_W-1:0]     scan_reg;
   reg [FLOW_W-1:0]     scan_next;
@@ -113,16 +120,18 @@ module atq_rsq_flow #(
   assign force_valid = force_reg;
   assign force_flow  = force_flow_reg;
 
+  wire park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
+
   // ==========================================================================
   // Arrival classification
   // ==========================================================================
-  // A flow that owns the forced gap measures from its target, and once it
-  // has nothing left to release it settles on the target here.
+  // A flow that owns the forced gap measures from its target, the number of
+  // the parked cell that forced it.
   reg  [FLOW_W-1:0] arr_flow_reg;
   reg  [WIN_W-1:0]  arr_pos_reg;
   reg  [SEQ_W-1:0]  arr_dist_reg;
   reg  [SEQ_W-1:0]  arr_slide_reg;
-  reg  [SEQ_W-1:0]  arr_after_reg;
+  reg  [SEQ_W-1:0]  arr_seq_reg;
   reg               arr_forced_reg;
 
   wire arr_any     = held_any[arr_flow_reg];
@@ -133,27 +142,30 @@ module atq_rsq_flow #(
 
   // Cases of a good cell
   wire case_late   = arr_good && arr_behind;
-  wire case_extend = arr_good && arr_forced_reg && arr_any && !arr_behind;
-  wire case_hold   = arr_good && !case_extend && arr_in_win;
-  wire case_slide  = arr_good && !arr_any && arr_beyond;
-  wire case_force  = arr_good && !arr_forced_reg && arr_any && arr_beyond;
-  wire case_settle = arr_forced_reg && (case_hold || case_slide);
-  wire force_start = case_force && !force_reg;
-  wire force_lost  = case_force && force_reg;
+  wire case_park   = arr_good && arr_forced_reg && arr_in_win;
+  wire case_hold   = arr_good && !arr_forced_reg && arr_in_win;
+  wire case_slide  = arr_good && !arr_forced_reg && !arr_any && arr_beyond;
+  wire case_force  = arr_good && (arr_forced_reg || arr_any) && arr_beyond;
+  wire force_start = case_force && !arr_forced_reg && park_free;
+  wire force_lost  = case_force && !force_start;
 
   assign store     = case_hold || case_slide;
+  assign park      = case_park || force_start;
   assign store_pos = arr_pos_reg;
-  assign dropped   = case_late || case_extend || case_force;
+  assign dropped   = case_late || force_lost;
 
   // ==========================================================================
   // Arrival lookup
   // ==========================================================================
   // The distance to the base of a flow is formed in the cycle before its
   // cell is handled. A release step touches the flow in that cycle only if
-  // it owns the forced gap, whose base the step leaves alone. An arrival
+  // it owns the forced gap, whose base the step leaves alone, and a step
+  // that places the parked cells ends the gap on the same base. An arrival
   // handled in the lookup cycle on the same flow is forwarded, and so is a
   // restore.
-  wire             lookup_forced = force_reg && (force_flow_reg == lookup_flow);
+  wire             rel_settle;
+  wire             lookup_settle = rel_settle && (rel_flow == lookup_flow);
+  wire             lookup_forced = force_reg && (force_flow_reg == lookup_flow) && !lookup_settle;
   wire             lookup_step   = step_valid_reg && (step_flow_reg == lookup_flow);
   wire [SEQ_W-1:0] lookup_exp    = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
   wire [SEQ_W-1:0] lookup_base   = lookup_forced ? force_target_reg : lookup_exp;
@@ -167,11 +179,9 @@ module atq_rsq_flow #(
     if (lookup_same && case_slide) begin
       dist_next   = lookup_seq - arr_slide_reg;
       forced_next = 1'b0;
-    end else if (lookup_same && (force_start || case_extend)) begin
-      dist_next   = lookup_seq - arr_after_reg;
+    end else if (lookup_same && force_start) begin
+      dist_next   = lookup_seq - arr_seq_reg;
       forced_next = 1'b1;
-    end else if (lookup_same && case_settle) begin
-      forced_next = 1'b0;
     end
     if (flush_restore) begin
       dist_next   = lookup_seq;
@@ -185,14 +195,14 @@ module atq_rsq_flow #(
       arr_pos_reg    <= {WIN_W{1'b0}};
       arr_dist_reg   <= {SEQ_W{1'b0}};
       arr_slide_reg  <= {SEQ_W{1'b0}};
-      arr_after_reg  <= {SEQ_W{1'b0}};
+      arr_seq_reg    <= {SEQ_W{1'b0}};
       arr_forced_reg <= 1'b0;
     end else begin
       arr_flow_reg   <= lookup_flow;
       arr_pos_reg    <= lookup_seq[WIN_W-1:0];
       arr_dist_reg   <= dist_next;
       arr_slide_reg  <= lookup_seq - SEQ_WINDOW[SEQ_W-1:0] + 1'b1;
-      arr_after_reg  <= lookup_seq + 1'b1;
+      arr_seq_reg    <= lookup_seq;
       arr_forced_reg <= forced_next;
     end
   end
@@ -261,15 +271,19 @@ module atq_rsq_flow #(
   wire                  rel_skip     = rel_pos != rel_base;
   wire [WIN_W-1:0]      rel_offset   = rel_pos - rel_base;
 
-  assign rel_flow = pick_flow;
-  assign rel_pos  = upper_found ? upper_pos : lower_pos;
-  assign rel_gap  = gap_next_reg[rel_flow] || rel_skip;
+  assign rel_flow   = pick_flow;
+  assign rel_pos    = upper_found ? upper_pos : lower_pos;
+  assign rel_gap    = gap_next_reg[rel_flow] || rel_skip;
+  assign rel_parked = !force_reg && (force_flow_reg == rel_flow) && park_reg[rel_pos];
 
   // A flush discards held cells only in the steps that flush_step allows
   assign rel_go   = rel_pick && rel_any
                  && (flush_active ? flush_step : (rel_ready || rel_pend || rel_forced));
 
-  wire rel_settle    = rel_pick && !rel_any && rel_forced && !flush_active;
+  // The parked cells are placed once the held cells are gone, during a
+  // flush too, so that the flush can discard them.
+  assign rel_settle  = rel_pick && !rel_any && rel_forced;
+  wire   settle_skip = rel_exp != force_target_reg;
   wire rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced && !flush_active;
 
   // ==========================================================================
@@ -340,6 +354,7 @@ module atq_rsq_flow #(
     force_next        = force_reg;
     force_flow_next   = force_flow_reg;
     force_target_next = force_target_reg;
+    park_next         = park_reg;
     scan_next         = scan_reg + 1'b1;
     lost_base         = {LOST_W{1'b0}};
     lost_sum          = {(LOST_W + 1) {1'b0}};
@@ -394,16 +409,11 @@ module atq_rsq_flow #(
       if (case_hold && arr_on_time) begin
         ready_next[arr_flow] = 1'b1;
       end
-      if (case_settle) begin
-        exp_next[arr_flow]      = force_target_reg;
-        gap_next_next[arr_flow] = 1'b1;
-        force_next              = 1'b0;
-      end
       if (case_slide) begin
         exp_next[arr_flow]      = arr_slide_reg;
         gap_next_next[arr_flow] = 1'b1;
       end
-      if ((case_slide || case_settle) && (lost_reg[arr_flow] != {LOST_W{1'b0}})) begin
+      if (case_slide && (lost_reg[arr_flow] != {LOST_W{1'b0}})) begin
         timer_next[arr_flow] = T_RUN;
         start_next[arr_flow] = slot_count;
       end else if (!arr_on_time && timer_reg[arr_flow] == T_WAIT) begin
@@ -411,13 +421,13 @@ module atq_rsq_flow #(
         start_next[arr_flow] = slot_count;
       end
     end
+    if (park) begin
+      park_next[store_pos] = 1'b1;
+    end
     if (force_start) begin
       force_next        = 1'b1;
       force_flow_next   = arr_flow;
-      force_target_next = arr_after_reg;
-    end
-    if (case_extend) begin
-      force_target_next = arr_after_reg;
+      force_target_next = arr_seq_reg;
     end
 
     // Release
@@ -427,11 +437,19 @@ module atq_rsq_flow #(
       timer_next[rel_flow]         = T_RUN;
       start_next[rel_flow]         = slot_count;
     end
+    if (rel_go && rel_parked) begin
+      park_next[rel_pos] = 1'b0;
+    end
     if (rel_settle) begin
       exp_next[rel_flow]      = force_target_reg;
-      gap_next_next[rel_flow] = 1'b1;
-      ready_next[rel_flow]    = 1'b0;
+      held_next[rel_flow]     = park_reg;
+      gap_next_next[rel_flow] = settle_skip;
+      ready_next[rel_flow]    = 1'b1;
       force_next              = 1'b0;
+      if (lost_reg[rel_flow] != {LOST_W{1'b0}}) begin
+        timer_next[rel_flow] = T_RUN;
+        start_next[rel_flow] = slot_count;
+      end
     end
     if (rel_idle_pend) begin
       timer_next[rel_flow] = T_WAIT;
@@ -456,6 +474,7 @@ module atq_rsq_flow #(
       ready_next    = {FLOWS{1'b0}};
       gap_next_next = {FLOWS{1'b0}};
       force_next    = 1'b0;
+      park_next     = {SEQ_WINDOW{1'b0}};
     end
   end
 
@@ -475,6 +494,7 @@ module atq_rsq_flow #(
       force_reg        <= 1'b0;
       force_flow_reg   <= {FLOW_W{1'b0}};
       force_target_reg <= {SEQ_W{1'b0}};
+      park_reg         <= {SEQ_WINDOW{1'b0}};
       scan_reg         <= {FLOW_W{1'b0}};
     end else begin
       for (reg_index = 0; reg_index < FLOWS; reg_index = reg_index + 1) begin
@@ -489,6 +509,7 @@ module atq_rsq_flow #(
       force_reg        <= force_next;
       force_flow_reg   <= force_flow_next;
       force_target_reg <= force_target_next;
+      park_reg         <= park_next;
       scan_reg         <= scan_next;
     end
   end

@@ -16,6 +16,7 @@ module atq_rsq_out #(
     input  wire                     rst,
     input  wire                     flush_active,
     input  wire                     store,
+    input  wire                     park,
     input  wire [FLOW_W-1:0]        store_flow,
     input  wire [WIN_W-1:0]         store_pos,
     input  wire [`ATQ_ADDR_W-1:0]   store_addr,
@@ -24,6 +25,7 @@ module atq_rsq_out #(
     input  wire [FLOW_W-1:0]        rel_flow,
     input  wire [WIN_W-1:0]         rel_pos,
     input  wire                     rel_gap,
+    input  wire                     rel_parked,
     output wire                     busy,
     output wire [1:0]               in_flight,
     output wire                     rel_valid,
@@ -49,9 +51,12 @@ module atq_rsq_out #(
   // ==========================================================================
   // Held cell table and cell fields
   // ==========================================================================
+  wire [ADDR_W-1:0] table_addr;
+  wire [ADDR_W-1:0] park_addr;
   wire [ADDR_W-1:0] held_addr;
   wire [INFO_W-1:0] info_rdata;
   reg               read_valid_reg;
+  reg               read_parked_reg;
 
   atq_ram_2p #(
       .DEPTH(FLOWS * SEQ_WINDOW),
@@ -63,15 +68,31 @@ module atq_rsq_out #(
       .wdata(store_addr),
       .ren  (rel_go),
       .raddr({rel_flow, rel_pos}),
-      .rdata(held_addr)
+      .rdata(table_addr)
   );
+
+  // Cells of the forced flow that wait for the held cells to leave
+  atq_ram_2p #(
+      .DEPTH(SEQ_WINDOW),
+      .WIDTH(ADDR_W)
+  ) u_park (
+      .clk  (clk),
+      .wen  (park),
+      .waddr(store_pos),
+      .wdata(store_addr),
+      .ren  (rel_go),
+      .raddr(rel_pos),
+      .rdata(park_addr)
+  );
+
+  assign held_addr = read_parked_reg ? park_addr : table_addr;
 
   atq_ram_2p #(
       .DEPTH(CELL_DEPTH),
       .WIDTH(INFO_W)
   ) u_info (
       .clk  (clk),
-      .wen  (store),
+      .wen  (store || park),
       .waddr(store_addr[RAM_AW-1:0]),
       .wdata(store_info),
       .ren  (read_valid_reg),
@@ -96,6 +117,7 @@ module atq_rsq_out #(
   always @(posedge clk) begin
     if (rst) begin
       read_valid_reg <= 1'b0;
+      read_parked_reg <= 1'b0;
       read_disc_reg  <= 1'b0;
       read_flow_reg  <= {FLOW_W{1'b0}};
       read_gap_reg   <= 1'b0;
@@ -106,6 +128,7 @@ module atq_rsq_out #(
       out_addr_reg   <= {ADDR_W{1'b0}};
     end else begin
       read_valid_reg <= rel_go;
+      read_parked_reg <= rel_go && rel_parked;
       read_disc_reg  <= flush_active;
       read_flow_reg  <= rel_flow;
       read_gap_reg   <= rel_gap;

@@ -29,7 +29,8 @@ module atq_rsq_pick #(
   // ==========================================================================
   // A flow is a candidate when its expected cell is held, its gap timer has
   // expired, or it owns the forced gap. During a flush every flow that holds
-  // a cell is a candidate. The pick is registered and the flow is stepped in
+  // a cell is a candidate, and so is the owner of the forced gap, whose
+  // parked cells are placed before they are discarded. The pick is registered and the flow is stepped in
   // the next cycle, which keeps the arbiter off the release path. A soft
   // block spares the owner of the forced gap, so that a forced release is
   // not held up by the next cell of its flow.
@@ -48,7 +49,7 @@ module atq_rsq_pick #(
       wire blocked_soft = soft_valid && (soft_flow == FLOW_ID) && !forced;
 
       assign candidate[cand_index] = !blocked_hard && !blocked_soft
-                                   && (flush_active ? flow_held[cand_index]
+                                   && (flush_active ? (flow_held[cand_index] || forced)
                                        : (flow_ready[cand_index] || flow_pend[cand_index]
                                           || forced));
     end

@@ -373,8 +373,8 @@ task automatic case_flush_inflight();
   finish_case("flush_inflight");
 endtask
 
-// The cell after a forced gap arrives in the cycle in which the flow would
-// settle on its target, so the arrival settles it and carries the gap
+// The cells after a forced gap arrive around the cycle in which the parked
+// cells are placed
 task automatic case_settle_arrival();
   send(0, 11, 2, 0, V_CRC);
   send(1, 11, 2, 1);

@@ -388,17 +388,18 @@ module tb_rsq;
         restart(flow);
       end
     end else begin
-      // every held cell goes, this one is dropped, and the flow expects the next
+      // every held cell goes in order, then this one, with a gap only where
+      // numbers are skipped
       while (any_held(flow)) begin
         int o = lowest_offset(flow);
         if (o != 0) ref_gap_next[flow] = 1;
         ref_exp[flow] = (ref_exp[flow] + o) & 16'hFFFF;
         drain(flow);
       end
-      ref_exp[flow] = (c.seq + 1) & 16'hFFFF;
-      ref_gap_next[flow] = 1;
-      exp_late++;
-      credit(c.src, c.cls);
+      if (ref_exp[flow] != c.seq) ref_gap_next[flow] = 1;
+      ref_exp[flow] = c.seq;
+      ref_held[flow][c.seq] = 1;
+      drain(flow);
     end
   endfunction
 
