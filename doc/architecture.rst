@@ -411,7 +411,10 @@ sideband when only the sideband decoded, and is unknown otherwise.
 ----------------------------------
 
 ``atq_rsq`` owns the egress cell RAM and its free list. ``atq_rasm`` reads
-cells for transmission and returns addresses.
+cells for transmission and returns addresses. Every cell that is held or
+parked (interface specification, section 8.1) takes a place on arrival. The
+address of a parked cell waits in a park table of ``SEQ_WINDOW`` entries
+beside the held-address table until the cell is released.
 
 .. list-table:: Egress RAM read and free
    :header-rows: 1

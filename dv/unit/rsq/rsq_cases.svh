@@ -387,6 +387,85 @@ task automatic case_settle_arrival();
   finish_case("settle_arrival");
 endtask
 
+// Cells of the flow keep arriving on both planes, the later one of each slot
+// on plane 0, for the whole of a forced release. Cell 0 is missing without a
+// failure, so no timer runs before the forcing cell. The first slot brings
+// the forcing cell and cell 0, which is late, and a cell in the middle of the
+// stream fails. Every number stays below the window above the forcing cell.
+task automatic case_forced_stream();
+  int parked_before;
+  int stream = SEQ_WINDOW / 2 - 1;
+  for (int seq = 1; seq < SEQ_WINDOW; seq++) send(seq % 2, 9, 1, seq);
+  wait_slots(SEQ_WINDOW / 2 + 4);
+  parked_before = parked_count;
+  send(0, 9, 1, SEQ_WINDOW);
+  send(1, 9, 1, 0);
+  for (int k = 1; k <= stream; k++) begin
+    send(0, 9, 1, SEQ_WINDOW + 2 * k);
+    send(1, 9, 1, SEQ_WINDOW + 2 * k - 1, (k == 5) ? V_CRC : V_GOOD);
+  end
+  finish_case("forced_stream", 8000);
+  $display("forced_stream: %0d cells parked", parked_count - parked_before);
+  if (parked_count - parked_before < SEQ_WINDOW / 4) begin
+    $display("ERROR: forced_stream: only %0d cells parked", parked_count - parked_before);
+    errors++;
+  end
+endtask
+
+// A second cell beyond the window in the slot of the forcing cell is dropped
+// and counted lost. The parked cells then wait for a gap, so the store stays
+// taken, and a cell that would force a gap on another flow is dropped too.
+task automatic case_forced_beyond();
+  send(0, 8, 3, 0, V_CRC);
+  send(1, 8, 3, 1);
+  send(1, 8, 3, 2);
+  send(1, 8, 3, 3);
+  send(0, 7, 2, 0, V_CRC);
+  send(0, 7, 2, 1);
+  send(0, 7, 2, 2);
+  wait_slots(6);
+  ref_store_drop[key_of(flow_of(8, 3), 2 * SEQ_WINDOW + 6)] = 1;
+  ref_store_drop[key_of(flow_of(7, 2), SEQ_WINDOW + 5)] = 1;
+  send(0, 8, 3, SEQ_WINDOW + 6);
+  send(1, 8, 3, 2 * SEQ_WINDOW + 6);
+  send(0, 8, 3, SEQ_WINDOW + 8);
+  send(0, 7, 2, SEQ_WINDOW + 5);
+  wait_idle(8000, 0);
+  send(0, 8, 3, SEQ_WINDOW + 9);
+  finish_case("forced_beyond", 8000);
+  if (ref_store_drop.size() != 0) begin
+    $display("ERROR: forced_beyond: %0d cells never sent", ref_store_drop.size());
+    errors++;
+  end
+endtask
+
+// A protected flow sends one cell per slot with both copies in that slot,
+// the plane 1 copy eliminated, after a backlog of held cells. The backlog
+// must drain while the flow keeps its rate.
+task automatic case_pair_backlog();
+  int backlog = 20;
+  int cells = 160;
+  int slot_start;
+  int drained = -1;
+  probe_flow = flow_of(6, 0);
+  for (int seq = 1; seq <= backlog; seq++) send_pair(6, seq, V_GOOD, V_GOOD, 0, 1);
+  send_pair(6, 0, V_GOOD, V_GOOD, 0, 1);
+  for (int seq = backlog + 1; seq < cells; seq++) send_pair(6, seq, V_GOOD, V_GOOD, 0, 1);
+  wait_slots(backlog + 1);
+  slot_start = now_slot;
+  while (plane_queue[0].size() != 0) begin
+    @(posedge clk);
+    if (drained < 0 && slot_phase == 3'd0 && probe_held <= 1) drained = now_slot - slot_start;
+  end
+  $display("pair_backlog: %0d held cells drained in %0d slots at one cell per slot",
+           backlog, drained);
+  if (drained < 0 || drained > 2 * backlog) begin
+    $display("ERROR: pair_backlog: the backlog of %0d cells did not drain", backlog);
+    errors++;
+  end
+  finish_case("pair_backlog");
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -406,6 +485,12 @@ task automatic run_cases();
   case_flush_reorder();
   do_reset(4);
   case_settle_arrival();
+  do_reset(4);
+  case_forced_stream();
+  do_reset(4);
+  case_forced_beyond();
+  do_reset(4);
+  case_pair_backlog();
   do_reset(4);
   case_blind();
   do_reset(4);

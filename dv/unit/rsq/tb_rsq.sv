@@ -236,6 +236,9 @@ module tb_rsq;
   rel_t    ref_queue     [FLOWS][$];
   cell_t   sent_cells    [int];
 
+  // Cells that a case sends beyond the window while the park store is taken
+  bit      ref_store_drop [int];
+
   int      exp_failed;
   int      exp_late;
   int      exp_gaps;
@@ -359,6 +362,13 @@ module tb_rsq;
       exp_elim++;
       failed[flow]++;
       exp_credit[c.src][1]++;
+      return;
+    end
+    if (ref_store_drop.exists(key_of(flow, c.seq))) begin
+      ref_store_drop.delete(key_of(flow, c.seq));
+      exp_late++;
+      credit(c.src, c.cls);
+      arm(flow);
       return;
     end
     d = seq_dist(c.seq, ref_exp[flow]);
@@ -716,6 +726,22 @@ module tb_rsq;
   end
 
   // ==========================================================================
+  // Probes
+  // ==========================================================================
+  // Stimulus checks only: they show that a case reached the state it aims at,
+  // and give the figures of the release rate. Expected values come from the
+  // reference above.
+  int parked_count = 0;
+  int probe_flow   = 0;
+  int probe_held;
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.u_flow.case_park) parked_count++;
+  end
+
+  always_comb probe_held = $countones(u_dut.u_flow.held_reg[probe_flow]);
+
+  // ==========================================================================
   // Stimulus helpers
   // ==========================================================================
   task automatic clear_reference();
@@ -730,6 +756,7 @@ module tb_rsq;
       ref_queue[f].delete();
     end
     sent_cells.delete();
+    ref_store_drop.delete();
     read_key.delete();
     for (int f = 0; f < FLOWS; f++) begin
       released[f] = 0;
