@@ -44,6 +44,7 @@ module atq_rsq_chk #(
     input logic [`ATQ_ADDR_W-1:0]     list_addr,
     input logic                       disc_push,
     input logic                       pick_valid,
+    input logic [FLOWS-1:0]           pick_sel,
     input logic [2:0]                 flush_backlog,
     input logic                       arr_good,
     input logic [FLOW_W-1:0]          arr_flow,
@@ -177,6 +178,10 @@ module atq_rsq_chk #(
   a_release_held :
   assert property (@(posedge clk) disable iff (rst)
       rel_go |-> held[rel_flow][rel_seq[WIN_W-1:0]]);
+
+  a_pick_one_hot :
+  assert property (@(posedge clk) disable iff (rst)
+      pick_valid |-> pick_sel == FLOWS'(1) << rel_flow);
 
   a_release_not_arrival :
   assert property (@(posedge clk) disable iff (rst) pick_valid && arr_valid |-> rel_flow != arr_flow);
@@ -415,6 +420,7 @@ bind atq_rsq atq_rsq_chk #(
     .list_addr       (list_addr),
     .disc_push       (disc_push),
     .pick_valid      (pick_valid),
+    .pick_sel        (pick_sel),
     .flush_backlog   (flush_pend_reg),
     .arr_good        (arr_good),
     .arr_flow        (arr_flow),

@@ -199,6 +199,8 @@ module atq_rsq #(
   wire                    dropped;
   wire                    pick_valid;
   wire [FLOW_W-1:0]       pick_flow;
+  wire [FLOWS-1:0]        pick_sel;
+  wire                    pick_spared;
   wire                    flush_step;
   wire                    rel_go;
   wire [FLOW_W-1:0]       rel_flow;
@@ -229,6 +231,8 @@ module atq_rsq #(
       .fail_flow     (fail_flow),
       .pick_valid    (pick_valid),
       .pick_flow     (pick_flow),
+      .pick_sel      (pick_sel),
+      .pick_spared   (pick_spared),
       .flush_step    (flush_step),
       .arr_flow      (arr_flow),
       .store         (store),
@@ -263,7 +267,9 @@ module atq_rsq #(
       .soft_valid  (soft_valid),
       .soft_flow   (soft_flow),
       .pick_valid  (pick_valid),
-      .pick_flow   (pick_flow)
+      .pick_flow   (pick_flow),
+      .pick_sel    (pick_sel),
+      .pick_spared (pick_spared)
   );
 
   // ==========================================================================

@@ -127,13 +127,38 @@ module atq_rsq_arrive #(
   // The next header overwrites beat 0 at the end of the verdict cycle, and
   // beat k at the end of phase k. Plane 0 is handled at phase 1 with a copy
   // of its header, plane 1 at phase 2 with copies of beats 0 and 1.
+
+  // The beat of each phase is decoded a cycle early and registered, because
+  // each decoded line enables a whole beat of both planes.
+  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+
+  wire [`ATQ_PHASE_W-1:0]    phase_next = (slot_phase == LAST_PHASE) ? {`ATQ_PHASE_W{1'b0}}
+                                                                      : slot_phase + 1'b1;
+  reg  [`ATQ_CELL_BEATS-1:0] beat_sel_reg;
+
   always @(posedge clk) begin
-    if (s_p0_valid && slot_phase < `ATQ_CELL_BEATS) begin
-      cell0_reg[slot_phase*BEAT_W+:BEAT_W] <= s_p0_data;
+    if (rst) begin
+      beat_sel_reg <= {{(`ATQ_CELL_BEATS - 1) {1'b0}}, 1'b1};
+    end else begin
+      beat_sel_reg <= {{(`ATQ_CELL_BEATS - 1) {1'b0}}, 1'b1} << phase_next;
     end
-    if (s_p1_valid && slot_phase < `ATQ_CELL_BEATS) begin
-      cell1_reg[slot_phase*BEAT_W+:BEAT_W] <= s_p1_data;
+  end
+
+  genvar beat;
+  generate
+    for (beat = 0; beat < `ATQ_CELL_BEATS; beat = beat + 1) begin : g_beat
+      always @(posedge clk) begin
+        if (s_p0_valid && beat_sel_reg[beat]) begin
+          cell0_reg[beat*BEAT_W+:BEAT_W] <= s_p0_data;
+        end
+        if (s_p1_valid && beat_sel_reg[beat]) begin
+          cell1_reg[beat*BEAT_W+:BEAT_W] <= s_p1_data;
+        end
+      end
     end
+  endgenerate
+
+  always @(posedge clk) begin
     if (chk_p0_valid) begin
       head0_reg <= cell0_reg[BEAT_W-1:0];
     end

@@ -24,6 +24,8 @@ module atq_rsq_flow #(
     input  wire [FLOW_W-1:0]       fail_flow,
     input  wire                    pick_valid,
     input  wire [FLOW_W-1:0]       pick_flow,
+    input  wire [FLOWS-1:0]        pick_sel,
+    input  wire                    pick_spared,
     input  wire                    flush_step,
     output wire [FLOW_W-1:0]       arr_flow,
     output wire                    store,
@@ -165,7 +167,7 @@ module atq_rsq_flow #(
   // restore.
   wire             rel_settle;
   wire             lookup_settle = rel_settle && (rel_flow == lookup_flow);
-  wire             lookup_forced = force_reg && (force_flow_reg == lookup_flow) && !lookup_settle;
+  wire             lookup_forced = force_reg && (force_flow_reg == lookup_flow);
   wire             lookup_step   = step_valid_reg && (step_flow_reg == lookup_flow);
   wire [SEQ_W-1:0] lookup_exp    = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
   wire [SEQ_W-1:0] lookup_base   = lookup_forced ? force_target_reg : lookup_exp;
@@ -175,7 +177,7 @@ module atq_rsq_flow #(
 
   always @* begin
     dist_next   = lookup_seq - lookup_base;
-    forced_next = lookup_forced;
+    forced_next = lookup_forced && !lookup_settle;
     if (lookup_same && case_slide) begin
       dist_next   = lookup_seq - arr_slide_reg;
       forced_next = 1'b0;
@@ -276,8 +278,13 @@ module atq_rsq_flow #(
   assign rel_gap    = gap_next_reg[rel_flow] || rel_skip;
   assign rel_parked = !force_reg && (force_flow_reg == rel_flow) && park_reg[rel_pos];
 
+  // A pick that passed the lookup block as the owner of the forced gap is
+  // void once the gap has ended, because the placed cells would then be
+  // released under the lookup of the same flow and move its base.
+  wire rel_void = pick_spared && !rel_forced;
+
   // A flush discards held cells only in the steps that flush_step allows
-  assign rel_go   = rel_pick && rel_any
+  assign rel_go   = rel_pick && !rel_void && rel_any
                  && (flush_active ? flush_step : (rel_ready || rel_pend || rel_forced));
 
   // The parked cells are placed once the held cells are gone, during a
@@ -430,29 +437,33 @@ module atq_rsq_flow #(
       force_target_next = arr_seq_reg;
     end
 
-    // Release
-    if (rel_go) begin
-      held_next[rel_flow][rel_pos] = 1'b0;
-      gap_next_next[rel_flow]      = 1'b0;
-      timer_next[rel_flow]         = T_RUN;
-      start_next[rel_flow]         = slot_count;
+    // Release, written through the one-hot pick
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      if (rel_go && pick_sel[flow]) begin
+        held_next[flow][rel_pos] = 1'b0;
+        gap_next_next[flow]      = 1'b0;
+        timer_next[flow]         = T_RUN;
+        start_next[flow]         = slot_count;
+      end
+      if (rel_settle && pick_sel[flow]) begin
+        exp_next[flow]      = force_target_reg;
+        held_next[flow]     = park_reg;
+        gap_next_next[flow] = settle_skip;
+        ready_next[flow]    = 1'b1;
+        if (lost_reg[flow] != {LOST_W{1'b0}}) begin
+          timer_next[flow] = T_RUN;
+          start_next[flow] = slot_count;
+        end
+      end
+      if (rel_idle_pend && pick_sel[flow]) begin
+        timer_next[flow] = T_WAIT;
+      end
     end
     if (rel_go && rel_parked) begin
       park_next[rel_pos] = 1'b0;
     end
     if (rel_settle) begin
-      exp_next[rel_flow]      = force_target_reg;
-      held_next[rel_flow]     = park_reg;
-      gap_next_next[rel_flow] = settle_skip;
-      ready_next[rel_flow]    = 1'b1;
-      force_next              = 1'b0;
-      if (lost_reg[rel_flow] != {LOST_W{1'b0}}) begin
-        timer_next[rel_flow] = T_RUN;
-        start_next[rel_flow] = slot_count;
-      end
-    end
-    if (rel_idle_pend) begin
-      timer_next[rel_flow] = T_WAIT;
+      force_next = 1'b0;
     end
 
     // A flow with no lost cell has no timer

@@ -21,7 +21,9 @@ module atq_rsq_pick #(
     input  wire                    soft_valid,
     input  wire [FLOW_W-1:0]       soft_flow,
     output wire                    pick_valid,
-    output wire [FLOW_W-1:0]       pick_flow
+    output wire [FLOW_W-1:0]       pick_flow,
+    output wire [FLOWS-1:0]        pick_sel,
+    output wire                    pick_spared
 );
 
   // ==========================================================================
@@ -80,20 +82,35 @@ module atq_rsq_pick #(
   // ==========================================================================
   // Pick register
   // ==========================================================================
+  // The grant is also kept one-hot, so that the writes of the release step
+  // to every flow need no decode behind the search.
   reg              pick_valid_reg;
   reg [FLOW_W-1:0] pick_flow_reg;
+  reg [FLOWS-1:0]  pick_sel_reg;
+  reg              pick_spared_reg;
+
+  // The granted flow was let through the soft block as the owner of the
+  // forced gap
+  wire grant_spared = soft_valid && (grant_flow == soft_flow) && force_valid
+                   && (force_flow == soft_flow);
 
   always @(posedge clk) begin
     if (rst) begin
       pick_valid_reg <= 1'b0;
       pick_flow_reg  <= {FLOW_W{1'b0}};
+      pick_sel_reg   <= {FLOWS{1'b0}};
+      pick_spared_reg <= 1'b0;
     end else begin
       pick_valid_reg <= grant_valid;
       pick_flow_reg  <= grant_flow;
+      pick_sel_reg   <= grant;
+      pick_spared_reg <= grant_valid && grant_spared;
     end
   end
 
   assign pick_valid = pick_valid_reg;
   assign pick_flow  = pick_flow_reg;
+  assign pick_sel    = pick_sel_reg;
+  assign pick_spared = pick_spared_reg;
 
 endmodule

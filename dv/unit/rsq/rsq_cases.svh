@@ -466,6 +466,33 @@ task automatic case_pair_backlog();
   finish_case("pair_backlog");
 endtask
 
+// The parked cells are placed in the cycle before the next cell of the flow
+// is looked up, so the pick that follows was let through the lookup block
+// for a gap that has ended (the counterexample of the pipeline model). The
+// variants move the forcing cell against one to three held cells, with the
+// next cell of the flow in the following slot or one slot later.
+task automatic case_settle_lookup();
+  int voided_before = voided_count;
+  for (int held = 1; held <= 3; held++) begin
+    for (int later = 0; later <= 1; later++) begin
+      int src = 8 + held;
+      send(0, src, later, 0, V_CRC);
+      for (int seq = 1; seq <= held; seq++) send(1, src, later, seq);
+      wait_slots(held + 3);
+      send(0, src, later, SEQ_WINDOW + held);
+      if (later != 0) send(0, 1, 3, held - 1);
+      send(0, src, later, SEQ_WINDOW + held + 1);
+      send(0, src, later, SEQ_WINDOW + held + 2);
+      wait_idle(4000, 0);
+    end
+  end
+  finish_case("settle_lookup");
+  if (voided_count == voided_before) begin
+    $display("ERROR: settle_lookup: no pick met a gap that had ended");
+    errors++;
+  end
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -491,6 +518,8 @@ task automatic run_cases();
   case_forced_beyond();
   do_reset(4);
   case_pair_backlog();
+  do_reset(4);
+  case_settle_lookup();
   do_reset(4);
   case_blind();
   do_reset(4);

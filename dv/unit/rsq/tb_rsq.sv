@@ -735,8 +735,11 @@ module tb_rsq;
   int probe_flow   = 0;
   int probe_held;
 
+  int voided_count = 0;
+
   always @(posedge clk) begin
     if (!rst && u_dut.u_flow.case_park) parked_count++;
+    if (!rst && u_dut.u_flow.rel_pick && u_dut.u_flow.rel_void) voided_count++;
   end
 
   always_comb probe_held = $countones(u_dut.u_flow.held_reg[probe_flow]);
