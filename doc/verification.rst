@@ -487,7 +487,8 @@ no-repeat part, to depth 20.
 time limit of 300 seconds. The message model (``model/atq_msg.m``) holds the
 egress ordering protocol with replication, elimination, quarantine and the
 gap timers. The pipeline model (``model/atq_rsq_pipe.m``) steps atq_rsq one
-clock cycle per rule, with its flow tables and the forced-gap register.
+clock cycle per rule, with its flow tables, the forced-gap register and the
+park store.
 
 The pipeline model follows the pipelined atq_rsq over the five phases of a
 slot. The cells on both outlet links are chosen at phase 3, both verdicts
@@ -505,13 +506,37 @@ failure is allowed per run, and a second loss within one gap age is left to
 the message model, because with two an earlier form of this model ran past
 15 minutes.
 
+Flow 0 has a quota equal to the held window, so after a loss its next cell
+can force a gap. The pick that places the parked cells may wait in the
+model, which stands for the picks of flows that the model leaves out, so
+the cell sent with the credit of the released cell can arrive while the
+forced release is still open. Three cover statements show the forcing cell,
+a cell parked behind it, and their placement. The model leaves out the two
+outcomes that need a second loss while the park store is taken, a second
+cell beyond the window and a cell of another flow that would force a gap,
+and it leaves out the park table of addresses. The unit testbench covers
+those two outcomes (forced_beyond).
+
+The first form of the park store had a fault that the model found. The
+owner of a forced gap may be stepped in the lookup cycle of its next cell.
+When the parked cells were placed in the cycle before, the next pick was
+still let through, released the placed cell and moved the expected number
+under the lookup, so the next cell was held at a stale distance and the
+ready flag disagreed with the held window. Such a pick is now void. The
+trace became the unit test settle_lookup.
+
 Two faults planted in copies of the model were found. Without the soft
 block a cell is lost, and without the forwarding of a window slide to the
 lookup the ready flag disagrees with the held window.
 
-The results of the last ``make model`` run are listed in the following
-table. Both models ran on two threads, the default of ``THREADS`` in
-``model/Makefile``, on a machine shared with other jobs.
+The results of the last runs are listed in the following table. Both
+models ran on two threads, the default of ``THREADS`` in ``model/Makefile``,
+on a machine shared with other jobs. The atq_msg row is from an earlier
+``make model`` run, and that model has not changed since. The atq_rsq_pipe
+row is from the binary that ``make model`` compiled, run without the time
+limit, because with a load average of about 40 the target stopped it at
+300 seconds after 71 seconds of processor time. That is a failed run of
+``make model``.
 
 .. list-table:: Murphi models
    :header-rows: 1
@@ -525,9 +550,9 @@ table. Both models ran on two threads, the default of ``THREADS`` in
      - 125
      - no error
    * - atq_rsq_pipe
-     - 910,336
-     - 137
-     - no error
+     - 909,632
+     - 193
+     - no error, every cover hit
 
 8 Not yet verified
 ==================

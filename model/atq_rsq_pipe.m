@@ -8,11 +8,16 @@
 -- flow 0 at the outlets, in the release pick and in the arming of every
 -- flow, which only a failure of flow 0 triggers here.
 --
+-- A forced gap parks the forcing cell and the cells of its flow that arrive
+-- during the release. The pick that places them may wait, which stands for
+-- the picks of the flows left out.
+--
 -- Left out: a second outlet failure per run (the message model has two),
 -- replication and elimination (the message model has them), flushes, the
--- cell RAM, the held-address table and the two release stages after the
--- step, which only delay releases in order. A release returns its credit at
--- once, which loses nothing because a send may wait any number of cycles.
+-- cell RAM, the held-address and park tables and the two release stages
+-- after the step, which only delay releases in order. A release returns its
+-- credit at once, which loses nothing because a send may wait any number of
+-- cycles.
 -- The round-robin choice among release candidates and the timer scan are
 -- nondeterministic. An expiry is allowed only when no number it skips still
 -- has a cell in a plane, which stands for a gap age above the spread of
@@ -109,10 +114,12 @@ var
   step        : step_t;
   covered     : cover_t;
   pick        : choice_t;
+  pick_spared : boolean;
   arm_out     : boolean;
   force_on    : boolean;
   force_flow  : flow_t;
   force_target: seq_t;
+  park        : array [win_t] of boolean;
   fails       : 0..FAIL_MAX;
   last_gap    : array [flow_t] of boolean;
 
@@ -215,11 +222,32 @@ begin
   return false;
 end;
 
+function park_any() : boolean;
+begin
+  return exists i : win_t do park[i] endexists;
+end;
+
+function park_count() : 0..WINDOW;
+var n : 0..WINDOW;
+begin
+  n := 0;
+  for i : win_t do
+    if park[i] then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- A cell parked while the held cells of its flow are released
+function is_parked(f : flow_t; s : seq_t) : boolean;
+begin
+  return owns_force(f) & dist(s, force_target) < WINDOW & park[s % WINDOW];
+end;
+
 function every_cell_accounted(f : flow_t) : boolean;
 begin
   for s : seq_t do
     if env[f].ghost[s] = G_OUT then
-      if !is_held(f, s) & !outstanding(f, s) then return false; endif;
+      if !is_held(f, s) & !is_parked(f, s) & !outstanding(f, s) then return false; endif;
     elsif env[f].ghost[s] = G_LATE then
       if !outstanding(f, s) then return false; endif;
     endif;
@@ -273,12 +301,17 @@ begin
   return false;
 end;
 
-function soft_block(f : flow_t) : boolean;
+function soft_hit(f : flow_t) : boolean;
 begin
-  if owns_force(f) then return false; endif;
   if phase = PHASES - 1 & link[0].verdict != V_NONE then return link[0].flow = f; endif;
   if phase = 0 & link[1].verdict != V_NONE then return link[1].flow = f; endif;
   return false;
+end;
+
+function soft_block(f : flow_t) : boolean;
+begin
+  if owns_force(f) then return false; endif;
+  return soft_hit(f);
 end;
 
 function candidate(f : flow_t) : boolean;
@@ -287,9 +320,20 @@ begin
          & (ready_view(f) | tab[f].timer = T_PEND | owns_force(f));
 end;
 
+-- The pick that places parked cells may wait while a cell of the flow is
+-- on its way, which stands for the picks of the flows left out of the
+-- model. Without it the placement always comes before the next cell of the
+-- flow can arrive.
 function pick_choice_ok(rel : choice_t) : boolean;
 begin
   if rel = 0 then
+    if force_on then
+      if !held_any(force_flow)
+         & (plane[0][force_flow].count > 0 | plane[1][force_flow].count > 0
+            | staged_count(force_flow) > 0) then
+        return true;
+      endif;
+    endif;
     return !exists f : flow_t do candidate(f) endexists;
   endif;
   return candidate(rel - 1);
@@ -411,10 +455,12 @@ begin
   undefine covered.flow;
   undefine covered.count;
   pick := 0;
+  pick_spared := false;
   arm_out := false;
   force_on := false;
   undefine force_flow;
   undefine force_target;
+  for i : win_t do park[i] := false; endfor;
   fails := 0;
 end;
 
@@ -466,11 +512,10 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   var a_on_time   : boolean;
   var a_slide     : seq_t;
   var case_late   : boolean;
-  var case_extend : boolean;
+  var case_park   : boolean;
   var case_hold   : boolean;
   var case_slide  : boolean;
   var case_force  : boolean;
-  var case_settle : boolean;
   var force_start : boolean;
   var force_lost  : boolean;
   var fail_arm    : boolean;
@@ -481,6 +526,9 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   var n_force     : boolean;
   var n_flow      : flow_t;
   var n_target    : seq_t;
+  var n_park      : array [win_t] of boolean;
+  var r_settle    : boolean;
+  var r_spared    : boolean;
   var n_look      : lookup_t;
   var n_step      : step_t;
   var n_cover     : cover_t;
@@ -495,10 +543,18 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   var r_pend      : boolean;
   var r_go        : boolean;
   begin
+    if rel != 0 then
+      r_spared := owns_force(rel - 1) & soft_hit(rel - 1);
+    else
+      r_spared := false;
+    endif;
     nt := tab;
     n_force := force_on;
-    if force_on then
+    n_park := park;
+    if force_on | park_any() then
       n_flow := force_flow;
+    endif;
+    if force_on then
       n_target := force_target;
     endif;
 
@@ -527,11 +583,10 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
 
     -- Arrival cases, from the lookup of the last cycle
     case_late   := false;
-    case_extend := false;
+    case_park   := false;
     case_hold   := false;
     case_slide  := false;
     case_force  := false;
-    case_settle := false;
     fail_arm    := false;
     if a_valid & a_verd = V_GOOD then
       assert look.valid "cell handled without its lookup";
@@ -541,18 +596,17 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       a_on_time := look.dist = 0;
       a_slide   := (a_seq + SEQ_MOD - WINDOW + 1) % SEQ_MOD;
       case_late   := a_behind;
-      case_extend := look.forced & a_any & !a_behind;
-      case_hold   := !case_extend & a_in_win;
-      case_slide  := !a_any & !a_behind & !a_in_win;
-      case_force  := !look.forced & a_any & !a_behind & !a_in_win;
-      case_settle := look.forced & (case_hold | case_slide);
+      case_park   := look.forced & a_in_win;
+      case_hold   := !look.forced & a_in_win;
+      case_slide  := !look.forced & !a_any & !a_behind & !a_in_win;
+      case_force  := (look.forced | a_any) & !a_behind & !a_in_win;
       if look.forced & force_on then
         assert force_flow = a_flow "forced lookup of a flow that lost the gap";
         assert force_target = look.base "forced gap target moved after the lookup";
       endif;
     endif;
-    force_start := case_force & !force_on;
-    force_lost  := case_force & force_on;
+    force_start := case_force & !look.forced & !force_on & !park_any();
+    force_lost  := case_force & !force_start;
     if a_valid & a_verd = V_FAIL then fail_arm := true; endif;
 
     -- Lost counts, less the numbers that the last step skipped
@@ -582,36 +636,28 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
         assert env[a_flow].ghost[a_seq] != G_OUT "late cell that was not skipped";
         env[a_flow].ghost[a_seq] := G_DONE;
         give_credit(a_flow);
-      elsif case_extend then
-        mark_skipped(a_flow, look.base, a_seq);
+      elsif force_start then
+        mark_unheld(a_flow, exp_view(a_flow), a_seq);
+        n_force := true;
+        n_flow := a_flow;
+        n_target := a_seq;
+        n_park[a_seq % WINDOW] := true;
+      elsif force_lost then
         env[a_flow].ghost[a_seq] := G_DONE;
         give_credit(a_flow);
-        n_target := (a_seq + 1) % SEQ_MOD;
-      elsif case_force then
-        if force_start then
-          mark_unheld(a_flow, exp_view(a_flow), a_seq);
-          n_force := true;
-          n_flow := a_flow;
-          n_target := (a_seq + 1) % SEQ_MOD;
-        endif;
-        env[a_flow].ghost[a_seq] := G_DONE;
-        give_credit(a_flow);
+      elsif case_park then
+        assert !park[a_seq % WINDOW] "second cell on one parked place";
+        n_park[a_seq % WINDOW] := true;
       else
         assert !tab[a_flow].held[a_seq % WINDOW] "second cell on one held place";
         nt[a_flow].held[a_seq % WINDOW] := true;
         if case_hold & a_on_time then nt[a_flow].ready := true; endif;
-        if case_settle then
-          mark_skipped(a_flow, exp_view(a_flow), look.base);
-          nt[a_flow].expected := look.base;
-          nt[a_flow].gap_next := true;
-          n_force := false;
-        endif;
         if case_slide then
           mark_skipped(a_flow, exp_view(a_flow), a_slide);
           nt[a_flow].expected := a_slide;
           nt[a_flow].gap_next := true;
         endif;
-        if (case_slide | case_settle) & tab[a_flow].lost != 0 then
+        if case_slide & tab[a_flow].lost != 0 then
           nt[a_flow].timer := T_RUN;
         elsif !a_on_time & tab[a_flow].timer = T_WAIT then
           nt[a_flow].timer := T_RUN;
@@ -633,19 +679,24 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     -- Release step of the flow picked in the last cycle
     n_step.valid := false;
     n_cover.valid := false;
+    r_settle := false;
     if pick != 0 then
       rf       := pick - 1;
       r_exp    := exp_view(rf);
       o        := lowest_held(rf);
       r_forced := owns_force(rf);
       r_pend   := tab[rf].timer = T_PEND;
-      r_go     := o < WINDOW & (ready_view(rf) | r_pend | r_forced);
+      r_go     := o < WINDOW & (ready_view(rf) | r_pend | r_forced)
+                  & !(pick_spared & !r_forced);
       if r_go then
         r_seq := (r_exp + o) % SEQ_MOD;
         mark_skipped(rf, r_exp, r_seq);
         if o > 0 | tab[rf].gap_next then last_gap[rf] := true; endif;
         check_release(rf, r_seq, tab[rf].gap_next | o > 0);
         nt[rf].held[r_seq % WINDOW] := false;
+        if !force_on & park_any() then
+          if force_flow = rf then n_park[r_seq % WINDOW] := false; endif;
+        endif;
         nt[rf].gap_next := false;
         nt[rf].timer := T_RUN;
         n_step.valid := true;
@@ -658,11 +709,15 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
           n_cover.count := o;
         endif;
       elsif o = WINDOW & r_forced then
+        -- The parked cells are placed and the forcing cell is expected
         mark_skipped(rf, r_exp, force_target);
         nt[rf].expected := force_target;
-        nt[rf].gap_next := true;
-        nt[rf].ready := false;
+        for i : win_t do nt[rf].held[i] := park[i]; endfor;
+        nt[rf].gap_next := r_exp != force_target;
+        nt[rf].ready := true;
+        if tab[rf].lost != 0 then nt[rf].timer := T_RUN; endif;
         n_force := false;
+        r_settle := true;
       elsif o = WINDOW & r_pend then
         nt[rf].timer := T_WAIT;
       endif;
@@ -692,15 +747,14 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       else
         l_base := exp_view(l_cell.flow);
       endif;
+      if r_settle & rf = l_cell.flow then n_look.forced := false; endif;
       if a_valid & a_verd = V_GOOD & a_flow = l_cell.flow then
         if case_slide then
           l_base := a_slide;
           n_look.forced := false;
-        elsif force_start | case_extend then
-          l_base := (a_seq + 1) % SEQ_MOD;
+        elsif force_start then
+          l_base := a_seq;
           n_look.forced := true;
-        elsif case_settle then
-          n_look.forced := false;
         endif;
       endif;
       n_look.dist := dist(l_cell.seq, l_base);
@@ -742,6 +796,7 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
 
     -- Registers
     pick := rel;
+    pick_spared := r_spared;
     tab := nt;
     look := n_look;
     step := n_step;
@@ -756,11 +811,15 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       undefine covered.count;
     endif;
     force_on := n_force;
-    if force_on then
+    park := n_park;
+    if force_on | park_any() then
       force_flow := n_flow;
-      force_target := n_target;
     else
       undefine force_flow;
+    endif;
+    if force_on then
+      force_target := n_target;
+    else
       undefine force_target;
     endif;
     phase := (phase + 1) % PHASES;
@@ -775,7 +834,8 @@ invariant "credits conserved"
   forall f : flow_t do
     env[f].credit + plane[0][f].count + plane[1][f].count
     + staged_count(f)
-    + held_count(f) + env[f].leaked = quota(f)
+    + held_count(f) + (owns_force(f) ? park_count() : 0)
+    + env[f].leaked = quota(f)
   endforall;
 
 invariant "every cell is delivered or lost by a counted discard"
@@ -803,3 +863,20 @@ invariant "armed flow with held cells has a timer"
     tab[f].lost > 0 & held_any(f) & !ready_view(f)
     -> (tab[f].timer = T_RUN | tab[f].timer = T_PEND)
   endforall;
+
+invariant "the forcing cell stays parked until it is placed"
+  force_on -> park[force_target % WINDOW];
+
+invariant "a placed parked cell is held by its flow"
+  (!force_on & park_any()) ->
+    forall i : win_t do park[i] -> tab[force_flow].held[i] endforall;
+
+-- ----------------------------------------------------------------------------
+-- Covers
+-- ----------------------------------------------------------------------------
+
+cover "forced gap" force_on;
+
+cover "cell parked during a forced release" force_on & park_count() = WINDOW;
+
+cover "parked cells placed" !force_on & park_any();
