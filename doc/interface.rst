@@ -758,6 +758,9 @@ When requests meet on one flow or resource, the outcome is as follows:
   is therefore late.
 * A timer expiry and a forced gap on the same flow. The forced gap takes
   over and its release is the same.
+* The last parked cell is released in the cycle in which a cell of another
+  flow would force a gap. The store is still taken in that cycle, so that
+  cell is dropped as above.
 
 The egress takes at most one release step per cycle, and a step releases at
 most one cell. A flow is not stepped in the cycle in which one of its cells
