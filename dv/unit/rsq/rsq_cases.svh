@@ -470,13 +470,14 @@ endtask
 // is looked up, so the pick that follows was let through the lookup block
 // for a gap that has ended (the counterexample of the pipeline model). The
 // variants move the forcing cell against one to three held cells, with the
-// next cell of the flow in the following slot or one slot later.
+// next cell of the flow in the following slot or one slot later. In the
+// later variants cell 0 is never sent, so the flow has no lost cell.
 task automatic case_settle_lookup();
   int voided_before = voided_count;
   for (int held = 1; held <= 3; held++) begin
     for (int later = 0; later <= 1; later++) begin
       int src = 8 + held;
-      send(0, src, later, 0, V_CRC);
+      if (later == 0) send(0, src, later, 0, V_CRC);
       for (int seq = 1; seq <= held; seq++) send(1, src, later, seq);
       wait_slots(held + 3);
       send(0, src, later, SEQ_WINDOW + held);
@@ -491,6 +492,15 @@ task automatic case_settle_lookup();
     $display("ERROR: settle_lookup: no pick met a gap that had ended");
     errors++;
   end
+endtask
+
+// A window slide on plane 0 and a held cell of the same flow on plane 1 in
+// one slot, so that the slide is forwarded to the lookup of plane 1's cell
+task automatic case_slide_same_slot();
+  send(0, 12, 1, SEQ_WINDOW + 6);
+  send(1, 12, 1, SEQ_WINDOW + 5);
+  for (int seq = 7; seq < SEQ_WINDOW + 5; seq++) send(0, 12, 1, seq);
+  finish_case("slide_same_slot", 8000);
 endtask
 
 task automatic run_cases();
@@ -512,14 +522,6 @@ task automatic run_cases();
   case_flush_reorder();
   do_reset(4);
   case_settle_arrival();
-  do_reset(4);
-  case_forced_stream();
-  do_reset(4);
-  case_forced_beyond();
-  do_reset(4);
-  case_pair_backlog();
-  do_reset(4);
-  case_settle_lookup();
   do_reset(4);
   case_blind();
   do_reset(4);
@@ -545,4 +547,14 @@ task automatic run_cases();
   case_wrap_gap();
   do_reset(4);
   case_wrap_sole();
+  do_reset(4);
+  case_forced_stream();
+  do_reset(4);
+  case_forced_beyond();
+  do_reset(4);
+  case_pair_backlog();
+  do_reset(4);
+  case_settle_lookup();
+  do_reset(4);
+  case_slide_same_slot();
 endtask
