@@ -529,14 +529,12 @@ Two faults planted in copies of the model were found. Without the soft
 block a cell is lost, and without the forwarding of a window slide to the
 lookup the ready flag disagrees with the held window.
 
-The results of the last runs are listed in the following table. Both
-models ran on two threads, the default of ``THREADS`` in ``model/Makefile``,
-on a machine shared with other jobs. The atq_msg row is from an earlier
-``make model`` run, and that model has not changed since. The atq_rsq_pipe
-row is from the binary that ``make model`` compiled, run without the time
-limit, because with a load average of about 40 the target stopped it at
-300 seconds after 71 seconds of processor time. That is a failed run of
-``make model``.
+The results of the last ``make model`` run are listed in the following
+table. Both models ran on two threads, the default of ``THREADS`` in
+``model/Makefile``, on a machine shared with other jobs at a load average of
+about 36. An earlier run of the same atq_rsq_pipe at a load average of about
+40 passed the 300-second limit after 71 seconds of processor time and
+failed.
 
 .. list-table:: Murphi models
    :header-rows: 1
@@ -547,11 +545,11 @@ limit, because with a load average of about 40 the target stopped it at
      - Result
    * - atq_msg
      - 962,112
-     - 125
+     - 130
      - no error
    * - atq_rsq_pipe
      - 909,632
-     - 193
+     - 186
      - no error, every cover hit
 
 8 Not yet verified
