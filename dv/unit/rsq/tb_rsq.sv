@@ -236,6 +236,9 @@ module tb_rsq;
   rel_t    ref_queue     [FLOWS][$];
   cell_t   sent_cells    [int];
 
+  // Cells that a case sends beyond the window while the park store is taken
+  bit      ref_store_drop [int];
+
   int      exp_failed;
   int      exp_late;
   int      exp_gaps;
@@ -361,6 +364,13 @@ module tb_rsq;
       exp_credit[c.src][1]++;
       return;
     end
+    if (ref_store_drop.exists(key_of(flow, c.seq))) begin
+      ref_store_drop.delete(key_of(flow, c.seq));
+      exp_late++;
+      credit(c.src, c.cls);
+      arm(flow);
+      return;
+    end
     d = seq_dist(c.seq, ref_exp[flow]);
     if (d >= 32768) begin
       exp_late++;
@@ -388,17 +398,18 @@ module tb_rsq;
         restart(flow);
       end
     end else begin
-      // every held cell goes, this one is dropped, and the flow expects the next
+      // every held cell goes in order, then this one, with a gap only where
+      // numbers are skipped
       while (any_held(flow)) begin
         int o = lowest_offset(flow);
         if (o != 0) ref_gap_next[flow] = 1;
         ref_exp[flow] = (ref_exp[flow] + o) & 16'hFFFF;
         drain(flow);
       end
-      ref_exp[flow] = (c.seq + 1) & 16'hFFFF;
-      ref_gap_next[flow] = 1;
-      exp_late++;
-      credit(c.src, c.cls);
+      if (ref_exp[flow] != c.seq) ref_gap_next[flow] = 1;
+      ref_exp[flow] = c.seq;
+      ref_held[flow][c.seq] = 1;
+      drain(flow);
     end
   endfunction
 
@@ -715,6 +726,25 @@ module tb_rsq;
   end
 
   // ==========================================================================
+  // Probes
+  // ==========================================================================
+  // Stimulus checks only: they show that a case reached the state it aims at,
+  // and give the figures of the release rate. Expected values come from the
+  // reference above.
+  int parked_count = 0;
+  int probe_flow   = 0;
+  int probe_held;
+
+  int voided_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst && u_dut.u_flow.case_park) parked_count++;
+    if (!rst && u_dut.u_flow.rel_pick && u_dut.u_flow.rel_void) voided_count++;
+  end
+
+  always_comb probe_held = $countones(u_dut.u_flow.held_reg[probe_flow]);
+
+  // ==========================================================================
   // Stimulus helpers
   // ==========================================================================
   task automatic clear_reference();
@@ -729,6 +759,7 @@ module tb_rsq;
       ref_queue[f].delete();
     end
     sent_cells.delete();
+    ref_store_drop.delete();
     read_key.delete();
     for (int f = 0; f < FLOWS; f++) begin
       released[f] = 0;
