@@ -5,6 +5,7 @@
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
+VERIBLE     ?= verible-verilog-format
 BUILD       ?= build
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
@@ -33,7 +34,18 @@ CXXCACHE    := $(if $(CCACHE),OBJCACHE=$(CCACHE) CCACHE_DIR=$(CCACHE_DIR) \
 
 UNITS       := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint test elab unit test-units test-top test-top8 test-top16 measure formal model clean FORCE
+# Line coverage is collected by the unit builds and the 8-port build that
+# the CI set runs, so that it costs no build of its own. The testbench files
+# are left out of it (dv/coverage_exclude.vlt), and the cover points of the
+# test plan are built into the 8-port model only.
+COV_PORTS     ?= 8
+COV_DIR       := $(BUILD)/coverage
+COV_DATA      := $(COV_DIR)/data
+COV_LINE      := --coverage-line dv/coverage_exclude.vlt
+UNIT_VFLAGS   := $(VFLAGS) $(COV_LINE)
+COV_TOP_FLAGS := $(COV_LINE) --coverage-user -DATQ_TB_COVERAGE
+
+.PHONY: all ci lint format lint-format test elab unit test-units test-top test-top8 test-top16 measure formal model clean FORCE
 
 RESULTS     := $(BUILD)/results.txt
 
@@ -41,13 +53,18 @@ all: lint test elab
 
 # The checks of continuous integration share the job slots of one make, so
 # that the builds and runs overlap. The two top-level builds come first, as
-# they take longest. The verdict lines of every test are counted once at the
-# end.
+# they take longest. Coverage is read from the data that the unit and 8-port
+# runs leave, once every run has ended. The verdict lines of every test,
+# proof and coverage check are counted once at the end.
 ci: | $(BUILD)
 	@rm -f $(RESULTS)
-	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 test-units lint elab mutants \
-	  mutants-top8 || status=1; \
+	@rm -rf $(COV_DATA)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 formal-ci test-units lint elab \
+	  mutants mutants-top8 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	echo "ci: $$(($$(date +%s) - start)) s wall, $$(awk -v tick="$$(getconf CLK_TCK)" \
+	  '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat) s processor on $$(nproc) cores"; \
 	dv/scripts/summary.sh $(RESULTS) || status=1; \
 	exit $$status
 
@@ -55,18 +72,21 @@ ci: | $(BUILD)
 # Model builds
 # ----------------------------------------------------------------------------
 # $(1) model directory, $(2) top module, $(3) Verilator arguments. The log is
-# $(1).build.log, and a failed build leaves no sim behind. The wall time of
-# each step is printed, to find the long steps of a CI run.
+# $(1).build.log, and a failed build leaves no sim behind. The wall and
+# processor times of each step are printed, to find the long steps of a CI
+# run. Processor time is read from the child times of the recipe's shell.
 define model_build
 	@rm -rf $(1)/sim
 	@mkdir -p $(1)
-	+@start=$$(date +%s); \
+	+@cpu() { awk -v tick="$$(getconf CLK_TCK)" '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat; }; \
+	start=$$(date +%s); \
 	$(VERILATOR) $(3) --top-module $(2) -Mdir $(1) -o sim > $(1).build.log 2>&1 && \
 	  dv/scripts/cold_initial.sh $(1) V$(2) >> $(1).build.log && \
-	  verilated=$$(date +%s) && \
+	  verilated=$$(date +%s) && verilator_cpu=$$(cpu) && \
 	  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(VMAKEFLAGS) $(CXXCACHE) \
 	    $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) >> $(1).build.log 2>&1 && \
-	  echo "built $(1): Verilator $$((verilated - start)) s, C++ $$(($$(date +%s) - verilated)) s" || \
+	  echo "built $(1): Verilator $$((verilated - start)) s ($$verilator_cpu s processor)," \
+	    "C++ $$(($$(date +%s) - verilated)) s ($$(($$(cpu) - verilator_cpu)) s processor)" || \
 	  { rm -f $(1)/sim; tail -40 $(1).build.log; }
 endef
 
@@ -82,12 +102,13 @@ test: | $(BUILD)
 test-units: $(addprefix unit-run-,$(UNITS))
 
 unit-build-%: FORCE | $(BUILD)
-	$(call model_build,$(BUILD)/unit_$*,tb_$*,$(VFLAGS) -f dv/unit/$*/files.f)
+	$(call model_build,$(BUILD)/unit_$*,tb_$*,$(UNIT_VFLAGS) -f dv/unit/$*/files.f)
 
 unit-run-%: unit-build-%
 	@if [ -x $(BUILD)/unit_$*/sim ]; then \
+	  mkdir -p $(COV_DATA); \
 	  dv/scripts/run_test.sh $(RESULTS) unit_$* $(BUILD)/unit_$*.log \
-	    $(BUILD)/unit_$*/sim $(RUNFLAGS); \
+	    $(BUILD)/unit_$*/sim $(RUNFLAGS) +verilator+coverage+file+$(COV_DATA)/unit_$*.dat; \
 	else \
 	  echo "FAIL unit_$* (build, $(BUILD)/unit_$*.build.log)"; \
 	  echo "FAIL unit_$*" >> $(RESULTS); exit 1; \
@@ -98,9 +119,9 @@ unit-run-%: unit-build-%
 # ----------------------------------------------------------------------------
 unit: | $(BUILD)
 	@test -n "$(NAME)" || { echo "usage: make unit NAME=<name>"; exit 2; }
-	$(call model_build,$(BUILD)/unit_$(NAME),tb_$(NAME),$(VFLAGS) -f dv/unit/$(NAME)/files.f)
+	$(call model_build,$(BUILD)/unit_$(NAME),tb_$(NAME),$(UNIT_VFLAGS) -f dv/unit/$(NAME)/files.f)
 	@test -x $(BUILD)/unit_$(NAME)/sim
-	$(BUILD)/unit_$(NAME)/sim $(RUNFLAGS) $(ARGS)
+	$(BUILD)/unit_$(NAME)/sim $(RUNFLAGS) +verilator+coverage+file+$(BUILD)/unit_$(NAME).dat $(ARGS)
 
 $(BUILD):
 	mkdir -p $(BUILD)
@@ -123,7 +144,8 @@ TOP_VFLAGS     := $(VFLAGS) -f dv/top/files.f
 
 top-build-%: FORCE | $(BUILD)
 	@echo "building tb_top with $* ports"
-	$(call model_build,$(BUILD)/top$*,tb_top,$(TOP_VFLAGS) -DATQ_TB_PORTS=$*)
+	$(call model_build,$(BUILD)/top$*,tb_top,$(TOP_VFLAGS) -DATQ_TB_PORTS=$* \
+	  $(if $(filter $*,$(COV_PORTS)),$(COV_TOP_FLAGS)))
 
 top-clear-%: | $(BUILD)
 	@rm -f $(BUILD)/$*_results.txt
@@ -133,9 +155,10 @@ top-clear-%: | $(BUILD)
 define top_run_rule
 top-run-$(1)-$(2)-$(3)-$(4): top-build-$(2) top-clear-$(1)
 	@if [ -x $(BUILD)/top$(2)/sim ]; then \
+	  mkdir -p $(COV_DATA); \
 	  dv/scripts/run_test.sh $(BUILD)/$(1)_results.txt top$(2)/$(3) $(BUILD)/top$(2)/$(3).$(4).log \
 	    $(BUILD)/top$(2)/sim +verilator+rand+reset+2 +verilator+seed+$(4) \
-	    +test=$(3) +seed=$(4) || true; \
+	    +test=$(3) +seed=$(4) $(if $(filter $(2),$(COV_PORTS)),+verilator+coverage+file+$(COV_DATA)/top$(2)_$(3)_$(4).dat) || true; \
 	else \
 	  echo "FAIL top$(2)/$(3) (build)"; echo "FAIL top$(2)/$(3)" >> $(BUILD)/$(1)_results.txt; \
 	fi
@@ -182,7 +205,7 @@ ELAB_PORTS  ?= 8 16
 LINT_VFLAGS := --lint-only -Wall +incdir+rtl/include rtl/lint.vlt -f rtl/atq.f --top-module atq_top
 LINT_SFLAGS := --top atq_top -Werror -f rtl/atq.f -f dv/checkers/atq_chk.f
 
-lint: $(addprefix lint-,$(LINT_PORTS))
+lint: lint-format $(addprefix lint-,$(LINT_PORTS))
 
 lint-%: | $(BUILD)
 	@echo "lint: verilator, $* ports"
@@ -190,6 +213,21 @@ lint-%: | $(BUILD)
 	@echo "lint: slang, $* ports"
 	@$(SLANG) $(LINT_SFLAGS) -G N_PORTS=$* > $(BUILD)/lint_slang_$*.log 2>&1 \
 	  || { cat $(BUILD)/lint_slang_$*.log; exit 1; }
+
+# Source format, with the options of .verible-format.flags
+FORMAT_FILES := $(sort $(shell find rtl dv formal -type f \( -name '*.v' -o -name '*.vh' \
+                  -o -name '*.sv' -o -name '*.svh' \) 2>/dev/null))
+FORMAT_FLAGS := --flagfile=.verible-format.flags
+
+format:
+	@$(VERIBLE) $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
+
+# --verify with --inplace checks every file and writes none
+lint-format: | $(BUILD)
+	@echo "lint: verible format, $(words $(FORMAT_FILES)) files"
+	@$(VERIBLE) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) > $(BUILD)/lint_format.log 2>&1 \
+	  || { grep -E '^(rtl|dv|formal)/[^ ]*: ' $(BUILD)/lint_format.log | head -40; \
+	       echo "lint: not in the format of make format, $(BUILD)/lint_format.log"; exit 1; }
 
 # Every Yosys warning fails, and so does a log without the closing line.
 elab: $(addprefix elab-,$(ELAB_PORTS))
@@ -206,10 +244,16 @@ elab-%: | $(BUILD)
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes, one verdict line each
 # ----------------------------------------------------------------------------
-.PHONY: formal
+.PHONY: formal formal-ci
 
 formal: | $(BUILD)
 	@$(MAKE) --no-print-directory -C formal OUT=$(abspath $(BUILD))/formal
+
+# Every proof named in formal/Makefile must leave a PASS line. Its verdict
+# goes to the results of make ci.
+formal-ci: | $(BUILD)
+	@dv/scripts/formal_verdicts.sh $(RESULTS) $(BUILD)/formal.log \
+	  $(MAKE) --no-print-directory formal
 
 clean:
 	rm -rf $(BUILD)

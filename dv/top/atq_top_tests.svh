@@ -756,8 +756,12 @@
     $display("MEASURE %s %s (make measure)", name, value);
   endtask
 
+  // Kept out of formatting, because Verible misreads the macro before the
+  // closing brace and refuses the whole file.
+  // verilog_format: off
   int fabric_counters[6] = '{`ATQ_EV_RSQ_FAILED, `ATQ_EV_RSQ_LATE, `ATQ_EV_RSQ_GAP,
                              `ATQ_EV_RASM_DISC, `ATQ_EV_OUT_ERR_P0, `ATQ_EV_OUT_ERR_P1};
+  // verilog_format: on
 
   task automatic fabric_loss_check(output longint lost);
     logic [63:0] value;
