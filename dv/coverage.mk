@@ -40,3 +40,7 @@ coverage-report: | $(BUILD)
 	python3 dv/scripts/coverage_summary.py --limit $(COV_LIMIT) --results $(RESULTS) \
 	  --uncovered $(COV_DIR)/uncovered.txt $(wildcard $(COV_DATA)/*.dat) || status=1; \
 	exit $$status
+
+# One top-level test on the 8-port build, with its coverage data
+cov-run-%: FORCE
+	@$(MAKE) --no-print-directory test-top TOP_PORTS=$(COV_PORTS) TOP_TESTS=$*

@@ -46,8 +46,9 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make ci` | `lint`, `elab`, every unit testbench, the top-level CI set on both builds, `mutants` and `mutants-top8`, sharing one job pool, with a final `N passed, M failed` line | yes |
-| `make lint` | Verilator `-Wall` and slang on the 16-port and 8-port builds | yes |
+| `make ci` | `lint`, `elab`, `formal`, every unit testbench, the top-level CI set on both builds, `mutants` and `mutants-top8`, sharing one job pool, then the coverage report of the unit and 8-port runs, with a final `N passed, M failed` line | yes |
+| `make lint` | the Verible format check, then Verilator `-Wall` and slang on the 16-port and 8-port builds | yes |
+| `make format` | `verible-verilog-format` in place with the options of `.verible-format.flags` | no |
 | `make elab` | Yosys elaboration of both builds: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches, then the top-level CI set on both builds | yes, through `make ci` |
 | `make mutants` | the mutant rows whose test is a unit testbench, each applied to a copy (`dv/mutants/`) | yes |
@@ -55,8 +56,8 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
 | `make measure` | the full-length measurement runs of the stated targets | no |
-| `make coverage` | line coverage and cover points of the top-level CI set on the 8-port build, per unit | no |
-| `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | no |
+| `make coverage` | line and branch coverage per unit and the cover points of the unit testbenches and the 8-port CI set | yes, through `make ci` |
+| `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | yes |
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 
