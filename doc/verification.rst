@@ -56,7 +56,10 @@ design, with expected values worked out in the testbench.
 2 Make targets
 ==============
 
-The targets that run tests are listed in the following table.
+The targets that run tests are listed in the following table. ``make ci``
+runs every target marked for CI in one pool of job slots and ends with one
+``N passed, M failed`` line, in which every test, proof, mutant set and
+coverage check has its own verdict.
 
 .. list-table:: Test targets
    :header-rows: 1
@@ -70,31 +73,65 @@ The targets that run tests are listed in the following table.
        ``N passed, M failed`` line.
      - yes
    * - ``make lint``
-     - Verilator ``-Wall`` and slang on both shipped builds.
+     - The Verible format check of every RTL and testbench file, then
+       Verilator ``-Wall`` and slang on both shipped builds.
      - yes
+   * - ``make format``
+     - ``verible-verilog-format`` with the options of
+       ``.verible-format.flags``, in place, on every file that the format
+       check reads.
+     - no
    * - ``make elab``
      - Yosys with ``read_slang`` on the whole design: no latch, no
        combinational loop, no undriven or multiply driven net.
      - yes
+   * - ``make formal``
+     - The SymbiYosys proofs of section 6. In CI each proof named in
+       ``formal/Makefile`` gives one verdict, and a proof without a PASS
+       line fails.
+     - yes
+   * - ``make mutants``, ``make mutants-top8``
+     - Every row of ``dv/mutants/mutants.tsv`` against its unit or 8-port
+       test, each on a copy of the tree.
+     - yes
+   * - ``make coverage``
+     - The unit testbenches and the 8-port CI set, then the coverage
+       report of those runs.
+     - yes, through ``make ci``
    * - ``make measure``
      - The long measurement runs of section 4.
-     - no
-   * - ``make formal``
-     - The SymbiYosys proofs of section 6.
-     - no
-   * - ``make coverage``
-     - The CI set of top-level tests on an 8-port build with line coverage
-       and cover points, and the common library and atq_rsq unit
-       testbenches built for 8 ports with line coverage, merged by
-       ``verilator_coverage``. It prints lines and branches per unit and in
-       total, and fails below 90 percent, when a cover point is never hit,
-       or when a run leaves no data. Branches are the block, ``if`` and
-       ``case`` points of Verilator's line coverage. The functions listed in
-       ``dv/coverage_exclude.txt`` are left out, each with its reason.
      - no
    * - ``make model``
      - The Murphi models of section 7.
      - no
+
+The unit builds and the 8-port build of the CI set carry Verilator line
+coverage, and the 8-port build also carries the cover points of
+``dv/top/atq_tb_cover.sv``. Coverage therefore costs no build of its own.
+Testbench, checker and model files are left out by
+``dv/coverage_exclude.vlt``. Each run writes its data file to
+``build/coverage/data``, and ``dv/scripts/coverage_summary.py`` merges the
+points of all files by source position, so that a line or branch counts as
+hit when any instance, loop iteration or test reached it. Branches are the
+block, ``if``, ``else`` and ``case`` points. A unit is a folder under
+``rtl/``. The report fails a unit below 90 percent of lines or of branches,
+a cover point of the test plan that was never hit, and a test that left no
+data. The functions listed in ``dv/coverage_exclude.txt`` are left out, each
+with its reason. A coverage verdict that is listed in
+``dv/top/known_failures.txt`` as ``coverage/<unit>`` is reported and not
+counted.
+
+A mutant row is applied by ``dv/mutants/apply.py`` to a copy of the tree,
+which is built and run with the row's test. The row's text is found with
+whitespace ignored, at its line number or else at the place nearest to it,
+so that the rows still apply after reformatting. ``dv/mutants/draw.py``
+draws new rows with ``shuf``, half of them in control logic, and takes the
+fault of each from a fixed list of operators. ``--unit atq_dc`` draws from
+the files of one unit alone, with a seed of its own. The table is committed
+before a row is run. A row leaves the table only when it does not build or
+its text is gone, and later draws only add rows. A survivor gets a new test
+or an eqy proof (``dv/mutants/equiv.sh``), and at most two rows are waived
+in ``dv/mutants/waived.tsv`` without a proof.
 
 3 Features and tests
 ====================
@@ -559,9 +596,8 @@ reached their outlets in one slot and that the egress eliminated at least
 one copy per such slot, but it does not observe which plane's copy was
 eliminated. The twin checker asserts that the plane 1 copy is the one. The
 pair_aging bound is the testbench's own (section 4), because the
-specification states a wait bound per element only. The SymbiYosys proofs
-of ``make formal`` and the models of ``make model`` are not in CI. The
-resequencer proof is bounded (section 6), and the concurrent
+specification states a wait bound per element only. The models of
+``make model`` are not in CI. The resequencer proof is bounded (section 6), and the concurrent
 SVA of the resequencer proof (``atq_formal_rsq_chk``) ran only in the atq_rsq
 unit test and the 8-port top-level tests, not in a 16-port run.
 
@@ -596,77 +632,106 @@ the specification does not state the outcome for a cell of the flow that
 arrives during that release, so either it or the design must be settled. The
 same test passes on the 16-port build in ``make ci`` (seed 1).
 
-The last complete coverage run (``make coverage``, 8 ports, seed 1) was
-made before the unit testbenches and the exclusions were added to the
-target. Its result per unit is given in the first table below. The common
-library missed the 90 percent target in lines and branches, and atq_rsq in
-branches. Of the 32 cover
-points at the ports, 29 were hit. ``cover_twin_wait``, ``cover_late_cell``
-and ``cover_first_cycle_apb`` were never hit. In that run the cover points
-were not yet disabled in reset, so a point whose flag started at one
-counted once in every test, and these three were judged from the counts of
-each test. The cover points inside the units are not collected.
+Coverage was measured on this release with the builds and run commands of
+``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and
+reported by ``make coverage-report``. Points are merged by source position,
+so the branch counts are lower than those of earlier releases, which counted
+every instance and loop iteration of a point on its own. The result per unit
+is given in the following table.
 
-.. list-table:: Coverage of the top-level CI set, 8 ports
+.. list-table:: Coverage of the unit testbenches and the 8-port CI set
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
    * - common
-     - 83 of 125 (66.4 %)
-     - 322 of 381 (84.5 %)
+     - 83 of 83 (100 %)
+     - 65 of 65 (100 %)
    * - csr
-     - 434 of 437 (99.3 %)
-     - 125 of 131 (95.4 %)
+     - 514 of 514 (100 %)
+     - 175 of 178 (98.3 %)
    * - dc
-     - 337 of 339 (99.4 %)
-     - 2,665 of 2,704 (98.6 %)
+     - 362 of 363 (99.7 %)
+     - 177 of 178 (99.4 %)
    * - egress
-     - 389 of 390 (99.7 %)
-     - 238 of 240 (99.2 %)
+     - 390 of 390 (100 %)
+     - 210 of 211 (99.5 %)
    * - fabric
      - 189 of 189 (100 %)
-     - 566 of 571 (99.1 %)
+     - 103 of 103 (100 %)
    * - ing
-     - 409 of 417 (98.1 %)
-     - 160 of 160 (100 %)
+     - 471 of 479 (98.3 %)
+     - 220 of 222 (99.1 %)
    * - pmon
      - 100 of 100 (100 %)
-     - 32 of 34 (94.1 %)
+     - 37 of 38 (97.4 %)
    * - rsq
-     - 272 of 291 (93.5 %)
-     - 1,622 of 1,886 (86.0 %)
+     - 384 of 388 (99.0 %)
+     - 188 of 191 (98.4 %)
    * - rsv
-     - 201 of 221 (91.0 %)
-     - 101 of 109 (92.7 %)
+     - 260 of 280 (92.9 %)
+     - 133 of 141 (94.3 %)
    * - twin
-     - 162 of 164 (98.8 %)
-     - 150 of 152 (98.7 %)
+     - 164 of 164 (100 %)
+     - 98 of 98 (100 %)
    * - total
-     - 2,576 of 2,673 (96.4 %)
-     - 5,981 of 6,368 (93.9 %)
+     - 2,917 of 2,950 (98.9 %)
+     - 1,406 of 1,425 (98.7 %)
 
-The 42 lines that the common library missed there are the bodies of three
-constant functions (``position_list`` of the SECDED encoder and decoder,
-``masks`` of the CRC step), which the simulator runs only at elaboration.
-They are now excluded with that reason. The two unit testbenches
-were then run alone with coverage (``make cov-unit-common cov-unit-rsq``,
-built for 8 ports), which gave the figures in the following table. The
-complete ``make coverage`` with them has not been run again, so the merged
-figures per unit are not measured. The coverage runs of twin_unid and
-late_window (``make cov-run-twin_unid cov-run-late_window``) hit
-``cover_twin_wait`` and ``cover_late_cell``.
+Every unit is at or above 90 percent of lines and of branches. The 20 lines
+that atq_rsv missed are the bodies of the constant function ``log2`` in four
+of its files, which are not excluded while those files are being rewritten.
+Of the 32 cover points of the test plan, 31 were hit.
+``cover_reset_mid_packet`` was never hit, although the reset test resets the
+switch in mid-packet. Its flag in ``atq_tb_cover`` is a pulse raised only
+while ``rst_n`` is low, and the point is disabled in reset, so the point
+cannot fire after a reset of two or more cycles. It is listed as a known
+failure until the flag is held to the first cycle after reset. The line and
+branch points that were not reached are written by the report to
+``build/coverage/uncovered.txt``.
 
-.. list-table:: Coverage of the unit testbenches alone, 8 ports
+The added mutant rows M33 to M39 were drawn with
+``dv/mutants/draw.py --count 2 --unit atq_dc --unit atq_twin --unit
+atq_flush --unit atq_top``. atq_top holds no control line with an operator
+of the list, so it has one row. Each row was run on a copy with its test
+(``dv/mutants/run.sh``, seed 1). Their results are listed in the following
+table.
+
+.. list-table:: Mutant rows M33 to M39
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Branches
-   * - common (exclusions applied)
-     - 83 of 83 (100 %)
-     - 266 of 268 (99.3 %)
-   * - rsq
-     - 383 of 388 (98.7 %)
-     - 161 of 164 (98.2 %)
+   * - Row
+     - Unit
+     - Test
+     - Result
+   * - M33
+     - atq_dc_link
+     - unit_dc_smoke
+     - killed
+   * - M34
+     - atq_dc_twin
+     - unit_dc_smoke
+     - survived, waived without an eqy proof (reason in
+       ``dv/mutants/waived.tsv``)
+   * - M35
+     - atq_twin_record
+     - unit_twin_smoke
+     - killed
+   * - M36
+     - atq_twin_record
+     - unit_twin_smoke
+     - survived, listed as a known failure until a twin_smoke case drives an
+       event on a plane that holds no copy of a busy record
+   * - M37, M38
+     - atq_flush
+     - unit_flush_smoke
+     - killed
+   * - M39
+     - atq_top
+     - top8_smoke
+     - not run to an end: the run on a copy was stopped by its 1,800-second limit while the copy was being built on a loaded machine, which is no verdict
+
+M28 and M34 are the two rows waived without a proof. No row was drawn in
+atq_rsv, atq_se_queue or atq_plane, whose sources are being rewritten. The
+draw script takes such a unit by name once its sources are settled.

@@ -119,6 +119,7 @@ def main():
             key = (file, line, fields.get("n", ""), fields.get("o", ""))
             if excluded(ranges, file, line):
                 dropped_branches.add(key)
+                dropped_lines.update((file, number) for number in span(fields))
                 continue
             branch_count[key] += count
             for number in span(fields):

@@ -170,10 +170,10 @@ yet on whether it fits one machine of 24 GB.
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
-| Coverage of the whole set was not measured again | the last full `make coverage` (8 ports, seed 1) missed the target in the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches); the unit testbenches alone now give 100 % of lines and 99.3 % of branches in the common library and 98.7 % and 98.2 % in atq_rsq, and `twin_unid` and `late_window` hit `cover_twin_wait` and `cover_late_cell`, but the merged figures were not measured |
+| A cover point of the test plan is never hit | the runs of `make coverage` (8 ports, seed 1) reach every unit at or above 90 % of lines and branches (lowest: atq_rsv, 92.9 % of lines), and hit 31 of the 32 cover points; `cover_reset_mid_packet` cannot fire, because its flag is raised only while `rst_n` is low, where the cover points are disabled |
 | The resequencer no-repeat proof is bounded at 20 cycles | its induction step fails from unreachable states of the free list, and the invariants that tie the free list, the held-address table and the flow tables together are not written |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
-| The files are not all in Verible's format | existing hand alignment was kept |
+| The files are not all in Verible's format | `make lint` fails its format check until the tree is formatted with `make format` in one commit |
 
 ## Documents
 
