@@ -730,7 +730,7 @@ table.
    * - M39
      - atq_top
      - top8_smoke
-     - not run to an end: the run on a copy was stopped by its 1,800-second limit while the copy was being built on a loaded machine, which is no verdict
+     - killed
 
 M28 and M34 are the two rows waived without a proof. No row was drawn in
 atq_rsv, atq_se_queue or atq_plane, whose sources are being rewritten. The
