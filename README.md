@@ -46,8 +46,9 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make ci` | `lint`, `elab`, every unit testbench, the top-level CI set on both builds, `mutants` and `mutants-top8`, sharing one job pool, with a final `N passed, M failed` line | yes |
-| `make lint` | Verilator `-Wall` and slang on the 16-port and 8-port builds | yes |
+| `make ci` | `lint`, `elab`, `formal`, every unit testbench, the top-level CI set on both builds, `mutants` and `mutants-top8`, sharing one job pool, then the coverage report of the unit and 8-port runs, with a final `N passed, M failed` line | yes |
+| `make lint` | the Verible format check, then Verilator `-Wall` and slang on the 16-port and 8-port builds | yes |
+| `make format` | `verible-verilog-format` in place with the options of `.verible-format.flags` | no |
 | `make elab` | Yosys elaboration of both builds: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches, then the top-level CI set on both builds | yes, through `make ci` |
 | `make mutants` | the mutant rows whose test is a unit testbench, each applied to a copy (`dv/mutants/`) | yes |
@@ -55,8 +56,8 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
 | `make measure` | the full-length measurement runs of the stated targets | no |
-| `make coverage` | line coverage and cover points of the top-level CI set on the 8-port build, per unit | no |
-| `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | no |
+| `make coverage` | line and branch coverage per unit and the cover points of the unit testbenches and the 8-port CI set | yes, through `make ci` |
+| `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | yes |
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 
@@ -169,10 +170,10 @@ yet on whether it fits one machine of 24 GB.
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
-| Coverage of the whole set was not measured again | the last full `make coverage` (8 ports, seed 1) missed the target in the common library (66.4 % of lines, 84.5 % of branches) and atq_rsq (86.0 % of branches); the unit testbenches alone now give 100 % of lines and 99.3 % of branches in the common library and 98.7 % and 98.2 % in atq_rsq, and `twin_unid` and `late_window` hit `cover_twin_wait` and `cover_late_cell`, but the merged figures were not measured |
+| A cover point of the test plan is never hit | the runs of `make coverage` (8 ports, seed 1) reach every unit at or above 90 % of lines and branches (lowest: atq_rsv, 92.9 % of lines), and hit 31 of the 32 cover points; `cover_reset_mid_packet` cannot fire, because its flag is raised only while `rst_n` is low, where the cover points are disabled |
 | The resequencer no-repeat proof is bounded at 20 cycles | its induction step fails from unreachable states of the free list, and the invariants that tie the free list, the held-address table and the flow tables together are not written |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
-| The files are not all in Verible's format | existing hand alignment was kept |
+| The files are not all in Verible's format | `make lint` fails its format check until the tree is formatted with `make format` in one commit |
 
 ## Documents
 
