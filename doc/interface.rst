@@ -289,6 +289,17 @@ Queued cells are cells admitted and not yet sent into a plane. A dropped
 packet's places are free again from the cycle after ``tlast``. An admitted
 packet is appended to its VOQ (egress, class) in arrival order.
 
+The thresholds keep a congested egress from taking the buffer space of the
+other egresses. Software must keep the following rule at every ingress when
+it changes VOQ_THRESH or CLASS_THRESH. The sum over the four classes of the
+smaller of VOQ_THRESH and CLASS_THRESH of the class must not exceed 256
+cells, a quarter of the cell buffer, so the four VOQs of one egress never
+hold more than 256 cells and at least 768 cells stay open to the other
+egresses. VOQ_THRESH and every CLASS_THRESH must also be at least 24, the
+cells of a 1536-byte packet, or such a packet can never be admitted. The
+reset values of section 9.1 keep the rule. The registers accept values
+that break it.
+
 5.2 Ingress rate
 ----------------
 
@@ -967,13 +978,13 @@ Port k has a block of registers at 0x1000 + 0x100k, for k below N.
    * - 0x00
      - VOQ_THRESH
      - RW
-     - 256
+     - 64
      - 10:0 cells. A packet is dropped if the cells queued in its VOQ plus its
        own cells exceed this.
    * - 0x04 + 4c
      - CLASS_THRESH[c]
      - RW
-     - 512
+     - 256
      - 10:0 cells, for class c = 0 to 3 at this ingress, summed over
        egresses.
    * - 0x14

@@ -208,8 +208,8 @@
 #define ATQ_RST_GAP_AGE              256u
 #define ATQ_RST_PMON_WINDOW          4096u
 #define ATQ_RST_PMON_THRESH          4u
-#define ATQ_RST_VOQ_THRESH           256u
-#define ATQ_RST_CLASS_THRESH         512u
+#define ATQ_RST_VOQ_THRESH           64u
+#define ATQ_RST_CLASS_THRESH         256u
 #define ATQ_RST_PROT_BUCKET          0x0C000280u
 #define ATQ_RST_SHAPER               0x0C000500u
 #define ATQ_RST_CLASS_QUANTUM        0x00181818u

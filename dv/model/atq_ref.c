@@ -256,9 +256,9 @@ void ref_init(int ports) {
 
   /* Register reset values */
   for (i = 0; i < REF_MAX_PORTS; i++) {
-    voq_thresh[i] = 256;
+    voq_thresh[i] = 64;
     for (c = 0; c < REF_CLASSES; c++) {
-      class_thresh[i][c] = 512;
+      class_thresh[i][c] = 256;
     }
     for (e = 0; e < REF_MAX_PORTS; e++) {
       quota_prot[i][e]  = (n_ports == 16) ? 28 : 48;

@@ -259,8 +259,8 @@
     apb.read_expect(`ATQ_REG_SB_UNC, 32'h0);
     apb.read_expect(`ATQ_REG_UNID_STAT, 32'h0);
     for (int p = 0; p < N; p++) begin
-      apb.read_expect(port_reg(p, `ATQ_P_VOQ_THRESH), 32'd256);
-      for (int c = 0; c < 4; c++) apb.read_expect(port_reg(p, `ATQ_P_CLASS_THRESH + 4 * c), 32'd512);
+      apb.read_expect(port_reg(p, `ATQ_P_VOQ_THRESH), 32'd64);
+      for (int c = 0; c < 4; c++) apb.read_expect(port_reg(p, `ATQ_P_CLASS_THRESH + 4 * c), 32'd256);
       apb.read_expect(port_reg(p, `ATQ_P_PROT_BUCKET), 32'h0C000280);
       apb.read_expect(port_reg(p, `ATQ_P_SHAPER), 32'h0C000500);
       apb.read_expect(port_reg(p, `ATQ_P_CLASS_QUANTUM), 32'h00181818);
@@ -451,8 +451,8 @@
     apb.write_expect(`ATQ_REG_INJ_BIT, 32'd0, 1'b0);
     apb.write_expect(`ATQ_REG_PMON_WINDOW, 32'd4096, 1'b0);
     apb.write_expect(`ATQ_REG_PMON_THRESH, 32'd4, 1'b0);
-    apb.write_expect(port_reg(1, `ATQ_P_VOQ_THRESH), 32'd256, 1'b0);
-    apb.write_expect(port_reg(1, `ATQ_P_CLASS_THRESH + 8), 32'd512, 1'b0);
+    apb.write_expect(port_reg(1, `ATQ_P_VOQ_THRESH), 32'd64, 1'b0);
+    apb.write_expect(port_reg(1, `ATQ_P_CLASS_THRESH + 8), 32'd256, 1'b0);
     apb.write_expect(port_reg(2, `ATQ_P_PROT_BUCKET), 32'h0C000280, 1'b0);
     apb.write_expect(port_reg(2, `ATQ_P_SHAPER), 32'h0C000500, 1'b0);
     apb.write_expect(port_reg(2, `ATQ_P_CLASS_QUANTUM), 32'h00181818, 1'b0);

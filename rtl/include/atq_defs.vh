@@ -213,8 +213,8 @@
 `define ATQ_RST_AGING       8'd16
 `define ATQ_RST_LAG         3'd2
 `define ATQ_RST_GAP_AGE     16'd256
-`define ATQ_RST_VOQ_THRESH  11'd256
-`define ATQ_RST_CLASS_THRESH 11'd512
+`define ATQ_RST_VOQ_THRESH  11'd64
+`define ATQ_RST_CLASS_THRESH 11'd256
 `define ATQ_RST_PMON_WINDOW 16'd4096
 `define ATQ_RST_PMON_THRESH 8'd4
 

@@ -384,8 +384,8 @@ module tb_csr;
     if (cfg_inj_enable !== 1'b0) fail("injection active after reset");
 
     for (int p = 0; p < N; p++) begin
-      rd(port_reg(p, P_VOQ_THRESH), 32'd256);
-      for (int c = 0; c < 4; c++) rd(port_reg(p, P_CLASS_THRESH + 8'(4 * c)), 32'd512);
+      rd(port_reg(p, P_VOQ_THRESH), 32'd64);
+      for (int c = 0; c < 4; c++) rd(port_reg(p, P_CLASS_THRESH + 8'(4 * c)), 32'd256);
       rd(port_reg(p, P_PROT_BUCKET), 32'h0C00_0280);
       rd(port_reg(p, P_SHAPER), 32'h0C00_0500);
       rd(port_reg(p, P_CLASS_QUANTUM), 32'h0018_1818);
@@ -481,7 +481,7 @@ module tb_csr;
       wr(port_reg(p, P_QUOTA + 8'(4 * p)), 32'hF824_F81C);
       rd(port_reg(p, P_QUOTA + 8'(4 * p)), QUOTA_RESET);
     end
-    rd(port_reg(1, P_VOQ_THRESH), 32'd256);
+    rd(port_reg(1, P_VOQ_THRESH), 32'd64);
     rd(port_reg(1, P_IN_WEIGHT_LO), 32'h1111_1111);
   endtask
 
