@@ -38,6 +38,10 @@ package atq_tb_pkg;
   longint      window_bytes[16][16];
   bit          window_open;
 
+  // Packets refused at admission by the model's prediction, per egress: one
+  // index per certain reason, and index 9 when the reason is uncertain
+  longint      refused_pkts[16][10];
+
   // Latency samples in cycles, protected class only
   int          cell_latency[$];
   int          pkt_latency[$];
@@ -128,6 +132,7 @@ package atq_tb_pkg;
       in_flush_state[i]  = REF_NO;
       out_flush_state[i] = REF_NO;
     end
+    foreach (refused_pkts[e, r]) refused_pkts[e][r] = 0;
     cell_latency.delete();
     pkt_latency.delete();
     in_flight.delete();
@@ -168,6 +173,8 @@ package atq_tb_pkg;
       if (dest < n_ports) begin
         offered_pkts[port][dest]++;
         offered_bytes[port][dest] += longint'(pkt.len());
+        if ((pkt.outcome & REF_ADMIT) == 0)
+          refused_pkts[dest][$onehot(pkt.outcome) ? $clog2(pkt.outcome) : 9]++;
       end
       if ((pkt.outcome & REF_ADMIT) != 0) in_flight[pkt.id] = pkt;
     endfunction

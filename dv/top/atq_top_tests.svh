@@ -786,6 +786,64 @@
     check_copies("load85", 1'b1);
   endtask
 
+  // Admission drops of a hot-spot run, by reason from the DROP counters and
+  // by hot or cold egress from the model's prediction. A packet whose
+  // admission the model left open and that never arrived is counted with
+  // the reasons the model allowed for it.
+  string drop_names[9] = '{"voq", "class", "full", "oversize", "tkeep", "dest", "in_dis",
+                           "out_dis", "flush"};
+
+  task automatic drop_report(string tag, int hot);
+    logic [63:0] value;
+    longint      counted[9];
+    longint      missing[2];
+    longint      refused[2][10];
+    longint      open_drops[2][9];
+    string       group[2] = '{"hot", "cold"};
+
+    foreach (counted[r]) counted[r] = 0;
+    foreach (refused[g, r]) refused[g][r] = 0;
+    foreach (open_drops[g, r]) open_drops[g][r] = 0;
+    missing = '{0, 0};
+
+    // DROP counters over every ingress
+    for (int p = 0; p < N; p++)
+      for (int r = 0; r < 9; r++) begin
+        read_counter(p, `ATQ_EV_DROP_BASE + r, value);
+        counted[r] += longint'(value);
+      end
+
+    // Model outcomes by egress group
+    for (int e = 0; e < N; e++) begin
+      int g = (e == hot) ? 0 : 1;
+      for (int i = 0; i < N; i++) missing[g] += offered_pkts[i][e] - delivered_pkts[i][e];
+      for (int r = 0; r < 10; r++) refused[g][r] += refused_pkts[e][r];
+    end
+    foreach (in_flight[id]) begin
+      int g = (in_flight[id].dest() == hot) ? 0 : 1;
+      for (int r = 0; r < 9; r++) if (((in_flight[id].outcome >> r) & 1) != 0) open_drops[g][r]++;
+    end
+
+    for (int r = 0; r < 9; r++)
+      if (counted[r] > 0)
+        measure_line($sformatf("%s_drop_counter_%s", tag, drop_names[r]), $sformatf("%0d", counted[r]));
+    for (int g = 0; g < 2; g++) begin
+      measure_line($sformatf("%s_%s_packets_not_delivered", tag, group[g]),
+                   $sformatf("%0d", missing[g]));
+      for (int r = 0; r < 9; r++)
+        if (refused[g][r] > 0)
+          measure_line($sformatf("%s_%s_refused_%s", tag, group[g], drop_names[r]),
+                       $sformatf("%0d", refused[g][r]));
+      if (refused[g][9] > 0)
+        measure_line($sformatf("%s_%s_refused_reason_open", tag, group[g]),
+                     $sformatf("%0d", refused[g][9]));
+      for (int r = 0; r < 9; r++)
+        if (open_drops[g][r] > 0)
+          measure_line($sformatf("%s_%s_admission_open_dropped_may_be_%s", tag, group[g],
+                                 drop_names[r]), $sformatf("%0d", open_drops[g][r]));
+    end
+  endtask
+
   // The window is half the run. At 240,000 cycles each ingress delivers
   // about 230 packets of 512 bytes to the hot egress in it, so one packet
   // moves a share by less than 0.5 percent of the weight.
@@ -806,6 +864,7 @@
       end
     join
     drain(span * 8);
+    drop_report("hotspot", 0);
     for (int i = 0; i < N; i++)
       for (int e = 1; e < N; e++) begin
         cold_offered += offered_pkts[i][e];
