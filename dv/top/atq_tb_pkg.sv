@@ -36,6 +36,7 @@ package atq_tb_pkg;
   longint      delivered_pkts[16][16];
   longint      delivered_bytes[16][16];
   longint      window_bytes[16][16];
+  longint      window_class_bytes[16][16][4];
   bit          window_open;
 
   // Packets refused at admission by the model's prediction, per egress: one
@@ -133,6 +134,7 @@ package atq_tb_pkg;
       out_flush_state[i] = REF_NO;
     end
     foreach (refused_pkts[e, r]) refused_pkts[e][r] = 0;
+    foreach (window_class_bytes[i, e, c]) window_class_bytes[i][e][c] = 0;
     cell_latency.delete();
     pkt_latency.delete();
     in_flight.delete();
@@ -224,7 +226,10 @@ package atq_tb_pkg;
       if (pkt.src < n_ports) begin
         delivered_pkts[pkt.src][port]++;
         delivered_bytes[pkt.src][port] += longint'(pkt.data.size());
-        if (window_open) window_bytes[pkt.src][port] += longint'(pkt.data.size());
+        if (window_open) begin
+          window_bytes[pkt.src][port] += longint'(pkt.data.size());
+          window_class_bytes[pkt.src][port][pkt.cls] += longint'(pkt.data.size());
+        end
       end
       if (tag < 0 || !in_flight.exists(int'(tag))) return;
 

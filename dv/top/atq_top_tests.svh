@@ -998,6 +998,8 @@
       "out_flush":        test_out_flush();
       "flush_unid":       test_flush_unid();
       "in_flush_disable": test_in_flush_disable();
+      "share_weights":    test_share_weights();
+      "voq_burst":        test_voq_burst();
       default:     fail($sformatf("unknown test %s", name));
     endcase
   endtask
