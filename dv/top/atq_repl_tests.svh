@@ -903,7 +903,8 @@
   // Ingress a queues packets for a held egress and is flushed while the
   // other ingresses run. Its source is paused around the flush so that no
   // packet of it ends during the flush, which makes the discarded cells
-  // exactly the cells of its queued packets that never arrive. The held
+  // exactly the cells of its queued packets that never arrive. Two packets
+  // per class stay within VOQ_THRESH, so every one is admitted. The held
   // egress is released once the flush is written, because the packets behind
   // a partly granted packet are discarded only after its last cell is granted,
   // and that needs credits of the held egress. Ingress b is
@@ -919,7 +920,7 @@
     longint      drops;
 
     traffic(all_ports() & ~16'(1 << a), span, 0.5, 3, 25);
-    for (int k = 0; k < 9; k++) send(a, held, 1 + k % 3, 1536, 0);
+    for (int k = 0; k < 6; k++) send(a, held, 1 + k % 3, 1536, 0);
     sink[held].hold = 1'b1;
     wait_sources_idle_port(a, 20000);
     cycles(600);
