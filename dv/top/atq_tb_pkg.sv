@@ -36,7 +36,12 @@ package atq_tb_pkg;
   longint      delivered_pkts[16][16];
   longint      delivered_bytes[16][16];
   longint      window_bytes[16][16];
+  longint      window_class_bytes[16][16][4];
   bit          window_open;
+
+  // Packets refused at admission by the model's prediction, per egress: one
+  // index per certain reason, and index 9 when the reason is uncertain
+  longint      refused_pkts[16][10];
 
   // Latency samples in cycles, protected class only
   int          cell_latency[$];
@@ -128,6 +133,8 @@ package atq_tb_pkg;
       in_flush_state[i]  = REF_NO;
       out_flush_state[i] = REF_NO;
     end
+    foreach (refused_pkts[e, r]) refused_pkts[e][r] = 0;
+    foreach (window_class_bytes[i, e, c]) window_class_bytes[i][e][c] = 0;
     cell_latency.delete();
     pkt_latency.delete();
     in_flight.delete();
@@ -168,6 +175,8 @@ package atq_tb_pkg;
       if (dest < n_ports) begin
         offered_pkts[port][dest]++;
         offered_bytes[port][dest] += longint'(pkt.len());
+        if ((pkt.outcome & REF_ADMIT) == 0)
+          refused_pkts[dest][$onehot(pkt.outcome) ? $clog2(pkt.outcome) : 9]++;
       end
       if ((pkt.outcome & REF_ADMIT) != 0) in_flight[pkt.id] = pkt;
     endfunction
@@ -217,7 +226,10 @@ package atq_tb_pkg;
       if (pkt.src < n_ports) begin
         delivered_pkts[pkt.src][port]++;
         delivered_bytes[pkt.src][port] += longint'(pkt.data.size());
-        if (window_open) window_bytes[pkt.src][port] += longint'(pkt.data.size());
+        if (window_open) begin
+          window_bytes[pkt.src][port] += longint'(pkt.data.size());
+          window_class_bytes[pkt.src][port][pkt.cls] += longint'(pkt.data.size());
+        end
       end
       if (tag < 0 || !in_flight.exists(int'(tag))) return;
 

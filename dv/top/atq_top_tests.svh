@@ -259,8 +259,8 @@
     apb.read_expect(`ATQ_REG_SB_UNC, 32'h0);
     apb.read_expect(`ATQ_REG_UNID_STAT, 32'h0);
     for (int p = 0; p < N; p++) begin
-      apb.read_expect(port_reg(p, `ATQ_P_VOQ_THRESH), 32'd256);
-      for (int c = 0; c < 4; c++) apb.read_expect(port_reg(p, `ATQ_P_CLASS_THRESH + 4 * c), 32'd512);
+      apb.read_expect(port_reg(p, `ATQ_P_VOQ_THRESH), 32'd64);
+      for (int c = 0; c < 4; c++) apb.read_expect(port_reg(p, `ATQ_P_CLASS_THRESH + 4 * c), 32'd256);
       apb.read_expect(port_reg(p, `ATQ_P_PROT_BUCKET), 32'h0C000280);
       apb.read_expect(port_reg(p, `ATQ_P_SHAPER), 32'h0C000500);
       apb.read_expect(port_reg(p, `ATQ_P_CLASS_QUANTUM), 32'h00181818);
@@ -451,8 +451,8 @@
     apb.write_expect(`ATQ_REG_INJ_BIT, 32'd0, 1'b0);
     apb.write_expect(`ATQ_REG_PMON_WINDOW, 32'd4096, 1'b0);
     apb.write_expect(`ATQ_REG_PMON_THRESH, 32'd4, 1'b0);
-    apb.write_expect(port_reg(1, `ATQ_P_VOQ_THRESH), 32'd256, 1'b0);
-    apb.write_expect(port_reg(1, `ATQ_P_CLASS_THRESH + 8), 32'd512, 1'b0);
+    apb.write_expect(port_reg(1, `ATQ_P_VOQ_THRESH), 32'd64, 1'b0);
+    apb.write_expect(port_reg(1, `ATQ_P_CLASS_THRESH + 8), 32'd256, 1'b0);
     apb.write_expect(port_reg(2, `ATQ_P_PROT_BUCKET), 32'h0C000280, 1'b0);
     apb.write_expect(port_reg(2, `ATQ_P_SHAPER), 32'h0C000500, 1'b0);
     apb.write_expect(port_reg(2, `ATQ_P_CLASS_QUANTUM), 32'h00181818, 1'b0);
@@ -790,6 +790,64 @@
     check_copies("load85", 1'b1);
   endtask
 
+  // Admission drops of a hot-spot run, by reason from the DROP counters and
+  // by hot or cold egress from the model's prediction. A packet whose
+  // admission the model left open and that never arrived is counted with
+  // the reasons the model allowed for it.
+  string drop_names[9] = '{"voq", "class", "full", "oversize", "tkeep", "dest", "in_dis",
+                           "out_dis", "flush"};
+
+  task automatic drop_report(string tag, int hot);
+    logic [63:0] value;
+    longint      counted[9];
+    longint      missing[2];
+    longint      refused[2][10];
+    longint      open_drops[2][9];
+    string       group[2] = '{"hot", "cold"};
+
+    foreach (counted[r]) counted[r] = 0;
+    foreach (refused[g, r]) refused[g][r] = 0;
+    foreach (open_drops[g, r]) open_drops[g][r] = 0;
+    missing = '{0, 0};
+
+    // DROP counters over every ingress
+    for (int p = 0; p < N; p++)
+      for (int r = 0; r < 9; r++) begin
+        read_counter(p, `ATQ_EV_DROP_BASE + r, value);
+        counted[r] += longint'(value);
+      end
+
+    // Model outcomes by egress group
+    for (int e = 0; e < N; e++) begin
+      int g = (e == hot) ? 0 : 1;
+      for (int i = 0; i < N; i++) missing[g] += offered_pkts[i][e] - delivered_pkts[i][e];
+      for (int r = 0; r < 10; r++) refused[g][r] += refused_pkts[e][r];
+    end
+    foreach (in_flight[id]) begin
+      int g = (in_flight[id].dest() == hot) ? 0 : 1;
+      for (int r = 0; r < 9; r++) if (((in_flight[id].outcome >> r) & 1) != 0) open_drops[g][r]++;
+    end
+
+    for (int r = 0; r < 9; r++)
+      if (counted[r] > 0)
+        measure_line($sformatf("%s_drop_counter_%s", tag, drop_names[r]), $sformatf("%0d", counted[r]));
+    for (int g = 0; g < 2; g++) begin
+      measure_line($sformatf("%s_%s_packets_not_delivered", tag, group[g]),
+                   $sformatf("%0d", missing[g]));
+      for (int r = 0; r < 9; r++)
+        if (refused[g][r] > 0)
+          measure_line($sformatf("%s_%s_refused_%s", tag, group[g], drop_names[r]),
+                       $sformatf("%0d", refused[g][r]));
+      if (refused[g][9] > 0)
+        measure_line($sformatf("%s_%s_refused_reason_open", tag, group[g]),
+                     $sformatf("%0d", refused[g][9]));
+      for (int r = 0; r < 9; r++)
+        if (open_drops[g][r] > 0)
+          measure_line($sformatf("%s_%s_admission_open_dropped_may_be_%s", tag, group[g],
+                                 drop_names[r]), $sformatf("%0d", open_drops[g][r]));
+    end
+  endtask
+
   // The window is half the run. At 240,000 cycles each ingress delivers
   // about 230 packets of 512 bytes to the hot egress in it, so one packet
   // moves a share by less than 0.5 percent of the weight.
@@ -810,6 +868,7 @@
       end
     join
     drain(span * 8);
+    drop_report("hotspot", 0);
     for (int i = 0; i < N; i++)
       for (int e = 1; e < N; e++) begin
         cold_offered += offered_pkts[i][e];
@@ -943,6 +1002,8 @@
       "out_flush":        test_out_flush();
       "flush_unid":       test_flush_unid();
       "in_flush_disable": test_in_flush_disable();
+      "share_weights":    test_share_weights();
+      "voq_burst":        test_voq_burst();
       default:     fail($sformatf("unknown test %s", name));
     endcase
   endtask
