@@ -49,6 +49,7 @@ module atq_tb_cover #(
   logic               back_to_back;
   logic               egress_error;
   logic               reset_mid_packet;
+  logic               reset_cut = 1'b0;
   logic               first_cycle_beat;
   logic               first_cycle_apb;
   logic               apb_error;
@@ -72,13 +73,18 @@ module atq_tb_cover #(
     if (!rst_n) begin
       since_rise <= -1;
       ready_seen <= 1'b0;
-      reset_mid_packet <= |in_mid_packet;
+      reset_cut <= reset_cut | (|in_mid_packet);
       in_mid_packet <= '0;
       out_mid_packet <= '0;
       out_last_taken <= '0;
       foreach (in_bytes[k]) in_bytes[k] <= 0;
     end else begin
       since_rise <= since_rise + 1;
+
+      // A packet cut by reset is reported in the first cycle after it, because
+      // the cover points are disabled while reset is asserted
+      reset_mid_packet <= reset_cut;
+      reset_cut <= 1'b0;
 
       // First cycle in which the ports may accept
       if (!ready_seen && |s_axis_tready) begin
