@@ -1181,17 +1181,20 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
     }
   }
 
-  /* Weighted round robin over classes */
+  /* Class 0 ahead of the weighted round robin over classes 1 to 3 */
+  if (cand[0] >= 0) {
+    chosen = 0;
+  }
   for (k = 0; k < REF_CLASSES && chosen < 0; k++) {
     c = (rsv.cls_ptr[i] + k) % REF_CLASSES;
-    if (cand[c] >= 0 && rsv.cls_cnt[i][c] > 0) {
+    if (c != 0 && cand[c] >= 0 && rsv.cls_cnt[i][c] > 0) {
       chosen = c;
     }
   }
   if (chosen < 0) {
     for (k = 0; k < REF_CLASSES && chosen < 0; k++) {
       c = (rsv.cls_ptr[i] + k) % REF_CLASSES;
-      if (cand[c] >= 0) {
+      if (c != 0 && cand[c] >= 0) {
         chosen = c;
       }
     }
@@ -1202,9 +1205,11 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
       rsv.cls_cnt[i][c] = rsv.class_wt[c];
     }
   }
-  rsv.cls_cnt[i][chosen]--;
-  rsv.cls_ptr[i] = (rsv.cls_cnt[i][chosen] == 0) ? (chosen + 1) % REF_CLASSES
-                                                 : chosen;
+  if (chosen != 0) {
+    rsv.cls_cnt[i][chosen]--;
+    rsv.cls_ptr[i] = (rsv.cls_cnt[i][chosen] == 0) ? (chosen + 1) % REF_CLASSES
+                                                   : chosen;
+  }
 
   /* Grant */
   {
@@ -1220,7 +1225,12 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
       rsv.replica[i][e]++;
       rsv.pair_sends[i] += 2;
     }
-    rsv.voq_ptr[i][chosen] = (e + 1) % n;
+    /* The class 0 pointer stays on its egress until a packet's last cell */
+    if (chosen != 0 || rsv_voq_bit(rsv.head_last[i], e, 0)) {
+      rsv.voq_ptr[i][chosen] = (e + 1) % n;
+    } else {
+      rsv.voq_ptr[i][chosen] = e;
+    }
     rsv.picks[i]++;
     return (pair ? REF_RSV_PAIR : 0) | (chosen << 4) | e;
   }
