@@ -96,6 +96,11 @@ static int         n_delivered;
 static int         n_admitted;
 static int         n_offered;
 
+/* Resequencing of tracked flows, further below */
+static void rsq_reset(void);
+static void rsq_admit(int i, int e, int c, ref_pkt_t *pkt);
+static int  rsq_delivered(int i, int e, int c, ref_pkt_t *pkt);
+
 /* ==========================================================================
  * Helpers
  * ========================================================================== */
@@ -253,6 +258,7 @@ void ref_init(int ports) {
   n_delivered = 0;
   n_admitted  = 0;
   n_offered   = 0;
+  rsq_reset();
 
   /* Register reset values */
   for (i = 0; i < REF_MAX_PORTS; i++) {
@@ -382,6 +388,7 @@ int ref_pkt_in(int ingress, int dest, int cls, int len, int keep_bad,
     pkt->cls      = cls;
     pkt->kind     = (outcomes == REF_ADMIT) ? REF_PKT_MUST : REF_PKT_MAYBE;
     flow_push(&flows[ingress][dest][cls], pkt);
+    rsq_admit(ingress, dest, cls, pkt);
     adm_hi[ingress][dest][cls] += cells;
     if (cls == 0) {
       prot_cells_in[ingress] += cells;
@@ -575,6 +582,14 @@ int ref_pkt_out(int egress, int src, int cls, int len, int hash, int err,
   tx_pkts[egress][cls]++;
   tx_cells[egress] += pkt->cells;
   n_delivered++;
+  if (!rsq_delivered(src, egress, cls, pkt)) {
+    snprintf(last_msg, sizeof(last_msg),
+             "flow %d->%d class %d: %d bytes tag %lld delivered, but the resequencing "
+             "model has not completed it",
+             src, egress, cls, len, pkt->tag);
+    free(pkt);
+    return REF_OUT_UNEXPECTED;
+  }
   free(pkt);
   if (err) {
     snprintf(last_msg, sizeof(last_msg),
@@ -588,6 +603,539 @@ int ref_pkt_out(int egress, int src, int cls, int len, int hash, int err,
 
 const char *ref_last_msg(void) {
   return last_msg;
+}
+
+/* ==========================================================================
+ * Resequencing of tracked flows
+ * ========================================================================== */
+
+#define RSQ_SEQ_SPAN   65536
+#define RSQ_HELD       0x01
+#define RSQ_PARKED     0x02
+#define RSQ_COPY_GOOD  0x04
+#define RSQ_COPY_BAD   0x08
+
+#define RSQ_FATE_OPEN  0
+#define RSQ_FATE_SENT  1
+#define RSQ_FATE_LOST  2
+
+#define RSQ_NONE       (-1)
+
+typedef struct {
+  long long first;
+  int       cells;
+  long long tag;
+  int       fate;
+} rsq_pkt_t;
+
+/* Sequence numbers are kept unwrapped, and a 16-bit number from the fabric
+ * is read as the nearest unwrapped value to the expected number, which is
+ * the split between ahead and behind of the interface rule. */
+typedef struct {
+  int            src;
+  int            egress;
+  int            cls;
+  long long      next_seq;
+  long long      expected;
+  long long      last_released;
+  int            held;
+  unsigned char *state;
+
+  /* Packets of the flow in sequence order */
+  rsq_pkt_t     *pkts;
+  int            n_pkts;
+  int            max_pkts;
+  int            scan;
+
+  /* Reassembly context */
+  int            open;
+  long long      open_next;
+  int            discarding;
+
+  /* Forced release: the forcing cell, its arrival cycle, the cells held
+   * at that moment, and whether placement of the forcing cell is not yet
+   * proven by a later delivery */
+  int            releasing;
+  long long      force_seq;
+  long long      force_cycle;
+  int            force_held;
+  long long      delivered_end;
+
+  /* Counts */
+  long long      late;
+  long long      dropped;
+  long long      failed;
+  long long      elim;
+  long long      forced;
+  long long      lost_cells;
+  long long      released;
+  long long      gaps;
+  long long      parked;
+} rsq_flow_t;
+
+/* One park store per egress, with the highest cell parked in it */
+typedef struct {
+  rsq_flow_t *owner;
+  long long   parked_max;
+} rsq_store_t;
+
+static rsq_flow_t  *rsq_flows[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+static rsq_store_t  rsq_stores[REF_MAX_PORTS];
+static int          rsq_unsure;
+static char         rsq_msg[256];
+
+static int rsq_window(void) {
+  return 1024 / n_ports;
+}
+
+static void rsq_reset(void) {
+  int i;
+  int e;
+  int c;
+  for (i = 0; i < REF_MAX_PORTS; i++) {
+    for (e = 0; e < REF_MAX_PORTS; e++) {
+      for (c = 0; c < REF_CLASSES; c++) {
+        rsq_flow_t *flow = rsq_flows[i][e][c];
+        if (flow) {
+          free(flow->state);
+          free(flow->pkts);
+          free(flow);
+          rsq_flows[i][e][c] = NULL;
+        }
+      }
+    }
+  }
+  memset(rsq_stores, 0, sizeof(rsq_stores));
+  rsq_unsure = 0;
+  rsq_msg[0] = 0;
+}
+
+static unsigned char *rsq_state(rsq_flow_t *flow, long long seq) {
+  return &flow->state[seq & (RSQ_SEQ_SPAN - 1)];
+}
+
+static long long rsq_unwrap(rsq_flow_t *flow, int seq) {
+  int delta = (int)(short)(unsigned short)((seq - flow->expected) & 0xffff);
+  return flow->expected + delta;
+}
+
+static int rsq_find(rsq_flow_t *flow, long long seq) {
+  int lo = 0;
+  int hi = flow->n_pkts - 1;
+  while (lo <= hi) {
+    int        mid = (lo + hi) / 2;
+    rsq_pkt_t *pkt = &flow->pkts[mid];
+    if (seq < pkt->first) {
+      hi = mid - 1;
+    } else if (seq >= pkt->first + pkt->cells) {
+      lo = mid + 1;
+    } else {
+      return mid;
+    }
+  }
+  return RSQ_NONE;
+}
+
+/* A lost packet leaves the scoreboard at once, so that its arrival is an
+ * error and the drain does not wait for it */
+static void rsq_lose(rsq_flow_t *flow, int index) {
+  ref_flow_t *list = &flows[flow->src][flow->egress][flow->cls];
+  ref_pkt_t  *pkt;
+  ref_pkt_t  *before = NULL;
+
+  if (index == RSQ_NONE || flow->pkts[index].fate == RSQ_FATE_LOST) {
+    return;
+  }
+  flow->pkts[index].fate = RSQ_FATE_LOST;
+  for (pkt = list->head; pkt; before = pkt, pkt = pkt->next) {
+    if (pkt->tag == flow->pkts[index].tag) {
+      if (before) {
+        before->next = pkt->next;
+      } else {
+        list->head = pkt->next;
+      }
+      if (list->tail == pkt) {
+        list->tail = before;
+      }
+      list->count--;
+      settle_missing(flow->src, flow->egress, pkt);
+      free(pkt);
+      return;
+    }
+  }
+}
+
+static void rsq_lose_cell(rsq_flow_t *flow, long long seq) {
+  flow->lost_cells++;
+  rsq_lose(flow, rsq_find(flow, seq));
+}
+
+/* Reassembly of one released cell */
+static void rsq_rasm(rsq_flow_t *flow, long long seq, int gap) {
+  int        index = rsq_find(flow, seq);
+  rsq_pkt_t *pkt;
+  long long  k;
+  int        last;
+
+  if (gap) {
+    rsq_lose(flow, flow->open);
+    flow->open       = RSQ_NONE;
+    flow->discarding = RSQ_NONE;
+  }
+  if (index == RSQ_NONE) {
+    snprintf(rsq_msg, sizeof(rsq_msg), "flow %d->%d class %d: cell %lld of no packet",
+             flow->src, flow->egress, flow->cls, seq);
+    rsq_unsure++;
+    return;
+  }
+  pkt  = &flow->pkts[index];
+  k    = seq - pkt->first;
+  last = k == pkt->cells - 1;
+
+  /* Rest of a packet whose start was missing */
+  if (flow->discarding != RSQ_NONE && k != 0) {
+    rsq_lose(flow, index);
+    if (last) {
+      flow->discarding = RSQ_NONE;
+    }
+    return;
+  }
+  flow->discarding = RSQ_NONE;
+
+  if (k == 0) {
+    rsq_lose(flow, flow->open);
+    flow->open      = index;
+    flow->open_next = 1;
+  } else if (flow->open == index && k == flow->open_next) {
+    flow->open_next++;
+  } else {
+    rsq_lose(flow, flow->open);
+    rsq_lose(flow, index);
+    flow->open       = RSQ_NONE;
+    flow->discarding = last ? RSQ_NONE : index;
+    return;
+  }
+  if (last) {
+    if (pkt->fate == RSQ_FATE_OPEN) {
+      pkt->fate = RSQ_FATE_SENT;
+    }
+    flow->open = RSQ_NONE;
+  }
+}
+
+static void rsq_release(rsq_flow_t *flow, long long seq) {
+  int gap = seq != flow->last_released + 1;
+  unsigned char *state = rsq_state(flow, seq);
+
+  if (*state & RSQ_HELD) {
+    flow->held--;
+  }
+  *state &= (unsigned char)~(RSQ_HELD | RSQ_PARKED);
+  *rsq_state(flow, seq + RSQ_SEQ_SPAN / 2) = 0;
+  flow->gaps += gap;
+  flow->last_released = seq;
+  flow->expected      = seq + 1;
+  flow->released++;
+  rsq_rasm(flow, seq, gap);
+}
+
+static void rsq_release_chain(rsq_flow_t *flow, long long seq) {
+  rsq_release(flow, seq);
+  while (*rsq_state(flow, flow->expected) & RSQ_HELD) {
+    rsq_release(flow, flow->expected);
+  }
+}
+
+static void rsq_hold(rsq_flow_t *flow, long long seq, int parked) {
+  unsigned char *state = rsq_state(flow, seq);
+  if (!(*state & RSQ_HELD)) {
+    flow->held++;
+  }
+  *state |= RSQ_HELD | (parked ? RSQ_PARKED : 0);
+}
+
+/* The placement of a forcing cell is proven once the egress has sent a
+ * packet that holds it or a later cell. Before that, an arrival up to
+ * force_held - 2 cycles after the forcing one is still inside the release,
+ * because the held cells leave one per cycle at most. */
+static int rsq_in_release(rsq_flow_t *flow, long long cycle) {
+  if (!flow->releasing) {
+    return REF_NO;
+  }
+  if (cycle - flow->force_cycle + 1 < flow->force_held) {
+    return REF_YES;
+  }
+  return REF_UNKNOWN;
+}
+
+/* State of the park store of an egress for a cell that would force a gap */
+static int rsq_store_taken(int egress, long long cycle) {
+  rsq_store_t *store = &rsq_stores[egress];
+  rsq_flow_t  *owner = store->owner;
+  if (!owner) {
+    return REF_NO;
+  }
+  if (!owner->releasing && owner->expected > store->parked_max) {
+    store->owner = NULL;
+    return REF_NO;
+  }
+  if (rsq_in_release(owner, cycle) == REF_YES) {
+    return REF_YES;
+  }
+  return REF_UNKNOWN;
+}
+
+/* A cell dropped beyond the window counts as late and as a lost cell */
+static int rsq_drop(rsq_flow_t *flow, long long seq) {
+  flow->late++;
+  flow->dropped++;
+  rsq_lose_cell(flow, seq);
+  return REF_RSQ_DROPPED;
+}
+
+static int rsq_unsure_case(rsq_flow_t *flow, long long seq, const char *what) {
+  rsq_unsure++;
+  snprintf(rsq_msg, sizeof(rsq_msg),
+           "flow %d->%d class %d: cell %lld %s, outcome depends on the release time",
+           flow->src, flow->egress, flow->cls, seq, what);
+  return REF_RSQ_UNSURE;
+}
+
+static int rsq_force(rsq_flow_t *flow, long long seq, long long cycle) {
+  long long v;
+  long long from = flow->expected;
+
+  rsq_stores[flow->egress].owner      = flow;
+  rsq_stores[flow->egress].parked_max = seq;
+  flow->forced++;
+  flow->releasing   = 1;
+  flow->force_seq   = seq;
+  flow->force_cycle = cycle;
+  flow->force_held  = flow->held;
+
+  /* Held cells lowest first, then the forcing cell */
+  for (v = from; v < seq && flow->held > 0; v++) {
+    if (*rsq_state(flow, v) & RSQ_HELD) {
+      rsq_release(flow, v);
+    }
+  }
+  rsq_release_chain(flow, seq);
+  return REF_RSQ_FORCED;
+}
+
+/* A good cell that is not eliminated */
+static int rsq_good(rsq_flow_t *flow, long long seq, long long cycle) {
+  long long window  = rsq_window();
+  int       during  = rsq_in_release(flow, cycle);
+  long long ahead;
+  int       taken;
+
+  /* Arrivals while a forced release of this flow may be running */
+  if (during != REF_NO) {
+    long long from_s = seq - flow->force_seq;
+    if (from_s <= 0) {
+      flow->late++;
+      return REF_RSQ_LATE;
+    }
+    if (from_s < window) {
+      flow->parked += during == REF_YES;
+      if (seq > rsq_stores[flow->egress].parked_max &&
+          rsq_stores[flow->egress].owner == flow) {
+        rsq_stores[flow->egress].parked_max = seq;
+      }
+      if (seq < flow->expected) {
+        flow->late++;
+        return REF_RSQ_LATE;
+      }
+      if (seq == flow->expected) {
+        rsq_release_chain(flow, seq);
+      } else {
+        rsq_hold(flow, seq, 1);
+      }
+      return REF_RSQ_PARKED;
+    }
+    if (during == REF_YES) {
+      return rsq_drop(flow, seq);
+    }
+    return rsq_unsure_case(flow, seq, "beyond the window of the forcing cell");
+  }
+
+  ahead = seq - flow->expected;
+  if (ahead < 0) {
+    flow->late++;
+    return REF_RSQ_LATE;
+  }
+  if (ahead == 0) {
+    rsq_release_chain(flow, seq);
+    return REF_RSQ_RELEASED;
+  }
+  if (ahead < window) {
+    rsq_hold(flow, seq, 0);
+    return REF_RSQ_HELD;
+  }
+
+  /* Beyond the window */
+  if (flow->held == 0) {
+    flow->expected = seq - window + 1;
+    rsq_hold(flow, seq, 0);
+    return REF_RSQ_HELD;
+  }
+  taken = rsq_store_taken(flow->egress, cycle);
+  if (taken == REF_YES) {
+    return rsq_drop(flow, seq);
+  }
+  if (taken == REF_UNKNOWN) {
+    return rsq_unsure_case(flow, seq, "forces a gap while the park store may be taken");
+  }
+  return rsq_force(flow, seq, cycle);
+}
+
+void ref_rsq_track(int ingress, int egress, int cls) {
+  rsq_flow_t *flow;
+  if (!valid_port(ingress) || !valid_port(egress) || cls < 0 || cls >= REF_CLASSES ||
+      rsq_flows[ingress][egress][cls]) {
+    return;
+  }
+  flow = (rsq_flow_t *)calloc(1, sizeof(rsq_flow_t));
+  flow->state         = (unsigned char *)calloc(RSQ_SEQ_SPAN, 1);
+  flow->src           = ingress;
+  flow->egress        = egress;
+  flow->cls           = cls;
+  flow->last_released = -1;
+  flow->open          = RSQ_NONE;
+  flow->discarding    = RSQ_NONE;
+  rsq_flows[ingress][egress][cls] = flow;
+}
+
+/* Packets of a tracked flow take sequence numbers in admission order */
+static void rsq_admit(int i, int e, int c, ref_pkt_t *pkt) {
+  rsq_flow_t *flow = rsq_flows[i][e][c];
+  if (!flow) {
+    return;
+  }
+  if (pkt->kind != REF_PKT_MUST) {
+    rsq_unsure++;
+    snprintf(rsq_msg, sizeof(rsq_msg),
+             "flow %d->%d class %d: admission of a tracked packet is uncertain", i, e, c);
+  }
+  if (flow->n_pkts == flow->max_pkts) {
+    flow->max_pkts = flow->max_pkts ? 2 * flow->max_pkts : 64;
+    flow->pkts = (rsq_pkt_t *)realloc(flow->pkts, flow->max_pkts * sizeof(rsq_pkt_t));
+  }
+  flow->pkts[flow->n_pkts].first = flow->next_seq;
+  flow->pkts[flow->n_pkts].cells = pkt->cells;
+  flow->pkts[flow->n_pkts].tag   = pkt->tag;
+  flow->pkts[flow->n_pkts].fate  = RSQ_FATE_OPEN;
+  flow->n_pkts++;
+  flow->next_seq += pkt->cells;
+}
+
+/* A packet of a tracked flow on the wire must be one that the model has
+ * completed. Its last cell proves every earlier release. */
+static int rsq_delivered(int i, int e, int c, ref_pkt_t *pkt) {
+  rsq_flow_t *flow = rsq_flows[i][e][c];
+  int         k;
+  if (!flow) {
+    return 1;
+  }
+  for (k = flow->scan; k < flow->n_pkts; k++) {
+    if (flow->pkts[k].tag == pkt->tag) {
+      long long end = flow->pkts[k].first + flow->pkts[k].cells - 1;
+      flow->scan    = k;
+      if (end > flow->delivered_end) {
+        flow->delivered_end = end;
+      }
+      if (flow->releasing && end >= flow->force_seq) {
+        flow->releasing = 0;
+      }
+      return flow->pkts[k].fate == RSQ_FATE_SENT;
+    }
+  }
+  return 0;
+}
+
+int ref_rsq_arrive(int egress, int src, int cls, int seq, int good, int paired,
+                   long long cycle) {
+  rsq_flow_t    *flow;
+  long long      value;
+  unsigned char *state;
+
+  if (!valid_port(egress) || !valid_port(src) || cls < 0 || cls >= REF_CLASSES ||
+      !rsq_flows[src][egress][cls]) {
+    return REF_RSQ_UNTRACKED;
+  }
+  flow  = rsq_flows[src][egress][cls];
+  value = rsq_unwrap(flow, seq);
+  state = rsq_state(flow, value);
+
+  /* Failed cells, and the copy that a passed twin eliminates */
+  if (!good) {
+    flow->failed++;
+    if (paired && !(*state & (RSQ_COPY_GOOD | RSQ_COPY_BAD))) {
+      *state |= RSQ_COPY_BAD;
+      return REF_RSQ_FAILED;
+    }
+    if (!(paired && (*state & RSQ_COPY_GOOD))) {
+      rsq_lose_cell(flow, value);
+    }
+    *state &= (unsigned char)~(RSQ_COPY_GOOD | RSQ_COPY_BAD);
+    return REF_RSQ_FAILED;
+  }
+  if (paired) {
+    if (*state & RSQ_COPY_GOOD) {
+      *state &= (unsigned char)~RSQ_COPY_GOOD;
+      flow->elim++;
+      return REF_RSQ_ELIM;
+    }
+    *state = (unsigned char)((*state & ~RSQ_COPY_BAD) |
+                             ((*state & RSQ_COPY_BAD) ? 0 : RSQ_COPY_GOOD));
+  }
+  return rsq_good(flow, value, cycle);
+}
+
+static long long rsq_sum(int egress, int what) {
+  long long n = 0;
+  int       i;
+  int       c;
+  if (!valid_port(egress)) {
+    return 0;
+  }
+  for (i = 0; i < n_ports; i++) {
+    for (c = 0; c < REF_CLASSES; c++) {
+      rsq_flow_t *flow = rsq_flows[i][egress][c];
+      if (!flow) {
+        continue;
+      }
+      switch (what) {
+        case 0:  n += flow->late; break;
+        case 1:  n += flow->failed; break;
+        case 2:  n += flow->elim; break;
+        case 3:  n += flow->forced; break;
+        case 4:  n += flow->dropped; break;
+        case 5:  n += flow->parked; break;
+        case 6:  n += flow->force_held; break;
+        default: n += flow->held; break;
+      }
+    }
+  }
+  return n;
+}
+
+long long ref_rsq_late(int egress)    { return rsq_sum(egress, 0); }
+long long ref_rsq_failed(int egress)  { return rsq_sum(egress, 1); }
+long long ref_rsq_elim(int egress)    { return rsq_sum(egress, 2); }
+long long ref_rsq_forced(int egress)  { return rsq_sum(egress, 3); }
+long long ref_rsq_dropped(int egress) { return rsq_sum(egress, 4); }
+long long ref_rsq_parked(int egress)  { return rsq_sum(egress, 5); }
+long long ref_rsq_force_held(int egress) { return rsq_sum(egress, 6); }
+long long ref_rsq_held(int egress)    { return rsq_sum(egress, 7); }
+
+int ref_rsq_unsure(void) {
+  return rsq_unsure;
+}
+
+const char *ref_rsq_msg(void) {
+  return rsq_msg;
 }
 
 void ref_allow_flow_loss(int ingress, int egress, int cls, int packets) {

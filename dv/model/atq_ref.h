@@ -110,6 +110,55 @@ void        ref_counter_allow(int port, int index, long long lo,
                               long long hi);
 
 /* --------------------------------------------------------------------------
+ * Resequencing of tracked flows (interface section 8.1)
+ *
+ * A tracked flow is named before its first packet, and its packets then take
+ * sequence numbers from 0 in admission order, so every packet must be
+ * admitted for certain. The testbench reports every cell of the flow that
+ * leaves a plane outlet, plane 0 first within a cycle, with its outlet
+ * verdict and the outlet cycle. The model holds, releases, parks and drops
+ * cells by the resequencing rules, reassembles the released cells, and
+ * takes a packet that can no longer be completed out of the scoreboard at
+ * once, so that its arrival is an error and a completed packet that goes
+ * missing is one too. A packet of the flow that leaves the egress before
+ * the model completed it is reported as unexpected.
+ *
+ * The gap timer is not modelled, so GAP_AGE must be long enough that no
+ * timed gap is declared. The time at which a forced release ends is left
+ * to the design, so an outcome that depends on it is counted in
+ * ref_rsq_unsure instead of being guessed.
+ * -------------------------------------------------------------------------- */
+#define REF_RSQ_RELEASED  0
+#define REF_RSQ_HELD      1
+#define REF_RSQ_LATE      2
+#define REF_RSQ_FORCED    3
+#define REF_RSQ_PARKED    4
+#define REF_RSQ_DROPPED   5
+#define REF_RSQ_FAILED    6
+#define REF_RSQ_ELIM      7
+#define REF_RSQ_UNSURE    8
+#define REF_RSQ_UNTRACKED 9
+
+void        ref_rsq_track(int ingress, int egress, int cls);
+int         ref_rsq_arrive(int egress, int src, int cls, int seq, int good,
+                           int paired, long long cycle);
+
+/* Sums over the tracked flows of one egress: late cells (RSQ_LATE, dropped
+ * ones included), failed cells, eliminated copies, forced gaps, cells
+ * dropped beyond the window, arrivals certainly inside a forced release,
+ * cells held when the last gap was forced, and cells held now */
+long long   ref_rsq_late(int egress);
+long long   ref_rsq_failed(int egress);
+long long   ref_rsq_elim(int egress);
+long long   ref_rsq_forced(int egress);
+long long   ref_rsq_dropped(int egress);
+long long   ref_rsq_parked(int egress);
+long long   ref_rsq_force_held(int egress);
+long long   ref_rsq_held(int egress);
+int         ref_rsq_unsure(void);
+const char *ref_rsq_msg(void);
+
+/* --------------------------------------------------------------------------
  * CRC-32 and SECDED of the microarchitecture conventions
  * -------------------------------------------------------------------------- */
 

@@ -21,6 +21,16 @@ package atq_ref_pkg;
   localparam int REF_ROLE_REPLICA   = 2;
   localparam int REF_RSV_PAIR       = 'h100;
   localparam int REF_RSV_REPLICA    = 'h200;
+  localparam int REF_RSQ_RELEASED   = 0;
+  localparam int REF_RSQ_HELD       = 1;
+  localparam int REF_RSQ_LATE       = 2;
+  localparam int REF_RSQ_FORCED     = 3;
+  localparam int REF_RSQ_PARKED     = 4;
+  localparam int REF_RSQ_DROPPED    = 5;
+  localparam int REF_RSQ_FAILED     = 6;
+  localparam int REF_RSQ_ELIM       = 7;
+  localparam int REF_RSQ_UNSURE     = 8;
+  localparam int REF_RSQ_UNTRACKED  = 9;
 
   // --------------------------------------------------------------------------
   // Admission, delivery and counters
@@ -68,6 +78,24 @@ package atq_ref_pkg;
   import "DPI-C" function longint ref_counter_hi(input int port, input int index);
   import "DPI-C" function void ref_counter_allow(input int port, input int index,
                                                  input longint lo, input longint hi);
+
+  // --------------------------------------------------------------------------
+  // Resequencing of tracked flows
+  // --------------------------------------------------------------------------
+  import "DPI-C" function void ref_rsq_track(input int ingress, input int egress, input int cls);
+  import "DPI-C" function int ref_rsq_arrive(input int egress, input int src, input int cls,
+                                             input int seq, input int good, input int paired,
+                                             input longint cycle);
+  import "DPI-C" function longint ref_rsq_late(input int egress);
+  import "DPI-C" function longint ref_rsq_failed(input int egress);
+  import "DPI-C" function longint ref_rsq_elim(input int egress);
+  import "DPI-C" function longint ref_rsq_forced(input int egress);
+  import "DPI-C" function longint ref_rsq_dropped(input int egress);
+  import "DPI-C" function longint ref_rsq_parked(input int egress);
+  import "DPI-C" function longint ref_rsq_force_held(input int egress);
+  import "DPI-C" function longint ref_rsq_held(input int egress);
+  import "DPI-C" function int ref_rsq_unsure();
+  import "DPI-C" function string ref_rsq_msg();
 
   // --------------------------------------------------------------------------
   // CRC-32 and SECDED
