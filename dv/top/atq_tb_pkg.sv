@@ -59,6 +59,7 @@ package atq_tb_pkg;
     int          plane;
     int          egress;
     logic [15:0] sb;
+    int          seq;
   } outlet_event_t;
 
   bit            outlet_log_on;
@@ -76,6 +77,7 @@ package atq_tb_pkg;
   logic [127:0]  flip_data_mask;
   int            flip_done;
   longint        flip_cycle;
+  int            flip_seqs[$];
 
   // Paired copies by (source, pair, sequence number) while pair_track is
   // set: copies that entered a first-stage queue and copies that reached an
@@ -137,6 +139,7 @@ package atq_tb_pkg;
     outlet_log.delete();
     flip_armed = 1'b0;
     flip_done  = 0;
+    flip_seqs.delete();
     pair_track = 1'b0;
     pair_entered.delete();
     pair_left.delete();

@@ -55,6 +55,7 @@ module atq_tb_outlet_probe #(
             event0.plane  = 0;
             event0.egress = e;
             event0.sb     = sb0;
+            event0.seq    = int'(s_p0_data[e*BEAT_W+64+:16]);
             outlet_log.push_back(event0);
           end
           if (s_p1_valid[e] === 1'b1) begin
@@ -62,6 +63,7 @@ module atq_tb_outlet_probe #(
             event0.plane  = 1;
             event0.egress = e;
             event0.sb     = sb1;
+            event0.seq    = int'(s_p1_data[e*BEAT_W+64+:16]);
             outlet_log.push_back(event0);
           end
         end
@@ -194,6 +196,8 @@ module atq_tb_link_flip #(
           flip_armed = 1'b0;
           flip_done++;
           flip_cycle = now_cycle;
+          data_value = (side == 0) ? s0_data : s1_data;
+          flip_seqs.push_back(int'(data_value[64+:16]));
           sb_value   = (side == 0 ? s0_sb : s1_sb) ^ flip_sb_mask;
           if (side == 0) force atq_se.s0_sb = sb_value;
           else force atq_se.s1_sb = sb_value;

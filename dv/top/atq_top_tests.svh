@@ -605,15 +605,17 @@
   endtask
 
   // --------------------------------------------------------------------------
-  // late_window: a cell one window ahead forces the gap and is dropped late
+  // late_window: a cell one window ahead forces the gap
   // --------------------------------------------------------------------------
   // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW, and its first cell, a
   // packet of its own, fails its outlet check. The returned credit lets
   // cell SEQ_WINDOW enter while cells 1 to SEQ_WINDOW - 1 are held, so that
-  // cell does not fit the window. The held cells are released by a forced
-  // gap, and the cell itself is dropped and counted in RSQ_LATE. GAP_AGE is
-  // raised so that the timer cannot declare the gap first. The packets of
-  // cell 0 and of cell SEQ_WINDOW are lost.
+  // cell forces a gap. It is parked, the held cells are released, and it
+  // follows them. Cells of the flow granted on the credits of the released
+  // cells arrive during the release and are parked too. GAP_AGE is raised so
+  // that the timer cannot declare the gap first. The model follows every
+  // outlet cell of the flow. With the cells leaving the planes in order, the
+  // packet of cell 0 is the only loss and no cell is late.
   task automatic test_late_window();
     int     a = 1;
     int     e = 2;
@@ -621,14 +623,14 @@
     longint late;
 
     reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
-    gap_age_slots = 4000;
     raise_quotas(16'(1 << a), e, window);
     set_voq_thresh(a, 1023);
     set_class_thresh(a, 1, 1023);
-    ref_allow_flow_loss(a, e, 1, 2);
     allow_fault_counters(e);
-    ref_counter_allow(e, `ATQ_EV_OUT_ERR_P0, 0, 1);
-    ref_counter_allow(e, `ATQ_EV_OUT_ERR_P1, 0, 1);
+    ref_rsq_track(a, e, 1);
+    rsq_fail_src  = a;
+    rsq_fail_dest = e;
+    rsq_start();
 
     // Cell 0 alone, so that no later cell of the flow can be the one flipped
     arm_flip(a, e, 1'b0, 22'h0, 128'h100);
@@ -636,15 +638,18 @@
     wait_flip(1, 20000, "late_window");
     for (int k = 0; k < 8; k++) send(a, e, 1, 1536, 0);
     drain();
+    rsq_stop();
+    rsq_expect_counters(e);
     check_counters();
+    rsq_report("late_window", e);
 
     read_count(e, `ATQ_EV_RSQ_LATE, late);
     $display("late_window: window %0d, RSQ_LATE %0d, packets lost %0d", window, late, ref_lost_count());
-    if (late != 1) fail($sformatf("late_window: RSQ_LATE %0d, expected 1", late));
-    if (ref_lost_count() != 2)
-      fail($sformatf("late_window: %0d packets lost, expected 2", ref_lost_count()));
+    if (ref_rsq_forced(e) != 1)
+      fail($sformatf("late_window: %0d forced gaps, the stimulus needs one", ref_rsq_forced(e)));
+    if (ref_rsq_failed(e) != 1)
+      fail($sformatf("late_window: %0d failed cells, the stimulus needs one", ref_rsq_failed(e)));
     reg_write(`ATQ_REG_GAP_AGE, 32'd256);
-    gap_age_slots = 256;
     restore_quotas(16'(1 << a), e);
   endtask
 
@@ -939,6 +944,8 @@
       "out_flush":        test_out_flush();
       "flush_unid":       test_flush_unid();
       "in_flush_disable": test_in_flush_disable();
+      "forced_stream":    test_forced_stream();
+      "prot_twin_rate":   test_prot_twin_rate();
       default:     fail($sformatf("unknown test %s", name));
     endcase
   endtask

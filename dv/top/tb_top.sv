@@ -449,6 +449,7 @@ module tb_top;
 
   `include "atq_top_tests.svh"
   `include "atq_repl_tests.svh"
+  `include "atq_rsq_tests.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
