@@ -100,6 +100,7 @@ static int         n_offered;
 static void rsq_reset(void);
 static void rsq_admit(int i, int e, int c, ref_pkt_t *pkt);
 static int  rsq_delivered(int i, int e, int c, ref_pkt_t *pkt);
+static void rsq_cell_out(int i, int e, int c);
 
 /* ==========================================================================
  * Helpers
@@ -420,6 +421,7 @@ void ref_cell_out(int egress, int src, int cls) {
     if (cls == 0) {
       prot_cells_out[egress]++;
     }
+    rsq_cell_out(src, egress, cls);
   }
 }
 
@@ -660,6 +662,8 @@ typedef struct {
   long long      force_cycle;
   int            force_held;
   long long      delivered_end;
+  int            out_pkt;
+  int            out_cells;
 
   /* Counts */
   long long      late;
@@ -854,10 +858,10 @@ static void rsq_hold(rsq_flow_t *flow, long long seq, int parked) {
   *state |= RSQ_HELD | (parked ? RSQ_PARKED : 0);
 }
 
-/* The placement of a forcing cell is proven once the egress has sent a
- * packet that holds it or a later cell. Before that, an arrival up to
- * force_held - 2 cycles after the forcing one is still inside the release,
- * because the held cells leave one per cycle at most. */
+/* The placement of a forcing cell is proven once the egress has sent it or
+ * a later cell. Before that, an arrival up to force_held - 2 cycles after
+ * the forcing one is still inside the release, because the held cells leave
+ * one per cycle at most. */
 static int rsq_in_release(rsq_flow_t *flow, long long cycle) {
   if (!flow->releasing) {
     return REF_NO;
@@ -1052,6 +1056,36 @@ static int rsq_delivered(int i, int e, int c, ref_pkt_t *pkt) {
     }
   }
   return 0;
+}
+
+/* Cells leave the egress whole packets at a time and in flow order, so the
+ * next cell out is the next cell of the completed packets */
+static void rsq_cell_out(int i, int e, int c) {
+  rsq_flow_t *flow = rsq_flows[i][e][c];
+  rsq_pkt_t  *pkt;
+  long long   seq;
+  if (!flow) {
+    return;
+  }
+  while (flow->out_pkt < flow->n_pkts && flow->pkts[flow->out_pkt].fate == RSQ_FATE_LOST) {
+    flow->out_pkt++;
+    flow->out_cells = 0;
+  }
+  if (flow->out_pkt >= flow->n_pkts || flow->pkts[flow->out_pkt].fate != RSQ_FATE_SENT) {
+    return;
+  }
+  pkt = &flow->pkts[flow->out_pkt];
+  seq = pkt->first + flow->out_cells;
+  if (++flow->out_cells == pkt->cells) {
+    flow->out_pkt++;
+    flow->out_cells = 0;
+  }
+  if (seq > flow->delivered_end) {
+    flow->delivered_end = seq;
+  }
+  if (flow->releasing && seq >= flow->force_seq) {
+    flow->releasing = 0;
+  }
 }
 
 int ref_rsq_arrive(int egress, int src, int cls, int seq, int good, int paired,
