@@ -8,6 +8,7 @@
   localparam int RSQ_OUTCOMES = 10;
 
   bit     rsq_follow_on;
+  bit     rsq_trace;
   int     rsq_fail_src = -1;
   int     rsq_fail_dest = -1;
   longint rsq_outcomes[RSQ_OUTCOMES];
@@ -37,6 +38,9 @@
                                   int'(outlet.sb[`ATQ_SB_PAIRED]), outlet.cycle);
         if (outcome == REF_RSQ_UNSURE) fail($sformatf("resequencing model: %s", ref_rsq_msg()));
         if (outcome == REF_RSQ_UNTRACKED) continue;
+        if (rsq_trace)
+          $display("cycle %0d plane %0d egress %0d flow %0d class %0d cell %0d: outcome %0d",
+                   outlet.cycle, outlet.plane, outlet.egress, src_port, cls, outlet.seq, outcome);
         rsq_outcomes[outcome]++;
         if (outcome != REF_RSQ_ELIM && outcome != REF_RSQ_FAILED) rsq_distinct++;
       end
@@ -44,6 +48,7 @@
   endtask
 
   task automatic rsq_start();
+    rsq_trace = $test$plusargs("rsq_trace");
     foreach (rsq_outcomes[k]) rsq_outcomes[k] = 0;
     rsq_distinct = 0;
     outlet_log.delete();
@@ -190,16 +195,19 @@
     end
 
     // Egress backlog while the flow runs
-    while (rsq_distinct < packets * 24 / 4) cycles(1);
+    start = cycle;
+    while (rsq_distinct < packets * 24 / 4 && cycle - start < 50000) cycles(1);
     start    = cycle;
     arrived0 = rsq_distinct;
-    while (rsq_distinct < packets * 24 * 3 / 4) begin
+    while (rsq_distinct < packets * 24 * 3 / 4 && cycle - start < 50000) begin
       cycles(10);
       backlog = int'(rsq_distinct - sink[e].beats_taken / 4);
       if (backlog > backlog_peak) backlog_peak = backlog;
     end
     finish   = cycle;
     arrived1 = rsq_distinct;
+    if (arrived1 < packets * 24 * 3 / 4)
+      fail($sformatf("prot_twin_rate: only %0d cells of the flow left the planes", arrived1));
 
     drain();
     rsq_stop();
