@@ -872,14 +872,16 @@ static int rsq_in_release(rsq_flow_t *flow, long long cycle) {
   return REF_UNKNOWN;
 }
 
-/* State of the park store of an egress for a cell that would force a gap */
+/* State of the park store of an egress for a cell that would force a gap.
+ * The store is known to be free once its highest parked cell has left the
+ * egress, because the cycle of its release is left to the design. */
 static int rsq_store_taken(int egress, long long cycle) {
   rsq_store_t *store = &rsq_stores[egress];
   rsq_flow_t  *owner = store->owner;
   if (!owner) {
     return REF_NO;
   }
-  if (!owner->releasing && owner->expected > store->parked_max) {
+  if (owner->delivered_end >= store->parked_max) {
     store->owner = NULL;
     return REF_NO;
   }
@@ -1006,6 +1008,7 @@ void ref_rsq_track(int ingress, int egress, int cls) {
   flow->egress        = egress;
   flow->cls           = cls;
   flow->last_released = -1;
+  flow->delivered_end = -1;
   flow->open          = RSQ_NONE;
   flow->discarding    = RSQ_NONE;
   rsq_flows[ingress][egress][cls] = flow;
