@@ -89,10 +89,13 @@
   // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW. Its cell 0 fails, and
   // so does one cell in every slot after it until the flow reaches half a
   // window. Every failed cell returns its credit, so the flow keeps sending
-  // at full rate while its expected number waits at 0. Cell SEQ_WINDOW then
-  // forces a gap with fewer cells held, and the cells granted on the
-  // returned credits arrive throughout the release. The model follows every
-  // outlet cell of the flow and gives the delivered packets and RSQ_LATE.
+  // at full rate while its expected number waits at 0. PMON_THRESH keeps its
+  // default, so the first plane to count four failures is quarantined and
+  // the flow goes on over the other plane at one cell per slot. Cell
+  // SEQ_WINDOW then forces a gap with fewer cells held, and the cells granted
+  // on the returned credits arrive throughout the release. The model follows
+  // every outlet cell of the flow and gives the delivered packets and
+  // RSQ_LATE.
   task automatic test_forced_stream();
     int a       = 3;
     int e       = 5;
