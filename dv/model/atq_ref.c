@@ -1766,20 +1766,17 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
     }
   }
 
-  /* Class 0 ahead of the weighted round robin over classes 1 to 3 */
-  if (cand[0] >= 0) {
-    chosen = 0;
-  }
+  /* Weighted round robin over classes */
   for (k = 0; k < REF_CLASSES && chosen < 0; k++) {
     c = (rsv.cls_ptr[i] + k) % REF_CLASSES;
-    if (c != 0 && cand[c] >= 0 && rsv.cls_cnt[i][c] > 0) {
+    if (cand[c] >= 0 && rsv.cls_cnt[i][c] > 0) {
       chosen = c;
     }
   }
   if (chosen < 0) {
     for (k = 0; k < REF_CLASSES && chosen < 0; k++) {
       c = (rsv.cls_ptr[i] + k) % REF_CLASSES;
-      if (c != 0 && cand[c] >= 0) {
+      if (cand[c] >= 0) {
         chosen = c;
       }
     }
@@ -1790,11 +1787,9 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
       rsv.cls_cnt[i][c] = rsv.class_wt[c];
     }
   }
-  if (chosen != 0) {
-    rsv.cls_cnt[i][chosen]--;
-    rsv.cls_ptr[i] = (rsv.cls_cnt[i][chosen] == 0) ? (chosen + 1) % REF_CLASSES
-                                                   : chosen;
-  }
+  rsv.cls_cnt[i][chosen]--;
+  rsv.cls_ptr[i] = (rsv.cls_cnt[i][chosen] == 0) ? (chosen + 1) % REF_CLASSES
+                                                 : chosen;
 
   /* Grant */
   {
@@ -1810,12 +1805,7 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
       rsv.replica[i][e]++;
       rsv.pair_sends[i] += 2;
     }
-    /* The class 0 pointer stays on its egress until a packet's last cell */
-    if (chosen != 0 || rsv_voq_bit(rsv.head_last[i], e, 0)) {
-      rsv.voq_ptr[i][chosen] = (e + 1) % n;
-    } else {
-      rsv.voq_ptr[i][chosen] = e;
-    }
+    rsv.voq_ptr[i][chosen] = (e + 1) % n;
     rsv.picks[i]++;
     return (pair ? REF_RSV_PAIR : 0) | (chosen << 4) | e;
   }

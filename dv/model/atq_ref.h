@@ -190,10 +190,9 @@ int         ref_secded_check(unsigned long long data, int width);
  * target slot still holds an unsent cell of an earlier grant slot, because
  * the depth of that schedule is a design choice.
  *
- * The class pointer rule is read as follows: after a pick of class c (1 to
- * 3) whose count stays above zero the pointer is set to c, and after a pick
- * that takes the count to zero it is set to c + 1 (mod 4). A class 0 pick
- * leaves the pointer and the counts alone.
+ * The class pointer rule is read as follows: after a pick of class c whose
+ * count stays above zero the pointer is set to c, and after a pick that
+ * takes the count to zero it is set to c + 1 (mod 4).
  * -------------------------------------------------------------------------- */
 #define REF_RSV_PAIR       0x100
 #define REF_RSV_REPLICA    0x200
