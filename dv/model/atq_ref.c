@@ -1657,13 +1657,12 @@ static int rsv_candidate(int i, int e, int c) {
     return 0;
   }
   return rsv_voq_bit(rsv.pending[i], e, c) && rsv_has_credit(i, e, c) &&
-         rsv_lock_free(i, e, c) && (c == 0 || rsv.allowance[i][e] > 0);
+         rsv_lock_free(i, e, c) && rsv.allowance[i][e] > 0;
 }
 
-/* Class 0 takes no allowance, so it gives no demand */
 static int rsv_demand(int i, int e) {
   int c;
-  for (c = 1; c < REF_CLASSES; c++) {
+  for (c = 0; c < REF_CLASSES; c++) {
     if (rsv_voq_bit(rsv.pending[i], e, c) && rsv_has_credit(i, e, c) &&
         rsv_lock_free(i, e, c)) {
       return 1;
@@ -1797,8 +1796,8 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
     int pair = chosen == 0 && rsv.planes == 2;
     rsv.count[i][e]++;
     rsv.take_new[i][e][chosen == 0 ? RSV_PROT : RSV_OTHER] += pair ? 2 : 1;
+    rsv.allowance[i][e]--;
     if (chosen != 0) {
-      rsv.allowance[i][e]--;
       rsv.lock[i][e] = rsv_voq_bit(rsv.head_last[i], e, chosen) ? 0 : chosen;
     }
     if (pair) {
