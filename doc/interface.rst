@@ -344,7 +344,7 @@ A VOQ (e, c) of ingress i is a candidate when:
 - the credit counter of (i, e) for its class group is at least 1 (protected
   for class 0, other for classes 1 to 3);
 - for c not 0, no packet of another class from i to e is in progress;
-- for c not 0, the allowance of (i, e) is above zero.
+- the allowance of (i, e) is above zero.
 
 A candidate is eligible when, in addition, the table's count for e is below
 the table's cap. The search depth limits only the match against the table, as
@@ -389,8 +389,8 @@ The following details are part of the rule:
   to other target slots.
 
 A grant increments the table's count for e, takes one credit of (i, e) for the
-class group, decrements the allowance of (i, e) when c is not 0, and sets or
-clears the in-progress lock of (i, e). The granted VOQ's cell is appended to the
+class group, decrements the allowance of (i, e), and sets or clears the
+in-progress lock of (i, e). The granted VOQ's cell is appended to the
 send-schedule entry of the target slot.
 
 A class 0 grant made while two planes are in service is a pair grant. Its
@@ -432,19 +432,12 @@ Every (ingress i, egress e) has an allowance, reset and reloaded to
 8 * IN_WEIGHT[i] of egress e. At phase 0 of every slot, for each egress e, if
 no ingress both has a demand for e and an allowance above zero, every
 allowance for e is reloaded. Ingress i has a demand for e when some VOQ
-(e, c) with c from 1 to 3 holds an ungranted cell, has credit, and is free of
-the in-progress lock. Its credit is the candidate's credit condition of 6.2,
-and a VOQ of an egress under flush gives no demand. The allowance makes
-shares of a congested egress follow the weights rather than the table order,
-because with tau even the first reserver is always an ingress of the parity
-of N-1.
-
-The protected class is not metered by the allowance. A class 0 VOQ needs no
-allowance, a class 0 grant (pair, single or replica) takes none, and class 0
-gives no demand in the reload test. Protected traffic of (i, e) is bounded by
-its own credit counter instead, which the egress returns at the rate at which
-its strict priority under PROT_BUCKET (8.3) serves it. The allowance thus
-divides an egress among the ingresses for classes 1 to 3 only.
+(e, c) holds an ungranted cell, has credit, and is free of the in-progress
+lock. Its credit is the candidate's credit condition of 6.2, so a class 0 VOQ
+with both planes in service needs two protected credits, and a VOQ of an
+egress under flush gives no demand. The allowance makes shares of a congested
+egress follow the weights rather than the table order, because with tau even
+the first reserver is always an ingress of the parity of N-1.
 
 6.4 Credits
 -----------
