@@ -102,7 +102,21 @@ module atq_tb_latency #(
   logic [N*2-1:0]  rel_class;
   logic [N-1:0]    rel_last;
 
+  logic [N-1:0]    picks_full;
+  logic [N-1:0]    pick_allowed;
+  logic [N-1:0]    class0_chosen;
+  logic [N*PW-1:0] class0_pointer;
+  logic [N*N-1:0]  class0_window;
+
   for (genvar port = 0; port < N; port++) begin : g_port
+    assign picks_full[port]            = tb_top.u_dut.u_rsv.g_ingress[port].picks_made >=
+                                         tb_top.u_dut.u_rsv.planes_up;
+    assign pick_allowed[port]          = tb_top.u_dut.u_rsv.g_ingress[port].pick_allowed;
+    assign class0_chosen[port]         = tb_top.u_dut.u_rsv.g_ingress[port].u_pick.class_select[0];
+    assign class0_pointer[port*PW+:PW] =
+        PW'(tb_top.u_dut.u_rsv.g_ingress[port].u_pick.voq_ptr_reg[$clog2(N)-1:0]);
+    assign class0_window[port*N+:N]    =
+        tb_top.u_dut.u_rsv.g_ingress[port].u_pick.g_class[0].in_window;
     assign admit_valid[port]           = tb_top.u_dut.g_ingress[port].u_ing.u_voq.pkt_valid;
     assign admit_taken[port]           = tb_top.u_dut.g_ingress[port].u_ing.u_voq.admit;
     assign admit_voq[port*VW+:VW]      = tb_top.u_dut.g_ingress[port].u_ing.u_voq.pkt_voq;
@@ -239,6 +253,90 @@ module atq_tb_latency #(
   end
 
   // --------------------------------------------------------------------------
+  // Pick conditions that hold back a waiting protected VOQ
+  // --------------------------------------------------------------------------
+  // Each pick phase, every class 0 VOQ with an ungranted cell is charged with
+  // the first condition of the pick that it fails, in the order below. A slot
+  // is charged with the reason of its last pick.
+  typedef enum int {
+    HOLD_GRANTED,
+    HOLD_PICK_COUNT,
+    HOLD_SCHEDULE,
+    HOLD_REPLICA,
+    HOLD_DISABLED,
+    HOLD_CREDIT,
+    HOLD_PAIR_LIMIT,
+    HOLD_WINDOW,
+    HOLD_TABLE_CAP,
+    HOLD_CLASS,
+    HOLD_VOQ_ORDER,
+    HOLD_REASONS
+  } hold_t;
+
+  localparam int VOQS = `ATQ_VOQS;
+
+  longint hold_pick  [2][HOLD_REASONS];
+  longint hold_slot  [HOLD_REASONS];
+  hold_t  slot_reason[N][N];
+  bit     slot_waits [N][N];
+
+  function automatic hold_t hold_reason(int ingress, int egress);
+    int pointer;
+    int position;
+    if (tb_top.u_dut.u_rsv.grant_valid_w[ingress] === 1'b1 &&
+        tb_top.u_dut.u_rsv.grant_voq_w[ingress*VW+:VW] == VW'(egress))
+      return HOLD_GRANTED;
+    if (picks_full[ingress] === 1'b1) return HOLD_PICK_COUNT;
+    if (pick_allowed[ingress] !== 1'b1) return HOLD_SCHEDULE;
+    if (replica_valid[ingress] === 1'b1) return HOLD_REPLICA;
+    if (tb_top.u_dut.u_rsv.cfg_sched_en !== 1'b1) return HOLD_DISABLED;
+    if (tb_top.u_dut.u_rsv.egress_voq_ok[(egress*N+ingress)*`ATQ_CLASSES] !== 1'b1)
+      return HOLD_CREDIT;
+    if (tb_top.u_dut.u_rsv.pair_mode === 1'b1 && tb_top.u_dut.u_rsv.pair_room[ingress] !== 1'b1)
+      return HOLD_PAIR_LIMIT;
+    pointer  = int'(class0_pointer[ingress*PW+:PW]);
+    position = (egress - pointer + N) % N;
+    if (class0_window[ingress*N+position] !== 1'b1) return HOLD_WINDOW;
+    if (tb_top.u_dut.u_rsv.table_room[ingress*N+egress] !== 1'b1) return HOLD_TABLE_CAP;
+    if (class0_chosen[ingress] !== 1'b1) return HOLD_CLASS;
+    return HOLD_VOQ_ORDER;
+  endfunction
+
+  always @(posedge clk) begin
+    int    pick;
+    hold_t reason;
+    if (measure_latency && (tb_top.u_dut.slot_phase == 3'd1 || tb_top.u_dut.slot_phase == 3'd3))
+    begin
+      pick = (tb_top.u_dut.slot_phase == 3'd1) ? 0 : 1;
+      for (int ingress = 0; ingress < N; ingress++) begin
+        for (int egress = 0; egress < N; egress++) begin
+          if (pick == 0) slot_waits[ingress][egress] = 1'b0;
+          if (tb_top.u_dut.u_rsv.voq_pending[ingress*VOQS+egress] === 1'b1) begin
+            reason = hold_reason(ingress, egress);
+            hold_pick[pick][reason]++;
+            if (pick == 0 || !slot_waits[ingress][egress] ||
+                slot_reason[ingress][egress] != HOLD_GRANTED)
+              slot_reason[ingress][egress] = reason;
+            slot_waits[ingress][egress] = 1'b1;
+          end
+          if (pick == 1 && slot_waits[ingress][egress]) hold_slot[slot_reason[ingress][egress]]++;
+        end
+      end
+    end
+  end
+
+  function automatic void hold_report();
+    longint total = 0;
+    foreach (hold_slot[r]) total += hold_slot[r];
+    for (int r = 0; r < HOLD_REASONS; r++) begin
+      hold_t reason = hold_t'(r);
+      $display("LATENCY_HOLD %-16s slots %8d (%5.1f%%) pick_a %8d pick_b %8d", reason.name(),
+               hold_slot[r], (total == 0) ? 0.0 : 100.0 * real'(hold_slot[r]) / real'(total),
+               hold_pick[0][r], hold_pick[1][r]);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Report
   // --------------------------------------------------------------------------
   function automatic longint span(step_times_t sample, step_t from, step_t to);
@@ -349,6 +447,7 @@ module atq_tb_latency #(
     order.push_back(((done[k].t[OUT_BEAT] - done[k].t[IN_BEAT]) << 24) | longint'(k));
     order.sort();
     foreach (order[k]) sorted.push_back(done[order[k]&'hffffff]);
+    hold_report();
     $display("LATENCY_SPLIT cells %0d mismatches %0d", sorted.size(), mismatches);
     if (sorted.size() == 0) return;
     tail_size = (sorted.size() + 999) / 1000;
