@@ -131,8 +131,6 @@ module atq_rsv_egress #(
       wire [QUOTA_W-1:0]  quota_new   = cfg_quota[counter*QUOTA_W+:QUOTA_W];
       wire [QUOTA_W-1:0]  quota_old   = applied_reg[counter*QUOTA_W+:QUOTA_W];
       wire                quota_lower = quota_new < quota_old;
-      wire                quota_up    = quota_new > quota_old;
-      wire [CREDIT_W-1:0] quota_delta = {1'b0, quota_new} - {1'b0, quota_old};
 
       // Returns for an egress under flush are dropped
       wire returned = credit_valid && !flush_active &&
@@ -141,20 +139,24 @@ module atq_rsv_egress #(
       wire take     = take_hit[INGRESS] &&
           ((take_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
 
-      wire [CREDIT_W-1:0] twin_amount = {{(CREDIT_W - 1) {1'b0}}, twin};
-      wire [CREDIT_W-1:0] lower_amount = quota_lower ? quota_delta : {CREDIT_W{1'b0}};
+      wire [CREDIT_W-1:0] twin_amount     = {{(CREDIT_W - 1) {1'b0}}, twin};
+      wire [CREDIT_W-1:0] returned_amount = returned ? {1'b0, credit_count} : {CREDIT_W{1'b0}};
       wire [CREDIT_W-1:0] take_amount =
           !take ? {CREDIT_W{1'b0}} :
           ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? TAKE_PAIR : TAKE_SINGLE;
 
-      // The sum with the return is formed whether or not the return is for
-      // this counter, so that the source match and the flush only select.
-      wire [CREDIT_W-1:0] credit_kept =
-          credit_now + twin_amount + lower_amount - take_amount;
-      wire [CREDIT_W-1:0] credit_back = credit_kept + {1'b0, credit_count};
-      wire [CREDIT_W-1:0] credit_base = returned ? credit_back : credit_kept;
+      // Counter after the grants and returns, without and with the quota
+      // change. The old quota is taken off ahead of the return, so the quota
+      // register meets the raise test through one adder only. With an equal
+      // quota both sums are the same.
+      wire [CREDIT_W-1:0] credit_kept   = credit_now + twin_amount - take_amount;
+      wire [CREDIT_W-1:0] kept_less_old = credit_kept - {1'b0, quota_old};
+      wire [CREDIT_W-1:0] credit_base   = credit_kept + returned_amount;
+      wire [CREDIT_W-1:0] credit_quota  = kept_less_old + returned_amount + {1'b0, quota_new};
 
-      assign base_negative[counter] = credit_base[CREDIT_W-1];
+      // A decrease applies at once, an increase waits for the raise test
+      assign base_negative[counter] = quota_lower ? credit_quota[CREDIT_W-1] :
+                                                    credit_base[CREDIT_W-1];
       assign counter_full[counter]  = credit_now == {1'b0, quota_old};
 
       // A pair grant takes two protected credits, so its VOQ needs two
@@ -162,18 +164,12 @@ module atq_rsv_egress #(
           (credit_now != {CREDIT_W{1'b0}}) &&
           !((GROUP == GROUP_PROT) && pair_mode && (credit_now == TAKE_SINGLE));
 
-      // The restore also applies an increase that was still held. Both
-      // outcomes are formed before the egress-wide raise test, which selects
-      // last.
-      wire [CREDIT_W-1:0] credit_held   = flush_restore ? {1'b0, quota_new} : credit_base;
-      wire [CREDIT_W-1:0] credit_raised = flush_restore ? {1'b0, quota_new} :
-          quota_up ? credit_base + quota_delta : credit_base;
-      wire [QUOTA_W-1:0]  applied_held  = (flush_restore || quota_lower) ? quota_new : quota_old;
-      wire [QUOTA_W-1:0]  applied_raised = (flush_restore || quota_lower || quota_up) ?
-          quota_new : quota_old;
+      // The restore also applies an increase that was still held
+      wire quota_applies = flush_restore || raise_allowed || quota_lower;
 
-      assign credit_next[counter*CREDIT_W+:CREDIT_W] = raise_allowed ? credit_raised : credit_held;
-      assign applied_next[counter*QUOTA_W+:QUOTA_W]  = raise_allowed ? applied_raised : applied_held;
+      assign credit_next[counter*CREDIT_W+:CREDIT_W] =
+          flush_restore ? {1'b0, quota_new} : quota_applies ? credit_quota : credit_base;
+      assign applied_next[counter*QUOTA_W+:QUOTA_W] = quota_applies ? quota_new : quota_old;
     end
   endgenerate
 
