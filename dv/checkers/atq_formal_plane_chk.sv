@@ -73,6 +73,50 @@ module atq_formal_plane_chk #(
       inside_reg <= 32'(2 * STAGES * ELEMENTS * DEPTH))
   else $error("plane holds %0d cells", inside_reg);
 
+  // --------------------------------------------------------------------------
+  // Cell count
+  // --------------------------------------------------------------------------
+  // Counted with the lag drops of the slot end, one cycle ahead of their
+  // reports, and matched to the places held in every element.
+  logic [STAGES*ELEMENTS-1:0][4:0] se_drops;
+  logic [STAGES*ELEMENTS-1:0][4:0] se_held;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage_count
+    for (genvar element = 0; element < ELEMENTS; element++) begin : g_element_count
+      wire [DEPTH-1:0] q0_held = g_stage[stage].g_element[element].u_se.u_queue0.valid_reg &
+          ~(g_stage[stage].g_element[element].u_se.u_queue0.sending & {DEPTH{!slot_start}});
+      wire [DEPTH-1:0] q1_held = g_stage[stage].g_element[element].u_se.u_queue1.valid_reg &
+          ~(g_stage[stage].g_element[element].u_se.u_queue1.sending & {DEPTH{!slot_start}});
+
+      assign se_drops[stage*ELEMENTS+element] =
+          5'($countones(g_stage[stage].g_element[element].u_se.lag_drop));
+      assign se_held[stage*ELEMENTS+element] = 5'($countones(q0_held)) + 5'($countones(q1_held));
+    end
+  end
+
+  logic [31:0] counted_reg;
+  logic [31:0] drops;
+  logic [31:0] occupancy;
+
+  always_comb begin
+    drops     = '0;
+    occupancy = '0;
+    for (int se = 0; se < STAGES * ELEMENTS; se++) begin
+      drops     += 32'(se_drops[se]);
+      occupancy += 32'(se_held[se]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) counted_reg <= '0;
+    else
+      counted_reg <= counted_reg + 32'($countones(in_header)) - 32'($countones(out_header)) - drops;
+  end
+
+  a_cells_conserved :
+  assert property (@(posedge clk) disable iff (rst) counted_reg == occupancy)
+  else $error("plane counts %0d cells and holds %0d", counted_reg, occupancy);
+
   for (genvar element = 0; element < ELEMENTS; element++) begin : g_inlet
     a_inlet0_has_place :
     assert property (@(posedge clk) disable iff (rst)

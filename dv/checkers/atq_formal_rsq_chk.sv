@@ -15,6 +15,8 @@ module atq_formal_rsq_chk #(
     input logic [   `ATQ_ADDR_W-1:0] rel_addr,
     input logic [   `ATQ_PORT_W-1:0] rel_src,
     input logic [  `ATQ_CLASS_W-1:0] rel_class,
+    input logic                      list_free,
+    input logic [   `ATQ_ADDR_W-1:0] list_addr,
     input logic                      flush_restore
 );
 
@@ -33,6 +35,25 @@ module atq_formal_rsq_chk #(
   always_ff @(posedge clk) begin
     if (write_valid) place_seq[write_addr] <= write_head[`ATQ_HDR_SEQ];
   end
+
+  // --------------------------------------------------------------------------
+  // Places in use
+  // --------------------------------------------------------------------------
+  // A place is in use from its write until the free list takes it back
+  logic [PLACES-1:0] in_use_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_use_reg <= '0;
+    end else begin
+      if (list_free) in_use_reg[list_addr] <= 1'b0;
+      if (write_valid) in_use_reg[write_addr] <= 1'b1;
+    end
+  end
+
+  a_place_free :
+  assert property (@(posedge clk) disable iff (rst) write_valid |-> !in_use_reg[write_addr])
+  else $error("cell written to place %0d, which is still in use", write_addr);
 
   // --------------------------------------------------------------------------
   // Last release of every flow
@@ -77,5 +98,7 @@ bind atq_rsq atq_formal_rsq_chk #(
     .rel_addr     (rel_addr),
     .rel_src      (rel_src),
     .rel_class    (rel_class),
+    .list_free    (list_free),
+    .list_addr    (list_addr),
     .flush_restore(flush_restore)
 );
