@@ -48,6 +48,32 @@ module atq_plane #(
   localparam ID_W = `ATQ_TW_ID_W;
   localparam ROLE_W = `ATQ_ROLE_W;
   localparam LAG_W = `ATQ_LAG_W;
+  localparam PHASE_W = `ATQ_PHASE_W;
+  localparam [PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+
+  // --------------------------------------------------------------------------
+  // Slot phase per stage
+  // --------------------------------------------------------------------------
+  // Each stage takes its own copy of the phase, registered a cycle ahead
+  // from the inputs, so that no phase net spans the plane.
+  wire [PHASE_W-1:0] phase_ahead = (slot_phase == LAST_PHASE) ? {PHASE_W{1'b0}} : slot_phase + 1'b1;
+  wire               start_ahead = slot_phase == LAST_PHASE;
+
+  // slot_start is implied by the phase and is kept for the bound checks
+  wire unused_slot_start = &{1'b0, slot_start};
+
+  reg  [STAGES*PHASE_W-1:0] stage_phase_reg;
+  reg  [        STAGES-1:0] stage_start_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stage_phase_reg <= {STAGES * PHASE_W{1'b0}};
+      stage_start_reg <= {STAGES{1'b1}};
+    end else begin
+      stage_phase_reg <= {STAGES{phase_ahead}};
+      stage_start_reg <= {STAGES{start_ahead}};
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Inter-stage wiring
@@ -109,8 +135,8 @@ module atq_plane #(
         ) u_se (
             .clk            (clk),
             .rst            (rst),
-            .slot_phase     (slot_phase),
-            .slot_start     (slot_start),
+            .slot_phase     (stage_phase_reg[stage*PHASE_W+:PHASE_W]),
+            .slot_start     (stage_start_reg[stage]),
             .s0_valid       (link_valid[IN0]),
             .s0_data        (link_data[IN0*BEAT_W+:BEAT_W]),
             .s0_sb          (link_sb[IN0*SB_W+:SB_W]),

@@ -60,9 +60,36 @@ module atq_se #(
   localparam ROLE_W = `ATQ_ROLE_W;
   localparam DEPTH = `ATQ_SE_QUEUE_DEPTH;
   localparam SPACE_W = $clog2(DEPTH + 1);
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
+  localparam LAST_PHASE = SLOT_CYCLES - 1;
+  localparam [SLOT_CYCLES-1:0] PHASE_FIRST = 1;
+  localparam [`ATQ_PHASE_W-1:0] LAST_CODE = SLOT_CYCLES - 1;
 
-  wire                     slot_end = slot_phase == LAST_PHASE;
+  // --------------------------------------------------------------------------
+  // Slot phase
+  // --------------------------------------------------------------------------
+  // The phase of the next cycle is decoded from the inputs and registered
+  // here and in each queue, so that the copies equal slot_phase in every
+  // cycle and the input nets drive only this decode.
+  reg     [SLOT_CYCLES-1:0] phase_ahead;
+  reg     [SLOT_CYCLES-1:0] phase_reg;
+  integer                   phase_index;
+
+  always @* begin
+    phase_ahead[0] = slot_phase == LAST_CODE;
+    phase_ahead[1] = slot_start;
+    for (phase_index = 2; phase_index < SLOT_CYCLES; phase_index = phase_index + 1) begin
+      phase_ahead[phase_index] = slot_phase == phase_index[`ATQ_PHASE_W-1:0] - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) phase_reg <= PHASE_FIRST;
+    else phase_reg <= phase_ahead;
+  end
+
+  wire phase_start = phase_reg[0];
+  wire slot_end = phase_reg[LAST_PHASE];
 
   // --------------------------------------------------------------------------
   // Input queues
@@ -85,8 +112,7 @@ module atq_se #(
   ) u_queue0 (
       .clk         (clk),
       .rst         (rst),
-      .slot_phase  (slot_phase),
-      .slot_start  (slot_start),
+      .phase_ahead (phase_ahead),
       .s_valid     (s0_valid),
       .s_data      (s0_data),
       .s_sb        (s0_sb),
@@ -112,8 +138,7 @@ module atq_se #(
   ) u_queue1 (
       .clk         (clk),
       .rst         (rst),
-      .slot_phase  (slot_phase),
-      .slot_start  (slot_start),
+      .phase_ahead (phase_ahead),
       .s_valid     (s1_valid),
       .s_data      (s1_data),
       .s_sb        (s1_sb),
@@ -275,7 +300,7 @@ module atq_se #(
   // until the outlet verdict.
   generate
     for (out = 0; out < 2; out = out + 1) begin : g_move
-      assign tw_move_valid[out] = (LAST == 0) && slot_start && out_valid_reg[out] &&
+      assign tw_move_valid[out] = (LAST == 0) && phase_start && out_valid_reg[out] &&
           queue_send_paired[out_queue_reg[out]][out];
       assign tw_move_id[out*ID_W+:ID_W] = queue_send_pair[out_queue_reg[out]][out*ID_W+:ID_W];
     end

@@ -8,8 +8,7 @@ module atq_se_queue #(
 ) (
     input  wire                        clk,
     input  wire                        rst,
-    input  wire [    `ATQ_PHASE_W-1:0] slot_phase,
-    input  wire                        slot_start,
+    input  wire [ `ATQ_SLOT_CYCLES-1:0] phase_ahead,
     input  wire                        s_valid,
     input  wire [     `ATQ_BEAT_W-1:0] s_data,
     input  wire [  `ATQ_SB_CODE_W-1:0] s_sb,
@@ -36,9 +35,12 @@ module atq_se_queue #(
   localparam BEAT_W = `ATQ_BEAT_W;
   localparam SB_W = `ATQ_SB_CODE_W;
   localparam AGE_W = `ATQ_AGE_W;
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
+  localparam LAST_PHASE = SLOT_CYCLES - 1;
+  localparam [SLOT_CYCLES-1:0] PHASE_FIRST = 1;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam OWED_W = 2;
+  localparam [PLACES-1:0] PLACE_FIRST = 1;
 
   integer                      place;
   integer                      other;
@@ -47,8 +49,27 @@ module atq_se_queue #(
   integer                      arrival_other;
   integer                      departure_output;
 
-  wire                         header_beat = slot_start;
-  wire                         slot_end = slot_phase == LAST_PHASE;
+  // --------------------------------------------------------------------------
+  // Slot phase copies
+  // --------------------------------------------------------------------------
+  // The element hands over the phase of the next cycle. One copy steers the
+  // control and the writes, and each place has its own copy for the beat
+  // select of its reads, which loads every bit of a beat.
+  reg [       SLOT_CYCLES-1:0] phase_reg;
+  reg [PLACES*SLOT_CYCLES-1:0] read_phase_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg      <= PHASE_FIRST;
+      read_phase_reg <= {PLACES{PHASE_FIRST}};
+    end else begin
+      phase_reg      <= phase_ahead;
+      read_phase_reg <= {PLACES{phase_ahead}};
+    end
+  end
+
+  wire header_beat = phase_reg[0];
+  wire slot_end = phase_reg[LAST_PHASE];
 
   // --------------------------------------------------------------------------
   // Sideband correction
@@ -108,6 +129,8 @@ module atq_se_queue #(
   reg [              1:0] send_valid_next;
   reg [    2*PLACE_W-1:0] send_place_reg;
   reg [    2*PLACE_W-1:0] send_place_next;
+  reg [     2*PLACES-1:0] read_select_reg;
+  reg [     2*PLACES-1:0] read_select_next;
   reg                     credit_reg;
   reg                     credit_next;
   reg [       OWED_W-1:0] credit_owed_reg;
@@ -213,6 +236,7 @@ module atq_se_queue #(
     write_place_next  = write_place_reg;
     send_valid_next   = send_valid_reg;
     send_place_next   = send_place_reg;
+    read_select_next  = read_select_reg;
     offered           = {PLACE_W{1'b0}};
 
     // arrival
@@ -246,6 +270,12 @@ module atq_se_queue #(
       end
       send_valid_next = send & oldest_valid;
       send_place_next = oldest_place;
+      for (
+          departure_output = 0; departure_output < 2; departure_output = departure_output + 1
+      ) begin
+        read_select_next[departure_output*PLACES+:PLACES] =
+            PLACE_FIRST << oldest_place[departure_output*PLACE_W+:PLACE_W];
+      end
     end
   end
 
@@ -278,6 +308,7 @@ module atq_se_queue #(
       write_place_reg  <= {PLACE_W{1'b0}};
       send_valid_reg   <= 2'b00;
       send_place_reg   <= {2 * PLACE_W{1'b0}};
+      read_select_reg  <= {2{PLACE_FIRST}};
       credit_reg       <= 1'b0;
       credit_owed_reg  <= {OWED_W{1'b0}};
     end else begin
@@ -291,6 +322,7 @@ module atq_se_queue #(
       write_place_reg  <= write_place_next;
       send_valid_reg   <= send_valid_next;
       send_place_reg   <= send_place_next;
+      read_select_reg  <= read_select_next;
       credit_reg       <= credit_next;
       credit_owed_reg  <= credit_owed_next;
     end
@@ -299,15 +331,52 @@ module atq_se_queue #(
   // --------------------------------------------------------------------------
   // Cell storage
   // --------------------------------------------------------------------------
-  reg  [ BEAT_W-1:0] beat_mem                                                [0:PLACES*BEATS-1];
+  // A header claims the free place and the payload beats follow it into the
+  // same place, one beat register per phase.
+  reg     [PLACES-1:0] write_select;
+  wire [PLACES*BEAT_W-1:0] place_data;
 
-  wire [PLACE_W-1:0] beat_place = header_beat ? free_place : write_place_reg;
-  wire               beat_write = header_beat ? allocate : write_active_reg;
-
-  // Storage holds data only and needs no reset
-  always @(posedge clk) begin
-    if (beat_write) beat_mem[beat_place*BEATS+slot_phase] <= s_data;
+  always @* begin
+    write_select = {PLACES{1'b0}};
+    if (header_beat) begin
+      if (allocate) write_select[free_place] = 1'b1;
+    end else if (write_active_reg) begin
+      write_select[write_place_reg] = 1'b1;
+    end
   end
+
+  genvar store_place;
+  genvar store_beat;
+  generate
+    for (store_place = 0; store_place < PLACES; store_place = store_place + 1) begin : g_place
+      wire [BEATS*BEAT_W-1:0] place_store;
+
+      // Storage holds data only and needs no reset
+      for (store_beat = 0; store_beat < BEATS; store_beat = store_beat + 1) begin : g_beat
+        reg [BEAT_W-1:0] beat_reg;
+
+        always @(posedge clk) begin
+          if (write_select[store_place] && phase_reg[store_beat]) beat_reg <= s_data;
+        end
+
+        assign place_store[store_beat*BEAT_W+:BEAT_W] = beat_reg;
+      end
+
+      // Beat select
+      reg     [BEAT_W-1:0] beat_or;
+      integer              read_beat;
+
+      always @* begin
+        beat_or = {BEAT_W{1'b0}};
+        for (read_beat = 0; read_beat < BEATS; read_beat = read_beat + 1) begin
+          beat_or = beat_or | ({BEAT_W{read_phase_reg[store_place*SLOT_CYCLES+read_beat]}} &
+              place_store[read_beat*BEAT_W+:BEAT_W]);
+        end
+      end
+
+      assign place_data[store_place*BEAT_W+:BEAT_W] = beat_or;
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Outputs
@@ -318,7 +387,19 @@ module atq_se_queue #(
       wire [PLACE_W-1:0] read_place = send_place_reg[output_slot*PLACE_W+:PLACE_W];
       wire [PLACE_W-1:0] offer_at = oldest_place[output_slot*PLACE_W+:PLACE_W];
 
-      assign m_data[output_slot*BEAT_W+:BEAT_W] = beat_mem[read_place*BEATS+slot_phase];
+      // Place select
+      reg     [BEAT_W-1:0] data_or;
+      integer              select_place;
+
+      always @* begin
+        data_or = {BEAT_W{1'b0}};
+        for (select_place = 0; select_place < PLACES; select_place = select_place + 1) begin
+          data_or = data_or | ({BEAT_W{read_select_reg[output_slot*PLACES+select_place]}} &
+              place_data[select_place*BEAT_W+:BEAT_W]);
+        end
+      end
+
+      assign m_data[output_slot*BEAT_W+:BEAT_W] = data_or;
       assign m_sb[output_slot*SB_W+:SB_W] = sb_reg[read_place*SB_W+:SB_W];
       assign offer_count[output_slot*AGE_W+:AGE_W] = count_reg[offer_at*AGE_W+:AGE_W];
       assign offer_pair[output_slot*2*`ATQ_PAIR_W+:2*`ATQ_PAIR_W] = {
