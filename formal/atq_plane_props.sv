@@ -317,6 +317,13 @@ module atq_plane_props #(
 
   wire [SE_COUNT-1:0] se_route_ok;
   wire [SE_COUNT-1:0] se_count_ok;
+  wire [SE_COUNT-1:0] se_phase_ok;
+
+  // Every stage, element, queue and place keeps its own copy of the phase
+  wire [`ATQ_SLOT_CYCLES-1:0] phase_hot = {{(`ATQ_SLOT_CYCLES - 1) {1'b0}}, 1'b1} << slot_phase;
+  wire phase_ok = slot_phase <= LAST_PHASE && se_phase_ok == {SE_COUNT{1'b1}} &&
+      u_plane.stage_phase_reg == {STAGES{slot_phase}} &&
+      u_plane.stage_start_reg == {STAGES{slot_start}};
 
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage_inv
@@ -373,10 +380,18 @@ module atq_plane_props #(
             wire [SB_W-1:0] clean;
             wire [PORT_W-1:0] dest = sb[`ATQ_SB_DEST];
 
+            // Compared with the codeword of its destination and pair flag
+            // alone, as the inlets send it, so that the other check bits are
+            // fixed by five bits instead of sixteen
             atq_secded_enc #(
                 .DATA_W(SB_DATA_W)
             ) u_enc (
-                .data(sb[SB_DATA_W-1:0]),
+                .data({
+                  {(SB_DATA_W - `ATQ_SB_PAIRED - 1) {1'b0}},
+                  sb[`ATQ_SB_PAIRED],
+                  {(`ATQ_SB_PAIRED - PORT_W) {1'b0}},
+                  dest
+                }),
                 .code(clean)
             );
 
@@ -431,6 +446,11 @@ module atq_plane_props #(
                 {3'd0, credit_now[queue]} + {2'd0, owed}) == DEPTH);
         end
 
+        assign se_phase_ok[SE] = u_plane.g_stage[stage].g_element[element].u_se.phase_reg == phase_hot &&
+            u_plane.g_stage[stage].g_element[element].u_se.u_queue0.phase_reg == phase_hot &&
+            u_plane.g_stage[stage].g_element[element].u_se.u_queue1.phase_reg == phase_hot &&
+            u_plane.g_stage[stage].g_element[element].u_se.u_queue0.read_phase_reg == {PLACES{phase_hot}} &&
+            u_plane.g_stage[stage].g_element[element].u_se.u_queue1.read_phase_reg == {PLACES{phase_hot}};
         assign se_route_ok[SE] = place_ok == {2 * PLACES{1'b1}} && send_ok == 2'b11;
         assign se_count_ok[SE] = send_ok == 2'b11 && space_ok == 2'b11 && queue_ok == 2'b11;
       end
@@ -451,7 +471,7 @@ module atq_plane_props #(
 
   always @* begin
     if (!rst) begin
-      a_phase_range : assert (slot_phase <= LAST_PHASE);
+      a_phase_range : assert (phase_ok);
       if (PART == 0) a_element_count : assert (se_count_ok == {SE_COUNT{1'b1}});
       else a_element_route : assert (se_route_ok == {SE_COUNT{1'b1}});
     end

@@ -309,7 +309,13 @@ module atq_se_props #(
     end
   endfunction
   wire [1:0] output_ok;
-  wire       phase_ok = slot_phase <= LAST_PHASE;
+  // The element and each queue keep a one-hot copy of the phase, and each
+  // place one more for its reads
+  wire [`ATQ_SLOT_CYCLES-1:0] phase_hot = {{(`ATQ_SLOT_CYCLES - 1) {1'b0}}, 1'b1} << slot_phase;
+  wire       phase_ok = slot_phase <= LAST_PHASE && u_se.phase_reg == phase_hot &&
+      u_se.u_queue0.phase_reg == phase_hot && u_se.u_queue1.phase_reg == phase_hot &&
+      u_se.u_queue0.read_phase_reg == {DEPTH{phase_hot}} &&
+      u_se.u_queue1.read_phase_reg == {DEPTH{phase_hot}};
 
   genvar queue;
   genvar side;

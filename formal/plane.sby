@@ -6,7 +6,7 @@ route
 count: mode prove
 count: depth 2
 route: mode prove
-route: depth 5
+route: depth 1
 
 [engines]
 smtbmc yices
