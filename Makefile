@@ -208,8 +208,10 @@ elab-%: | $(BUILD)
 # ----------------------------------------------------------------------------
 .PHONY: formal
 
+# A make started without job slots runs JOBS proofs at a time
 formal: | $(BUILD)
-	@$(MAKE) --no-print-directory -C formal OUT=$(abspath $(BUILD))/formal
+	+@$(MAKE) --no-print-directory -C formal OUT=$(abspath $(BUILD))/formal \
+	  $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 clean:
 	rm -rf $(BUILD)

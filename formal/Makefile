@@ -6,19 +6,42 @@ SBY    ?= sby
 OUT    ?= ../build/formal
 
 # proof name = <sby file>_<task>, or the file alone when it has no tasks
-PROOFS := se_inner se_last plane_count plane_route rsv_tables rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3 \
-          rsq_order rsq_reach
+PROOFS := se_inner se_last plane_count plane_route rsv_tables \
+          rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3 \
+          rsq_order rsq_place rsq_reach
 
-.PHONY: formal
+# Longest first, so that a parallel run ends with the short ones
+ORDER  := rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3 rsq_order rsq_place \
+          rsq_reach plane_count plane_route rsv_tables se_inner se_last
 
-# An undecided or failed proof fails the target, after every proof has run.
-formal:
+VERDICTS := $(addprefix $(OUT)/,$(addsuffix .verdict,$(ORDER)))
+
+.PHONY: formal FORCE
+
+# ----------------------------------------------------------------------------
+# Proofs
+# ----------------------------------------------------------------------------
+# The proofs share the job slots of the calling make. Each prints one verdict
+# line with its mode, depth and processor time. A failed or undecided proof,
+# or a log without its mode, depth or time, fails the target once every
+# proof has run.
+formal: $(VERDICTS)
+	@pass=0; fail=0; for proof in $(PROOFS); do \
+	  if grep -q '^PASS ' $(OUT)/$$proof.verdict 2>/dev/null; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "formal: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+$(OUT)/%.verdict: FORCE
 	@mkdir -p $(OUT)
-	@status=0; for proof in $(PROOFS); do \
-	  file=$${proof%%_*}.sby; task=$${proof#*_}; \
-	  test "$$task" = "$$proof" && task=; \
-	  start=$$(date +%s); \
-	  if $(SBY) -f -d $(OUT)/$$proof $$file $$task > $(OUT)/$$proof.log 2>&1; then \
-	    verdict=PASS; else verdict=FAIL; status=1; fi; \
-	  echo "$$verdict $$proof $$(( $$(date +%s) - start )) s ($(OUT)/$$proof.log)"; \
-	done; exit $$status
+	@proof=$*; file=$${proof%%_*}.sby; task=$${proof#*_}; \
+	test "$$task" = "$$proof" && task=; \
+	rm -f $@; \
+	if $(SBY) -f -d $(OUT)/$$proof $$file $$task > $(OUT)/$$proof.log 2>&1; then \
+	  verdict=PASS; else verdict=FAIL; fi; \
+	mode=$$(sed -n 's/^mode  *//p' $(OUT)/$$proof/config.sby 2>/dev/null); \
+	depth=$$(sed -n 's/^depth  *//p' $(OUT)/$$proof/config.sby 2>/dev/null); \
+	time=$$(sed -n 's/.*Elapsed process time.*(\([0-9][0-9]*\))$$/\1/p' $(OUT)/$$proof.log); \
+	test -n "$$mode" && test -n "$$depth" && test -n "$$time" || verdict=FAIL; \
+	echo "$$verdict $$proof $${mode:-unknown} depth $${depth:-unknown}" \
+	  "processor $${time:-unknown} s ($(OUT)/$$proof.log)" | tee $@

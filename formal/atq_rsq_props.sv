@@ -7,7 +7,8 @@ module atq_rsq_props #(
     parameter N_PORTS    = 4,
     parameter CELL_DEPTH = 8,
     parameter SEQ_WINDOW = 4,
-    parameter SPAN       = 8
+    parameter SPAN       = 8,
+    parameter PART       = 0
 ) (
     input wire                      clk,
     input wire                      rst,
@@ -349,10 +350,170 @@ module atq_rsq_props #(
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
+  // Part 0 checks the order of one flow and part 1 the places of the RAM
   always @* begin
-    if (!rst) begin
+    if (!rst && PART == 0) begin
       a_no_repeat : assert (delivered_reg <= 2'd1);
+    end
+    if (!rst && PART == 1) begin
       a_place_free : assert (!write_valid || !in_use_reg[write_addr]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Place invariants
+  // --------------------------------------------------------------------------
+  // Every place of the cell RAM is in exactly one spot: on the free list
+  // (fresh, ring, ring read, prefetch queue) or in use (held table, park
+  // table, release pipeline, released, discard queue). A place that is in
+  // use need not be anywhere, because a cell stored twice at one window
+  // position overwrites its table entry and that place is never freed.
+  localparam FLOWS     = N_PORTS * `ATQ_CLASSES;
+  localparam WINDOW    = SEQ_WINDOW;
+  localparam PREFETCH  = 4;
+  localparam DISCARD   = 4;
+  localparam FREE_N    = CELL_DEPTH + 1 + PREFETCH;
+  localparam USED_N    = FLOWS * WINDOW + WINDOW + 2 + DISCARD;
+  localparam [ADDR_W-RAM_AW-1:0] HIGH_ZERO = 0;
+
+  wire [ADDR_W:0]  fresh      = u_rsq.u_free.fresh_reg;
+  wire [RAM_AW-1:0] ring_rd   = u_rsq.u_free.rd_ptr_reg;
+  wire [RAM_AW-1:0] ring_wr   = u_rsq.u_free.wr_ptr_reg;
+  wire [RAM_AW:0]  ring_count = u_rsq.u_free.ring_count_reg;
+  wire             inflight   = u_rsq.u_free.inflight_reg;
+  wire [1:0]       queue_head = u_rsq.u_free.u_queue.head_reg;
+  wire [1:0]       queue_tail = u_rsq.u_free.u_queue.tail_reg;
+  wire [2:0]       queue_count = u_rsq.u_free.u_queue.count_reg;
+  wire [1:0]       disc_head  = u_rsq.u_discard.head_reg;
+  wire [1:0]       disc_tail  = u_rsq.u_discard.tail_reg;
+  wire [2:0]       disc_count = u_rsq.u_discard.count_reg;
+  wire             force_on   = u_rsq.u_flow.force_reg;
+  wire [3:0]       force_flow = u_rsq.u_flow.force_flow_reg;
+  wire [WINDOW-1:0] park      = u_rsq.u_flow.park_reg;
+  wire             read_valid = u_rsq.u_out.read_valid_reg;
+  wire             out_valid  = u_rsq.u_out.out_valid_reg;
+
+  wire [FREE_N-1:0]        free_valid_at;
+  wire [FREE_N*ADDR_W-1:0] free_at;
+  wire [USED_N-1:0]        used_valid_at;
+  wire [USED_N*ADDR_W-1:0] used_at;
+
+  genvar entry;
+  genvar flow_index;
+  genvar position;
+  generate
+    // Free list
+    for (entry = 0; entry < CELL_DEPTH; entry = entry + 1) begin : g_ring
+      wire [RAM_AW-1:0] offset = entry - ring_rd;
+      assign free_valid_at[entry] = {1'b0, offset} < ring_count;
+      assign free_at[entry*ADDR_W+:ADDR_W] = u_rsq.u_free.u_ring.memory[entry];
+    end
+    assign free_valid_at[CELL_DEPTH] = inflight;
+    assign free_at[CELL_DEPTH*ADDR_W+:ADDR_W] = u_rsq.u_free.u_ring.rdata_reg;
+    for (entry = 0; entry < PREFETCH; entry = entry + 1) begin : g_queue
+      wire [1:0] offset = entry - queue_head;
+      assign free_valid_at[CELL_DEPTH+1+entry] = {1'b0, offset} < queue_count;
+      assign free_at[(CELL_DEPTH+1+entry)*ADDR_W+:ADDR_W] = u_rsq.u_free.u_queue.storage[entry];
+    end
+
+    // Held and parked cells
+    for (flow_index = 0; flow_index < FLOWS; flow_index = flow_index + 1) begin : g_flow
+      for (position = 0; position < WINDOW; position = position + 1) begin : g_position
+        localparam E = flow_index * WINDOW + position;
+        wire parked = !force_on && force_flow == flow_index && park[position];
+        assign used_valid_at[E] = u_rsq.u_flow.held_reg[flow_index][position] && !parked;
+        assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_out.u_held.memory[E];
+      end
+    end
+    for (position = 0; position < WINDOW; position = position + 1) begin : g_park
+      localparam E = FLOWS * WINDOW + position;
+      assign used_valid_at[E] = park[position];
+      assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_out.u_park.memory[position];
+    end
+
+    // Release pipeline and discard queue
+    assign used_valid_at[FLOWS*WINDOW+WINDOW] = read_valid;
+    assign used_at[(FLOWS*WINDOW+WINDOW)*ADDR_W+:ADDR_W] = u_rsq.u_out.held_addr;
+    assign used_valid_at[FLOWS*WINDOW+WINDOW+1] = out_valid;
+    assign used_at[(FLOWS*WINDOW+WINDOW+1)*ADDR_W+:ADDR_W] = u_rsq.u_out.out_addr_reg;
+    for (entry = 0; entry < DISCARD; entry = entry + 1) begin : g_discard
+      localparam E = FLOWS * WINDOW + WINDOW + 2 + entry;
+      wire [1:0] offset = entry - disc_head;
+      assign used_valid_at[E] = {1'b0, offset} < disc_count;
+      assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_discard.storage[entry];
+    end
+  endgenerate
+
+  // Count of every place in each group, and entries above the RAM
+  reg [CELL_DEPTH-1:0] on_list;
+  reg [CELL_DEPTH-1:0] list_twice;
+  reg [CELL_DEPTH-1:0] in_place;
+  reg [CELL_DEPTH-1:0] place_twice;
+  reg                  entries_in_range;
+  integer              place;
+  integer              spot;
+
+  always @* begin
+    entries_in_range = 1'b1;
+    for (place = 0; place < CELL_DEPTH; place = place + 1) begin
+      on_list[place]     = fresh <= place;
+      list_twice[place]  = 1'b0;
+      in_place[place]    = released_reg[place];
+      place_twice[place] = 1'b0;
+      for (spot = 0; spot < FREE_N; spot = spot + 1) begin
+        if (free_valid_at[spot] && free_at[spot*ADDR_W+:ADDR_W] == place) begin
+          list_twice[place] = list_twice[place] || on_list[place];
+          on_list[place]    = 1'b1;
+        end
+      end
+      for (spot = 0; spot < USED_N; spot = spot + 1) begin
+        if (used_valid_at[spot] && used_at[spot*ADDR_W+:ADDR_W] == place) begin
+          place_twice[place] = place_twice[place] || in_place[place];
+          in_place[place]    = 1'b1;
+        end
+      end
+    end
+    for (spot = 0; spot < FREE_N; spot = spot + 1)
+      if (free_valid_at[spot] && free_at[spot*ADDR_W+RAM_AW+:ADDR_W-RAM_AW] != HIGH_ZERO)
+        entries_in_range = 1'b0;
+    for (spot = 0; spot < USED_N; spot = spot + 1)
+      if (used_valid_at[spot] && used_at[spot*ADDR_W+RAM_AW+:ADDR_W-RAM_AW] != HIGH_ZERO)
+        entries_in_range = 1'b0;
+  end
+
+  wire lists_ok = fresh <= CELL_DEPTH && ring_count <= CELL_DEPTH &&
+      ring_wr == ring_rd + ring_count[RAM_AW-1:0] &&
+      queue_count <= PREFETCH && queue_tail == queue_head + queue_count[1:0] &&
+      {1'b0, queue_count} + {3'd0, inflight} <= PREFETCH &&
+      disc_count <= DISCARD && disc_tail == disc_head + disc_count[1:0];
+
+  wire places_ok = entries_in_range && list_twice == {CELL_DEPTH{1'b0}} &&
+      place_twice == {CELL_DEPTH{1'b0}} && (on_list & in_place) == {CELL_DEPTH{1'b0}} &&
+      in_use_reg == ~on_list && u_rsq.used_reg == ones(in_use_reg) &&
+      ones(in_use_reg) + CELL_DEPTH - fresh[COUNT_W-1:0] + {1'b0, ring_count} + inflight +
+      {2'd0, queue_count} == CELL_DEPTH &&
+      (!u_rsq.idle_reg || in_use_reg == {CELL_DEPTH{1'b0}});
+
+  // A returned place reaches the prefetch queue two cycles after its free
+  // unless the queue is nearly full, and a cell waiting for its verdict finds
+  // a fresh or prefetched place, the only ones that the room rule leaves it.
+  wire [2:0] ahead = queue_count + {2'd0, inflight};
+  wire [COUNT_W-1:0] ready_places = CELL_DEPTH - fresh + queue_count;
+  wire [1:0] waiting = {1'b0, u_rsq.u_arrive.v0_valid_reg} +
+      {1'b0, u_rsq.u_arrive.wait1_valid_reg} + {1'b0, u_rsq.u_arrive.v1_valid_reg};
+
+  wire arrivals_ok = (!u_rsq.u_arrive.v0_valid_reg || slot_phase == 1) &&
+      (!u_rsq.u_arrive.wait1_valid_reg || slot_phase == 1) &&
+      (!u_rsq.u_arrive.v1_valid_reg || slot_phase == 2) &&
+      (ahead > 2 || (ring_count <= recent_reg[0] && inflight <= recent_reg[1])) &&
+      ready_places >= waiting;
+
+  always @* begin
+    if (!rst && PART == 1) begin
+      a_phase_range : assert (slot_phase <= LAST_PHASE);
+      a_lists : assert (lists_ok);
+      a_places : assert (places_ok);
+      a_arrivals : assert (arrivals_ok);
     end
   end
 

@@ -1,19 +1,26 @@
 [tasks]
 order
+place
 reach
 
 [options]
 # Bounded at 20 cycles, the reset cycle and almost four slots after it
 order: mode bmc
 order: depth 20
+place: mode prove
+place: depth 1
 reach: mode cover
 reach: depth 20
 
 [engines]
-smtbmc bitwuzla
+order: smtbmc bitwuzla
+place: smtbmc yices
+reach: smtbmc bitwuzla
 
 [script]
-read_slang -G N_PORTS=4 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_first.v atq_rsq_flow.v atq_rsq_pick.v atq_rsq_out.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
+order: read_slang -G N_PORTS=4 -G PART=0 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_first.v atq_rsq_flow.v atq_rsq_pick.v atq_rsq_out.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
+place: read_slang -G N_PORTS=4 -G PART=1 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_first.v atq_rsq_flow.v atq_rsq_pick.v atq_rsq_out.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
+reach: read_slang -G N_PORTS=4 -G PART=0 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_first.v atq_rsq_flow.v atq_rsq_pick.v atq_rsq_out.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
 prep -top atq_rsq_props
 flatten
 # The cell contents past the header and the packet fields play no part in
@@ -21,6 +28,13 @@ flatten
 cutpoint w:u_rsq.u_buf.ram_rdata w:u_rsq.u_out.info_rdata
 opt_clean
 memory_map
+# A place is freed only through the release pipeline or a flush, whatever
+# the expected numbers, gap timers, lost counts, ready flags and forced-gap
+# target, so the place proof leaves all of them free
+place: cutpoint w:u_rsq.u_flow.exp_reg* w:u_rsq.u_flow.timer_reg* w:u_rsq.u_flow.lost_reg* w:u_rsq.u_flow.start_reg*
+place: cutpoint w:u_rsq.u_flow.ready_reg w:u_rsq.u_flow.gap_next_reg w:u_rsq.u_flow.force_target_reg
+place: cutpoint w:u_rsq.u_flow.step_exp_reg w:u_rsq.u_flow.step_more_reg
+opt_clean
 opt -fast
 setundef -anyseq
 
