@@ -14,7 +14,7 @@ reach: depth 20
 
 [engines]
 order: smtbmc bitwuzla
-place: smtbmc yices
+place: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
