@@ -323,24 +323,23 @@ instantiates one unit as the 4-port build uses it, drives its inputs with
 free values within the rules of the interface specification, and holds the
 properties as immediate assertions. The same rules are written as
 concurrent SVA in the ``atq_formal_*_chk`` checkers of ``dv/checkers/``,
-which are bound into every simulation. A proof in prove mode is unbounded,
-because k-induction closes with the strengthening invariants of its harness,
-which are proved with the properties. A proof in bmc mode holds only for the
-stated number of cycles after reset. A failed or undecided proof fails the
-target.
+which are bound into the unit tests of the switch element, the plane and
+the resequencer and into every top-level test. A proof in prove mode is
+unbounded, because k-induction closes with the strengthening invariants of
+its harness, which are proved with the properties. Its depth is the
+induction length. A proof in bmc mode holds only for the stated number of
+cycles after reset. The proofs share the job slots of the calling make, and
+each prints one verdict line with its mode, depth and processor time. A
+failed or undecided proof fails the target.
 
-The proofs and the results of the last ``make formal`` run are listed in the
-following table. The times are wall-clock seconds on 8 cores shared with
-other jobs, and they vary with that load. The last run was split over three
-``make formal`` runs side by side (with ``PROOFS`` set) at a load average of
-35 to 50, so its times are several times those of a quiet machine. rsq_order,
-for example, used 200 seconds of processor time in 1,984 seconds.
-
-That run was made before the scheduler pick was pipelined. On the pipelined
-scheduler, rsv_tables (131 seconds) and rsv_credits_e0 (2,274 seconds) were
-run again at that load, and rsv_credits_e1 to rsv_credits_e3 at a lower
-load (332, 316 and 326 seconds), and every one passed. The other harnesses
-read units that did not change after that run.
+The results of the last run are listed in the following table. It was
+made on the RTL of commit 02c4abc, on 8 cores shared with other jobs at a
+load average near 40. The scheduler credit proofs ran under
+``make JOBS=2 formal``, and the other proofs were run one at a time from the
+same sby files. The times are processor seconds as SymbiYosys reports them,
+because at that load a proof took about three times as long in wall-clock
+time. The proofs need about 2,000 processor seconds in all, of which the
+four scheduler credit proofs take about 1,650.
 
 .. list-table:: Formal proofs at 4 ports
    :header-rows: 1
@@ -351,7 +350,7 @@ read units that did not change after that run.
      - Mode, depth
      - Engine
      - Result
-     - Time, s
+     - Processor time, s
    * - se_inner, se_last
      - One switch element, inner and last stage, aging limit 0 to 3. No
        cell is lost, a lag drop being the only other exit, and each drop
@@ -362,7 +361,7 @@ read units that did not change after that run.
      - prove, 8
      - smtbmc yices
      - pass
-     - 13, 23
+     - 6, 5
    * - plane_count
      - One plane with free routes, contention counters, pair flags, payload
        and sidebands. The cells counted in at the inlets, less those counted
@@ -371,14 +370,14 @@ read units that did not change after that run.
      - prove, 2
      - smtbmc yices
      - pass
-     - 133
+     - 53
    * - plane_route
      - One plane. Every cell leaves on the outlet of its destination with a
        clean sideband.
-     - prove, 5
+     - prove, 1
      - smtbmc yices
      - pass
-     - 5020
+     - 11
    * - rsv_tables
      - Scheduler with the credit terms free. No table entry counts more
        cells than its cap, and no cap exceeds the planes. The picks of one
@@ -388,7 +387,7 @@ read units that did not change after that run.
      - prove, 2
      - smtbmc yices
      - pass
-     - 112
+     - 6
    * - rsv_credits_e0 to rsv_credits_e3
      - Scheduler, one egress each, with the pick free under the grant
        contract that rsv_tables proves. Each credit counter equals its
@@ -399,14 +398,19 @@ read units that did not change after that run.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 2396, 1103, 442, 1490
+     - 449, 428, 377, 380
    * - rsq_order
-     - Resequencer. No sequence number of a flow is released twice, and no
-       place of the cell RAM is written while it is in use.
+     - Resequencer. No sequence number of a flow is released twice.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 1984
+     - 162
+   * - rsq_place
+     - Resequencer. No place of the cell RAM is written while it is in use.
+     - prove, 1
+     - smtbmc bitwuzla
+     - pass
+     - 46
    * - rsq_reach
      - Covers for rsq_order. The watched cell is released, a later copy of
        it reaches the outlet after that release, and a forced gap and a
@@ -414,7 +418,7 @@ read units that did not change after that run.
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 267
+     - 73
 
 An offered cell whose output has space at a slot end loses at most
 max(AGING, 1) such decisions and wins the next one. With space at every slot
@@ -422,46 +426,74 @@ end it therefore leaves the element within max(AGING, 1) + 1 slots. This is
 the wait bound of the switch element, and the element proofs hold it for
 aging limits up to 3.
 
-The route proof of the plane closes by k-induction at depth 5 with the
-strengthening invariants of its harness, which hold every queued sideband to
-a clean codeword whose destination agrees with its element and its route.
-The count proof closes by k-induction at depth 2. Its harness keeps a
-second count for every element, which the element's inputs at a slot start
-raise and its sends at a slot start and its lag drops lower. It asserts that
-this count equals the cells that the element holds, that the cells held in
-the next cycle follow from it, and that in every cycle the change of the
-plane count equals the sum of the element changes. Without these terms the
-induction step did not finish in runs of 5 to 10 minutes at depths 1, 2, 4
-and 5, and abc pdr had not closed it after 14 minutes, because the solver
-then has to regroup the sum over the whole plane. The payload, sidebands and
-pair flags are left free in this proof, because the count does not depend
-on them. The per-element terms have no simulation form.
+The switch element, each of its queues and each place of a queue keep their
+own one-hot copy of the slot phase, and a plane keeps one registered copy per
+stage. The element and plane harnesses hold every copy equal to the slot
+phase. The route proof closes by k-induction at depth 1. Its invariants hold
+every queued sideband equal to the codeword of its own destination and pair
+flag, as the inlets send it, with a destination that agrees with its element
+and its route. Compared with a check for any clean codeword, this fixes the
+check bits by five data bits instead of sixteen. The count proof closes at
+depth 2. Its harness keeps a second count for every element, which the
+element's inputs at a slot start raise and its sends at a slot start and its
+lag drops lower. It asserts that this count equals the cells that the
+element holds, that the cells held in the next cycle follow from it, and
+that in every cycle the change of the plane count equals the sum of the
+element changes, so that the solver never regroups the sum over the whole
+plane. The payload, sidebands and pair flags are left free in the count
+proof, because the count does not depend on them. The per-element terms
+have no simulation form.
 
-The resequencer proof watches one sequence number of one flow, both chosen
-freely. Its environment follows sections 7.5 and 8.1 of the interface
+The resequencer proofs watch one sequence number of one flow, both chosen
+freely. Their environment follows sections 7.5 and 8.1 of the interface
 specification. Copies of one pair carry the same header, and a good copy is
 eliminated once a copy with the same number has passed its outlet check, or
 the plane 1 copy when both pass in one cycle. A cell of the watched flow
 reaches the outlet only while its number is among the last 8 that its
 ingress issued, which stands for the credits in flight. Every header names
 this egress and a source below 4, and a cell arrives only while the cell RAM
-has a place for it. Verdicts, sideband identities, the twin answers of other
-cells, the arming of every flow, the gap age, the frees of the reassembly
-and the flush are free within their own protocols. The proof keeps the 16
-flows of 4 ports and reduces the cell RAM to 8 cells and the held window
-(SEQ_WINDOW) to 4 numbers. The window is then smaller than the numbers in
-flight, and the covers of rsq_reach show that a forced gap and a window
-slide occur. The cell RAM and the packet-field RAM are cut out, because the
-harness follows every written place through the RAM wrapper's write port.
-Within 20 cycles, three slots of verdicts (six cells) reach the
-resequencer. A deeper bound was not run, because the last step alone took
-200 seconds in the less loaded of two runs. The proof stays bounded. In prove mode at depth 1 the
-induction step fails within seconds, from an unreachable state in which the
-free list hands out a place that the harness counts as in use. Closing it
-needs invariants that tie the free-list ring and its read-ahead queue, the
-held-address table, the flow tables, the lookup registers and the release
-pipeline to the places and numbers that the harness follows, and these have
-not been written.
+has a place for it, counting the places freed in the last slot as taken.
+Verdicts, sideband identities, the twin answers of other cells, the arming
+of every flow, the gap age, the frees of the reassembly and the flush are
+free within their own protocols. The proofs keep the 16 flows of 4 ports and
+reduce the cell RAM to 8 cells and the held window (SEQ_WINDOW) to 4
+numbers. The window is then smaller than the numbers in flight, and the
+covers of rsq_reach show that a forced gap and a window slide occur. The
+cell RAM and the packet-field RAM are cut out, because the harness follows
+every written place through the RAM wrapper's write port.
+
+The place proof (rsq_place) closes by k-induction at depth 1. Its
+invariants place every cell RAM address in exactly one spot. The spots of
+the free list are the fresh addresses, the ring between its pointers, the
+ring read in flight and the prefetch queue. The spots of a place in use are
+the held table entries whose held bit is set, the park table entries whose
+park bit is set, the two release stages, the released places that the
+reassembly has not freed and the discard queue. A held bit of the owner of a
+settled forced gap whose park bit is still set names the park table. A place
+in use may be in no spot, because a cell stored twice at one window
+position overwrites its table entry and that place is never freed, which
+the proof allows. The count of places in use plus the lengths of the free
+list always equals 8. A returned place reaches the prefetch queue two cycles
+after its free unless the queue and the ring read hold three places or
+more, so every cell between its verdict and its arrival finds a fresh or
+prefetched place. The expected numbers, gap timers, lost counts, ready flags
+and forced-gap target are left free in this proof, because a place leaves
+the tables only through the release pipeline or a flush whatever their
+values. With yices the induction step had not finished after 8 minutes, and
+bitwuzla closes it in under a minute. In a copy of the free list whose
+prefetch queue never pops, the induction step fails.
+
+The no-repeat proof (rsq_order) stays bounded at 20 cycles, the reset cycle
+and almost four slots, in which three slots of verdicts (six cells) reach
+the resequencer. Its induction needs, besides the place invariants, terms
+that tie the watched cell to the flow state: the copies of the watched
+number in the verdict, lookup and arrival registers, the watched places in
+the tables and the release pipeline, the expected number and forced-gap
+target of the watched flow against the issue counter, and the park table.
+These terms were not written. Note that a held cell may outlive a full turn
+of the 16-bit sequence space in the free environment, so the watched number
+can be issued again while an older copy is still held, and the terms must
+cover that state too.
 
 The scheduler takes the credits of a grant one cycle after the pick, from
 its registered copy of the grant. The credit proofs count those credits as
@@ -477,8 +509,8 @@ pending terms have no simulation form.
 Of the invariants of the requirements, the scheduler proofs cover the table
 cap and the plane proofs the loss inside a plane, both without bound.
 Delivery exactly once and in order for each flow is shown by the top-level
-tests against the reference model. The resequencer proof covers only its
-no-repeat part, to depth 20.
+tests against the reference model. The resequencer proof covers its
+no-repeat part to depth 20.
 
 7 Murphi models
 ===============
