@@ -509,8 +509,8 @@ pending terms have no simulation form.
 Of the invariants of the requirements, the scheduler proofs cover the table
 cap and the plane proofs the loss inside a plane, both without bound.
 Delivery exactly once and in order for each flow is shown by the top-level
-tests against the reference model. The resequencer proof covers its
-no-repeat part to depth 20.
+tests against the reference model. The resequencer proofs cover its
+no-repeat part to depth 20 and the use of its cell RAM without bound.
 
 7 Murphi models
 ===============
