@@ -49,13 +49,49 @@ module atq_pmon #(
   localparam ERR_W = 8;
   localparam WINDOW_W = 16;
 
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
+  localparam LAST_PHASE = SLOT_CYCLES - 1;
+  localparam [SLOT_CYCLES-1:0] PHASE_FIRST = 1;
+  localparam [`ATQ_PHASE_W-1:0] LAST_CODE = SLOT_CYCLES - 1;
   localparam [ERR_W-1:0] ERR_MAX = {ERR_W{1'b1}};
 
   genvar link;
   genvar port;
   integer                            plane_index;
   integer                            port_index;
+
+  // --------------------------------------------------------------------------
+  // Slot phase copies
+  // --------------------------------------------------------------------------
+  // The phase of the next cycle is decoded from the inputs into a copy for
+  // the plane state and one per plane. Each outlet checker registers its own
+  // copy from the copy of its plane, turned one phase on, so that every copy
+  // equals slot_phase in every cycle.
+  reg     [       SLOT_CYCLES-1:0] phase_ahead;
+  reg     [       SLOT_CYCLES-1:0] phase_reg;
+  reg     [PLANES*SLOT_CYCLES-1:0] plane_phase_reg;
+  integer                          phase_index;
+
+  always @* begin
+    phase_ahead[0] = slot_phase == LAST_CODE;
+    phase_ahead[1] = slot_start;
+    for (phase_index = 2; phase_index < SLOT_CYCLES; phase_index = phase_index + 1) begin
+      phase_ahead[phase_index] = slot_phase == phase_index[`ATQ_PHASE_W-1:0] - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg       <= PHASE_FIRST;
+      plane_phase_reg <= {PLANES{PHASE_FIRST}};
+    end else begin
+      phase_reg       <= phase_ahead;
+      plane_phase_reg <= {PLANES{phase_ahead}};
+    end
+  end
+
+  wire phase_start = phase_reg[0];
+  wire phase_last = phase_reg[LAST_PHASE];
 
   // --------------------------------------------------------------------------
   // Outlet checkers
@@ -66,18 +102,20 @@ module atq_pmon #(
 
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_link
+      wire [SLOT_CYCLES-1:0] link_plane_phase = plane_phase_reg[(link/N_PORTS)*SLOT_CYCLES+:SLOT_CYCLES];
+
       atq_pmon_link u_link (
-          .clk       (clk),
-          .rst       (rst),
-          .slot_phase(slot_phase),
-          .s_valid   (link_valid[link]),
-          .s_data    (link_data[link*`ATQ_BEAT_W+:`ATQ_BEAT_W]),
-          .s_sb      (link_sb[link*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W]),
-          .chk_valid (chk_valid[link]),
-          .chk_crc_ok(chk_crc_ok[link]),
-          .chk_sb_ok (chk_sb_ok[link]),
-          .chk_sb_id (chk_sb_id[link*`ATQ_SB_DATA_W+:`ATQ_SB_DATA_W]),
-          .chk_sb_unc(chk_sb_unc[link])
+          .clk        (clk),
+          .rst        (rst),
+          .phase_ahead({link_plane_phase[SLOT_CYCLES-2:0], link_plane_phase[SLOT_CYCLES-1]}),
+          .s_valid    (link_valid[link]),
+          .s_data     (link_data[link*`ATQ_BEAT_W+:`ATQ_BEAT_W]),
+          .s_sb       (link_sb[link*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W]),
+          .chk_valid  (chk_valid[link]),
+          .chk_crc_ok (chk_crc_ok[link]),
+          .chk_sb_ok  (chk_sb_ok[link]),
+          .chk_sb_id  (chk_sb_id[link*`ATQ_SB_DATA_W+:`ATQ_SB_DATA_W]),
+          .chk_sb_unc (chk_sb_unc[link])
       );
     end
   endgenerate
@@ -128,14 +166,14 @@ module atq_pmon #(
   // --------------------------------------------------------------------------
   // A window of zero slots behaves as one slot.
   wire                  window_end = ({1'b0, window_slot_reg} + 1'b1) >= {1'b0, cfg_pmon_window};
-  wire                  window_roll = slot_start && window_end;
+  wire                  window_roll = phase_start && window_end;
   wire [    PLANES-1:0] readmit = readmit_pending_reg ? cfg_plane_enable : {PLANES{1'b0}};
   reg  [    PLANES-1:0] crossing;
   reg  [ERR_W+FAIL_W:0] error_sum;
 
   always @* begin
     window_slot_next = window_slot_reg;
-    if (slot_start) window_slot_next = window_end ? {WINDOW_W{1'b0}} : window_slot_reg + 1'b1;
+    if (phase_start) window_slot_next = window_end ? {WINDOW_W{1'b0}} : window_slot_reg + 1'b1;
 
     for (plane_index = 0; plane_index < PLANES; plane_index = plane_index + 1) begin
       crossing[plane_index] = (error_count_reg[plane_index*ERR_W+:ERR_W] >= cfg_pmon_thresh)
@@ -179,7 +217,7 @@ module atq_pmon #(
     // are then kept for one more slot.
     service_candidate = cfg_plane_enable & ~quarantined_reg;
     in_service_next   = in_service_reg;
-    if (slot_phase == LAST_PHASE && service_candidate != {PLANES{1'b0}}) begin
+    if (phase_last && service_candidate != {PLANES{1'b0}}) begin
       in_service_next = service_candidate;
     end
 

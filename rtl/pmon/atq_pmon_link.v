@@ -6,7 +6,7 @@
 module atq_pmon_link (
     input wire                    clk,
     input wire                    rst,
-    input wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input wire [`ATQ_SLOT_CYCLES-1:0] phase_ahead,
 
     input wire                      s_valid,
     input wire [   `ATQ_BEAT_W-1:0] s_data,
@@ -19,8 +19,23 @@ module atq_pmon_link (
     output wire                      chk_sb_unc
 );
 
-  localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
+  localparam LAST_PHASE = SLOT_CYCLES - 1;
+  localparam [SLOT_CYCLES-1:0] PHASE_FIRST = 1;
   localparam [`ATQ_CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
+
+  // --------------------------------------------------------------------------
+  // Slot phase copy
+  // --------------------------------------------------------------------------
+  reg [SLOT_CYCLES-1:0] phase_reg;
+
+  always @(posedge clk) begin
+    if (rst) phase_reg <= PHASE_FIRST;
+    else phase_reg <= phase_ahead;
+  end
+
+  wire phase_start = phase_reg[0];
+  wire phase_last = phase_reg[LAST_PHASE];
 
   // --------------------------------------------------------------------------
   // Registers
@@ -45,7 +60,7 @@ module atq_pmon_link (
   // --------------------------------------------------------------------------
   // CRC over the beat
   // --------------------------------------------------------------------------
-  wire header_beat = s_valid && (slot_phase == {`ATQ_PHASE_W{1'b0}});
+  wire header_beat = s_valid && phase_start;
   wire [`ATQ_BEAT_W-1:0] crc_data = header_beat ? {{`ATQ_CRC_W{1'b0}}, s_data[`ATQ_BEAT_W-`ATQ_CRC_W-1:0]} : s_data;
   wire [`ATQ_CRC_W-1:0] crc_start = header_beat ? CRC_INIT : crc_reg;
   wire [`ATQ_CRC_W-1:0] crc_step;
@@ -84,7 +99,7 @@ module atq_pmon_link (
   // --------------------------------------------------------------------------
   // A cell that loses valid before its last beat gets no verdict.
   always @* begin
-    active_next     = active_reg && s_valid && (slot_phase != LAST_PHASE);
+    active_next     = active_reg && s_valid && !phase_last;
     crc_next        = crc_reg;
     header_crc_next = header_crc_reg;
     sb_ok_next      = sb_ok_reg;
@@ -102,7 +117,7 @@ module atq_pmon_link (
       sb_id_next      = sb_data;
     end else if (active_reg && s_valid) begin
       crc_next = crc_step;
-      if (slot_phase == LAST_PHASE) begin
+      if (phase_last) begin
         done_next   = 1'b1;
         crc_ok_next = ~crc_step == header_crc_reg;
       end
