@@ -474,7 +474,7 @@ module atq_dc #(
   ) u_link (
       .clk              (clk),
       .rst              (rst),
-      .phase            (phase_reg),
+      .phase_ahead      (phase_next),
       .planes_in_service(planes_in_service),
       .m_p0_credit      (m_p0_credit),
       .m_p1_credit      (m_p1_credit),

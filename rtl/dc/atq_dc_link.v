@@ -8,7 +8,7 @@ module atq_dc_link #(
 ) (
     input wire                        clk,
     input wire                        rst,
-    input wire [`ATQ_SLOT_CYCLES-1:0] phase,
+    input wire [`ATQ_SLOT_CYCLES-1:0] phase_ahead,
     input wire [     `ATQ_PLANES-1:0] planes_in_service,
 
     // Inlet credits and the plane choice they give
@@ -45,9 +45,29 @@ module atq_dc_link #(
   localparam CREDIT_W = $clog2(`ATQ_SE_QUEUE_DEPTH + 1);
   localparam [CREDIT_W-1:0] CREDIT_INIT = `ATQ_SE_QUEUE_DEPTH;
   localparam BEATS = `ATQ_PAYLOAD_BEATS;
-  localparam LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
+  localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
+  localparam LAST_PHASE = SLOT_CYCLES - 1;
+  localparam [SLOT_CYCLES-1:0] PHASE_FIRST = 1;
 
   genvar plane;
+
+  // --------------------------------------------------------------------------
+  // Slot phase copies
+  // --------------------------------------------------------------------------
+  // The beat select of each plane loads every bit of the beat, so each plane
+  // has its own copy of the phase next to the one for the link control.
+  reg [       SLOT_CYCLES-1:0] phase_reg;
+  reg [PLANES*SLOT_CYCLES-1:0] beat_phase_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg      <= PHASE_FIRST;
+      beat_phase_reg <= {PLANES{PHASE_FIRST}};
+    end else begin
+      phase_reg      <= phase_ahead;
+      beat_phase_reg <= {PLANES{phase_ahead}};
+    end
+  end
 
   reg [PLANES*CREDIT_W-1:0] credit_reg;
   reg [PLANES*CREDIT_W-1:0] credit_next;
@@ -79,9 +99,9 @@ module atq_dc_link #(
   wire [PLANES-1:0] plan_live = plan_valid & planes_in_service;
   wire              head_live = |(plan_live & ~plan_behind);
   wire [PLANES-1:0] plane_go = plan_live & (~plan_behind | {PLANES{head_live}});
-  wire [PLANES-1:0] link_valid = phase[0] ? plane_go : sending_reg;
+  wire [PLANES-1:0] link_valid = phase_reg[0] ? plane_go : sending_reg;
 
-  assign commit = phase[0] ? plane_go : {PLANES{1'b0}};
+  assign commit = phase_reg[0] ? plane_go : {PLANES{1'b0}};
 
   // --------------------------------------------------------------------------
   // Link beats
@@ -91,6 +111,7 @@ module atq_dc_link #(
   generate
     for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_beat
       wire [`ATQ_PAYLOAD_W-1:0] payload = plan_payload[plane*`ATQ_PAYLOAD_W+:`ATQ_PAYLOAD_W];
+      wire [SLOT_CYCLES-1:0] beat_phase = beat_phase_reg[plane*SLOT_CYCLES+:SLOT_CYCLES];
       reg [`ATQ_BEAT_W-1:0] payload_beat;
       reg inject_beat;
 
@@ -100,8 +121,8 @@ module atq_dc_link #(
         inject_beat  = 1'b0;
         for (beat = 0; beat < BEATS; beat = beat + 1) begin
           payload_beat = payload_beat |
-              ({`ATQ_BEAT_W{phase[beat]}} & payload[beat*`ATQ_BEAT_W+:`ATQ_BEAT_W]);
-          inject_beat = inject_beat || (phase[beat] && (inject_bit[BIT_W-1:BIT_W-2] == beat[1:0]));
+              ({`ATQ_BEAT_W{beat_phase[beat]}} & payload[beat*`ATQ_BEAT_W+:`ATQ_BEAT_W]);
+          inject_beat = inject_beat || (beat_phase[beat] && (inject_bit[BIT_W-1:BIT_W-2] == beat[1:0]));
         end
         inject_beat = inject_beat && plan_inject[plane];
       end
@@ -112,7 +133,7 @@ module atq_dc_link #(
       always @* begin
         tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W] = payload_beat ^ inject_mask;
         tx_sb_next[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W] = tx_sb_reg[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W];
-        if (phase[LAST_PHASE]) begin
+        if (beat_phase[LAST_PHASE]) begin
           tx_data_next[plane*`ATQ_BEAT_W+:`ATQ_BEAT_W] = header_plane ? head_header : behind_header;
           tx_sb_next[plane*`ATQ_SB_CODE_W+:`ATQ_SB_CODE_W] = header_plane ? head_sb : behind_sb;
         end
@@ -135,7 +156,7 @@ module atq_dc_link #(
       inj_done_reg <= 1'b0;
     end else begin
       credit_reg   <= credit_next;
-      sending_reg  <= phase[LAST_PHASE] ? {PLANES{1'b0}} : link_valid;
+      sending_reg  <= phase_reg[LAST_PHASE] ? {PLANES{1'b0}} : link_valid;
       inj_done_reg <= |(commit & plan_inject);
     end
   end
