@@ -64,6 +64,8 @@ module atq_ing_seg #(
   localparam CELLS_W = `ATQ_INDEX_W + 1;
   localparam LEN_W = `ATQ_LEN_W;
   localparam BEATS_W = 7;
+  localparam LANES = `ATQ_PAYLOAD_BEATS;
+  localparam [LANES-1:0] POSITION_FIRST = 1;
   localparam [BEATS_W-1:0] MAX_BEATS = 7'd96;
   localparam integer PORTS_INT = N_PORTS;
   localparam [PORT_W:0] PORTS = PORTS_INT[PORT_W:0];
@@ -99,6 +101,9 @@ module atq_ing_seg #(
   reg [ADDR_W-1:0] head_next;
   reg [3*BEAT_W-1:0] stage_reg;
   reg [3*BEAT_W-1:0] stage_next;
+
+  reg [LANES*LANES-1:0] lane_position_reg;
+  wire [LANES-1:0] position_next = POSITION_FIRST << beats_next[1:0];
 
   // Descriptor
   reg pkt_valid_reg;
@@ -175,16 +180,26 @@ module atq_ing_seg #(
   // --------------------------------------------------------------------------
   // Cell assembly
   // --------------------------------------------------------------------------
-  reg     [`ATQ_PAYLOAD_W-1:0] cell_data;
-  integer                      beat_index;
+  // Beat b of the cell is staged below the position, the input beat at the
+  // position and zero above it. Each beat lane has its own copy of the
+  // position decode, because the select loads every bit of the lane.
+  reg [`ATQ_PAYLOAD_W-1:0] cell_data;
+  reg [      LANES-1:0] lane_below;
+  integer               lane;
+  integer               upper;
+
   always @* begin
-    for (beat_index = 0; beat_index < 4; beat_index = beat_index + 1) begin
-      if (beat_index[1:0] < position) begin
-        cell_data[beat_index*BEAT_W+:BEAT_W] = stage_reg[beat_index*BEAT_W+:BEAT_W];
-      end else if (beat_index[1:0] == position) begin
-        cell_data[beat_index*BEAT_W+:BEAT_W] = beat_masked;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_below[lane] = 1'b0;
+      for (upper = lane + 1; upper < LANES; upper = upper + 1) begin
+        lane_below[lane] = lane_below[lane] | lane_position_reg[lane*LANES+upper];
+      end
+      if (lane_below[lane]) begin
+        cell_data[lane*BEAT_W+:BEAT_W] = stage_reg[lane*BEAT_W+:BEAT_W];
+      end else if (lane_position_reg[lane*LANES+lane]) begin
+        cell_data[lane*BEAT_W+:BEAT_W] = beat_masked;
       end else begin
-        cell_data[beat_index*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
+        cell_data[lane*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
       end
     end
   end
@@ -267,8 +282,10 @@ module atq_ing_seg #(
       full_next      = full_now;
       cur_valid_next = cur_valid_now;
       cur_next       = cur_now;
-      if (position != 2'd3) begin
-        stage_next[position*BEAT_W+:BEAT_W] = beat_masked;
+      for (lane = 0; lane < LANES - 1; lane = lane + 1) begin
+        if (lane_position_reg[lane*LANES+lane]) begin
+          stage_next[lane*BEAT_W+:BEAT_W] = beat_masked;
+        end
       end
       if (alloc_take) begin
         cells_next = cells_reg + 1'b1;
@@ -305,6 +322,7 @@ module atq_ing_seg #(
     if (rst) begin
       active_reg     <= 1'b0;
       beats_reg      <= {BEATS_W{1'b0}};
+      lane_position_reg <= {LANES{POSITION_FIRST}};
       dest_reg       <= {PORT_W{1'b0}};
       class_reg      <= {CLASS_W{1'b0}};
       in_dis_reg     <= 1'b0;
@@ -321,6 +339,7 @@ module atq_ing_seg #(
     end else begin
       active_reg     <= active_next;
       beats_reg      <= beats_next;
+      lane_position_reg <= {LANES{position_next}};
       dest_reg       <= dest_next;
       class_reg      <= class_next;
       in_dis_reg     <= in_dis_next;
