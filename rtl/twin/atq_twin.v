@@ -95,6 +95,49 @@ module atq_twin #(
   localparam LAG_W = `ATQ_LAG_W;
   localparam VIEW_W = `ATQ_ROLE_W + `ATQ_POS_W;
   localparam [ALL-1:0] ONE = {{(ALL - 1) {1'b0}}, 1'b1};
+  localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
+  localparam [SLOT_CYCLES-1:0] PHASE_FIRST = 1;
+  localparam [`ATQ_PHASE_W-1:0] LAST_CODE = SLOT_CYCLES - 1;
+  localparam PLANE_STAGES = 2 * STAGES;
+
+  // --------------------------------------------------------------------------
+  // Slot phase copies
+  // --------------------------------------------------------------------------
+  // The phase of the next cycle is decoded from the inputs and registered
+  // into one copy for the timer and the outlet headers, one per plane for
+  // the outlet nibbles, one per ingress for its records and one per stage of
+  // each plane for the lookups, which register their own copies a phase on.
+  // Every copy equals slot_phase in every cycle.
+  reg     [             SLOT_CYCLES-1:0] phase_ahead;
+  reg     [             SLOT_CYCLES-1:0] phase_reg;
+  reg     [ `ATQ_PLANES*SLOT_CYCLES-1:0] outlet_phase_reg;
+  reg     [     N_PORTS*SLOT_CYCLES-1:0] ingress_phase_reg;
+  reg     [PLANE_STAGES*SLOT_CYCLES-1:0] lookup_phase_reg;
+  integer                                phase_index;
+
+  always @* begin
+    phase_ahead[0] = slot_phase == LAST_CODE;
+    phase_ahead[1] = slot_start;
+    for (phase_index = 2; phase_index < SLOT_CYCLES; phase_index = phase_index + 1) begin
+      phase_ahead[phase_index] = slot_phase == phase_index[`ATQ_PHASE_W-1:0] - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg         <= PHASE_FIRST;
+      outlet_phase_reg  <= {`ATQ_PLANES{PHASE_FIRST}};
+      ingress_phase_reg <= {N_PORTS{PHASE_FIRST}};
+      lookup_phase_reg  <= {PLANE_STAGES{PHASE_FIRST}};
+    end else begin
+      phase_reg         <= phase_ahead;
+      outlet_phase_reg  <= {`ATQ_PLANES{phase_ahead}};
+      ingress_phase_reg <= {N_PORTS{phase_ahead}};
+      lookup_phase_reg  <= {PLANE_STAGES{phase_ahead}};
+    end
+  end
+
+  wire phase_start = phase_reg[0];
 
   // --------------------------------------------------------------------------
   // Record timer tick
@@ -106,11 +149,11 @@ module atq_twin #(
   reg  [15:0] age_slot_reg;
   reg  [15:0] age_slot_next;
   wire        age_wrap = age_slot_reg == TIMER_LAST;
-  wire        timer_tick = slot_start && age_wrap;
+  wire        timer_tick = phase_start && age_wrap;
 
   always @* begin
     age_slot_next = age_slot_reg;
-    if (slot_start) age_slot_next = age_wrap ? 16'd0 : age_slot_reg + 16'd1;
+    if (phase_start) age_slot_next = age_wrap ? 16'd0 : age_slot_reg + 16'd1;
   end
 
   always @(posedge clk) begin
@@ -130,7 +173,6 @@ module atq_twin #(
   reg  [  LINKS*ID_W-1:0] header_id_reg;
   reg  [ LINKS*SEQ_W-1:0] header_seq_reg;
   wire [     LINKS*4-1:0] outlet_nibble;
-  wire [             1:0] nibble_index = slot_phase[1:0] - 2'd1;
 
   // Outlet identity and the records it names
   wire [       LINKS-1:0] outlet_good;
@@ -157,14 +199,27 @@ module atq_twin #(
           header_paired_reg[link]           <= 1'b0;
           header_id_reg[link*ID_W+:ID_W]    <= {ID_W{1'b0}};
           header_seq_reg[link*SEQ_W+:SEQ_W] <= {SEQ_W{1'b0}};
-        end else if (slot_start && outlet_valid[link]) begin
+        end else if (phase_start && outlet_valid[link]) begin
           header_paired_reg[link]           <= header_paired;
           header_id_reg[link*ID_W+:ID_W]    <= header_id;
           header_seq_reg[link*SEQ_W+:SEQ_W] <= header_seq;
         end
       end
 
-      assign outlet_nibble[link*4+:4] = header_seq_reg[link*SEQ_W+nibble_index*4+:4];
+      // Sequence nibble k at phase k+1
+      wire [SLOT_CYCLES-1:0] nibble_phase =
+          outlet_phase_reg[(link/N_PORTS)*SLOT_CYCLES+:SLOT_CYCLES];
+      reg [3:0] nibble_or;
+      integer nibble;
+
+      always @* begin
+        nibble_or = 4'd0;
+        for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+          nibble_or = nibble_or | ({4{nibble_phase[nibble+1]}} & header_seq_reg[link*SEQ_W+nibble*4+:4]);
+        end
+      end
+
+      assign outlet_nibble[link*4+:4] = nibble_or;
       assign outlet_good[link] = chk_crc_ok[link] && chk_sb_ok[link];
       assign outlet_known[link] = chk_crc_ok[link] || !chk_sb_unc[link];
       assign outlet_paired[link] = from_header ? header_paired_reg[link] :
@@ -248,7 +303,7 @@ module atq_twin #(
       ) u_ingress (
           .clk           (clk),
           .rst           (rst),
-          .slot_phase    (slot_phase),
+          .phase         (ingress_phase_reg[ingress*SLOT_CYCLES+:SLOT_CYCLES]),
           .free_valid    (tw_free_valid[ingress]),
           .free_pair     (tw_free_pair[ingress*PAIR_W+:PAIR_W]),
           .take_valid    (tw_take_valid[ingress]),
@@ -337,6 +392,11 @@ module atq_twin #(
         localparam BASE = (element % (N_PORTS / SPAN)) * SPAN;
         localparam WIDTH = SPAN * RECORDS * VIEW_W;
 
+        // Copies of this stage, a phase on
+        wire [SLOT_CYCLES-1:0] stage_phase0 = lookup_phase_reg[stage*SLOT_CYCLES+:SLOT_CYCLES];
+        wire [SLOT_CYCLES-1:0] stage_phase1 =
+            lookup_phase_reg[(STAGES+stage)*SLOT_CYCLES+:SLOT_CYCLES];
+
         atq_twin_lookup #(
             .STAGES(STAGES),
             .STAGE (stage),
@@ -344,7 +404,7 @@ module atq_twin #(
         ) u_lookup0 (
             .clk         (clk),
             .rst         (rst),
-            .slot_phase  (slot_phase),
+            .phase_ahead ({stage_phase0[SLOT_CYCLES-2:0], stage_phase0[SLOT_CYCLES-1]}),
             .cfg_lag     (cfg_lag),
             .offer_paired(p0_tw_offer_paired[SE*4+:4]),
             .offer_id    (p0_tw_offer_id[SE*4*ID_W+:4*ID_W]),
@@ -361,7 +421,7 @@ module atq_twin #(
         ) u_lookup1 (
             .clk         (clk),
             .rst         (rst),
-            .slot_phase  (slot_phase),
+            .phase_ahead ({stage_phase1[SLOT_CYCLES-2:0], stage_phase1[SLOT_CYCLES-1]}),
             .cfg_lag     (cfg_lag),
             .offer_paired(p1_tw_offer_paired[SE*4+:4]),
             .offer_id    (p1_tw_offer_id[SE*4*ID_W+:4*ID_W]),

@@ -9,7 +9,7 @@ module atq_twin_ingress #(
 ) (
     input wire                    clk,
     input wire                    rst,
-    input wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input wire [`ATQ_SLOT_CYCLES-1:0] phase,
 
     // Requests of atq_dc
     output wire                     free_valid,
@@ -103,7 +103,7 @@ module atq_twin_ingress #(
       ) u_record (
           .clk          (clk),
           .rst          (rst),
-          .slot_phase   (slot_phase),
+          .phase        (phase),
           .take         (take_valid && free_pair == index),
           .take_dest    (take_dest),
           .take_seq     (take_seq),

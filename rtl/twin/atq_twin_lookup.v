@@ -10,7 +10,7 @@ module atq_twin_lookup #(
 ) (
     input wire                    clk,
     input wire                    rst,
-    input wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input wire [`ATQ_SLOT_CYCLES-1:0] phase_ahead,
     input wire [  `ATQ_LAG_W-1:0] cfg_lag,
 
     input wire [                                                3:0] offer_paired,
@@ -32,6 +32,11 @@ module atq_twin_lookup #(
   localparam VIEW_W = ROLE_W + POS_W;
   localparam RECORDS = `ATQ_TWIN_RECORDS;
   localparam SPAN_W = (SPAN > 1) ? $clog2(SPAN) : 1;
+  localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
+  // Ingresses per copy of the narrow load
+  localparam GROUP_LOG = 4;
+  localparam GROUP = 1 << GROUP_LOG;
+  localparam GROUPS = (SPAN + GROUP - 1) / GROUP;
 
   localparam [31:0] STAGE_VALUE = STAGE;
   localparam [31:0] LAST_VALUE = STAGES;
@@ -42,6 +47,9 @@ module atq_twin_lookup #(
 
   // Each reachable ingress is narrowed to the offer's record at phase 1, the
   // ingress is chosen at phase 2, and the result is formed at phase 3.
+  // Phases 0 and 4 have no step here
+  wire unused_phase = &{1'b0, phase_ahead[0], phase_ahead[SLOT_CYCLES-1]};
+
   // The source bits above the block offset are implied by the wiring
   wire unused_id = &{1'b0, offer_id};
 
@@ -58,11 +66,39 @@ module atq_twin_lookup #(
         assign record_view[ingress*VIEW_W+:VIEW_W] = ingress_views[pair*VIEW_W+:VIEW_W];
       end
 
+      // Phase copies of the offer. The narrow load enables every bit of the
+      // narrowed views, so it has one copy per group of ingresses.
+      reg [GROUPS-1:0] narrow_load_reg;
+      reg              view_load_reg;
+      reg              result_load_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          narrow_load_reg <= {GROUPS{1'b0}};
+          view_load_reg   <= 1'b0;
+          result_load_reg <= 1'b0;
+        end else begin
+          narrow_load_reg <= {GROUPS{phase_ahead[1]}};
+          view_load_reg   <= phase_ahead[2];
+          result_load_reg <= phase_ahead[3];
+        end
+      end
+
       reg         [SPAN*VIEW_W-1:0] narrow_reg;
       reg         [     VIEW_W-1:0] view_reg;
       reg         [     ROLE_W-1:0] role_reg;
       reg         [      LAG_W-1:0] dist_reg;
       reg                           lag_reg;
+
+      reg         [SPAN*VIEW_W-1:0] narrow_next;
+      integer                       narrow_ingress;
+
+      always @* begin
+        for (narrow_ingress = 0; narrow_ingress < SPAN; narrow_ingress = narrow_ingress + 1) begin
+          narrow_next[narrow_ingress*VIEW_W+:VIEW_W] = narrow_load_reg[narrow_ingress>>GROUP_LOG] ?
+              record_view[narrow_ingress*VIEW_W+:VIEW_W] : narrow_reg[narrow_ingress*VIEW_W+:VIEW_W];
+        end
+      end
 
       wire        [     VIEW_W-1:0] chosen = narrow_reg[offset*VIEW_W+:VIEW_W];
       wire        [     ROLE_W-1:0] role = view_reg[POS_W+:ROLE_W];
@@ -79,9 +115,9 @@ module atq_twin_lookup #(
           dist_reg   <= {LAG_W{1'b0}};
           lag_reg    <= 1'b0;
         end else begin
-          if (slot_phase == 3'd1) narrow_reg <= record_view;
-          if (slot_phase == 3'd2) view_reg <= chosen;
-          if (slot_phase == 3'd3) begin
+          narrow_reg <= narrow_next;
+          if (view_load_reg) view_reg <= chosen;
+          if (result_load_reg) begin
             role_reg <= single ? `ATQ_ROLE_SINGLE : role;
             dist_reg <= single ? {LAG_W{1'b0}} : distance;
             lag_reg  <= !single && twin_pos == LAST_POS && TO_OUTLET >= cfg_lag;

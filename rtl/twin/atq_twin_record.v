@@ -9,7 +9,7 @@ module atq_twin_record #(
 ) (
     input wire                    clk,
     input wire                    rst,
-    input wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input wire [`ATQ_SLOT_CYCLES-1:0] phase,
 
     // Requests of atq_dc
     input wire                   take,
@@ -143,8 +143,16 @@ module atq_twin_record #(
 
   // The sequence number of the cell on each outlet of the egress is compared
   // a nibble per phase, from phase 1 to 4 of the slot of its header.
-  wire [1:0] nibble_index = slot_phase[1:0] - 2'd1;
-  wire [3:0] own_nibble = seq_reg[nibble_index*4+:4];
+  reg     [3:0] own_nibble;
+  integer       nibble;
+
+  always @* begin
+    own_nibble = 4'd0;
+    for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+      own_nibble = own_nibble | ({4{phase[nibble+1]}} & seq_reg[nibble*4+:4]);
+    end
+  end
+
   wire [3:0] outlet_nibble0 = nibbles0[port*4+:4];
   wire [3:0] outlet_nibble1 = nibbles1[port*4+:4];
   wire [1:0] nibble_equal = {outlet_nibble1 == own_nibble, outlet_nibble0 == own_nibble};
@@ -198,8 +206,8 @@ module atq_twin_record #(
     timer_release  = 1'b0;
 
     // sequence check of the cells at the outlets
-    if (slot_phase == 3'd1) seq_match_next = nibble_equal;
-    else if (slot_phase != 3'd0) seq_match_next = seq_match_reg & nibble_equal;
+    if (phase[1]) seq_match_next = nibble_equal;
+    else if (!phase[0]) seq_match_next = seq_match_reg & nibble_equal;
 
     // reservation
     if (take) begin
