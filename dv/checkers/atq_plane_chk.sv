@@ -9,7 +9,10 @@ module atq_plane_chk #(
 ) (
     input logic                               clk,
     input logic                               rst,
+    input logic [`ATQ_PHASE_W-1:0]            slot_phase,
     input logic                               slot_start,
+    input logic [STAGES*`ATQ_PHASE_W-1:0]     stage_phase,
+    input logic [STAGES-1:0]                  stage_start,
     input logic [N_PORTS-1:0]                 s_valid,
     input logic [N_PORTS*`ATQ_SB_CODE_W-1:0]  s_sb,
     input logic [N_PORTS-1:0]                 s_credit,
@@ -24,6 +27,16 @@ module atq_plane_chk #(
   localparam int ELEMENTS = N_PORTS / 2;
   localparam int DEPTH    = `ATQ_SE_QUEUE_DEPTH;
   localparam int SB_W     = `ATQ_SB_CODE_W;
+
+  // --------------------------------------------------------------------------
+  // Slot phase copies
+  // --------------------------------------------------------------------------
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage_phase
+    a_stage_phase :
+    assert property (@(posedge clk) disable iff (rst)
+        stage_phase[stage*`ATQ_PHASE_W+:`ATQ_PHASE_W] == slot_phase &&
+        stage_start[stage] == slot_start);
+  end
 
   // --------------------------------------------------------------------------
   // Inlet and outlet links
@@ -130,7 +143,10 @@ bind atq_plane atq_plane_chk #(
 ) u_plane_chk (
     .clk         (clk),
     .rst         (rst),
+    .slot_phase  (slot_phase),
     .slot_start  (slot_start),
+    .stage_phase (stage_phase_reg),
+    .stage_start (stage_start_reg),
     .s_valid     (s_valid),
     .s_sb        (s_sb),
     .s_credit    (s_credit),

@@ -4,7 +4,8 @@
 `include "atq_defs.vh"
 
 module atq_se_chk #(
-    parameter LAST = 0
+    parameter LAST = 0,
+    parameter PHASE_COPIES = 11
 ) (
     input logic                      clk,
     input logic                      rst,
@@ -37,13 +38,32 @@ module atq_se_chk #(
     input logic [1:0]                move_valid,
     input logic [3:0]                drop_valid,
     input logic [3:0]                q0_drop_place,
-    input logic [3:0]                q1_drop_place
+    input logic [3:0]                q1_drop_place,
+    input logic [PHASE_COPIES*`ATQ_SLOT_CYCLES-1:0] phase_copies,
+    input logic [7:0]                read_select,
+    input logic [7:0]                send_place
 );
 
   localparam int DEPTH = `ATQ_SE_QUEUE_DEPTH;
   localparam logic [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
   wire slot_end = slot_phase == LAST_PHASE;
+
+  // --------------------------------------------------------------------------
+  // Slot phase copies
+  // --------------------------------------------------------------------------
+  for (genvar copy = 0; copy < PHASE_COPIES; copy++) begin : g_phase_copy
+    a_phase_copy :
+    assert property (@(posedge clk) disable iff (rst)
+        phase_copies[copy*`ATQ_SLOT_CYCLES+:`ATQ_SLOT_CYCLES] == `ATQ_SLOT_CYCLES'(1 << slot_phase));
+  end
+
+  // The read select of each queue output follows its send place
+  for (genvar read = 0; read < 4; read++) begin : g_read_select
+    a_read_select :
+    assert property (@(posedge clk) disable iff (rst)
+        read_select[read*4+:4] == 4'(1 << send_place[read*2+:2]));
+  end
 
   // --------------------------------------------------------------------------
   // Link protocol
@@ -247,5 +267,14 @@ bind atq_se atq_se_chk #(
     .move_valid    (tw_move_valid),
     .drop_valid    (tw_drop_valid),
     .q0_drop_place (u_queue0.drop_place),
-    .q1_drop_place (u_queue1.drop_place)
+    .q1_drop_place (u_queue1.drop_place),
+    .phase_copies  ({
+      u_queue1.read_phase_reg,
+      u_queue1.phase_reg,
+      u_queue0.read_phase_reg,
+      u_queue0.phase_reg,
+      phase_reg
+    }),
+    .read_select   ({u_queue1.read_select_reg, u_queue0.read_select_reg}),
+    .send_place    ({u_queue1.send_place_reg, u_queue0.send_place_reg})
 );

@@ -5,11 +5,14 @@
 
 module atq_twin_chk #(
     parameter N_PORTS = 16,
-    parameter STAGES  = $clog2(N_PORTS)
+    parameter STAGES  = $clog2(N_PORTS),
+    parameter PHASE_COPIES = 3 + N_PORTS + 2 * STAGES
 ) (
     input logic                                 clk,
     input logic                                 rst,
+    input logic [`ATQ_PHASE_W-1:0]              slot_phase,
     input logic                                 slot_start,
+    input logic [PHASE_COPIES*`ATQ_SLOT_CYCLES-1:0] phase_copies,
     input logic [N_PORTS-1:0]                   tw_free_valid,
     input logic [N_PORTS*4-1:0]                 tw_free_pair,
     input logic [N_PORTS-1:0]                   tw_take_valid,
@@ -54,6 +57,15 @@ module atq_twin_chk #(
   function automatic logic accounted(logic [2:0] state);
     return state != UNSENT && state != FLIGHT;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Slot phase copies
+  // --------------------------------------------------------------------------
+  for (genvar copy = 0; copy < PHASE_COPIES; copy++) begin : g_phase_copy
+    a_phase_copy :
+    assert property (@(posedge clk) disable iff (rst)
+        phase_copies[copy*`ATQ_SLOT_CYCLES+:`ATQ_SLOT_CYCLES] == `ATQ_SLOT_CYCLES'(1 << slot_phase));
+  end
 
   // --------------------------------------------------------------------------
   // Record state, read from the bound unit
@@ -300,7 +312,9 @@ bind atq_twin atq_twin_chk #(
 ) u_twin_chk (
     .clk               (clk),
     .rst               (rst),
+    .slot_phase        (slot_phase),
     .slot_start        (slot_start),
+    .phase_copies      ({lookup_phase_reg, ingress_phase_reg, outlet_phase_reg, phase_reg}),
     .tw_free_valid     (tw_free_valid),
     .tw_free_pair      (tw_free_pair),
     .tw_take_valid     (tw_take_valid),
