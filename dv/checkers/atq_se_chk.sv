@@ -40,7 +40,7 @@ module atq_se_chk #(
     input logic [3:0]                q0_drop_place,
     input logic [3:0]                q1_drop_place,
     input logic [PHASE_COPIES*`ATQ_SLOT_CYCLES-1:0] phase_copies,
-    input logic [7:0]                read_select,
+    input logic [15:0]               read_select,
     input logic [7:0]                send_place
 );
 
