@@ -129,7 +129,8 @@ module atq_dc #(
     end
   end
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) phase_reg <= PHASE_FIRST;
     else phase_reg <= phase_next;
   end

@@ -59,7 +59,8 @@ module atq_dc_link #(
   reg [       SLOT_CYCLES-1:0] phase_reg;
   reg [PLANES*SLOT_CYCLES-1:0] beat_phase_reg;
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) begin
       phase_reg      <= PHASE_FIRST;
       beat_phase_reg <= {PLANES{PHASE_FIRST}};

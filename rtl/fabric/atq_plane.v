@@ -65,7 +65,8 @@ module atq_plane #(
   reg  [STAGES*PHASE_W-1:0] stage_phase_reg;
   reg  [        STAGES-1:0] stage_start_reg;
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) begin
       stage_phase_reg <= {STAGES * PHASE_W{1'b0}};
       stage_start_reg <= {STAGES{1'b1}};

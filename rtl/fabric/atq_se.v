@@ -83,7 +83,8 @@ module atq_se #(
     end
   end
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) phase_reg <= PHASE_FIRST;
     else phase_reg <= phase_ahead;
   end

@@ -58,7 +58,8 @@ module atq_se_queue #(
   reg [       SLOT_CYCLES-1:0] phase_reg;
   reg [PLACES*SLOT_CYCLES-1:0] read_phase_reg;
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) begin
       phase_reg      <= PHASE_FIRST;
       read_phase_reg <= {PLACES{PHASE_FIRST}};

@@ -322,7 +322,6 @@ module atq_ing_seg #(
     if (rst) begin
       active_reg     <= 1'b0;
       beats_reg      <= {BEATS_W{1'b0}};
-      lane_position_reg <= {LANES{POSITION_FIRST}};
       dest_reg       <= {PORT_W{1'b0}};
       class_reg      <= {CLASS_W{1'b0}};
       in_dis_reg     <= 1'b0;
@@ -339,7 +338,6 @@ module atq_ing_seg #(
     end else begin
       active_reg     <= active_next;
       beats_reg      <= beats_next;
-      lane_position_reg <= {LANES{position_next}};
       dest_reg       <= dest_next;
       class_reg      <= class_next;
       in_dis_reg     <= in_dis_next;
@@ -354,6 +352,12 @@ module atq_ing_seg #(
       pkt_drop_reg   <= pkt_drop_next;
       pkt_reason_reg <= pkt_reason_next;
     end
+  end
+
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
+    if (rst) lane_position_reg <= {LANES{POSITION_FIRST}};
+    else lane_position_reg <= {LANES{position_next}};
   end
 
   // Addresses and staged beats are qualified by the control state above

@@ -80,7 +80,8 @@ module atq_pmon #(
     end
   end
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) begin
       phase_reg       <= PHASE_FIRST;
       plane_phase_reg <= {PLANES{PHASE_FIRST}};

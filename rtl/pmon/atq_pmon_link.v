@@ -29,7 +29,8 @@ module atq_pmon_link (
   // --------------------------------------------------------------------------
   reg [SLOT_CYCLES-1:0] phase_reg;
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) phase_reg <= PHASE_FIRST;
     else phase_reg <= phase_ahead;
   end

@@ -123,7 +123,8 @@ module atq_twin #(
     end
   end
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) begin
       phase_reg         <= PHASE_FIRST;
       outlet_phase_reg  <= {`ATQ_PLANES{PHASE_FIRST}};

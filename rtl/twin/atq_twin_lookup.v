@@ -72,7 +72,8 @@ module atq_twin_lookup #(
       reg              view_load_reg;
       reg              result_load_reg;
 
-      always @(posedge clk) begin
+      // Kept, because synthesis would merge equal copies into one register
+      (* keep *) always @(posedge clk) begin
         if (rst) begin
           narrow_load_reg <= {GROUPS{1'b0}};
           view_load_reg   <= 1'b0;
