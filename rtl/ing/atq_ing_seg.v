@@ -187,6 +187,7 @@ module atq_ing_seg #(
   reg [      LANES-1:0] lane_below;
   integer               lane;
   integer               upper;
+  integer               stage_lane;
 
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -271,6 +272,13 @@ module atq_ing_seg #(
     pkt_drop_next   = pkt_drop_reg;
     pkt_reason_next = pkt_reason_reg;
 
+    // The loop runs in every pass so that its index is never held as a latch
+    for (stage_lane = 0; stage_lane < LANES - 1; stage_lane = stage_lane + 1) begin
+      if (accept && lane_position_reg[stage_lane*LANES+stage_lane]) begin
+        stage_next[stage_lane*BEAT_W+:BEAT_W] = beat_masked;
+      end
+    end
+
     if (accept) begin
       // Beat bookkeeping
       dest_next      = dest_now;
@@ -282,11 +290,6 @@ module atq_ing_seg #(
       full_next      = full_now;
       cur_valid_next = cur_valid_now;
       cur_next       = cur_now;
-      for (lane = 0; lane < LANES - 1; lane = lane + 1) begin
-        if (lane_position_reg[lane*LANES+lane]) begin
-          stage_next[lane*BEAT_W+:BEAT_W] = beat_masked;
-        end
-      end
       if (alloc_take) begin
         cells_next = cells_reg + 1'b1;
         if (cells_reg == {CELLS_W{1'b0}}) head_next = alloc_addr;
