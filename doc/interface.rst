@@ -583,6 +583,70 @@ Distances order only two originals or two replicas, and role code 3 counts as
 a single. A cell offered for an output loses at most max(AGING, 1) decisions
 in which that output has space, while AGING is held.
 
+The time a cell spends in a plane follows from this wait bound, stage by
+stage from the outlets back, with AGING held while the cell is in the plane.
+Let m = max(AGING, 1) + 1. An output of stage P-1 has space at every slot
+end, because outlets never refuse a cell. An output of stage s < P-1 whose
+queue is full has space again within H(s) slot ends, where H(P-1) = 1 and
+H(s) = m * H(s+1) + 2. The full queue holds either a cell being sent, whose
+place is freed at the end of that slot, or an offered cell, which wins
+within m decisions with space at its own output, and the freed place
+returns its credit in the next slot before the decision. A cell waits
+behind at most three older cells of its queue for the same output, so it is
+sent from stage s at most 4 * m * H(s) slots after the slot in which its
+header arrived there. A cell sent into a plane in slot t has therefore
+crossed its outlet by the end of slot t + 4 * m * (H(0) + ... + H(P-1)).
+
+The following table gives this bound, in slots including the send slot, for
+some AGING settings. It is an upper bound derived from the wait bound, and
+the longest residence that traffic can produce may be shorter.
+
+.. list-table:: Plane residence bound in slots
+   :header-rows: 1
+
+   * - AGING
+     - 16 ports
+     - 8 ports
+   * - 1
+     - 297
+     - 121
+   * - 2
+     - 913
+     - 277
+   * - 3
+     - 2,225
+     - 529
+   * - 4
+     - 4,641
+     - 901
+   * - 5
+     - 8,665
+     - 1,417
+   * - 10
+     - 77,265
+     - 6,997
+   * - 11
+     - 106,897
+     - 8,881
+   * - 16 (reset value)
+     - 399,297
+     - 23,461
+   * - 255
+     - about 1.7 * 10^10
+     - 67,900,417
+
+The record timer of 7.5 releases a record no earlier than 8,192 slots after
+the later of its two sends. The bound stays below that for AGING up to 4 on
+the 16-port build and up to 10 on the 8-port build. For larger settings,
+the reset value included, the wait bound does not keep a copy in its plane
+for less than the timer. A copy that is still in its plane when the timer
+releases its record is stale at its outlet and is eliminated even when it
+is good (7.5), and while it waits its offers are looked up in the record as
+it then is, free or held by a later pair. When both copies of a pair are
+held that long, the cell is lost. An eliminated copy arms no gap timer, so
+the later cells of its flow are then held until a failed cell of the flow
+arms the timer or a cell beyond SEQ_WINDOW forces a gap (8.1).
+
 7.2 Sideband
 ------------
 
