@@ -93,6 +93,33 @@ Every unit runs on ``clk`` and takes the internal synchronous reset ``rst``
      - Slot number, incremented at phase 0, wraps modulo 2^16. Zero in the
        first slot after reset.
 
+A unit that uses the phase in many places keeps registered copies of it,
+each decoded a cycle ahead from ``slot_phase`` and ``slot_start``, or from
+another copy turned one phase on, and reset with ``rst``. Every copy
+therefore equals the slot counter in every cycle, and no slot timing net
+drives more than about a hundred loads. The following table lists the
+copies.
+
+.. list-table:: Slot phase copies
+   :header-rows: 1
+
+   * - Unit
+     - Copies
+   * - ``atq_plane``
+     - One per stage
+   * - ``atq_se``
+     - One for the element control, one per queue for its control and
+       writes, and one per queue place for the beat select of its reads
+   * - ``atq_twin``
+     - One for the record timer and the outlet headers, one per plane for
+       the outlet nibbles, one per ingress for its records, one per stage of
+       each plane, and one per lookup offer
+   * - ``atq_dc``
+     - One for the unit, one for the link control and one per plane for the
+       link beats
+   * - ``atq_pmon``
+     - One for the plane state, one per plane and one per outlet checker
+
 2.2 Port vectors
 ----------------
 
