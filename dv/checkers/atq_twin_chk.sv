@@ -6,12 +6,13 @@
 module atq_twin_chk #(
     parameter N_PORTS = 16,
     parameter STAGES  = $clog2(N_PORTS),
-    parameter PHASE_COPIES = 3 + N_PORTS + 2 * STAGES
+    parameter PHASE_COPIES = 2 + N_PORTS + 2 * STAGES
 ) (
     input logic                                 clk,
     input logic                                 rst,
     input logic [`ATQ_PHASE_W-1:0]              slot_phase,
     input logic                                 slot_start,
+    input logic                                 start_copy,
     input logic [PHASE_COPIES*`ATQ_SLOT_CYCLES-1:0] phase_copies,
     input logic [N_PORTS-1:0]                   tw_free_valid,
     input logic [N_PORTS*4-1:0]                 tw_free_pair,
@@ -61,6 +62,9 @@ module atq_twin_chk #(
   // --------------------------------------------------------------------------
   // Slot phase copies
   // --------------------------------------------------------------------------
+  a_start_copy :
+  assert property (@(posedge clk) disable iff (rst) start_copy == slot_start);
+
   for (genvar copy = 0; copy < PHASE_COPIES; copy++) begin : g_phase_copy
     a_phase_copy :
     assert property (@(posedge clk) disable iff (rst)
@@ -314,7 +318,8 @@ bind atq_twin atq_twin_chk #(
     .rst               (rst),
     .slot_phase        (slot_phase),
     .slot_start        (slot_start),
-    .phase_copies      ({lookup_phase_reg, ingress_phase_reg, outlet_phase_reg, phase_reg}),
+    .start_copy        (start_reg),
+    .phase_copies      ({lookup_phase_reg, ingress_phase_reg, outlet_phase_reg}),
     .tw_free_valid     (tw_free_valid),
     .tw_free_pair      (tw_free_pair),
     .tw_take_valid     (tw_take_valid),

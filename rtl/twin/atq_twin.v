@@ -104,12 +104,12 @@ module atq_twin #(
   // Slot phase copies
   // --------------------------------------------------------------------------
   // The phase of the next cycle is decoded from the inputs and registered
-  // into one copy for the timer and the outlet headers, one per plane for
+  // into a slot start for the timer and the outlet headers, one per plane for
   // the outlet nibbles, one per ingress for its records and one per stage of
   // each plane for the lookups, which register their own copies a phase on.
   // Every copy equals slot_phase in every cycle.
   reg     [             SLOT_CYCLES-1:0] phase_ahead;
-  reg     [             SLOT_CYCLES-1:0] phase_reg;
+  reg                                    start_reg;
   reg     [ `ATQ_PLANES*SLOT_CYCLES-1:0] outlet_phase_reg;
   reg     [     N_PORTS*SLOT_CYCLES-1:0] ingress_phase_reg;
   reg     [PLANE_STAGES*SLOT_CYCLES-1:0] lookup_phase_reg;
@@ -126,19 +126,19 @@ module atq_twin #(
   // Kept, because synthesis would merge equal copies into one register
   (* keep *) always @(posedge clk) begin
     if (rst) begin
-      phase_reg         <= PHASE_FIRST;
+      start_reg         <= 1'b1;
       outlet_phase_reg  <= {`ATQ_PLANES{PHASE_FIRST}};
       ingress_phase_reg <= {N_PORTS{PHASE_FIRST}};
       lookup_phase_reg  <= {PLANE_STAGES{PHASE_FIRST}};
     end else begin
-      phase_reg         <= phase_ahead;
+      start_reg         <= phase_ahead[0];
       outlet_phase_reg  <= {`ATQ_PLANES{phase_ahead}};
       ingress_phase_reg <= {N_PORTS{phase_ahead}};
       lookup_phase_reg  <= {PLANE_STAGES{phase_ahead}};
     end
   end
 
-  wire phase_start = phase_reg[0];
+  wire phase_start = start_reg;
 
   // --------------------------------------------------------------------------
   // Record timer tick
