@@ -485,7 +485,11 @@ module atq_rsq_props #(
       ring_wr == ring_rd + ring_count[RAM_AW-1:0] &&
       queue_count <= PREFETCH && queue_tail == queue_head + queue_count[1:0] &&
       {1'b0, queue_count} + {3'd0, inflight} <= PREFETCH &&
-      disc_count <= DISCARD && disc_tail == disc_head + disc_count[1:0];
+      disc_count <= DISCARD && disc_tail == disc_head + disc_count[1:0] &&
+      u_rsq.u_pick.u_arb.pointer_reg != {FLOWS{1'b0}} &&
+      (u_rsq.u_pick.u_arb.pointer_reg & (u_rsq.u_pick.u_arb.pointer_reg - 1'b1)) == {FLOWS{1'b0}} &&
+      (!u_rsq.u_pick.pick_valid_reg ||
+       u_rsq.u_pick.pick_sel_reg == {{(FLOWS - 1) {1'b0}}, 1'b1} << u_rsq.u_pick.pick_flow_reg);
 
   wire places_ok = entries_in_range && list_twice == {CELL_DEPTH{1'b0}} &&
       place_twice == {CELL_DEPTH{1'b0}} && (on_list & in_place) == {CELL_DEPTH{1'b0}} &&
