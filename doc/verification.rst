@@ -333,10 +333,11 @@ each prints one verdict line with its mode, depth and processor time. A
 failed or undecided proof fails the target.
 
 The results of the last run are listed in the following table. It was
-made on the RTL of commit 02c4abc, on 8 cores shared with other jobs at a
-load average near 40. The scheduler credit proofs ran under
-``make JOBS=2 formal``, and the other proofs were run one at a time from the
-same sby files. The times are processor seconds as SymbiYosys reports them,
+made on 8 cores shared with other jobs at a load average near 40. The
+scheduler credit proofs ran under ``make JOBS=2 formal`` on commit 02c4abc.
+The other proofs were run one at a time from the same sby files on commit
+8b0325b, which adds the registered one-hot release pick of atq_rsq and the
+slot-position copies of atq_se and leaves the scheduler RTL unchanged. The times are processor seconds as SymbiYosys reports them,
 because at that load a proof took about three times as long in wall-clock
 time. The proofs need about 2,000 processor seconds in all, of which the
 four scheduler credit proofs take about 1,650.
@@ -361,7 +362,7 @@ four scheduler credit proofs take about 1,650.
      - prove, 8
      - smtbmc yices
      - pass
-     - 6, 5
+     - 9, 5
    * - plane_count
      - One plane with free routes, contention counters, pair flags, payload
        and sidebands. The cells counted in at the inlets, less those counted
@@ -370,14 +371,14 @@ four scheduler credit proofs take about 1,650.
      - prove, 2
      - smtbmc yices
      - pass
-     - 53
+     - 37
    * - plane_route
      - One plane. Every cell leaves on the outlet of its destination with a
        clean sideband.
      - prove, 1
      - smtbmc yices
      - pass
-     - 11
+     - 14
    * - rsv_tables
      - Scheduler with the credit terms free. No table entry counts more
        cells than its cap, and no cap exceeds the planes. The picks of one
@@ -404,7 +405,7 @@ four scheduler credit proofs take about 1,650.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 162
+     - 178
    * - rsq_place
      - Resequencer. No place of the cell RAM is written while it is in use.
      - prove, 1
@@ -418,7 +419,7 @@ four scheduler credit proofs take about 1,650.
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 73
+     - 71
 
 An offered cell whose output has space at a slot end loses at most
 max(AGING, 1) such decisions and wins the next one. With space at every slot
@@ -465,7 +466,9 @@ every written place through the RAM wrapper's write port.
 The place proof (rsq_place) closes by k-induction at depth 1. Its
 invariants place every cell RAM address in exactly one spot. The spots of
 the free list are the fresh addresses, the ring between its pointers, the
-ring read in flight and the prefetch queue. The spots of a place in use are
+ring read in flight and the prefetch queue. The round-robin pointer of the
+release pick is one-hot, and its registered one-hot select names the picked
+flow. The spots of a place in use are
 the held table entries whose held bit is set, the park table entries whose
 park bit is set, the two release stages, the released places that the
 reassembly has not freed and the discard queue. A held bit of the owner of a
