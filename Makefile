@@ -247,8 +247,10 @@ elab-%: | $(BUILD)
 # ----------------------------------------------------------------------------
 .PHONY: formal formal-ci
 
+# A make started without job slots runs JOBS proofs at a time
 formal: | $(BUILD)
-	@$(MAKE) --no-print-directory -C formal OUT=$(abspath $(BUILD))/formal
+	+@$(MAKE) --no-print-directory -C formal OUT=$(abspath $(BUILD))/formal \
+	  $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 # Every proof named in formal/Makefile must leave a PASS line. Its verdict
 # goes to the results of make ci.

@@ -129,7 +129,8 @@ module atq_dc #(
     end
   end
 
-  always @(posedge clk) begin
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always @(posedge clk) begin
     if (rst) phase_reg <= PHASE_FIRST;
     else phase_reg <= phase_next;
   end
@@ -474,7 +475,7 @@ module atq_dc #(
   ) u_link (
       .clk              (clk),
       .rst              (rst),
-      .phase            (phase_reg),
+      .phase_ahead      (phase_next),
       .planes_in_service(planes_in_service),
       .m_p0_credit      (m_p0_credit),
       .m_p1_credit      (m_p1_credit),
