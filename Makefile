@@ -293,3 +293,4 @@ $(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl
 	@touch $@
 
 include dv/coverage.mk
+include syn/pnr.mk

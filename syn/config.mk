@@ -27,6 +27,12 @@ export SYNTH_HDL_FRONTEND = slang
 # so it is skipped.
 export SYNTH_ARGS         = -noabc -noshare
 
+# The whole switch is synthesized with its units kept as modules, because
+# the flat run outgrew the memory of the shared machine.
+ifeq ($(ATQ_TOP),atq_top)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # The SECDED position function is unrolled once per call, which exceeds the
 # default unroll limit of read_slang.
 export SYNTH_SLANG_ARGS   = --unroll-limit=1000000
@@ -55,3 +61,9 @@ export HOLD_SLACK_MARGIN  = 0.2
 # repair_timing. Unbuffered high-fanout nets leave repair_timing with moves
 # that cannot help, and it did not finish on atq_pmon in 15 minutes.
 export REMOVE_ABC_BUFFERS = 1
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+export PLACE_DENSITY      = 0.60
+export PDN_TCL            = $(ATQ_ROOT)/syn/pdn.tcl

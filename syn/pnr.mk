@@ -1,0 +1,79 @@
+# ============================================================================
+# pnr.mk : layout runs and gate-level checks
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Layout, IHP SG13G2 (outside CI)
+# ----------------------------------------------------------------------------
+# A run is named <top>_<ports> as in make synth. Each one runs the OpenROAD
+# flow to the final report in its own build folder, then times the routed
+# design at both corners.
+PNR_RUNS  ?= atq_egs_16 atq_flush_16
+PNR_JOBS  ?= 1
+PNR_CORES ?= 2
+PNR_BUILD := $(abspath $(BUILD))/pnr
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@mkdir -p $(PNR_BUILD)
+	@rm -f $(addprefix $(PNR_BUILD)/,$(addsuffix /done,$(PNR_RUNS)))
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) \
+	  $(addprefix $(PNR_BUILD)/,$(addsuffix /done,$(PNR_RUNS))) || status=1; \
+	syn/pnr_report.sh $(PNR_BUILD) $(PNR_RUNS) || status=1; \
+	exit $$status
+
+pnr-report:
+	@syn/pnr_report.sh $(PNR_BUILD) $(PNR_RUNS)
+
+$(PNR_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/pdn.tcl syn/signoff.tcl
+	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*
+	@echo "pnr: $* started"
+	@cd $(PNR_BUILD)/$* && /usr/bin/time -f '%e s %M KB %U %S' -o time.txt \
+	  $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) \
+	    ATQ_RUN=$* ATQ_TOP=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*) \
+	    ATQ_PORTS=$(lastword $(subst _, ,$*)) NUM_CORES=$(PNR_CORES) \
+	    finish run RUN_SCRIPT=$(abspath syn/signoff.tcl) \
+	    RUN_LOG_NAME_STEM=atq_signoff > flow.log 2>&1 \
+	  || { echo "pnr: $* failed, $(PNR_BUILD)/$*/flow.log"; tail -5 flow.log; exit 1; }
+	@echo "pnr: $* done in $$(cat $(PNR_BUILD)/$*/time.txt)"
+	@touch $@
+
+# ----------------------------------------------------------------------------
+# Gate-level checks (outside CI)
+# ----------------------------------------------------------------------------
+# The atq_egs and atq_flush netlists of their layout runs are simulated with
+# the cell models of the PDK. gate-test runs the egress smoke test with atq_egs
+# as a netlist, and gate-reset starts both netlists from unknown state in
+# Icarus and checks their control outputs after reset.
+GATE_BUILD   := $(abspath $(BUILD))/gate
+GATE_RUNS    := atq_egs_16 atq_flush_16
+GATE_NETLIST  = $(PNR_BUILD)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
+CELL_MODELS  ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+
+.PHONY: gate-test gate-reset
+
+# Icarus 13 rejects the ifnone edge paths in the specify blocks of the cell
+# models, and the flops see clock and data only through the delayed nets of
+# $setuphold. The copy drops the specify blocks and connects the pins directly.
+$(GATE_BUILD)/sg13g2_stdcell.v: $(CELL_MODELS)/sg13g2_stdcell.v
+	@mkdir -p $(GATE_BUILD)
+	sed -e '/^\s*specify/,/^\s*endspecify/d' -e 's/delayed_//g' $< > $@
+
+gate-test: $(GATE_BUILD)/sg13g2_stdcell.v
+	$(call model_build,$(GATE_BUILD)/egress_smoke,tb_egress_smoke,$(VFLAGS) -Wno-lint -Wno-style \
+	  +incdir+rtl/include -f rtl/common/common.f $(filter %/atq_rasm_ctx.v %/atq_rasm_walk.v %/atq_rasm_read.v %/atq_rasm.v, \
+	  $(shell cat rtl/egress/egress.f)) dv/checkers/atq_rasm_chk.sv dv/unit/egress_smoke/tb_egress_smoke.sv \
+	  $(call GATE_NETLIST,atq_egs_16) $(CELL_MODELS)/sg13g2_udp.v $(GATE_BUILD)/sg13g2_stdcell.v)
+	@test -x $(GATE_BUILD)/egress_smoke/sim || { echo "FAIL gate_egress_smoke (build)"; exit 1; }
+	@dv/scripts/run_test.sh $(GATE_BUILD)/results.txt gate_egress_smoke \
+	  $(GATE_BUILD)/egress_smoke.log $(GATE_BUILD)/egress_smoke/sim $(RUNFLAGS)
+
+gate-reset: $(GATE_BUILD)/sg13g2_stdcell.v
+	iverilog -g2012 -gno-specify -I rtl/include -o $(GATE_BUILD)/reset.vvp dv/gate/tb_gate_reset.v \
+	  $(foreach run,$(GATE_RUNS),$(call GATE_NETLIST,$(run))) \
+	  $(CELL_MODELS)/sg13g2_udp.v $(GATE_BUILD)/sg13g2_stdcell.v
+	@dv/scripts/run_test.sh $(GATE_BUILD)/results.txt gate_reset $(GATE_BUILD)/reset.log \
+	  vvp -n $(GATE_BUILD)/reset.vvp
