@@ -62,8 +62,10 @@ $(GATE_BUILD)/sg13g2_stdcell.v: $(CELL_MODELS)/sg13g2_stdcell.v
 	@mkdir -p $(GATE_BUILD)
 	sed -e '/^\s*specify/,/^\s*endspecify/d' -e 's/delayed_//g' $< > $@
 
+# The netlist keeps no parameters, so the N_PORTS override of the testbench
+# is waived (PINNOTFOUND). Both are at 16 ports.
 gate-test: $(GATE_BUILD)/sg13g2_stdcell.v
-	$(call model_build,$(GATE_BUILD)/egress_smoke,tb_egress_smoke,$(VFLAGS) -Wno-lint -Wno-style \
+	$(call model_build,$(GATE_BUILD)/egress_smoke,tb_egress_smoke,$(VFLAGS) -Wno-lint -Wno-style -Wno-PINNOTFOUND \
 	  +incdir+rtl/include -f rtl/common/common.f $(filter %/atq_rasm_ctx.v %/atq_rasm_walk.v %/atq_rasm_read.v %/atq_rasm.v, \
 	  $(shell cat rtl/egress/egress.f)) dv/checkers/atq_rasm_chk.sv dv/unit/egress_smoke/tb_egress_smoke.sv \
 	  $(call GATE_NETLIST,atq_egs_16) $(CELL_MODELS)/sg13g2_udp.v $(GATE_BUILD)/sg13g2_stdcell.v)
