@@ -276,12 +276,14 @@ synth:
 synth-report:
 	@syn/report.sh $(SYNTH_BUILD) $(SYNTH_RUNS)
 
-# $* is the run name, its last word the port count
+# $* is the run name, its last word the port count. The flow stops at its
+# first error even under make -k, because the timing script would otherwise
+# start the failed synthesis step again.
 $(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl
 	@rm -rf $(SYNTH_BUILD)/$* && mkdir -p $(SYNTH_BUILD)/$*
 	@echo "synth: $* started"
 	@cd $(SYNTH_BUILD)/$* && /usr/bin/time -f '%e s %M KB %U %S' -o time.txt \
-	  $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
+	  $(MAKE) --no-print-directory --no-keep-going -j1 -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    ATQ_RUN=$* ATQ_TOP=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*) \
 	    ATQ_PORTS=$(lastword $(subst _, ,$*)) NUM_CORES=$(SYNTH_CORES) \

@@ -27,11 +27,13 @@ pnr:
 pnr-report:
 	@syn/pnr_report.sh $(PNR_BUILD) $(PNR_RUNS)
 
+# The flow stops at its first error even under make -k, because the timing
+# script would otherwise start the failed step again.
 $(PNR_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/pdn.tcl syn/signoff.tcl
 	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*
 	@echo "pnr: $* started"
 	@cd $(PNR_BUILD)/$* && /usr/bin/time -f '%e s %M KB %U %S' -o time.txt \
-	  $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
+	  $(MAKE) --no-print-directory --no-keep-going -j1 -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    ATQ_RUN=$* ATQ_TOP=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*) \
 	    ATQ_PORTS=$(lastword $(subst _, ,$*)) NUM_CORES=$(PNR_CORES) \
