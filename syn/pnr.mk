@@ -7,8 +7,10 @@
 # ----------------------------------------------------------------------------
 # A run is named <top>_<ports> as in make synth. Each one runs the OpenROAD
 # flow to the final report in its own build folder, then times the routed
-# design at both corners.
-PNR_RUNS  ?= atq_egs_16 atq_flush_16
+# design at both corners. Units past 40,000 cells at 16 ports are laid out at
+# 4 ports, the smallest size that elaborates.
+PNR_UNITS ?= atq_ing atq_rsv atq_dc atq_plane atq_pmon atq_twin atq_rsq atq_rasm atq_csr
+PNR_RUNS  ?= atq_egs_16 atq_flush_16 $(addsuffix _4,$(PNR_UNITS))
 PNR_JOBS  ?= 1
 PNR_CORES ?= 2
 PNR_BUILD := $(abspath $(BUILD))/pnr
