@@ -24,7 +24,22 @@ The 8-port build is not laid out whole, because it is far past 40,000 cells.
 cells (`atq_egs`, `atq_flush`) are laid out whole at 16 ports, and every other
 unit at 4 ports, the smallest size that elaborates.
 
-RESULTS_LAYOUT
+No layout run has passed yet. The two 16-port runs were started on this
+release's RTL and had not finished routing when this table was written, so
+both count as failed. Their figures after global routing are listed in the
+following table. The slack there is the flow's estimate from global-route
+parasitics, the worst over both corners, and not the routed sign-off figure.
+
+| Run | Cells | Area (um2) | Utilization | Setup slack after global routing (ns) | Hold slack after global routing (ns) | Stage reached | Result |
+|---|---|---|---|---|---|---|---|
+| atq_egs, 16 ports | 15,393 | 238,285 | 50.7 % | 0.60 | 0.21 | detailed routing, first pass at 10 % with no violation | failed, not finished |
+| atq_flush, 16 ports | 11,659 | 142,234 | 41.3 % | 5.04 | 0.20 | detailed routing, pin access | failed, not finished |
+
+The atq_egs run was placed in 13 minutes and spent 40 minutes in global
+routing and 50 minutes in the pin access of detailed routing, on 2 cores
+of a machine with a load average of about 40 on 8 cores. The 4-port runs of
+the larger units were not started, because none of them would have finished. The SRAM macro grid of `syn/pdn.tcl`
+has therefore not been exercised.
 
 ## Gate-level checks
 
@@ -45,8 +60,47 @@ Verilator, and the whole 8-port build has not completed synthesis.
 
 ## Synthesis
 
-RESULTS_SYNTH
+The rows below were measured by `make synth` on this release's RTL. They
+match the earlier rows of the same units exactly.
+
+| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path |
+|---|---|---|---|---|---|---|
+| atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration input to the shaper token register |
+| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register |
+SYNTH_MORE
+The whole 8-port build is now synthesized hierarchically (`SYNTH_HIERARCHICAL`,
+every module kept), because the flat run outgrew the memory of the shared
+machine. The hierarchical run did not complete. Yosys read and elaborated
+the design in 5 minutes with a peak of 1.09 GB, and it was stopped for time
+after 35 minutes in the coarse passes, at 0.64 GB. The machine had a load
+average of about 40 on 8 cores at the time. There is still no figure for
+the whole 8-port build.
 
 ## Area
 
-RESULTS_AREA
+The cell counts, flops, SRAM macros and cell area of every unit at 16 ports
+are listed in the following table, with the number of instances of each
+unit in each build. The figures were measured by `make synth`. The atq_egs
+and atq_flush rows were measured again on this release's RTL and match the
+earlier runs exactly. The other rows are those of the synthesis table in
+this README.
+
+| Unit | Instances, 16-port build | Instances, 8-port build | Cells | Flops | Macros | Area (um2) |
+|---|---|---|---|---|---|---|
+| atq_ing | 16 | 8 | 145,401 | 11,208 | 12 | 4,949,909 |
+| atq_rsv | 1 | 1 | not measured | | | |
+| atq_dc | 16 | 8 | 72,011 | 6,817 | 0 | 1,011,870 |
+| atq_plane | 2 | 2 | 1,562,630 | 175,568 | 0 | 23,045,864 |
+| atq_pmon | 1 | 1 | 129,629 | 2,775 | 0 | 1,381,972 |
+| atq_twin | 1 | 1 | not measured | | | |
+| atq_flush | 1 | 1 | 11,727 | 624 | 0 | 138,462 |
+| atq_rsq | 16 | 8 | 141,933 | 10,233 | 18 | 5,920,443 |
+| atq_rasm | 16 | 8 | 94,511 | 9,287 | 2 | 1,751,407 |
+| atq_egs | 16 | 8 | 11,212 | 1,462 | 0 | 189,050 |
+| atq_csr | 1 | 1 | 194,245 | 16,925 | 2 | 2,878,255 |
+| 16-port build without atq_rsv and atq_twin | | | 10,901,949 | 995,572 | 514 | 271,653,281 |
+
+The 16-port atq_rsv and atq_twin runs have no figures, so the 16-port total
+leaves them out. The units shrink with the port count, so the 8-port total
+cannot be formed from these rows, and the hierarchical synthesis of the
+whole 8-port build did not complete (see Synthesis).
