@@ -38,8 +38,8 @@ parasitics, the worst over both corners, and not the routed sign-off figure.
 The atq_egs run was placed in 13 minutes and spent 40 minutes in global
 routing and 50 minutes in the pin access of detailed routing, on 2 cores
 of a machine with a load average of about 40 on 8 cores. The 4-port runs of
-the larger units were not started, because none of them would have finished. The SRAM macro grid of `syn/pdn.tcl`
-has therefore not been exercised.
+the larger units were not started, because none of them would have
+finished, so the SRAM macro grid of `syn/pdn.tcl` has not been exercised.
 
 ## Gate-level checks
 
@@ -67,7 +67,11 @@ match the earlier rows of the same units exactly.
 |---|---|---|---|---|---|---|
 | atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration input to the shaper token register |
 | atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register |
-SYNTH_MORE
+
+The atq_pmon run on this release's RTL was still in synthesis when this
+table was written, and the atq_rasm, atq_csr and atq_rsq runs were not made
+again, so their rows are those of the earlier runs.
+
 The whole 8-port build is now synthesized hierarchically (`SYNTH_HIERARCHICAL`,
 every module kept), because the flat run outgrew the memory of the shared
 machine. The hierarchical run did not complete. Yosys read and elaborated
