@@ -35,9 +35,14 @@ for run in "$@"; do
   logs=$build/$run/logs/ihp-sg13g2/$run/base
   signoff=$build/$run/reports/ihp-sg13g2/$run/base/atq_signoff.rpt
 
+  # A step that is running or was stopped has only its .tmp.log
   reached=none
   for stage in $stages; do
-    [ -s "$logs/$stage.log" ] && reached=$stage
+    if [ -s "$logs/$stage.log" ]; then
+      reached=$stage
+    elif [ -s "$logs/$stage.tmp.log" ]; then
+      reached="$stage (not finished)"
+    fi
   done
 
   final=$logs/6_report.json
