@@ -68,9 +68,11 @@ match the earlier rows of the same units exactly.
 | atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration input to the shaper token register |
 | atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register |
 
-The atq_pmon run on this release's RTL was still in synthesis when this
-table was written, and the atq_rasm, atq_csr and atq_rsq runs were not made
-again, so their rows are those of the earlier runs.
+The atq_pmon run on this release's RTL ended synthesis with the same 129,629
+cells, 2,775 flops and 1,381,972 um2 as before, and was stopped for time in
+the floorplan step, before its timing estimate. The atq_rasm, atq_csr and
+atq_rsq runs were not made again, so their rows are those of the earlier
+runs.
 
 The whole 8-port build is now synthesized hierarchically (`SYNTH_HIERARCHICAL`,
 every module kept), because the flat run outgrew the memory of the shared
@@ -84,9 +86,9 @@ the whole 8-port build.
 
 The cell counts, flops, SRAM macros and cell area of every unit at 16 ports
 are listed in the following table, with the number of instances of each
-unit in each build. The figures were measured by `make synth`. The atq_egs
-and atq_flush rows were measured again on this release's RTL and match the
-earlier runs exactly. The other rows are those of the synthesis table in
+unit in each build. The figures were measured by `make synth`. The atq_egs,
+atq_flush and atq_pmon rows were measured again on this release's RTL and
+match the earlier runs exactly. The other rows are those of the synthesis table in
 this README.
 
 | Unit | Instances, 16-port build | Instances, 8-port build | Cells | Flops | Macros | Area (um2) |
