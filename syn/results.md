@@ -67,12 +67,10 @@ match the earlier rows of the same units exactly.
 |---|---|---|---|---|---|---|
 | atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration input to the shaper token register |
 | atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register |
+| atq_pmon, 16 ports | 129,629 | 2,775 | 0 | 1,381,972 | 1.92 | slot phase input to the CRC check flag of link 16 |
 
-The atq_pmon run on this release's RTL ended synthesis with the same 129,629
-cells, 2,775 flops and 1,381,972 um2 as before, and was stopped for time in
-the floorplan step, before its timing estimate. The atq_rasm, atq_csr and
-atq_rsq runs were not made again, so their rows are those of the earlier
-runs.
+The atq_rasm, atq_csr and atq_rsq runs were not made again, so their rows
+are those of the earlier runs.
 
 The whole 8-port build is now synthesized hierarchically (`SYNTH_HIERARCHICAL`,
 every module kept), because the flat run outgrew the memory of the shared
