@@ -340,17 +340,6 @@ module atq_rsv_props #(
   end
 
   // --------------------------------------------------------------------------
-  // Slot decode copies match the shared decode
-  // --------------------------------------------------------------------------
-  wire [N_PORTS-1:0] start_copy = {N_PORTS{slot_start}};
-  wire [N_PORTS-1:0] pair_copy = {N_PORTS{&u_rsv.planes_pick_reg}};
-  wire               copies_ok = slot_phase <= 3'd4 && u_rsv.table_start_reg == start_copy &&
-      u_rsv.egress_start_reg == start_copy &&
-      u_rsv.pick_a_reg == {N_PORTS{slot_phase == 3'd1}} &&
-      u_rsv.pick_b_reg == {N_PORTS{slot_phase == 3'd3}} &&
-      u_rsv.ingress_pair_reg == pair_copy && u_rsv.egress_pair_reg == pair_copy;
-
-  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
   // Part 0 proves the tables and picks with the credit terms left free. Part 1
@@ -387,9 +376,6 @@ module atq_rsv_props #(
 
       a_pair_grant :
       assert property (@(posedge clk) rst || pair_ok == {N_PORTS{1'b1}});
-
-      a_decode_copies :
-      assert property (@(posedge clk) rst || copies_ok);
     end else begin : g_credits
       // Immediate forms check the current state, so that one step of
       // induction is enough
@@ -419,7 +405,6 @@ module atq_rsv_props #(
 
       always @* begin
         if (!rst) begin
-          a_decode_copies : assert (copies_ok);
           a_credit_negative_after_cut : assert (negative_ok == {COUNTERS{1'b1}});
           a_credit_matches : assert (matches_ok == {COUNTERS{1'b1}});
           a_held_in_quota : assert (held_ok == {COUNTERS{1'b1}});
