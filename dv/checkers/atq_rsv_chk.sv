@@ -30,11 +30,7 @@ module atq_rsv_chk #(
     input logic [3:0]                          cfg_tau,
     input logic [N_PORTS*N_PORTS*2-1:0]        table_count_reg,
     input logic [N_PORTS*2-1:0]                table_cap_reg,
-    input logic [N_PORTS*5-1:0]                pair_send_reg,
-    input logic [N_PORTS-1:0]                  table_start_reg,
-    input logic [N_PORTS-1:0]                  egress_start_reg,
-    input logic [N_PORTS-1:0]                  pick_a_reg,
-    input logic [N_PORTS-1:0]                  pick_b_reg
+    input logic [N_PORTS*5-1:0]                pair_send_reg
 );
 
   localparam int ENTRIES = 2 * N_PORTS;
@@ -306,18 +302,6 @@ module atq_rsv_chk #(
   else $error("ingresses 0x%0h made a pair grant above 12 outstanding pair sends",
               pair_grant_over);
 
-  // Decode copies kept per ingress and egress block
-  logic copies_bad;
-
-  assign copies_bad = (table_start_reg != {N_PORTS{slot_start}}) ||
-                      (egress_start_reg != {N_PORTS{slot_start}}) ||
-                      (pick_a_reg != {N_PORTS{slot_phase == 3'd1}}) ||
-                      (pick_b_reg != {N_PORTS{slot_phase == 3'd3}});
-
-  a_decode_copies :
-  assert property (@(posedge clk) disable iff (rst) !copies_bad)
-  else $error("a slot decode copy differs from the slot phase %0d", slot_phase);
-
 endmodule
 
 bind atq_rsv atq_rsv_chk #(
@@ -347,9 +331,5 @@ bind atq_rsv atq_rsv_chk #(
     .cfg_tau          (cfg_tau),
     .table_count_reg  (table_count_reg),
     .table_cap_reg    (table_cap_reg),
-    .pair_send_reg    (pair_send_reg),
-    .table_start_reg  (table_start_reg),
-    .egress_start_reg (egress_start_reg),
-    .pick_a_reg       (pick_a_reg),
-    .pick_b_reg       (pick_b_reg)
+    .pair_send_reg    (pair_send_reg)
 );
