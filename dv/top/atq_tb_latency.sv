@@ -292,8 +292,7 @@ module atq_tb_latency #(
     if (tb_top.u_dut.u_rsv.cfg_sched_en !== 1'b1) return HOLD_DISABLED;
     if (tb_top.u_dut.u_rsv.egress_voq_ok[(egress*N+ingress)*`ATQ_CLASSES] !== 1'b1)
       return HOLD_CREDIT;
-    if (tb_top.u_dut.u_rsv.ingress_pair_reg[ingress] === 1'b1 &&
-        tb_top.u_dut.u_rsv.pair_room[ingress] !== 1'b1)
+    if (tb_top.u_dut.u_rsv.pair_mode === 1'b1 && tb_top.u_dut.u_rsv.pair_room[ingress] !== 1'b1)
       return HOLD_PAIR_LIMIT;
     pointer  = int'(class0_pointer[ingress*PW+:PW]);
     position = (egress - pointer + N) % N;

@@ -90,46 +90,8 @@ module atq_rsv #(
 
   wire [1:0] planes_cap = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
   wire [1:0] planes_up  = {1'b0, planes_pick_reg[0]} + {1'b0, planes_pick_reg[1]};
-
-  // --------------------------------------------------------------------------
-  // Slot decode copies
-  // --------------------------------------------------------------------------
-  // The slot start, the pick phases and the pair mode each reach several
-  // hundred loads, so every ingress and every egress block has its own copy,
-  // decoded one cycle ahead. Each copy equals the shared decode in every
-  // cycle, the first cycle after reset included.
-  localparam [`ATQ_PHASE_W-1:0] PHASE_BEFORE_A = PHASE_PICK_A - 1'b1;
-  localparam [`ATQ_PHASE_W-1:0] PHASE_BEFORE_B = PHASE_PICK_B - 1'b1;
-
-  reg  [N_PORTS-1:0] table_start_reg;
-  reg  [N_PORTS-1:0] egress_start_reg;
-  reg  [N_PORTS-1:0] pick_a_reg;
-  reg  [N_PORTS-1:0] pick_b_reg;
-  reg  [N_PORTS-1:0] ingress_pair_reg;
-  reg  [N_PORTS-1:0] egress_pair_reg;
-
-  wire               start_ahead  = slot_phase == PHASE_LAST;
-  wire               pick_a_ahead = slot_phase == PHASE_BEFORE_A;
-  wire               pick_b_ahead = slot_phase == PHASE_BEFORE_B;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      table_start_reg  <= {N_PORTS{1'b1}};
-      egress_start_reg <= {N_PORTS{1'b1}};
-      pick_a_reg       <= {N_PORTS{1'b0}};
-      pick_b_reg       <= {N_PORTS{1'b0}};
-    end else begin
-      table_start_reg  <= {N_PORTS{start_ahead}};
-      egress_start_reg <= {N_PORTS{start_ahead}};
-      pick_a_reg       <= {N_PORTS{pick_a_ahead}};
-      pick_b_reg       <= {N_PORTS{pick_b_ahead}};
-    end
-  end
-
-  always @(posedge clk) begin
-    ingress_pair_reg <= {N_PORTS{&planes_in_service}};
-    egress_pair_reg  <= {N_PORTS{&planes_in_service}};
-  end
+  wire       pick_phase = (slot_phase == PHASE_PICK_A) || (slot_phase == PHASE_PICK_B);
+  wire       pair_mode  = &planes_pick_reg;
 
   // --------------------------------------------------------------------------
   // CRI terms per ingress, one cycle ahead
@@ -213,10 +175,10 @@ module atq_rsv #(
       // Ring step, then the first reserver clears what it received. The step
       // in slot 0 moves identical reset tables, so it needs no exception.
       assign table_cap_next[i*COUNT_W+:COUNT_W] =
-          !table_start_reg[i] ? cap : first_reserver_reg[i] ? planes_cap : cap_held[source];
+          !slot_start ? cap : first_reserver_reg[i] ? planes_cap : cap_held[source];
 
       assign picks_next[i*PICKS_W+:PICKS_W] =
-          table_start_reg[i] ? {PICKS_W{1'b0}} :
+          slot_start ? {PICKS_W{1'b0}} :
           picks_reg[i*PICKS_W+:PICKS_W] + {{(PICKS_W - 1) {1'b0}}, pick_valid_w[i]};
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_entry
@@ -225,7 +187,7 @@ module atq_rsv #(
 
         assign table_room[i*N_PORTS+e] = count < cap;
         assign table_count_next[i*TABLE_W+e*COUNT_W+:COUNT_W] =
-            !table_start_reg[i] ? count + {{(COUNT_W - 1) {1'b0}}, hit} :
+            !slot_start     ? count + {{(COUNT_W - 1) {1'b0}}, hit} :
             first_reserver_reg[i] ? {COUNT_W{1'b0}} : received[e*COUNT_W+:COUNT_W];
       end
     end
@@ -307,8 +269,8 @@ module atq_rsv #(
       ) u_egress (
           .clk          (clk),
           .rst          (rst),
-          .slot_start   (egress_start_reg[e]),
-          .pair_mode    (egress_pair_reg[e]),
+          .slot_start   (slot_start),
+          .pair_mode    (pair_mode),
           .flush_active (flush_active[e]),
           .flush_restore(flush_restore[e]),
           .credit_valid (credit_valid[e]),
@@ -378,7 +340,7 @@ module atq_rsv #(
           if (e < N_PORTS) begin : g_port
             assign voq_candidate[V] = voq_pending[V] &&
                 egress_voq_ok[(e*N_PORTS+i)*CLASSES+class_idx] &&
-                ((class_idx != 0) || !ingress_pair_reg[i] || pair_room[i]);
+                ((class_idx != 0) || !pair_mode || pair_room[i]);
             assign voq_eligible[V] = voq_candidate[V] && table_room[i*N_PORTS+e];
           end else begin : g_none
             assign voq_candidate[V] = 1'b0;
@@ -408,14 +370,14 @@ module atq_rsv #(
 
       // An entry holding more cells than this slot's grants is left from a lap
       // that the data path has not sent yet.
-      wire pick_allowed = (pick_a_reg[i] || pick_b_reg[i]) &&
+      wire pick_allowed = pick_phase &&
                           (picks_made < planes_up) &&
                           (target_fill <= picks_made) &&
                           !sched_behind;
 
       // Replica picks go on with SCHED_EN clear, so that a cell already
       // granted always gets its second grant.
-      wire replica_en = pick_allowed && pick_a_reg[i];
+      wire replica_en = pick_allowed && (slot_phase == PHASE_PICK_A);
 
       atq_rsv_replica #(
           .N_PORTS(N_PORTS)
@@ -431,7 +393,7 @@ module atq_rsv #(
       );
 
       assign ordinary_en = cfg_sched_en && pick_allowed && !replica_valid;
-      assign pair_grant  = grant_valid_w[i] && ingress_pair_reg[i] &&
+      assign pair_grant  = grant_valid_w[i] && pair_mode &&
                            (grant_voq_w[i*VOQ_W+PORT_W+:CLASS_W] == `ATQ_PROT_CLASS);
 
       atq_rsv_pick #(
@@ -468,7 +430,7 @@ module atq_rsv #(
         };
 
         assign grant_hit[e]            = |classes_hit;
-        assign pair_add[e]             = ingress_pair_reg[i] && classes_hit[`ATQ_PROT_CLASS];
+        assign pair_add[e]             = pair_mode && classes_hit[`ATQ_PROT_CLASS];
         assign pick_hit[i*N_PORTS+e]   = grant_hit[e] || replica_hit[e];
       end
 
@@ -521,7 +483,7 @@ module atq_rsv #(
   assign pick_dest   = pick_dest_w;
 
   // Ring arithmetic uses tau modulo N. A lag drop and a cancelled copy return
-  // their credit alike. The slot start is decoded locally from the phase.
-  wire unused_in = &{1'b0, cfg_tau, tw_credit_lag, slot_start};
+  // their credit alike.
+  wire unused_in = &{1'b0, cfg_tau, tw_credit_lag};
 
 endmodule
