@@ -949,3 +949,138 @@ before, and that state includes the outlet verdicts, so a cell that leaves an
 outlet of e holds ``egr_flush_idle`` low from the next cycle until it has
 been discarded.
 
+
+4 Latency budget
+================
+
+4.1 Steps of a protected cell
+-----------------------------
+
+A protected cell is timed from its first beat at the ingress to its first
+beat at the egress. The requirement is 320 cycles at the 99.9th percentile
+at 80 percent uniform load in the 16-port build. Every cell of a packet
+leaves after the packet's last cell has been released, because reassembly
+stores the whole packet and checks it, so the slowest cell is normally the
+first cell of a packet.
+
+The following table gives the steps, what sets each of them, and its floor
+in the 16-port build for a packet of eight cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Set by
+     - Floor (cycles)
+   * - First beat to admission
+     - Packet stored whole before admission (32 beats)
+     - 35
+   * - Admission to original grant
+     - Pick conditions of the Interface Specification (6.2)
+     - 5
+   * - Grant to first send
+     - Reservation interval, CRI + 3 slots
+     - 15 to 90
+   * - First send to first arrival
+     - log2 N stages of one slot each
+     - 20
+   * - Arrival to release
+     - Resequencer, first copy of a pair released
+     - 10
+   * - Release to last cell released
+     - One pair grant per slot, with the CRI rising by tau each slot
+     - 25 to 105
+   * - Last cell released to first beat out
+     - Egress pipeline and a 512-byte packet already on the wire
+     - 10 to 45
+
+An ingress makes two picks per slot and a pair grant uses both, one as the
+original and one as the replica in the next slot, so a packet of eight
+protected cells takes at least eight slots to grant. The send slot of each
+cell is its grant slot plus its CRI plus 3, and the CRI rises by tau every
+slot modulo N, so with tau = 2 the last cell of a packet granted in eight
+consecutive slots is sent 19 to 25 slots after the first grant (95 to 125
+cycles). These steps follow from the reservation scheme and store-and-forward
+reassembly, which stand. Along the first cell of a packet their worst cases
+sum to about 240 cycles (35 + 5 + 125 + 20 + 10 + 45), which leaves about 80
+cycles at the 99.9th percentile for the wait between admission and the first
+grant and for queueing in the planes.
+
+4.2 Measured steps
+------------------
+
+The figures below were taken by the latency probe of ``m_latency`` with
+``make test-top TOP_PORTS=8 TOP_TESTS=m_latency`` (seed 1, 8 ports, 3,912
+cells) on the RTL of commit 8b80d5a, with class 0 unmetered by the allowance
+and picked ahead of the class round robin. The following table gives the
+mean of each step over all cells and over the slowest 0.1 percent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Mean of all cells (cycles)
+     - Mean of slowest 0.1 percent (cycles)
+   * - First beat to admission
+     - 18.0
+     - 10.0
+   * - Admission to original grant
+     - 40.1
+     - 316.0
+   * - Grant to first send
+     - 48.2
+     - 67.5
+   * - First send to first arrival
+     - 31.7
+     - 37.5
+   * - Arrival to release
+     - 10.4
+     - 10.0
+   * - Release to last cell released
+     - 46.5
+     - 60.0
+   * - Last cell released to first beat out
+     - 42.3
+     - 68.0
+   * - Total
+     - 237.2
+     - 569.0
+
+The 99.9th percentile of that run is 569 cycles and the median 223. Every
+step except the wait for the original grant is within its floor and
+ordinary queueing. The tail is set by that wait, so the target cannot be
+met while a protected VOQ can wait hundreds of cycles for a grant.
+
+4.3 What holds a protected grant back
+-------------------------------------
+
+For every pick at which a class 0 VOQ with an ungranted cell is not granted,
+the probe records the first pick condition that the VOQ fails, and charges
+each slot with the condition of its last pick. The following table gives the
+share of those slots in the run of 4.2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Share of waiting slots
+   * - Granted in the slot
+     - 49.2 percent
+   * - Table count for the egress at the cap
+     - 33.8 percent
+   * - Send-schedule entry of the target slot still full, or the oldest
+       entry too old
+     - 8.7 percent
+   * - Pair-send limit reached
+     - 4.3 percent
+   * - Another class 0 VOQ granted first
+     - 4.0 percent
+   * - Class choice, search window, credit, pick count
+     - 0 percent
+
+With class 0 ahead of the class round robin, neither the class choice nor
+the search window holds a protected VOQ. The table count at the cap is the
+remaining throttle. With tau even the first reserver of every table has the
+parity of N-1, so an ingress of the other parity never sees a cleared table,
+and an egress whose entries the earlier reservers take stays closed to it
+for as long as they have demand.
