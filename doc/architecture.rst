@@ -1011,9 +1011,11 @@ grant and for queueing in the planes.
 
 The figures below were taken by the latency probe of ``m_latency`` with
 ``make test-top TOP_PORTS=8 TOP_TESTS=m_latency`` (seed 1, 8 ports, 3,912
-cells) on the RTL of commit 8b80d5a, with class 0 unmetered by the allowance
-and picked ahead of the class round robin. The following table gives the
-mean of each step over all cells and over the slowest 0.1 percent.
+cells) on a trial scheduler in which class 0 was unmetered by the allowance
+and picked ahead of the class round robin. That trial was withdrawn (4.4),
+so the figures describe the steps, not the shipped pick rule. The following
+table gives the mean of each step over all cells and over the slowest 0.1
+percent.
 
 .. list-table::
    :header-rows: 1
@@ -1084,3 +1086,37 @@ remaining throttle. With tau even the first reserver of every table has the
 parity of N-1, so an ingress of the other parity never sees a cleared table,
 and an egress whose entries the earlier reservers take stays closed to it
 for as long as they have demand.
+
+4.4 Pick rules tried and withdrawn
+----------------------------------
+
+Two changes of the pick rule were measured and withdrawn, and the shipped
+rule is that of the Interface Specification (6.2, 6.3). The results are
+given in the following table, each from ``make measure`` (m_latency, 16
+ports, seed 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trial
+     - 99.9th percentile, median (cycles)
+     - Reason for withdrawal
+   * - Class 0 not metered by the allowance
+     - 976, 291
+     - With protected traffic from every ingress to one egress, the
+       ingresses of the first reserver's parity fill every table, and an
+       ingress of the other parity gets no grant for 512 slots (atq_rsv
+       unit testbench).
+   * - As above, with class 0 picked ahead of the class round robin and
+       its VOQ pointer held to a packet
+     - 960, 288
+     - The same starvation. Also, class 0 spread over two egresses can take
+       every pick of an ingress, which no register bounds, and an ingress
+       whose class 1 VOQ is never picked keeps the allowance of that egress
+       from reloading, which stops classes 1 to 3 of every other ingress
+       there (design review DR-25).
+
+A protected class needs an allowance of its own, reloaded among the
+ingresses with class 0 demand, to keep the parity fairness that the shared
+allowance gives, and a bound on the picks it takes ahead of the other
+classes. Neither is built.
