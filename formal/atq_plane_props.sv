@@ -7,15 +7,15 @@ module atq_plane_props #(
     parameter N_PORTS = 4,
     parameter PART    = 0
 ) (
-    input wire                        clk,
-    input wire                        rst,
-    input wire [         N_PORTS-1:0] in_request,
-    input wire [N_PORTS*`ATQ_PORT_W-1:0] in_dest,
-    input wire [         N_PORTS-1:0] in_paired,
-    input wire [    `ATQ_AGE_W-1:0]   aging,
+    input wire                                             clk,
+    input wire                                             rst,
+    input wire [                              N_PORTS-1:0] in_request,
+    input wire [                  N_PORTS*`ATQ_PORT_W-1:0] in_dest,
+    input wire [                              N_PORTS-1:0] in_paired,
+    input wire [                           `ATQ_AGE_W-1:0] aging,
     input wire [$clog2(N_PORTS)*N_PORTS*2*`ATQ_ROLE_W-1:0] role,
-    input wire [$clog2(N_PORTS)*N_PORTS*2*`ATQ_LAG_W-1:0] distance,
-    input wire [$clog2(N_PORTS)*N_PORTS*2-1:0] lag
+    input wire [ $clog2(N_PORTS)*N_PORTS*2*`ATQ_LAG_W-1:0] distance,
+    input wire [            $clog2(N_PORTS)*N_PORTS*2-1:0] lag
 );
 
   localparam STAGES = $clog2(N_PORTS);
@@ -54,12 +54,12 @@ module atq_plane_props #(
   // The sideband carries the destination and the paired flag, so that routing
   // and lag drops are the only header content the plane sees. Roles,
   // distances and lag marks are free. Payload is held at zero.
-  reg  [      3*N_PORTS-1:0] inlet_credit_reg;
-  reg  [        N_PORTS-1:0] in_valid_reg;
-  wire [        N_PORTS-1:0] in_header;
-  wire [        N_PORTS-1:0] s_valid;
-  wire [        N_PORTS-1:0] s_credit;
-  wire [   N_PORTS*SB_W-1:0] s_sb;
+  reg  [   3*N_PORTS-1:0] inlet_credit_reg;
+  reg  [     N_PORTS-1:0] in_valid_reg;
+  wire [     N_PORTS-1:0] in_header;
+  wire [     N_PORTS-1:0] s_valid;
+  wire [     N_PORTS-1:0] s_credit;
+  wire [N_PORTS*SB_W-1:0] s_sb;
 
   genvar port;
   generate
@@ -105,30 +105,30 @@ module atq_plane_props #(
       .N_PORTS(N_PORTS),
       .PLANE  (0)
   ) u_plane (
-      .clk         (clk),
-      .rst         (rst),
-      .slot_phase  (slot_phase),
-      .slot_start  (slot_start),
-      .s_valid     (s_valid),
-      .s_data      ({N_PORTS * `ATQ_BEAT_W{1'b0}}),
-      .s_sb        (s_sb),
-      .s_credit    (s_credit),
-      .m_valid     (m_valid),
-      .m_data      (),
-      .m_sb        (m_sb),
-      .cfg_aging   (aging),
-      .plane_empty (),
-      .sb_cor_count(),
-      .sb_unc_count(),
+      .clk            (clk),
+      .rst            (rst),
+      .slot_phase     (slot_phase),
+      .slot_start     (slot_start),
+      .s_valid        (s_valid),
+      .s_data         ({N_PORTS * `ATQ_BEAT_W{1'b0}}),
+      .s_sb           (s_sb),
+      .s_credit       (s_credit),
+      .m_valid        (m_valid),
+      .m_data         (),
+      .m_sb           (m_sb),
+      .cfg_aging      (aging),
+      .plane_empty    (),
+      .sb_cor_count   (),
+      .sb_unc_count   (),
       .tw_offer_paired(),
-      .tw_offer_id(),
-      .tw_offer_role(role),
-      .tw_offer_dist(distance),
-      .tw_offer_lag(lag),
-      .tw_move_valid(),
-      .tw_move_id(),
-      .tw_drop_valid(),
-      .tw_drop_id()
+      .tw_offer_id    (),
+      .tw_offer_role  (role),
+      .tw_offer_dist  (distance),
+      .tw_offer_lag   (lag),
+      .tw_move_valid  (),
+      .tw_move_id     (),
+      .tw_drop_valid  (),
+      .tw_drop_id     ()
   );
 
   // --------------------------------------------------------------------------
@@ -159,11 +159,11 @@ module atq_plane_props #(
     end
   endfunction
 
-  wire [SE_COUNT*4-1:0] se_held;
-  wire [SE_COUNT*2-1:0] queue_full;
-  wire [SE_COUNT*4-1:0] se_drop;
-  wire [  SE_COUNT-1:0] se_balance_ok;
-  wire [SE_COUNT*4-1:0] se_count;
+  wire [      SE_COUNT*4-1:0] se_held;
+  wire [      SE_COUNT*2-1:0] queue_full;
+  wire [      SE_COUNT*4-1:0] se_drop;
+  wire [        SE_COUNT-1:0] se_balance_ok;
+  wire [      SE_COUNT*4-1:0] se_count;
   wire [SE_COUNT*COUNT_W-1:0] se_delta;
 
   genvar stage;
@@ -177,8 +177,8 @@ module atq_plane_props #(
         wire [3:0] q1_valid = u_plane.g_stage[stage].g_element[element].u_se.u_queue1.valid_reg;
         wire [3:0] q0_sending = u_plane.g_stage[stage].g_element[element].u_se.u_queue0.sending;
         wire [3:0] q1_sending = u_plane.g_stage[stage].g_element[element].u_se.u_queue1.sending;
-        wire [3:0] q0_held = q0_valid & ~(q0_sending & {4{!slot_start}});
-        wire [3:0] q1_held = q1_valid & ~(q1_sending & {4{!slot_start}});
+        wire [3:0] q0_held = q0_valid & ~(q0_sending &{4{!slot_start}});
+        wire [3:0] q1_held = q1_valid & ~(q1_sending &{4{!slot_start}});
 
         assign se_held[SE*4+:4]    = ones(q0_held) + ones(q1_held);
         assign se_drop[SE*4+:4]    = ones(u_plane.g_stage[stage].g_element[element].u_se.lag_drop);
@@ -191,13 +191,16 @@ module atq_plane_props #(
         wire [1:0] q1_send_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue1.send_valid_next;
         wire [3:0] q0_place_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue0.send_place_next;
         wire [3:0] q1_place_next = u_plane.g_stage[stage].g_element[element].u_se.u_queue1.send_place_next;
-        wire       start_next = slot_phase == LAST_PHASE;
+        wire start_next = slot_phase == LAST_PHASE;
         wire [3:0] q0_sending_next = ({3'd0, q0_send_next[0]} << q0_place_next[1:0]) |
                                      ({3'd0, q0_send_next[1]} << q0_place_next[3:2]);
         wire [3:0] q1_sending_next = ({3'd0, q1_send_next[0]} << q1_place_next[1:0]) |
                                      ({3'd0, q1_send_next[1]} << q1_place_next[3:2]);
-        wire [3:0] held_next = ones(q0_valid_next & ~(q0_sending_next & {4{!start_next}})) +
-                               ones(q1_valid_next & ~(q1_sending_next & {4{!start_next}}));
+        wire [3:0] held_next = ones(
+            q0_valid_next & ~(q0_sending_next &{4{!start_next}})
+        ) + ones(
+            q1_valid_next & ~(q1_sending_next &{4{!start_next}})
+        );
 
         // Cells in by the inputs, and out by the sends of a slot start and the lag drops
         wire [1:0] se_in = {
@@ -207,15 +210,20 @@ module atq_plane_props #(
         wire [1:0] se_out = u_plane.g_stage[stage].g_element[element].u_se.out_valid_reg &
             {2{slot_start}};
 
-        assign se_balance_ok[SE] = held_next == se_held[SE*4+:4] + ones({2'd0, se_in}) -
-            ones({2'd0, se_out}) - se_drop[SE*4+:4];
+        assign se_balance_ok[SE] = held_next == se_held[SE*4+:4] + ones(
+            {2'd0, se_in}
+        ) - ones(
+            {2'd0, se_out}
+        ) - se_drop[SE*4+:4];
 
         // Cells counted into this element, less those counted out
         reg [3:0] count_reg;
 
-        assign se_delta[SE*COUNT_W+:COUNT_W] = {{(COUNT_W - 4) {1'b0}}, ones({2'd0, se_in})} -
-            {{(COUNT_W - 4) {1'b0}}, ones({2'd0, se_out})} -
-            {{(COUNT_W - 4) {1'b0}}, se_drop[SE*4+:4]};
+        assign se_delta[SE*COUNT_W+:COUNT_W] = {{(COUNT_W - 4) {1'b0}}, ones(
+            {2'd0, se_in}
+        )} - {{(COUNT_W - 4) {1'b0}}, ones(
+            {2'd0, se_out}
+        )} - {{(COUNT_W - 4) {1'b0}}, se_drop[SE*4+:4]};
         assign se_count[SE*4+:4] = count_reg;
 
         always @(posedge clk) begin
@@ -376,8 +384,8 @@ module atq_plane_props #(
         for (queue = 0; queue < 2; queue = queue + 1) begin : g_queue
           for (place = 0; place < PLACES; place = place + 1) begin : g_place
             localparam P = queue * PLACES + place;
-            wire [SB_W-1:0] sb = place_sb[P*SB_W+:SB_W];
-            wire [SB_W-1:0] clean;
+            wire [  SB_W-1:0] sb = place_sb[P*SB_W+:SB_W];
+            wire [  SB_W-1:0] clean;
             wire [PORT_W-1:0] dest = sb[`ATQ_SB_DEST];
 
             // Compared with the codeword of its destination and pair flag
@@ -407,8 +415,8 @@ module atq_plane_props #(
         genvar side;
         for (side = 0; side < 2; side = side + 1) begin : g_side
           wire [PLACES-1:0] next_valid;
-          wire next_credit;
-          wire [1:0] next_owed;
+          wire              next_credit;
+          wire [       1:0] next_owed;
 
           if (stage < STAGES - 1) begin : g_inner
             localparam NEXT = (side == 0) ? NEXT0 : NEXT1;
@@ -416,9 +424,9 @@ module atq_plane_props #(
             assign next_credit = g_stage_inv[stage+1].g_element_inv[NEXT/2].credit_now[NEXT%2];
             assign next_owed = g_stage_inv[stage+1].g_element_inv[NEXT/2].credit_owed[(NEXT%2)*2+:2];
           end else begin : g_last
-            assign next_valid = {PLACES{1'b0}};
+            assign next_valid  = {PLACES{1'b0}};
             assign next_credit = 1'b0;
-            assign next_owed = 2'd0;
+            assign next_owed   = 2'd0;
           end
 
           assign send_ok[side] =
@@ -430,9 +438,10 @@ module atq_plane_props #(
               (!out_valid[side] || send_valid[out_queue[side]*2+side]);
 
           assign space_ok[side] = (stage == STAGES - 1 ||
-               ({3'd0, space[side*SPACE_W+:SPACE_W]} + {2'd0, ones(next_valid)} +
-                {5'd0, next_credit} + {4'd0, next_owed} +
-                {5'd0, slot_start && out_valid[side]}) == DEPTH);
+               ({3'd0, space[side*SPACE_W+:SPACE_W]} + {2'd0, ones(
+              next_valid
+          )} + {5'd0, next_credit} + {4'd0, next_owed} + {5'd0, slot_start && out_valid[side]}) ==
+              DEPTH);
         end
 
         wire [1:0] queue_ok;
@@ -442,8 +451,9 @@ module atq_plane_props #(
           assign queue_ok[queue] = (owed == 2'd0 || {1'b0, owed} + slot_phase <= 3'd3) &&
               (!credit_now[queue] || slot_phase <= 3'd3) &&
               (credit_now[queue] || owed == 2'd0) &&
-              (stage != 0 || ({1'b0, upstream} + ones(valid[queue*PLACES+:PLACES]) +
-                {3'd0, credit_now[queue]} + {2'd0, owed}) == DEPTH);
+              (stage != 0 || ({1'b0, upstream} + ones(
+              valid[queue*PLACES+:PLACES]
+          ) + {3'd0, credit_now[queue]} + {2'd0, owed}) == DEPTH);
         end
 
         assign se_phase_ok[SE] = u_plane.g_stage[stage].g_element[element].u_se.phase_reg == phase_hot &&
@@ -472,8 +482,10 @@ module atq_plane_props #(
   always @* begin
     if (!rst) begin
       a_phase_range : assert (phase_ok);
-      if (PART == 0) a_element_count : assert (se_count_ok == {SE_COUNT{1'b1}});
-      else a_element_route : assert (se_route_ok == {SE_COUNT{1'b1}});
+      if (PART == 0)
+        a_element_count :
+        assert (se_count_ok == {SE_COUNT{1'b1}});
+        else a_element_route : assert (se_route_ok == {SE_COUNT{1'b1}});
     end
   end
 

@@ -35,14 +35,14 @@ module atq_rsq_props #(
     input wire [    `ATQ_SEQ_W-1:0] watch_seq
 );
 
-  localparam BEAT_W   = `ATQ_BEAT_W;
-  localparam SEQ_W    = `ATQ_SEQ_W;
-  localparam ADDR_W   = `ATQ_ADDR_W;
-  localparam PORT_W   = `ATQ_PORT_W;
-  localparam CLASS_W  = `ATQ_CLASS_W;
-  localparam COUNT_W  = $clog2(CELL_DEPTH + 1) + 1;
-  localparam RAM_AW   = $clog2(CELL_DEPTH);
-  localparam RECENT   = `ATQ_SLOT_CYCLES;
+  localparam BEAT_W = `ATQ_BEAT_W;
+  localparam SEQ_W = `ATQ_SEQ_W;
+  localparam ADDR_W = `ATQ_ADDR_W;
+  localparam PORT_W = `ATQ_PORT_W;
+  localparam CLASS_W = `ATQ_CLASS_W;
+  localparam COUNT_W = $clog2(CELL_DEPTH + 1) + 1;
+  localparam RAM_AW = $clog2(CELL_DEPTH);
+  localparam RECENT = `ATQ_SLOT_CYCLES;
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
   // --------------------------------------------------------------------------
@@ -70,14 +70,14 @@ module atq_rsq_props #(
   // A cell holds its link for a whole slot and gets its verdict at phase 0 of
   // the next slot, with the twin answer one cycle later, as the plane monitor
   // and the twin records deliver them.
-  reg  [     1:0] link_busy_reg;
-  reg  [     1:0] verdict_reg;
-  reg  [     1:0] answer_reg;
-  reg  [BEAT_W-1:0] head_reg       [0:1];
-  reg  [BEAT_W-1:0] verdict_head_reg [0:1];
-  reg  [     1:0] good_reg;
-  wire [     1:0] link_valid = slot_start ? link_request : link_busy_reg;
-  wire [     1:0] verdict = verdict_reg & {2{slot_start}};
+  reg  [       1:0] link_busy_reg;
+  reg  [       1:0] verdict_reg;
+  reg  [       1:0] answer_reg;
+  reg  [BEAT_W-1:0] head_reg                                               [0:1];
+  reg  [BEAT_W-1:0] verdict_head_reg                                       [0:1];
+  reg  [       1:0] good_reg;
+  wire [       1:0] link_valid = slot_start ? link_request : link_busy_reg;
+  wire [       1:0] verdict = verdict_reg & {2{slot_start}};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -106,11 +106,11 @@ module atq_rsq_props #(
   // --------------------------------------------------------------------------
   // Resequencer under proof
   // --------------------------------------------------------------------------
-  wire                    rel_valid;
-  wire [      ADDR_W-1:0] rel_addr;
-  wire [      PORT_W-1:0] rel_src;
-  wire [     CLASS_W-1:0] rel_class;
-  wire                    rsq_idle;
+  wire               rel_valid;
+  wire [ ADDR_W-1:0] rel_addr;
+  wire [ PORT_W-1:0] rel_src;
+  wire [CLASS_W-1:0] rel_class;
+  wire               rsq_idle;
 
   atq_rsq #(
       .N_PORTS   (N_PORTS),
@@ -184,11 +184,11 @@ module atq_rsq_props #(
   // Observed at the ports of the RAM wrapper and of the free list. A place is
   // in use from its write until the free list takes it back, and released
   // from its release until the reassembly frees it.
-  wire                write_valid = u_rsq.u_buf.wr_valid;
-  wire [  RAM_AW-1:0] write_addr = u_rsq.u_buf.wr_addr[RAM_AW-1:0];
-  wire [BEAT_W-1:0]   write_head = u_rsq.u_buf.wr_cell[BEAT_W-1:0];
-  wire                list_valid = u_rsq.u_free.free_valid;
-  wire [  RAM_AW-1:0] list_addr = u_rsq.u_free.free_addr[RAM_AW-1:0];
+  wire                  write_valid = u_rsq.u_buf.wr_valid;
+  wire [    RAM_AW-1:0] write_addr = u_rsq.u_buf.wr_addr[RAM_AW-1:0];
+  wire [    BEAT_W-1:0] write_head = u_rsq.u_buf.wr_cell[BEAT_W-1:0];
+  wire                  list_valid = u_rsq.u_free.free_valid;
+  wire [    RAM_AW-1:0] list_addr = u_rsq.u_free.free_addr[RAM_AW-1:0];
 
   reg  [CELL_DEPTH-1:0] in_use_reg;
   reg  [CELL_DEPTH-1:0] released_reg;
@@ -206,7 +206,8 @@ module atq_rsq_props #(
       if (write_valid) in_use_reg[write_addr] <= 1'b1;
       if (free_valid) released_reg[free_addr[RAM_AW-1:0]] <= 1'b0;
       if (rel_valid) released_reg[rel_addr[RAM_AW-1:0]] <= 1'b1;
-      if (write_valid) watched_reg[write_addr] <= write_head[`ATQ_HDR_SRC] == watch_src &&
+      if (write_valid)
+        watched_reg[write_addr] <= write_head[`ATQ_HDR_SRC] == watch_src &&
           write_head[`ATQ_HDR_CLASS] == watch_class && write_head[`ATQ_HDR_SEQ] == watch_seq;
       recent_reg <= {recent_reg[RECENT-2:0], list_valid};
     end
@@ -218,7 +219,7 @@ module atq_rsq_props #(
     begin
       ones = {COUNT_W{1'b0}};
       for (index = 0; index < CELL_DEPTH; index = index + 1)
-        ones = ones + {{(COUNT_W - 1) {1'b0}}, bits[index]};
+      ones = ones + {{(COUNT_W - 1) {1'b0}}, bits[index]};
     end
   endfunction
 
@@ -228,7 +229,7 @@ module atq_rsq_props #(
     begin
       recent_ones = {COUNT_W{1'b0}};
       for (index = 0; index < RECENT; index = index + 1)
-        recent_ones = recent_ones + {{(COUNT_W - 1) {1'b0}}, bits[index]};
+      recent_ones = recent_ones + {{(COUNT_W - 1) {1'b0}}, bits[index]};
     end
   endfunction
 
@@ -240,15 +241,15 @@ module atq_rsq_props #(
   // outlet only while it is among the last SPAN numbers issued, counting an
   // issue in the same cycle, which is the credit bound on cells in flight.
   // A new issue of the watched number starts its count again.
-  reg  [SEQ_W-1:0] issued_reg;
-  reg  [      1:0] delivered_reg;
-  reg              passed_reg;
-  reg  [PORT_W-1:0] src_reg;
+  reg  [  SEQ_W-1:0] issued_reg;
+  reg  [        1:0] delivered_reg;
+  reg                passed_reg;
+  reg  [ PORT_W-1:0] src_reg;
   reg  [CLASS_W-1:0] class_reg;
-  reg  [SEQ_W-1:0] seq_reg;
+  reg  [  SEQ_W-1:0] seq_reg;
 
-  wire watch_issue = issue && issued_reg == watch_seq;
-  wire watch_release = rel_valid && watched_reg[rel_addr[RAM_AW-1:0]];
+  wire               watch_issue = issue && issued_reg == watch_seq;
+  wire               watch_release = rel_valid && watched_reg[rel_addr[RAM_AW-1:0]];
 
   function is_watched;
     input [BEAT_W-1:0] head;
@@ -268,9 +269,11 @@ module atq_rsq_props #(
     end
   endfunction
 
-  wire [1:0] answer_watched = answer_reg & good_reg & {
-    is_watched(verdict_head_reg[1]), is_watched(verdict_head_reg[0])
-  };
+  wire [1:0] answer_watched = answer_reg & good_reg & {is_watched(
+      verdict_head_reg[1]
+  ), is_watched(
+      verdict_head_reg[0]
+  )};
 
   always @(posedge clk) begin
     if (rst || flush_restore) begin
@@ -308,8 +311,11 @@ module atq_rsq_props #(
     flush_active_reg  <= flush_active;
   end
 
-  wire [COUNT_W-1:0] places_taken = ones(in_use_reg) + recent_ones(recent_reg) +
-      {{(COUNT_W - 1) {1'b0}}, verdict[0]} + {{(COUNT_W - 1) {1'b0}}, verdict[1]};
+  wire [COUNT_W-1:0] places_taken = ones(
+      in_use_reg
+  ) + recent_ones(
+      recent_reg
+  ) + {{(COUNT_W - 1) {1'b0}}, verdict[0]} + {{(COUNT_W - 1) {1'b0}}, verdict[1]};
 
   always @* begin
     assume (rst == !started_reg);
@@ -368,34 +374,34 @@ module atq_rsq_props #(
   // table, release pipeline, released, discard queue). A place that is in
   // use need not be anywhere, because a cell stored twice at one window
   // position overwrites its table entry and that place is never freed.
-  localparam FLOWS     = N_PORTS * `ATQ_CLASSES;
-  localparam WINDOW    = SEQ_WINDOW;
-  localparam PREFETCH  = 4;
-  localparam DISCARD   = 4;
-  localparam FREE_N    = CELL_DEPTH + 1 + PREFETCH;
-  localparam USED_N    = FLOWS * WINDOW + WINDOW + 2 + DISCARD;
+  localparam FLOWS = N_PORTS * `ATQ_CLASSES;
+  localparam WINDOW = SEQ_WINDOW;
+  localparam PREFETCH = 4;
+  localparam DISCARD = 4;
+  localparam FREE_N = CELL_DEPTH + 1 + PREFETCH;
+  localparam USED_N = FLOWS * WINDOW + WINDOW + 2 + DISCARD;
   localparam [ADDR_W-RAM_AW-1:0] HIGH_ZERO = 0;
 
-  wire [ADDR_W:0]  fresh      = u_rsq.u_free.fresh_reg;
-  wire [RAM_AW-1:0] ring_rd   = u_rsq.u_free.rd_ptr_reg;
-  wire [RAM_AW-1:0] ring_wr   = u_rsq.u_free.wr_ptr_reg;
-  wire [RAM_AW:0]  ring_count = u_rsq.u_free.ring_count_reg;
-  wire             inflight   = u_rsq.u_free.inflight_reg;
-  wire [1:0]       queue_head = u_rsq.u_free.u_queue.head_reg;
-  wire [1:0]       queue_tail = u_rsq.u_free.u_queue.tail_reg;
-  wire [2:0]       queue_count = u_rsq.u_free.u_queue.count_reg;
-  wire [1:0]       disc_head  = u_rsq.u_discard.head_reg;
-  wire [1:0]       disc_tail  = u_rsq.u_discard.tail_reg;
-  wire [2:0]       disc_count = u_rsq.u_discard.count_reg;
-  wire             force_on   = u_rsq.u_flow.force_reg;
-  wire [3:0]       force_flow = u_rsq.u_flow.force_flow_reg;
-  wire [WINDOW-1:0] park      = u_rsq.u_flow.park_reg;
-  wire             read_valid = u_rsq.u_out.read_valid_reg;
-  wire             out_valid  = u_rsq.u_out.out_valid_reg;
+  wire [         ADDR_W:0] fresh = u_rsq.u_free.fresh_reg;
+  wire [       RAM_AW-1:0] ring_rd = u_rsq.u_free.rd_ptr_reg;
+  wire [       RAM_AW-1:0] ring_wr = u_rsq.u_free.wr_ptr_reg;
+  wire [         RAM_AW:0] ring_count = u_rsq.u_free.ring_count_reg;
+  wire                     inflight = u_rsq.u_free.inflight_reg;
+  wire [              1:0] queue_head = u_rsq.u_free.u_queue.head_reg;
+  wire [              1:0] queue_tail = u_rsq.u_free.u_queue.tail_reg;
+  wire [              2:0] queue_count = u_rsq.u_free.u_queue.count_reg;
+  wire [              1:0] disc_head = u_rsq.u_discard.head_reg;
+  wire [              1:0] disc_tail = u_rsq.u_discard.tail_reg;
+  wire [              2:0] disc_count = u_rsq.u_discard.count_reg;
+  wire                     force_on = u_rsq.u_flow.force_reg;
+  wire [              3:0] force_flow = u_rsq.u_flow.force_flow_reg;
+  wire [       WINDOW-1:0] park = u_rsq.u_flow.park_reg;
+  wire                     read_valid = u_rsq.u_out.read_valid_reg;
+  wire                     out_valid = u_rsq.u_out.out_valid_reg;
 
-  wire [FREE_N-1:0]        free_valid_at;
+  wire [       FREE_N-1:0] free_valid_at;
   wire [FREE_N*ADDR_W-1:0] free_at;
-  wire [USED_N-1:0]        used_valid_at;
+  wire [       USED_N-1:0] used_valid_at;
   wire [USED_N*ADDR_W-1:0] used_at;
 
   genvar entry;
@@ -405,14 +411,14 @@ module atq_rsq_props #(
     // Free list
     for (entry = 0; entry < CELL_DEPTH; entry = entry + 1) begin : g_ring
       wire [RAM_AW-1:0] offset = entry - ring_rd;
-      assign free_valid_at[entry] = {1'b0, offset} < ring_count;
+      assign free_valid_at[entry]          = {1'b0, offset} < ring_count;
       assign free_at[entry*ADDR_W+:ADDR_W] = u_rsq.u_free.u_ring.memory[entry];
     end
-    assign free_valid_at[CELL_DEPTH] = inflight;
+    assign free_valid_at[CELL_DEPTH]          = inflight;
     assign free_at[CELL_DEPTH*ADDR_W+:ADDR_W] = u_rsq.u_free.u_ring.rdata_reg;
     for (entry = 0; entry < PREFETCH; entry = entry + 1) begin : g_queue
       wire [1:0] offset = entry - queue_head;
-      assign free_valid_at[CELL_DEPTH+1+entry] = {1'b0, offset} < queue_count;
+      assign free_valid_at[CELL_DEPTH+1+entry]            = {1'b0, offset} < queue_count;
       assign free_at[(CELL_DEPTH+1+entry)*ADDR_W+:ADDR_W] = u_rsq.u_free.u_queue.storage[entry];
     end
 
@@ -421,37 +427,37 @@ module atq_rsq_props #(
       for (position = 0; position < WINDOW; position = position + 1) begin : g_position
         localparam E = flow_index * WINDOW + position;
         wire parked = !force_on && force_flow == flow_index && park[position];
-        assign used_valid_at[E] = u_rsq.u_flow.held_reg[flow_index][position] && !parked;
+        assign used_valid_at[E]          = u_rsq.u_flow.held_reg[flow_index][position] && !parked;
         assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_out.u_held.memory[E];
       end
     end
     for (position = 0; position < WINDOW; position = position + 1) begin : g_park
       localparam E = FLOWS * WINDOW + position;
-      assign used_valid_at[E] = park[position];
+      assign used_valid_at[E]          = park[position];
       assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_out.u_park.memory[position];
     end
 
     // Release pipeline and discard queue
-    assign used_valid_at[FLOWS*WINDOW+WINDOW] = read_valid;
-    assign used_at[(FLOWS*WINDOW+WINDOW)*ADDR_W+:ADDR_W] = u_rsq.u_out.held_addr;
-    assign used_valid_at[FLOWS*WINDOW+WINDOW+1] = out_valid;
+    assign used_valid_at[FLOWS*WINDOW+WINDOW]              = read_valid;
+    assign used_at[(FLOWS*WINDOW+WINDOW)*ADDR_W+:ADDR_W]   = u_rsq.u_out.held_addr;
+    assign used_valid_at[FLOWS*WINDOW+WINDOW+1]            = out_valid;
     assign used_at[(FLOWS*WINDOW+WINDOW+1)*ADDR_W+:ADDR_W] = u_rsq.u_out.out_addr_reg;
     for (entry = 0; entry < DISCARD; entry = entry + 1) begin : g_discard
       localparam E = FLOWS * WINDOW + WINDOW + 2 + entry;
       wire [1:0] offset = entry - disc_head;
-      assign used_valid_at[E] = {1'b0, offset} < disc_count;
+      assign used_valid_at[E]          = {1'b0, offset} < disc_count;
       assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_discard.storage[entry];
     end
   endgenerate
 
   // Count of every place in each group, and entries above the RAM
-  reg [CELL_DEPTH-1:0] on_list;
-  reg [CELL_DEPTH-1:0] list_twice;
-  reg [CELL_DEPTH-1:0] in_place;
-  reg [CELL_DEPTH-1:0] place_twice;
-  reg                  entries_in_range;
-  integer              place;
-  integer              spot;
+  reg     [CELL_DEPTH-1:0] on_list;
+  reg     [CELL_DEPTH-1:0] list_twice;
+  reg     [CELL_DEPTH-1:0] in_place;
+  reg     [CELL_DEPTH-1:0] place_twice;
+  reg                      entries_in_range;
+  integer                  place;
+  integer                  spot;
 
   always @* begin
     entries_in_range = 1'b1;
@@ -474,11 +480,11 @@ module atq_rsq_props #(
       end
     end
     for (spot = 0; spot < FREE_N; spot = spot + 1)
-      if (free_valid_at[spot] && free_at[spot*ADDR_W+RAM_AW+:ADDR_W-RAM_AW] != HIGH_ZERO)
-        entries_in_range = 1'b0;
+    if (free_valid_at[spot] && free_at[spot*ADDR_W+RAM_AW+:ADDR_W-RAM_AW] != HIGH_ZERO)
+      entries_in_range = 1'b0;
     for (spot = 0; spot < USED_N; spot = spot + 1)
-      if (used_valid_at[spot] && used_at[spot*ADDR_W+RAM_AW+:ADDR_W-RAM_AW] != HIGH_ZERO)
-        entries_in_range = 1'b0;
+    if (used_valid_at[spot] && used_at[spot*ADDR_W+RAM_AW+:ADDR_W-RAM_AW] != HIGH_ZERO)
+      entries_in_range = 1'b0;
   end
 
   wire lists_ok = fresh <= CELL_DEPTH && ring_count <= CELL_DEPTH &&
@@ -493,10 +499,12 @@ module atq_rsq_props #(
 
   wire places_ok = entries_in_range && list_twice == {CELL_DEPTH{1'b0}} &&
       place_twice == {CELL_DEPTH{1'b0}} && (on_list & in_place) == {CELL_DEPTH{1'b0}} &&
-      in_use_reg == ~on_list && u_rsq.used_reg == ones(in_use_reg) &&
-      ones(in_use_reg) + CELL_DEPTH - fresh[COUNT_W-1:0] + {1'b0, ring_count} + inflight +
-      {2'd0, queue_count} == CELL_DEPTH &&
-      (!u_rsq.idle_reg || in_use_reg == {CELL_DEPTH{1'b0}});
+      in_use_reg == ~on_list && u_rsq.used_reg == ones(
+      in_use_reg
+  ) && ones(
+      in_use_reg
+  ) + CELL_DEPTH - fresh[COUNT_W-1:0] + {1'b0, ring_count} + inflight + {2'd0, queue_count} ==
+      CELL_DEPTH && (!u_rsq.idle_reg || in_use_reg == {CELL_DEPTH{1'b0}});
 
   // A returned place reaches the prefetch queue two cycles after its free
   // unless the queue is nearly full, and a cell waiting for its verdict finds

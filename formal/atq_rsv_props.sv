@@ -10,24 +10,24 @@ module atq_rsv_props #(
 ) (
     input wire                                       clk,
     input wire                                       rst,
-    input wire [N_PORTS*`ATQ_VOQS-1:0]               voq_pending,
-    input wire [N_PORTS*`ATQ_VOQS-1:0]               voq_head_last,
-    input wire [N_PORTS-1:0]                         sched_pop,
-    input wire [N_PORTS-1:0]                         credit_valid,
-    input wire [N_PORTS*`ATQ_PORT_W-1:0]             credit_src,
-    input wire [N_PORTS-1:0]                         credit_prot,
-    input wire [N_PORTS*`ATQ_CREDIT_W-1:0]           credit_count,
-    input wire [N_PORTS-1:0]                         tw_credit_valid,
-    input wire [N_PORTS*`ATQ_PORT_W-1:0]             tw_credit_dest,
-    input wire [N_PORTS-1:0]                         tw_credit_lag,
-    input wire [N_PORTS-1:0]                         flush_active,
-    input wire [N_PORTS-1:0]                         flush_restore,
-    input wire [`ATQ_PLANES-1:0]                     planes_in_service,
+    input wire [              N_PORTS*`ATQ_VOQS-1:0] voq_pending,
+    input wire [              N_PORTS*`ATQ_VOQS-1:0] voq_head_last,
+    input wire [                        N_PORTS-1:0] sched_pop,
+    input wire [                        N_PORTS-1:0] credit_valid,
+    input wire [            N_PORTS*`ATQ_PORT_W-1:0] credit_src,
+    input wire [                        N_PORTS-1:0] credit_prot,
+    input wire [          N_PORTS*`ATQ_CREDIT_W-1:0] credit_count,
+    input wire [                        N_PORTS-1:0] tw_credit_valid,
+    input wire [            N_PORTS*`ATQ_PORT_W-1:0] tw_credit_dest,
+    input wire [                        N_PORTS-1:0] tw_credit_lag,
+    input wire [                        N_PORTS-1:0] flush_active,
+    input wire [                        N_PORTS-1:0] flush_restore,
+    input wire [                    `ATQ_PLANES-1:0] planes_in_service,
     input wire                                       cfg_sched_en,
-    input wire [3:0]                                 cfg_tau,
-    input wire [4:0]                                 cfg_depth,
-    input wire [15:0]                                cfg_class_wt,
-    input wire [N_PORTS*N_PORTS*4-1:0]               cfg_in_weight,
+    input wire [                                3:0] cfg_tau,
+    input wire [                                4:0] cfg_depth,
+    input wire [                               15:0] cfg_class_wt,
+    input wire [              N_PORTS*N_PORTS*4-1:0] cfg_in_weight,
     input wire [N_PORTS*N_PORTS*2*`ATQ_CREDIT_W-1:0] cfg_quota
 );
 
@@ -114,19 +114,19 @@ module atq_rsv_props #(
   // the same order as the quota vector. A grant holds its credits from the
   // pick, while the counter takes them one cycle later, so the credits of the
   // grant in flight are kept apart as pending.
-  reg  [COUNTERS*QUOTA_W-1:0] quota_last_reg;
+  reg  [ COUNTERS*QUOTA_W-1:0] quota_last_reg;
   reg  [COUNTERS*CREDIT_W-1:0] held_reg;
-  reg  [COUNTERS*2-1:0]        pending_reg;
-  reg  [COUNTERS-1:0]          cut_reg;
-  wire [COUNTERS-1:0]          take;
-  wire [COUNTERS-1:0]          take_matches;
-  wire [COUNTERS-1:0]          pending_held;
-  wire [COUNTERS-1:0]          give_back;
-  wire [COUNTERS-1:0]          return_fits;
-  wire [COUNTERS-1:0]          credit_matches;
-  wire [COUNTERS-1:0]          held_in_quota;
-  wire [COUNTERS-1:0]          applied_in_quota;
-  wire [COUNTERS-1:0]          negative_after_cut;
+  reg  [       COUNTERS*2-1:0] pending_reg;
+  reg  [         COUNTERS-1:0] cut_reg;
+  wire [         COUNTERS-1:0] take;
+  wire [         COUNTERS-1:0] take_matches;
+  wire [         COUNTERS-1:0] pending_held;
+  wire [         COUNTERS-1:0] give_back;
+  wire [         COUNTERS-1:0] return_fits;
+  wire [         COUNTERS-1:0] credit_matches;
+  wire [         COUNTERS-1:0] held_in_quota;
+  wire [         COUNTERS-1:0] applied_in_quota;
+  wire [         COUNTERS-1:0] negative_after_cut;
 
   genvar egress;
   genvar ingress;
@@ -138,7 +138,7 @@ module atq_rsv_props #(
           localparam C = (egress * N_PORTS + ingress) * 2 + group;
           localparam LOCAL = ingress * 2 + group;
 
-          wire [  VOQ_W-1:0] voq = grant_voq[ingress*VOQ_W+:VOQ_W];
+          wire [VOQ_W-1:0] voq = grant_voq[ingress*VOQ_W+:VOQ_W];
           wire [QUOTA_W-1:0] quota = cfg_quota[C*QUOTA_W+:QUOTA_W];
           wire [QUOTA_W-1:0] quota_last = quota_last_reg[C*QUOTA_W+:QUOTA_W];
           wire [CREDIT_W-1:0] held = held_reg[C*CREDIT_W+:CREDIT_W];
@@ -174,27 +174,27 @@ module atq_rsv_props #(
 
           always @(posedge clk) begin
             if (rst) begin
-              held_reg[C*CREDIT_W+:CREDIT_W]   <= {CREDIT_W{1'b0}};
-              pending_reg[C*2+:2]              <= 2'd0;
-              cut_reg[C]                       <= 1'b0;
+              held_reg[C*CREDIT_W+:CREDIT_W]     <= {CREDIT_W{1'b0}};
+              pending_reg[C*2+:2]                <= 2'd0;
+              cut_reg[C]                         <= 1'b0;
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
             end else begin
               held_reg[C*CREDIT_W+:CREDIT_W] <= flush_restore[egress] ? {CREDIT_W{1'b0}} :
                   held + taken - (flush_active[egress] ? {CREDIT_W{1'b0}} : back_total);
-              pending_reg[C*2+:2]            <= taken[1:0];
-              cut_reg[C]                     <= cut_reg[C] || (quota < quota_last);
+              pending_reg[C*2+:2] <= taken[1:0];
+              cut_reg[C] <= cut_reg[C] || (quota < quota_last);
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
             end
           end
 
           // Strengthening terms for induction
-          assign credit_matches[C] = credit == {1'b0, applied} - held + pending_credit;
-          assign take_matches[C] = take_amount == pending;
+          assign credit_matches[C]     = credit == {1'b0, applied} - held + pending_credit;
+          assign take_matches[C]       = take_amount == pending;
           // Held credits never reach the sign bit of the counter, also after a
           // quota cut, because a grant needs a positive counter
-          assign pending_held[C] = !held[CREDIT_W-1] && pending_credit <= held;
-          assign held_in_quota[C] = cut_reg[C] || held <= {1'b0, applied};
-          assign applied_in_quota[C] = cut_reg[C] || applied <= quota_last;
+          assign pending_held[C]       = !held[CREDIT_W-1] && pending_credit <= held;
+          assign held_in_quota[C]      = cut_reg[C] || held <= {1'b0, applied};
+          assign applied_in_quota[C]   = cut_reg[C] || applied <= quota_last;
 
           assign negative_after_cut[C] = !credit[CREDIT_W-1] || cut_reg[C];
         end
@@ -205,7 +205,7 @@ module atq_rsv_props #(
   // --------------------------------------------------------------------------
   // Picks per ingress in the current slot
   // --------------------------------------------------------------------------
-  wire [1:0] planes_up = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
+  wire [          1:0] planes_up = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
 
   reg  [2*N_PORTS-1:0] picks_reg;
   wire [2*N_PORTS-1:0] picks_now = slot_start ? {2 * N_PORTS{1'b0}} : picks_reg;
@@ -229,9 +229,9 @@ module atq_rsv_props #(
   // Reservation tables
   // --------------------------------------------------------------------------
   wire [N_PORTS*N_PORTS*2-1:0] table_count = u_rsv.table_count_reg;
-  wire [N_PORTS*2-1:0]         table_cap = u_rsv.table_cap_reg;
-  wire [N_PORTS*N_PORTS-1:0]   count_ok;
-  wire [N_PORTS-1:0]           cap_ok;
+  wire [        N_PORTS*2-1:0] table_cap = u_rsv.table_cap_reg;
+  wire [  N_PORTS*N_PORTS-1:0] count_ok;
+  wire [          N_PORTS-1:0] cap_ok;
 
   generate
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin : g_table
@@ -249,11 +249,11 @@ module atq_rsv_props #(
   localparam REPLICA_W = `ATQ_CREDIT_W;
 
   reg  [N_PORTS*N_PORTS*REPLICA_W-1:0] owed_reg;
-  wire [N_PORTS*N_PORTS-1:0]           owed_match;
-  wire [N_PORTS*N_PORTS-1:0]           replica_from_owed;
-  wire [N_PORTS-1:0]                   replica_pick = pick_valid & ~grant_valid;
-  wire [N_PORTS-1:0]                   replica_phase_ok;
-  wire [N_PORTS-1:0]                   pair_ok;
+  wire [          N_PORTS*N_PORTS-1:0] owed_match;
+  wire [          N_PORTS*N_PORTS-1:0] replica_from_owed;
+  wire [                  N_PORTS-1:0] replica_pick = pick_valid & ~grant_valid;
+  wire [                  N_PORTS-1:0] replica_phase_ok;
+  wire [                  N_PORTS-1:0] pair_ok;
 
   generate
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin : g_replica
@@ -287,7 +287,7 @@ module atq_rsv_props #(
   // Grant contract between the pick and the credits
   // --------------------------------------------------------------------------
   wire [N_PORTS*`ATQ_VOQS-1:0] voq_eligible = u_rsv.voq_eligible;
-  wire [N_PORTS-1:0]           grant_ok;
+  wire [          N_PORTS-1:0] grant_ok;
   wire                         pick_phase = slot_phase == 3'd1 || slot_phase == 3'd3;
   wire                         take_phase = slot_phase == 3'd2 || slot_phase == 3'd4;
   wire                         grant_phase_ok = grant_valid == {N_PORTS{1'b0}} || pick_phase;
@@ -305,9 +305,9 @@ module atq_rsv_props #(
   // --------------------------------------------------------------------------
   // Input assumptions
   // --------------------------------------------------------------------------
-  reg [3:0]  tau_reg;
-  reg [4:0]  depth_reg;
-  reg [1:0]  planes_reg;
+  reg [3:0] tau_reg;
+  reg [4:0] depth_reg;
+  reg [1:0] planes_reg;
 
   always @(posedge clk) begin
     tau_reg    <= cfg_tau;
@@ -397,7 +397,7 @@ module atq_rsv_props #(
       wire [COUNTERS-1:0] pending_ok = pending_held | skip;
 
       // An egress under flush offers no candidate
-      wire [N_PORTS-1:0] flush_ok;
+      wire [ N_PORTS-1:0] flush_ok;
       for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_flush
         assign flush_ok[egress] = (EGRESS >= 0 && EGRESS != egress) || !flush_active[egress] ||
             u_rsv.egress_voq_ok[egress*N_PORTS*`ATQ_CLASSES+:N_PORTS*`ATQ_CLASSES] == 0;

@@ -14,8 +14,8 @@ module atq_se_props #(
     input wire [`ATQ_SB_CODE_W-1:0] in_sb0,
     input wire [`ATQ_SB_CODE_W-1:0] in_sb1,
     input wire [               1:0] out_free,
-    input wire [  `ATQ_AGE_W-1:0]   aging,
-    input wire [             4*2-1:0] role,
+    input wire [    `ATQ_AGE_W-1:0] aging,
+    input wire [           4*2-1:0] role,
     input wire [  4*`ATQ_LAG_W-1:0] distance,
     input wire [               3:0] lag
 );
@@ -44,7 +44,7 @@ module atq_se_props #(
       .slot_count()
   );
 
-  wire slot_end = slot_phase == LAST_PHASE;
+  wire              slot_end = slot_phase == LAST_PHASE;
 
   // --------------------------------------------------------------------------
   // Upstream senders
@@ -52,11 +52,11 @@ module atq_se_props #(
   // Each input is driven by a sender that keeps its own credit counter and
   // holds valid for the whole slot. The sideband is left free on every beat,
   // because the element reads it with the header only.
-  reg  [      5:0] upstream_reg;
-  reg  [      1:0] in_valid_reg;
-  wire [      1:0] s_credit;
-  wire [      1:0] in_header;
-  wire [      1:0] s_valid;
+  reg  [       5:0] upstream_reg;
+  reg  [       1:0] in_valid_reg;
+  wire [       1:0] s_credit;
+  wire [       1:0] in_header;
+  wire [       1:0] s_valid;
   wire [2*SB_W-1:0] s_sb;
 
   assign in_header[0] = slot_start && in_request[0] && (upstream_reg[2:0] != 3'd0);
@@ -66,12 +66,12 @@ module atq_se_props #(
 
   always @(posedge clk) begin
     if (rst) begin
-      upstream_reg    <= {2{DEPTH[2:0]}};
-      in_valid_reg    <= 2'b00;
+      upstream_reg <= {2{DEPTH[2:0]}};
+      in_valid_reg <= 2'b00;
     end else begin
       upstream_reg[2:0] <= upstream_reg[2:0] - {2'd0, in_header[0]} + {2'd0, s_credit[0]};
       upstream_reg[5:3] <= upstream_reg[5:3] - {2'd0, in_header[1]} + {2'd0, s_credit[1]};
-      in_valid_reg    <= s_valid;
+      in_valid_reg      <= s_valid;
     end
   end
 
@@ -87,40 +87,40 @@ module atq_se_props #(
       .STAGES(2),
       .LAST  (LAST)
   ) u_se (
-      .clk        (clk),
-      .rst        (rst),
-      .slot_phase (slot_phase),
-      .slot_start (slot_start),
-      .s0_valid   (s_valid[0]),
-      .s0_data    (in_data0),
-      .s0_sb      (s_sb[0+:SB_W]),
-      .s0_credit  (s_credit[0]),
-      .s1_valid   (s_valid[1]),
-      .s1_data    (in_data1),
-      .s1_sb      (s_sb[SB_W+:SB_W]),
-      .s1_credit  (s_credit[1]),
-      .m0_valid   (m_valid[0]),
-      .m0_data    (),
-      .m0_sb      (),
-      .m0_credit  (m_credit[0]),
-      .m1_valid   (m_valid[1]),
-      .m1_data    (),
-      .m1_sb      (),
-      .m1_credit  (m_credit[1]),
-      .cfg_aging  (aging),
-      .offer_valid(offer_valid),
+      .clk            (clk),
+      .rst            (rst),
+      .slot_phase     (slot_phase),
+      .slot_start     (slot_start),
+      .s0_valid       (s_valid[0]),
+      .s0_data        (in_data0),
+      .s0_sb          (s_sb[0+:SB_W]),
+      .s0_credit      (s_credit[0]),
+      .s1_valid       (s_valid[1]),
+      .s1_data        (in_data1),
+      .s1_sb          (s_sb[SB_W+:SB_W]),
+      .s1_credit      (s_credit[1]),
+      .m0_valid       (m_valid[0]),
+      .m0_data        (),
+      .m0_sb          (),
+      .m0_credit      (m_credit[0]),
+      .m1_valid       (m_valid[1]),
+      .m1_data        (),
+      .m1_sb          (),
+      .m1_credit      (m_credit[1]),
+      .cfg_aging      (aging),
+      .offer_valid    (offer_valid),
       .tw_offer_paired(),
-      .tw_offer_id(),
-      .tw_offer_role(role),
-      .tw_offer_dist(distance),
-      .tw_offer_lag(lag),
-      .tw_move_valid(),
-      .tw_move_id(),
-      .tw_drop_valid(),
-      .tw_drop_id(),
-      .sb_cor     (),
-      .sb_unc     (),
-      .empty      ()
+      .tw_offer_id    (),
+      .tw_offer_role  (role),
+      .tw_offer_dist  (distance),
+      .tw_offer_lag   (lag),
+      .tw_move_valid  (),
+      .tw_move_id     (),
+      .tw_drop_valid  (),
+      .tw_drop_id     (),
+      .sb_cor         (),
+      .sb_unc         (),
+      .empty          ()
   );
 
   // --------------------------------------------------------------------------
@@ -163,8 +163,8 @@ module atq_se_props #(
   // legal exit, counted with the departures.
   wire [3:0] q0_valid = u_se.u_queue0.valid_reg;
   wire [3:0] q1_valid = u_se.u_queue1.valid_reg;
-  wire [3:0] q0_held = q0_valid & ~(u_se.u_queue0.sending & {4{!slot_start}});
-  wire [3:0] q1_held = q1_valid & ~(u_se.u_queue1.sending & {4{!slot_start}});
+  wire [3:0] q0_held = q0_valid & ~(u_se.u_queue0.sending &{4{!slot_start}});
+  wire [3:0] q1_held = q1_valid & ~(u_se.u_queue1.sending &{4{!slot_start}});
 
   function [3:0] ones;
     input [3:0] bits;
@@ -181,7 +181,9 @@ module atq_se_props #(
     if (rst) inside_reg <= 4'd0;
     else
       inside_reg <= inside_reg + {3'd0, in_header[0]} + {3'd0, in_header[1]} -
-          {3'd0, out_header[0]} - {3'd0, out_header[1]} - ones(u_se.lag_drop);
+          {3'd0, out_header[0]} - {3'd0, out_header[1]} - ones(
+          u_se.lag_drop
+      );
   end
 
   // --------------------------------------------------------------------------
@@ -259,12 +261,18 @@ module atq_se_props #(
   wire [3:0] drop_place1 = u_se.u_queue1.drop_place;
 
   a_drop_frees_one_place0 :
-  assert property (@(posedge clk) rst || (ones(drop_place0) == ones({2'b00, dropped[1:0]}) &&
-      (drop_place0 & ~q0_valid) == 4'd0 && (dropped[1:0] & taken[1:0]) == 2'b00));
+  assert property (@(posedge clk) rst || (ones(
+      drop_place0
+  ) == ones(
+      {2'b00, dropped[1:0]}
+  ) && (drop_place0 & ~q0_valid) == 4'd0 && (dropped[1:0] & taken[1:0]) == 2'b00));
 
   a_drop_frees_one_place1 :
-  assert property (@(posedge clk) rst || (ones(drop_place1) == ones({2'b00, dropped[3:2]}) &&
-      (drop_place1 & ~q1_valid) == 4'd0 && (dropped[3:2] & taken[3:2]) == 2'b00));
+  assert property (@(posedge clk) rst || (ones(
+      drop_place1
+  ) == ones(
+      {2'b00, dropped[3:2]}
+  ) && (drop_place1 & ~q1_valid) == 4'd0 && (dropped[3:2] & taken[3:2]) == 2'b00));
 
   // --------------------------------------------------------------------------
   // Strengthening invariants
@@ -274,21 +282,20 @@ module atq_se_props #(
   localparam PLACES = DEPTH;
   localparam SPACE_W = 3;
 
-  wire [2*PLACES-1:0]        place_valid = {q1_valid, q0_valid};
-  wire [2*PLACES-1:0]        place_route = {u_se.u_queue1.route_reg, u_se.u_queue0.route_reg};
+  wire [2*PLACES-1:0] place_valid = {q1_valid, q0_valid};
+  wire [2*PLACES-1:0] place_route = {u_se.u_queue1.route_reg, u_se.u_queue0.route_reg};
   wire [2*PLACES*PLACES-1:0] place_older = {u_se.u_queue1.older_reg, u_se.u_queue0.older_reg};
-  wire [2*PLACES*AGE_W-1:0]  place_count = {u_se.u_queue1.count_reg, u_se.u_queue0.count_reg};
-  wire [3:0]                 send_valid = {u_se.u_queue1.send_valid_reg, u_se.u_queue0.send_valid_reg};
-  wire [7:0]                 send_place = {u_se.u_queue1.send_place_reg, u_se.u_queue0.send_place_reg};
-  wire [3:0]                 oldest_valid = {u_se.u_queue1.oldest_valid, u_se.u_queue0.oldest_valid};
-  wire [7:0]                 oldest_place = {u_se.u_queue1.oldest_place, u_se.u_queue0.oldest_place};
-  wire [1:0]                 credit_now = {u_se.u_queue1.credit_reg, u_se.u_queue0.credit_reg};
-  wire [3:0]                 credit_owed = {u_se.u_queue1.credit_owed_reg, u_se.u_queue0.credit_owed_reg};
-  wire [1:0]                 out_valid = u_se.out_valid_reg;
-  wire [1:0]                 out_queue = u_se.out_queue_reg;
-  wire [2*SPACE_W-1:0]       space = u_se.space_reg;
-  wire [1:0]                 tie_winner = {u_se.g_out[1].u_arb.tie_winner_reg,
-                                           u_se.g_out[0].u_arb.tie_winner_reg};
+  wire [2*PLACES*AGE_W-1:0] place_count = {u_se.u_queue1.count_reg, u_se.u_queue0.count_reg};
+  wire [3:0] send_valid = {u_se.u_queue1.send_valid_reg, u_se.u_queue0.send_valid_reg};
+  wire [7:0] send_place = {u_se.u_queue1.send_place_reg, u_se.u_queue0.send_place_reg};
+  wire [3:0] oldest_valid = {u_se.u_queue1.oldest_valid, u_se.u_queue0.oldest_valid};
+  wire [7:0] oldest_place = {u_se.u_queue1.oldest_place, u_se.u_queue0.oldest_place};
+  wire [1:0] credit_now = {u_se.u_queue1.credit_reg, u_se.u_queue0.credit_reg};
+  wire [3:0] credit_owed = {u_se.u_queue1.credit_owed_reg, u_se.u_queue0.credit_owed_reg};
+  wire [1:0] out_valid = u_se.out_valid_reg;
+  wire [1:0] out_queue = u_se.out_queue_reg;
+  wire [2*SPACE_W-1:0] space = u_se.space_reg;
+  wire [1:0] tie_winner = {u_se.g_out[1].u_arb.tie_winner_reg, u_se.g_out[0].u_arb.tie_winner_reg};
 
   wire [1:0] queue_ok;
 
@@ -301,11 +308,11 @@ module atq_se_props #(
     begin
       transitive = 1'b1;
       for (a = 0; a < DEPTH; a = a + 1)
-        for (b = 0; b < DEPTH; b = b + 1)
-          for (c = 0; c < DEPTH; c = c + 1)
-            if (valid[a] && valid[b] && valid[c] && older[a*DEPTH+b] && older[b*DEPTH+c] &&
+      for (b = 0; b < DEPTH; b = b + 1)
+      for (c = 0; c < DEPTH; c = c + 1)
+      if (valid[a] && valid[b] && valid[c] && older[a*DEPTH+b] && older[b*DEPTH+c] &&
                 !older[a*DEPTH+c])
-              transitive = 1'b0;
+        transitive = 1'b0;
     end
   endfunction
   wire [1:0] output_ok;
@@ -323,14 +330,14 @@ module atq_se_props #(
   genvar other;
   generate
     for (queue = 0; queue < 2; queue = queue + 1) begin : g_queue_inv
-      wire [PLACES-1:0]        valid = place_valid[queue*PLACES+:PLACES];
-      wire [PLACES-1:0]        route = place_route[queue*PLACES+:PLACES];
+      wire [       PLACES-1:0] valid = place_valid[queue*PLACES+:PLACES];
+      wire [       PLACES-1:0] route = place_route[queue*PLACES+:PLACES];
       wire [PLACES*PLACES-1:0] older = place_older[queue*PLACES*PLACES+:PLACES*PLACES];
-      wire [PLACES*AGE_W-1:0]  count = place_count[queue*PLACES*AGE_W+:PLACES*AGE_W];
+      wire [ PLACES*AGE_W-1:0] count = place_count[queue*PLACES*AGE_W+:PLACES*AGE_W];
       wire [PLACES*PLACES-1:0] order_ok;
-      wire [PLACES-1:0]        count_ok;
-      wire [1:0]               send_ok;
-      wire [2:0]               upstream = upstream_reg[queue*3+:3];
+      wire [       PLACES-1:0] count_ok;
+      wire [              1:0] send_ok;
+      wire [              2:0] upstream = upstream_reg[queue*3+:3];
 
       for (place = 0; place < PLACES; place = place + 1) begin : g_place
         wire is_offered = oldest_valid[queue*2+route[place]] &&
@@ -357,24 +364,24 @@ module atq_se_props #(
             (valid[at] && route[at] == side && out_valid[side] && out_queue[side] == queue);
       end
 
-      assign queue_ok[queue] = order_ok == {PLACES * PLACES{1'b1}} && transitive(valid, older) &&
-          count_ok == {PLACES{1'b1}} && send_ok == 2'b11 &&
-          ({1'b0, upstream} + {1'b0, ones(valid)} + {3'd0, credit_now[queue]} +
-           {2'd0, credit_owed[queue*2+:2]}) == DEPTH &&
+      assign queue_ok[queue] = order_ok == {PLACES * PLACES{1'b1}} && transitive(
+          valid, older
+      ) && count_ok == {PLACES{1'b1}} && send_ok == 2'b11 && ({1'b0, upstream} + {1'b0, ones(
+          valid
+      )} + {3'd0, credit_now[queue]} + {2'd0, credit_owed[queue*2+:2]}) == DEPTH &&
           ({1'b0, credit_owed[queue*2+:2]} + slot_phase <= 3'd3 ||
-           credit_owed[queue*2+:2] == 2'd0) &&
-          (!credit_now[queue] || slot_phase <= 3'd3) &&
+           credit_owed[queue*2+:2] == 2'd0) && (!credit_now[queue] || slot_phase <= 3'd3) &&
           (credit_now[queue] || credit_owed[queue*2+:2] == 2'd0);
     end
 
     for (side = 0; side < 2; side = side + 1) begin : g_output_inv
-      wire [AGE_W-1:0] count0 = u_se.u_queue0.count_reg[oldest_place[side*2+:2]*AGE_W+:AGE_W];
-      wire [AGE_W-1:0] count1 = u_se.u_queue1.count_reg[oldest_place[(2+side)*2+:2]*AGE_W+:AGE_W];
-      wire offer0 = oldest_valid[side];
-      wire offer1 = oldest_valid[2+side];
+      wire [ AGE_W-1:0] count0 = u_se.u_queue0.count_reg[oldest_place[side*2+:2]*AGE_W+:AGE_W];
+      wire [ AGE_W-1:0] count1 = u_se.u_queue1.count_reg[oldest_place[(2+side)*2+:2]*AGE_W+:AGE_W];
+      wire              offer0 = oldest_valid[side];
+      wire              offer1 = oldest_valid[2+side];
       wire [WAIT_W-1:0] wait0 = g_wait[side].wait_reg;
       wire [WAIT_W-1:0] wait1 = g_wait[2+side].wait_reg;
-      wire [2:0] down = downstream_reg[side*3+:3];
+      wire [       2:0] down = downstream_reg[side*3+:3];
 
       assign output_ok[side] =
           (!out_valid[side] || send_valid[out_queue[side]*2+side]) &&

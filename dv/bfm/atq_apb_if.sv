@@ -12,8 +12,8 @@ interface atq_apb_if (
   logic        pwrite;
   logic [15:0] paddr;
   logic [31:0] pwdata;
-  logic [3:0]  pstrb;
-  logic [2:0]  pprot;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
   logic        pready;
   logic [31:0] prdata;
   logic        pslverr;
@@ -27,21 +27,33 @@ interface atq_apb_if (
 
   property p_access_held;
     @(posedge clk) disable iff (!rst_n)
-      (psel && penable && !pready) |=> (psel && penable && $stable(paddr) && $stable(pwrite) &&
-                                         $stable(pwdata) && $stable(pstrb));
+      (psel && penable && !pready) |=> (psel && penable && $stable(
+        paddr
+    ) && $stable(
+        pwrite
+    ) && $stable(
+        pwdata
+    ) && $stable(
+        pstrb
+    ));
   endproperty
 
   property p_ready_known;
-    @(posedge clk) disable iff (!rst_n) (psel && penable) |-> !$isunknown(pready);
+    @(posedge clk) disable iff (!rst_n) (psel && penable) |-> !$isunknown(
+        pready
+    );
   endproperty
 
-  a_access_follows_setup : assert property (p_access_follows_setup)
+  a_access_follows_setup :
+  assert property (p_access_follows_setup)
   else $error("APB setup phase not followed by access phase");
 
-  a_access_held : assert property (p_access_held)
+  a_access_held :
+  assert property (p_access_held)
   else $error("APB access phase changed before pready");
 
-  a_ready_known : assert property (p_ready_known)
+  a_ready_known :
+  assert property (p_ready_known)
   else $error("APB pready unknown in access phase");
 
 endinterface

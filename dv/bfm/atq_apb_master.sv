@@ -32,8 +32,8 @@ class atq_apb_master;
   // --------------------------------------------------------------------------
   // One transfer: setup phase, then access phase until pready
   // --------------------------------------------------------------------------
-  task access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-              input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+  task access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+               input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
     int waited = 0;
 
     while (busy) @(posedge vif.clk);
@@ -55,8 +55,10 @@ class atq_apb_master;
 
     rdata  = vif.prdata;
     slverr = vif.pslverr === 1'b1;
-    if (vif.pready !== 1'b1) bus_error($sformatf("no pready for %h after %0d cycles", addr, waited));
-    else if (!write && $isunknown(vif.prdata)) bus_error($sformatf("read of %h returned %h", addr, vif.prdata));
+    if (vif.pready !== 1'b1)
+      bus_error($sformatf("no pready for %h after %0d cycles", addr, waited));
+    else if (!write && $isunknown(vif.prdata))
+      bus_error($sformatf("read of %h returned %h", addr, vif.prdata));
     if ($isunknown(vif.pslverr)) bus_error($sformatf("pslverr unknown at %h", addr));
     vif.psel    <= 1'b0;
     vif.penable <= 1'b0;
@@ -67,11 +69,11 @@ class atq_apb_master;
   task write(input logic [15:0] addr, input logic [31:0] data, output bit slverr,
              input logic [3:0] strb = 4'hF);
     logic [31:0] unused;
-    access(1'b1, addr, data, strb, unused, slverr);
+    access (1'b1, addr, data, strb, unused, slverr);
   endtask
 
   task read(input logic [15:0] addr, output logic [31:0] data, output bit slverr);
-    access(1'b0, addr, 32'h0, 4'h0, data, slverr);
+    access (1'b0, addr, 32'h0, 4'h0, data, slverr);
   endtask
 
   // --------------------------------------------------------------------------
@@ -82,8 +84,10 @@ class atq_apb_master;
     bit slverr;
     write(addr, data, slverr, strb);
     if (slverr != expect_err)
-      bus_error($sformatf("write %h = %h strb %h: pslverr %0d, expected %0d", addr, data, strb,
-                          slverr, expect_err));
+      bus_error(
+          $sformatf(
+          "write %h = %h strb %h: pslverr %0d, expected %0d", addr, data, strb, slverr, expect_err
+          ));
   endtask
 
   task read_expect(input logic [15:0] addr, input logic [31:0] expect_data,

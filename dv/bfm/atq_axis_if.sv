@@ -10,9 +10,9 @@ interface atq_axis_if (
   logic         tvalid;
   logic         tready;
   logic [127:0] tdata;
-  logic [15:0]  tkeep;
+  logic [ 15:0] tkeep;
   logic         tlast;
-  logic [7:0]   tuser;
+  logic [  7:0] tuser;
 
   // --------------------------------------------------------------------------
   // Stall rules
@@ -22,15 +22,23 @@ interface atq_axis_if (
   endproperty
 
   property p_beat_held;
-    @(posedge clk) disable iff (!rst_n)
-      (tvalid && !tready) |=> ($stable(tdata) && $stable(tkeep) && $stable(tlast) &&
-                               $stable(tuser));
+    @(posedge clk) disable iff (!rst_n) (tvalid && !tready) |=> ($stable(
+        tdata
+    ) && $stable(
+        tkeep
+    ) && $stable(
+        tlast
+    ) && $stable(
+        tuser
+    ));
   endproperty
 
-  a_valid_held : assert property (p_valid_held)
+  a_valid_held :
+  assert property (p_valid_held)
   else $error("AXI4-Stream tvalid dropped while stalled");
 
-  a_beat_held : assert property (p_beat_held)
+  a_beat_held :
+  assert property (p_beat_held)
   else $error("AXI4-Stream beat changed while stalled");
 
 endinterface

@@ -11,7 +11,7 @@ class atq_axis_rx;
   int           src;
   int           cls;
   bit           err;
-  byte unsigned data[$];
+  byte unsigned data     [$];
   longint       beat_time[$];
 
   function int unsigned hash();
@@ -63,8 +63,7 @@ class atq_axis_sink;
   // --------------------------------------------------------------------------
   // Beat checks and collection
   // --------------------------------------------------------------------------
-  function void take_beat(logic [127:0] tdata, logic [15:0] tkeep, logic tlast,
-                          logic [7:0] tuser);
+  function void take_beat(logic [127:0] tdata, logic [15:0] tkeep, logic tlast, logic [7:0] tuser);
     int bytes = 0;
     int beat;
 
@@ -113,9 +112,9 @@ class atq_axis_sink;
   task run();
     bit           stalled;
     logic [127:0] held_data;
-    logic [15:0]  held_keep;
+    logic [ 15:0] held_keep;
     logic         held_last;
-    logic [7:0]   held_user;
+    logic [  7:0] held_user;
 
     vif.tready <= 1'b0;
     stalled = 1'b0;

@@ -14,15 +14,15 @@ class atq_axis_pkt;
     KEEP_EMPTY_LAST
   } keep_fault_t;
 
-  int           id;
-  int           port;
-  bit [7:0]     tuser;
-  byte unsigned data[$];
-  int           gap;
-  keep_fault_t  keep_fault;
-  longint       beat_time[$];
-  longint       last_time;
-  int           outcome;
+  int                 id;
+  int                 port;
+  bit           [7:0] tuser;
+  byte unsigned       data       [$];
+  int                 gap;
+  keep_fault_t        keep_fault;
+  longint             beat_time  [$];
+  longint             last_time;
+  int                 outcome;
 
   function new(int serial = 0);
     this.id         = serial;
@@ -83,7 +83,7 @@ class atq_axis_src;
 
   virtual atq_axis_if vif;
   int                 port;
-  atq_axis_pkt        queue[$];
+  atq_axis_pkt        queue      [$];
   atq_axis_pkt        current;
   longint             cycle;
   longint             beats_sent;
@@ -122,8 +122,8 @@ class atq_axis_src;
   function void beat_of(atq_axis_pkt pkt, int beat, output logic [127:0] tdata,
                         output logic [15:0] tkeep, output logic tlast);
     int nbeats = pkt.beats();
-    int first  = beat * 16;
-    int rest   = pkt.len() - first;
+    int first = beat * 16;
+    int rest = pkt.len() - first;
 
     tdata = '0;
     tkeep = '0;
@@ -158,7 +158,7 @@ class atq_axis_src;
     int           gap_left;
     bit           stalled;
     logic [127:0] tdata;
-    logic [15:0]  tkeep;
+    logic [ 15:0] tkeep;
     logic         tlast;
 
     vif.tvalid <= 1'b0;

@@ -11,16 +11,16 @@ module atq_csr_cnt_chk #(
 ) (
     input wire                      clk,
     input wire                      rst,
-    input wire [COUNTERS-1:0]       ev,
+    input wire [      COUNTERS-1:0] ev,
     input wire [COUNTERS*PRE_W-1:0] pre,
-    input wire [COUNTERS-1:0]       clear,
-    input wire [INDEX_W-1:0]        scan_word,
-    input wire [N_PORTS-1:0]        scan_port_sel,
-    input wire [`ATQ_EV_W-1:0]      scan_j_sel,
+    input wire [      COUNTERS-1:0] clear,
+    input wire [       INDEX_W-1:0] scan_word,
+    input wire [       N_PORTS-1:0] scan_port_sel,
+    input wire [     `ATQ_EV_W-1:0] scan_j_sel,
     input wire                      rd_req,
     input wire                      rd_start,
     input wire                      flush_valid,
-    input wire [INDEX_W-1:0]        flush_index
+    input wire [       INDEX_W-1:0] flush_index
 );
 
   localparam J_W = $clog2(`ATQ_CNT_PER_PORT);
@@ -40,29 +40,33 @@ module atq_csr_cnt_chk #(
     rd_req_prev <= rst ? 1'b0 : rd_req;
   end
 
-  a_pre_no_overflow: assert property (@(posedge clk) disable iff (rst) !overflow);
+  a_pre_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) !overflow);
 
   // The scan visits RAM word k * 64 + j exactly when it flushes counter
   // k * ATQ_EV_W + j, and its one-hot selects name the same counter
-  a_scan_word_used: assert property (@(posedge clk) disable iff (rst)
-    scan_word[J_W-1:0] < `ATQ_EV_W);
+  a_scan_word_used :
+  assert property (@(posedge clk) disable iff (rst) scan_word[J_W-1:0] < `ATQ_EV_W);
 
-  a_scan_port_matches: assert property (@(posedge clk) disable iff (rst)
+  a_scan_port_matches :
+  assert property (@(posedge clk) disable iff (rst)
     scan_port_sel == (N_PORTS'(1) << scan_word[INDEX_W-1:J_W]));
 
-  a_scan_index_matches: assert property (@(posedge clk) disable iff (rst)
+  a_scan_index_matches :
+  assert property (@(posedge clk) disable iff (rst)
     scan_j_sel == (`ATQ_EV_W'(1) << scan_word[J_W-1:0]));
 
-  a_one_clear: assert property (@(posedge clk) disable iff (rst)
-    $onehot0(clear));
+  a_one_clear :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(clear));
 
   // The pre-counter bound rests on reads starting at most every other cycle
-  a_read_spacing: assert property (@(posedge clk) disable iff (rst)
-    rd_req |-> !rd_req_prev);
+  a_read_spacing :
+  assert property (@(posedge clk) disable iff (rst) rd_req |-> !rd_req_prev);
 
   // The RAM macro has no read-during-write logic, and only an APB read may
   // meet the write of its own word
-  a_scan_read_no_collision: assert property (@(posedge clk) disable iff (rst)
+  a_scan_read_no_collision :
+  assert property (@(posedge clk) disable iff (rst)
     (flush_valid && !rd_start) |-> (scan_word != flush_index));
 
 endmodule

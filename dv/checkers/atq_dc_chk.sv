@@ -219,7 +219,7 @@ module atq_dc_chk #(
       // First copy before second, identical headers
       for (int plane = 0; plane < `ATQ_PLANES; plane++) begin
         if (tw_sent_valid[plane]) begin
-          automatic logic [127:0] header = (plane != 0) ? m_p1_data : m_p0_data;
+          automatic logic [          127:0] header = (plane != 0) ? m_p1_data : m_p0_data;
           automatic logic [`ATQ_PAIR_W-1:0] pair = tw_sent_pair[plane*`ATQ_PAIR_W+:`ATQ_PAIR_W];
           if (!tw_sent_second[plane]) begin
             a_first_once :
@@ -259,8 +259,8 @@ module atq_dc_chk #(
         automatic logic [15:0] seqs[$];
         for (int plane = 0; plane < `ATQ_PLANES; plane++) begin
           automatic logic [127:0] header = plane ? m_p1_data : m_p0_data;
-          automatic bit valid = plane ? m_p1_valid : m_p0_valid;
-          automatic bit second = tw_sent_valid[plane] && tw_sent_second[plane];
+          automatic bit           valid = plane ? m_p1_valid : m_p0_valid;
+          automatic bit           second = tw_sent_valid[plane] && tw_sent_second[plane];
           if (valid && !second) begin
             voqs.push_back(int'({header[`ATQ_HDR_CLASS], header[`ATQ_HDR_DEST]}));
             seqs.push_back(header[`ATQ_HDR_SEQ]);

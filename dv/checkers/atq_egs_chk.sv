@@ -17,21 +17,21 @@ module atq_egs_chk #(
     input logic                     egr_flush_idle,
     input logic                     sel_valid,
     input logic                     sel_ready,
-    input logic [CTX_W-1:0]         sel_ctx,
+    input logic [        CTX_W-1:0] sel_ctx,
     input logic                     beat_valid,
     input logic                     beat_ready,
     input logic                     m_axis_tvalid,
     input logic                     m_axis_tready,
-    input logic [`ATQ_BEAT_W-1:0]   m_axis_tdata,
-    input logic [`ATQ_KEEP_W-1:0]   m_axis_tkeep,
+    input logic [  `ATQ_BEAT_W-1:0] m_axis_tdata,
+    input logic [  `ATQ_KEEP_W-1:0] m_axis_tkeep,
     input logic                     m_axis_tlast,
-    input logic [`ATQ_TUSER_W-1:0]  m_axis_tuser,
+    input logic [ `ATQ_TUSER_W-1:0] m_axis_tuser,
     input logic                     rsq_credit_valid,
     input logic                     rsq_credit_ready,
     input logic                     rasm_credit_valid,
     input logic                     rasm_credit_ready,
     input logic                     credit_valid,
-    input logic [`ATQ_PORT_W-1:0]   credit_src,
+    input logic [  `ATQ_PORT_W-1:0] credit_src,
     input logic                     credit_prot,
     input logic [`ATQ_CREDIT_W-1:0] credit_count,
     // internal state
@@ -50,8 +50,15 @@ module atq_egs_chk #(
   // --------------------------------------------------------------------------
   a_hold_stalled :
   assert property (@(posedge clk) disable iff (rst)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata) &&
-          $stable(m_axis_tkeep) && $stable(m_axis_tlast) && $stable(m_axis_tuser));
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tkeep
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ));
 
   a_keep_full :
   assert property (@(posedge clk) disable iff (rst)
@@ -70,8 +77,9 @@ module atq_egs_chk #(
   assert property (@(posedge clk) disable iff (rst) m_axis_tvalid |-> !m_axis_tuser[7]);
 
   a_no_x :
-  assert property (@(posedge clk) disable iff (rst)
-      m_axis_tvalid |-> !$isunknown({m_axis_tkeep, m_axis_tlast, m_axis_tuser}));
+  assert property (@(posedge clk) disable iff (rst) m_axis_tvalid |-> !$isunknown(
+      {m_axis_tkeep, m_axis_tlast, m_axis_tuser}
+  ));
 
   // Data waiting inside the egress is on the port in the next cycle
   a_no_bubble :
@@ -82,9 +90,9 @@ module atq_egs_chk #(
   // --------------------------------------------------------------------------
   // Every packet on the port follows the selection order, with one source and
   // class on all its beats.
-  logic [CTX_W-1:0] started[$];
+  logic [CTX_W-1:0] started     [$];
   logic             in_packet;
-  logic [5:0]       packet_user;
+  logic [      5:0] packet_user;
   logic             order_error;
 
   always_ff @(posedge clk) begin
@@ -144,8 +152,9 @@ module atq_egs_chk #(
   assert property (@(posedge clk) disable iff (rst) credit_valid |-> credit_count != '0);
 
   a_credit_known :
-  assert property (@(posedge clk) disable iff (rst)
-      credit_valid |-> !$isunknown({credit_src, credit_prot, credit_count}));
+  assert property (@(posedge clk) disable iff (rst) credit_valid |-> !$isunknown(
+      {credit_src, credit_prot, credit_count}
+  ));
 
   a_one_source :
   assert property (@(posedge clk) disable iff (rst) !(rsq_credit_ready && rasm_credit_ready));

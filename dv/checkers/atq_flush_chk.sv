@@ -11,19 +11,19 @@ module atq_flush_chk #(
     input wire                       clk,
     input wire                       rst,
     input wire                       slot_start,
-    input wire [N_PORTS-1:0]         flush_req,
-    input wire [N_PORTS-1:0]         flush_active,
-    input wire [N_PORTS-1:0]         flush_restore,
-    input wire [N_PORTS-1:0]         flush_done,
-    input wire [N_PORTS-1:0]         replica_owed,
-    input wire [N_PORTS-1:0]         ing_flush_busy,
-    input wire [N_PORTS-1:0]         egr_flush_idle,
-    input wire [N_PORTS-1:0]         event_now,
+    input wire [        N_PORTS-1:0] flush_req,
+    input wire [        N_PORTS-1:0] flush_active,
+    input wire [        N_PORTS-1:0] flush_restore,
+    input wire [        N_PORTS-1:0] flush_done,
+    input wire [        N_PORTS-1:0] replica_owed,
+    input wire [        N_PORTS-1:0] ing_flush_busy,
+    input wire [        N_PORTS-1:0] egr_flush_idle,
+    input wire [        N_PORTS-1:0] event_now,
     input wire [N_PORTS*COUNT_W-1:0] count,
-    input wire [N_PORTS*POP_W-1:0]   pick_pop,
-    input wire [N_PORTS*POP_W-1:0]   void_pop,
-    input wire [N_PORTS*POP_W-1:0]   twin_pop,
-    input wire [N_PORTS*2-1:0]       outlet_pop
+    input wire [  N_PORTS*POP_W-1:0] pick_pop,
+    input wire [  N_PORTS*POP_W-1:0] void_pop,
+    input wire [  N_PORTS*POP_W-1:0] twin_pop,
+    input wire [      N_PORTS*2-1:0] outlet_pop
 );
 
   localparam SLOT_CYCLES = `ATQ_SLOT_CYCLES;
@@ -40,39 +40,52 @@ module atq_flush_chk #(
     // ------------------------------------------------------------------------
     // In-flight count
     // ------------------------------------------------------------------------
-    a_count_never_negative: assert property (@(posedge clk) disable iff (rst)
-      rise >= fall);
+    a_count_never_negative :
+    assert property (@(posedge clk) disable iff (rst) rise >= fall);
 
-    a_count_within_quotas: assert property (@(posedge clk) disable iff (rst)
-      now_count <= `ATQ_QUOTA_MAX);
+    a_count_within_quotas :
+    assert property (@(posedge clk) disable iff (rst) now_count <= `ATQ_QUOTA_MAX);
 
     // ------------------------------------------------------------------------
     // Flush sequence
     // ------------------------------------------------------------------------
-    a_restore_conditions: assert property (@(posedge clk) disable iff (rst)
-      flush_restore[e] |-> $past(flush_active[e] && now_count == '0 && pipe_idle &&
+    a_restore_conditions :
+    assert property (@(posedge clk) disable iff (rst) flush_restore[e] |-> $past(
+        flush_active[e] && now_count == '0 && pipe_idle &&
                                  !event_now[e] && !replica_owed[e] && ing_flush_busy == '0 &&
-                                 egr_flush_idle[e]));
+                                 egr_flush_idle[e]
+    ));
 
-    a_restore_after_whole_slot: assert property (@(posedge clk) disable iff (rst)
-      flush_restore[e] |-> $past(flush_active[e], SLOT_CYCLES));
+    a_restore_after_whole_slot :
+    assert property (@(posedge clk) disable iff (rst) flush_restore[e] |-> $past(
+        flush_active[e], SLOT_CYCLES
+    ));
 
-    a_restore_while_active: assert property (@(posedge clk) disable iff (rst)
-      flush_restore[e] |-> flush_active[e]);
+    a_restore_while_active :
+    assert property (@(posedge clk) disable iff (rst) flush_restore[e] |-> flush_active[e]);
 
-    a_restore_one_cycle: assert property (@(posedge clk) disable iff (rst)
-      flush_restore[e] |=> !flush_restore[e]);
+    a_restore_one_cycle :
+    assert property (@(posedge clk) disable iff (rst) flush_restore[e] |=> !flush_restore[e]);
 
-    a_done_after_restore: assert property (@(posedge clk) disable iff (rst)
-      flush_done[e] == $past(flush_restore[e]));
+    a_done_after_restore :
+    assert property (@(posedge clk) disable iff (rst) flush_done[e] == $past(flush_restore[e]));
 
-    a_active_rises_on_request: assert property (@(posedge clk) disable iff (rst)
-      $rose(flush_active[e]) |-> $past(flush_req[e]));
+    a_active_rises_on_request :
+    assert property (@(posedge clk) disable iff (rst) $rose(
+        flush_active[e]
+    ) |-> $past(
+        flush_req[e]
+    ));
 
-    a_active_falls_after_restore: assert property (@(posedge clk) disable iff (rst)
-      $fell(flush_active[e]) |-> $past(flush_restore[e]));
+    a_active_falls_after_restore :
+    assert property (@(posedge clk) disable iff (rst) $fell(
+        flush_active[e]
+    ) |-> $past(
+        flush_restore[e]
+    ));
 
-    a_request_starts_flush: assert property (@(posedge clk) disable iff (rst)
+    a_request_starts_flush :
+    assert property (@(posedge clk) disable iff (rst)
       flush_req[e] && !flush_active[e] |=> flush_active[e]);
   end
 

@@ -6,27 +6,27 @@
 module atq_formal_plane_chk #(
     parameter N_PORTS = 16
 ) (
-    input logic                               clk,
-    input logic                               rst,
-    input logic                               slot_start,
-    input logic [N_PORTS-1:0]                 s_valid,
-    input logic [N_PORTS-1:0]                 m_valid,
-    input logic [N_PORTS*`ATQ_BEAT_W-1:0]     m_data,
-    input logic [N_PORTS*`ATQ_SB_CODE_W-1:0]  m_sb,
+    input logic                                 clk,
+    input logic                                 rst,
+    input logic                                 slot_start,
+    input logic [                  N_PORTS-1:0] s_valid,
+    input logic [                  N_PORTS-1:0] m_valid,
+    input logic [      N_PORTS*`ATQ_BEAT_W-1:0] m_data,
+    input logic [   N_PORTS*`ATQ_SB_CODE_W-1:0] m_sb,
     input logic [$clog2(N_PORTS)*N_PORTS*2-1:0] tw_drop_valid
 );
 
-  localparam int STAGES   = $clog2(N_PORTS);
+  localparam int STAGES = $clog2(N_PORTS);
   localparam int ELEMENTS = N_PORTS / 2;
-  localparam int DEPTH    = `ATQ_SE_QUEUE_DEPTH;
-  localparam int SB_W     = `ATQ_SB_CODE_W;
-  localparam int BEAT_W   = `ATQ_BEAT_W;
+  localparam int DEPTH = `ATQ_SE_QUEUE_DEPTH;
+  localparam int SB_W = `ATQ_SB_CODE_W;
+  localparam int BEAT_W = `ATQ_BEAT_W;
 
-  wire [N_PORTS-1:0] in_header  = s_valid & {N_PORTS{slot_start}};
+  wire [N_PORTS-1:0] in_header = s_valid & {N_PORTS{slot_start}};
   wire [N_PORTS-1:0] out_header = m_valid & {N_PORTS{slot_start}};
 
   // Only the header destination of each outlet is read
-  wire unused_data = &{1'b0, m_data};
+  wire               unused_data = &{1'b0, m_data};
 
   // --------------------------------------------------------------------------
   // Outlet destination
@@ -47,12 +47,11 @@ module atq_formal_plane_chk #(
     );
 
     wire [`ATQ_PORT_W-1:0] header_dest = m_data[port*BEAT_W+:`ATQ_PORT_W];
-    wire [`ATQ_PORT_W-1:0] dest        = sb_unc ? header_dest : sb_data[`ATQ_SB_DEST];
-    wire                   unused_sb   = &{1'b0, sb_data};
+    wire [`ATQ_PORT_W-1:0] dest = sb_unc ? header_dest : sb_data[`ATQ_SB_DEST];
+    wire                   unused_sb = &{1'b0, sb_data};
 
     a_outlet_destination :
-    assert property (@(posedge clk) disable iff (rst)
-        out_header[port] |-> int'(dest) == port)
+    assert property (@(posedge clk) disable iff (rst) out_header[port] |-> int'(dest) == port)
     else $error("cell for egress %0d left on outlet %0d", dest, port);
   end
 
@@ -64,8 +63,13 @@ module atq_formal_plane_chk #(
   always_ff @(posedge clk) begin
     if (rst) inside_reg <= '0;
     else
-      inside_reg <= inside_reg + 32'($countones(in_header)) - 32'($countones(out_header)) -
-          32'($countones(tw_drop_valid));
+      inside_reg <= inside_reg + 32'($countones(
+          in_header
+      )) - 32'($countones(
+          out_header
+      )) - 32'($countones(
+          tw_drop_valid
+      ));
   end
 
   a_occupancy_bound :
@@ -88,8 +92,9 @@ module atq_formal_plane_chk #(
       wire [DEPTH-1:0] q1_held = g_stage[stage].g_element[element].u_se.u_queue1.valid_reg &
           ~(g_stage[stage].g_element[element].u_se.u_queue1.sending & {DEPTH{!slot_start}});
 
-      assign se_drops[stage*ELEMENTS+element] =
-          5'($countones(g_stage[stage].g_element[element].u_se.lag_drop));
+      assign se_drops[stage*ELEMENTS+element] = 5'($countones(
+          g_stage[stage].g_element[element].u_se.lag_drop
+      ));
       assign se_held[stage*ELEMENTS+element] = 5'($countones(q0_held)) + 5'($countones(q1_held));
     end
   end
@@ -102,7 +107,7 @@ module atq_formal_plane_chk #(
     drops     = '0;
     occupancy = '0;
     for (int se = 0; se < STAGES * ELEMENTS; se++) begin
-      drops     += 32'(se_drops[se]);
+      drops += 32'(se_drops[se]);
       occupancy += 32'(se_held[se]);
     end
   end
@@ -134,12 +139,12 @@ endmodule
 bind atq_plane atq_formal_plane_chk #(
     .N_PORTS(N_PORTS)
 ) u_formal_plane_chk (
-    .clk       (clk),
-    .rst       (rst),
-    .slot_start(slot_start),
-    .s_valid   (s_valid),
-    .m_valid   (m_valid),
-    .m_data    (m_data),
-    .m_sb      (m_sb),
+    .clk          (clk),
+    .rst          (rst),
+    .slot_start   (slot_start),
+    .s_valid      (s_valid),
+    .m_valid      (m_valid),
+    .m_data       (m_data),
+    .m_sb         (m_sb),
     .tw_drop_valid(tw_drop_valid)
 );

@@ -6,23 +6,23 @@
 module atq_formal_rsq_chk #(
     parameter int N_PORTS = 16
 ) (
-    input logic                      clk,
-    input logic                      rst,
-    input logic                      write_valid,
-    input logic [   `ATQ_ADDR_W-1:0] write_addr,
-    input logic [   `ATQ_BEAT_W-1:0] write_head,
-    input logic                      rel_valid,
-    input logic [   `ATQ_ADDR_W-1:0] rel_addr,
-    input logic [   `ATQ_PORT_W-1:0] rel_src,
-    input logic [  `ATQ_CLASS_W-1:0] rel_class,
-    input logic                      list_free,
-    input logic [   `ATQ_ADDR_W-1:0] list_addr,
-    input logic                      flush_restore
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    write_valid,
+    input logic [ `ATQ_ADDR_W-1:0] write_addr,
+    input logic [ `ATQ_BEAT_W-1:0] write_head,
+    input logic                    rel_valid,
+    input logic [ `ATQ_ADDR_W-1:0] rel_addr,
+    input logic [ `ATQ_PORT_W-1:0] rel_src,
+    input logic [`ATQ_CLASS_W-1:0] rel_class,
+    input logic                    list_free,
+    input logic [ `ATQ_ADDR_W-1:0] list_addr,
+    input logic                    flush_restore
 );
 
-  localparam int FLOWS  = N_PORTS * `ATQ_CLASSES;
+  localparam int FLOWS = N_PORTS * `ATQ_CLASSES;
   localparam int PLACES = 1 << `ATQ_ADDR_W;
-  localparam int SEQ_W  = `ATQ_SEQ_W;
+  localparam int SEQ_W = `ATQ_SEQ_W;
 
   // Only the sequence field of the written header is kept
   wire unused_head = &{1'b0, write_head[`ATQ_BEAT_W-1:`ATQ_SEQ_W+64], write_head[63:0]};
@@ -30,7 +30,7 @@ module atq_formal_rsq_chk #(
   // --------------------------------------------------------------------------
   // Sequence number of every written place
   // --------------------------------------------------------------------------
-  logic [SEQ_W-1:0] place_seq [PLACES];
+  logic [SEQ_W-1:0] place_seq[PLACES];
 
   always_ff @(posedge clk) begin
     if (write_valid) place_seq[write_addr] <= write_head[`ATQ_HDR_SEQ];
@@ -60,11 +60,11 @@ module atq_formal_rsq_chk #(
   // --------------------------------------------------------------------------
   // A flush clears the sequence state at both ends, so the next release of a
   // flow may carry any number.
-  logic [SEQ_W-1:0] last_seq [FLOWS];
+  logic [SEQ_W-1:0] last_seq                                                [FLOWS];
   logic [FLOWS-1:0] released_reg;
 
-  wire  [      31:0] rel_flow = 32'(rel_src) * `ATQ_CLASSES + 32'(rel_class);
-  wire  [SEQ_W-1:0] rel_seq  = place_seq[rel_addr];
+  wire  [     31:0] rel_flow = 32'(rel_src) * `ATQ_CLASSES + 32'(rel_class);
+  wire  [SEQ_W-1:0] rel_seq = place_seq[rel_addr];
   wire  [SEQ_W-1:0] rel_step = rel_seq - last_seq[rel_flow] - 1'b1;
 
   always_ff @(posedge clk) begin
@@ -81,8 +81,10 @@ module atq_formal_rsq_chk #(
   a_no_repeat :
   assert property (@(posedge clk) disable iff (rst)
       rel_valid && released_reg[rel_flow] |-> !rel_step[SEQ_W-1])
-  else $error("flow %0d released sequence number %0d after %0d", rel_flow, rel_seq,
-              last_seq[rel_flow]);
+  else
+    $error(
+        "flow %0d released sequence number %0d after %0d", rel_flow, rel_seq, last_seq[rel_flow]
+    );
 
 endmodule
 

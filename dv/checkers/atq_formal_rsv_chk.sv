@@ -10,27 +10,27 @@ module atq_formal_rsv_chk #(
     input logic                                   rst,
     input logic                                   flush_active,
     input logic                                   flush_restore,
-    input logic [N_PORTS-1:0]                     twin_hit,
+    input logic [                    N_PORTS-1:0] twin_hit,
     input logic                                   credit_valid,
-    input logic [`ATQ_PORT_W-1:0]                 credit_src,
+    input logic [                `ATQ_PORT_W-1:0] credit_src,
     input logic                                   credit_prot,
-    input logic [`ATQ_CREDIT_W-1:0]               credit_count,
-    input logic [N_PORTS*2*`ATQ_CREDIT_W-1:0]     cfg_quota,
-    input logic [N_PORTS-1:0]                     take_hit,
-    input logic [N_PORTS*`ATQ_CLASS_W-1:0]        take_class,
-    input logic [N_PORTS-1:0]                     take_pair,
+    input logic [              `ATQ_CREDIT_W-1:0] credit_count,
+    input logic [    N_PORTS*2*`ATQ_CREDIT_W-1:0] cfg_quota,
+    input logic [                    N_PORTS-1:0] take_hit,
+    input logic [       N_PORTS*`ATQ_CLASS_W-1:0] take_class,
+    input logic [                    N_PORTS-1:0] take_pair,
     input logic [N_PORTS*2*(`ATQ_CREDIT_W+1)-1:0] credit_reg,
-    input logic [N_PORTS*2*`ATQ_CREDIT_W-1:0]     applied_reg
+    input logic [    N_PORTS*2*`ATQ_CREDIT_W-1:0] applied_reg
 );
 
-  localparam int QUOTA_W  = `ATQ_CREDIT_W;
+  localparam int QUOTA_W = `ATQ_CREDIT_W;
   localparam int CREDIT_W = `ATQ_CREDIT_W + 1;
-  localparam int CLASS_W  = `ATQ_CLASS_W;
+  localparam int CLASS_W = `ATQ_CLASS_W;
   localparam int COUNTERS = 2 * N_PORTS;
 
   // A variable loop bound keeps Verilator from writing out every counter of
   // every egress instance
-  int counter_total = COUNTERS;
+  int                  counter_total = COUNTERS;
 
   // --------------------------------------------------------------------------
   // Credits held by granted cells, rebuilt from takes and returns
@@ -38,23 +38,27 @@ module atq_formal_rsv_chk #(
   // Counter c belongs to ingress c/2, group c%2 (0 protected). A pair grant
   // holds two credits. Returns under flush are dropped, and the restore gives
   // every held credit back.
-  logic [CREDIT_W-1:0] held_reg      [COUNTERS];
-  logic [ QUOTA_W-1:0] quota_last_reg[COUNTERS];
+  logic [CREDIT_W-1:0] held_reg                 [COUNTERS];
+  logic [ QUOTA_W-1:0] quota_last_reg           [COUNTERS];
   logic [COUNTERS-1:0] cut_reg;
-  logic [CREDIT_W-1:0] held_next     [COUNTERS];
-  logic [ QUOTA_W-1:0] quota         [COUNTERS];
+  logic [CREDIT_W-1:0] held_next                [COUNTERS];
+  logic [ QUOTA_W-1:0] quota                    [COUNTERS];
 
   always_comb begin
     for (int c = 0; c < counter_total; c++) begin
-      automatic int          ingress = c / 2;
-      automatic logic        prot = (c % 2) == 0;
-      automatic logic        take = take_hit[ingress] &&
+      automatic int ingress = c / 2;
+      automatic logic prot = (c % 2) == 0;
+      automatic
+      logic
+      take = take_hit[ingress] &&
           ((take_class[ingress*CLASS_W+:CLASS_W] == `ATQ_PROT_CLASS) == prot);
-      automatic logic        back = credit_valid && (int'(credit_src) == ingress) &&
-          (credit_prot == prot);
-      automatic logic [CREDIT_W-1:0] taken = !take ? '0 :
-          (prot && take_pair[ingress]) ? CREDIT_W'(2) : CREDIT_W'(1);
-      automatic logic [CREDIT_W-1:0] returned = flush_active ? '0 :
+      automatic logic back = credit_valid && (int'(credit_src) == ingress) && (credit_prot == prot);
+      automatic
+      logic [CREDIT_W-1:0]
+      taken = !take ? '0 : (prot && take_pair[ingress]) ? CREDIT_W'(2) : CREDIT_W'(1);
+      automatic
+      logic [CREDIT_W-1:0]
+      returned = flush_active ? '0 :
           (back ? CREDIT_W'(credit_count) : '0) + CREDIT_W'(twin_hit[ingress] && prot);
 
       quota[c]     = cfg_quota[c*QUOTA_W+:QUOTA_W];
@@ -100,8 +104,10 @@ module atq_formal_rsv_chk #(
 
   a_credit_balance :
   assert property (@(posedge clk) disable iff (rst) balance_bad == '0)
-  else $error("credit counter %0d differs from its quota less the credits held",
-              first_set(balance_bad));
+  else
+    $error(
+        "credit counter %0d differs from its quota less the credits held", first_set(balance_bad)
+    );
 
   a_negative_only_after_cut :
   assert property (@(posedge clk) disable iff (rst) negative_bad == '0)

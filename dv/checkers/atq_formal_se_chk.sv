@@ -6,51 +6,51 @@
 module atq_formal_se_chk #(
     parameter LAST = 0
 ) (
-    input logic                           clk,
-    input logic                           rst,
-    input logic [`ATQ_PHASE_W-1:0]        slot_phase,
-    input logic                           slot_start,
-    input logic                           s0_valid,
-    input logic                           s1_valid,
-    input logic [1:0]                     s_credit,
-    input logic [1:0]                     m_valid,
-    input logic [1:0]                     m_credit,
-    input logic [`ATQ_AGE_W-1:0]          cfg_aging,
-    input logic [3:0]                     q0_sending,
-    input logic [3:0]                     q1_sending,
-    input logic [3:0]                     q0_drop_place,
-    input logic [3:0]                     q1_drop_place,
-    input logic [3:0]                     se_offer_valid,
-    input logic [3:0]                     taken,
-    input logic [3:0]                     lag_drop,
-    input logic [1:0]                     has_space,
-    input logic [3:0]                     q0_place_valid,
-    input logic [3:0]                     q1_place_valid,
-    input logic [3:0]                     q0_route,
-    input logic [3:0]                     q1_route,
-    input logic [15:0]                    q0_older,
-    input logic [15:0]                    q1_older,
-    input logic [4*`ATQ_AGE_W-1:0]        q0_count,
-    input logic [4*`ATQ_AGE_W-1:0]        q1_count,
-    input logic [1:0]                     q0_offer_valid,
-    input logic [1:0]                     q1_offer_valid,
-    input logic [3:0]                     q0_offer_place,
-    input logic [3:0]                     q1_offer_place
+    input logic                    clk,
+    input logic                    rst,
+    input logic [`ATQ_PHASE_W-1:0] slot_phase,
+    input logic                    slot_start,
+    input logic                    s0_valid,
+    input logic                    s1_valid,
+    input logic [             1:0] s_credit,
+    input logic [             1:0] m_valid,
+    input logic [             1:0] m_credit,
+    input logic [  `ATQ_AGE_W-1:0] cfg_aging,
+    input logic [             3:0] q0_sending,
+    input logic [             3:0] q1_sending,
+    input logic [             3:0] q0_drop_place,
+    input logic [             3:0] q1_drop_place,
+    input logic [             3:0] se_offer_valid,
+    input logic [             3:0] taken,
+    input logic [             3:0] lag_drop,
+    input logic [             1:0] has_space,
+    input logic [             3:0] q0_place_valid,
+    input logic [             3:0] q1_place_valid,
+    input logic [             3:0] q0_route,
+    input logic [             3:0] q1_route,
+    input logic [            15:0] q0_older,
+    input logic [            15:0] q1_older,
+    input logic [4*`ATQ_AGE_W-1:0] q0_count,
+    input logic [4*`ATQ_AGE_W-1:0] q1_count,
+    input logic [             1:0] q0_offer_valid,
+    input logic [             1:0] q1_offer_valid,
+    input logic [             3:0] q0_offer_place,
+    input logic [             3:0] q1_offer_place
 );
 
   localparam int PLACES = `ATQ_SE_QUEUE_DEPTH;
-  localparam int AGE_W  = `ATQ_AGE_W;
+  localparam int AGE_W = `ATQ_AGE_W;
   localparam logic [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
-  wire [1:0][PLACES-1:0]        valid       = {q1_place_valid, q0_place_valid};
-  wire [1:0][PLACES-1:0]        route       = {q1_route, q0_route};
-  wire [1:0][PLACES*PLACES-1:0] older       = {q1_older, q0_older};
-  wire [1:0][PLACES*AGE_W-1:0]  count       = {q1_count, q0_count};
-  wire [1:0][1:0]               offer_valid = {q1_offer_valid, q0_offer_valid};
-  wire [1:0][3:0]               offer_place = {q1_offer_place, q0_offer_place};
-  wire [1:0]                    arrival     = {s1_valid, s0_valid} & {2{slot_start}};
-  wire [1:0]                    departure   = m_valid & {2{slot_start}};
-  wire                          slot_end    = slot_phase == LAST_PHASE;
+  wire [1:0][       PLACES-1:0] valid = {q1_place_valid, q0_place_valid};
+  wire [1:0][       PLACES-1:0] route = {q1_route, q0_route};
+  wire [1:0][PLACES*PLACES-1:0] older = {q1_older, q0_older};
+  wire [1:0][ PLACES*AGE_W-1:0] count = {q1_count, q0_count};
+  wire [1:0][              1:0] offer_valid = {q1_offer_valid, q0_offer_valid};
+  wire [1:0][              3:0] offer_place = {q1_offer_place, q0_offer_place};
+  wire [1:0]                    arrival = {s1_valid, s0_valid} & {2{slot_start}};
+  wire [1:0]                    departure = m_valid & {2{slot_start}};
+  wire                          slot_end = slot_phase == LAST_PHASE;
 
   // --------------------------------------------------------------------------
   // Arrival order and contention counters
@@ -61,8 +61,7 @@ module atq_formal_se_chk #(
     order_ok = 1'b1;
     for (int a = 0; a < PLACES; a++) begin
       for (int b = 0; b < PLACES; b++) begin
-        if (held[a] && held[b] && a != b && ahead[a*PLACES+b] == ahead[b*PLACES+a])
-          order_ok = 1'b0;
+        if (held[a] && held[b] && a != b && ahead[a*PLACES+b] == ahead[b*PLACES+a]) order_ok = 1'b0;
         for (int c = 0; c < PLACES; c++) begin
           if (held[a] && held[b] && held[c] && ahead[a*PLACES+b] && ahead[b*PLACES+c] &&
               !ahead[a*PLACES+c])
@@ -95,8 +94,9 @@ module atq_formal_se_chk #(
     else $error("queue %0d arrival order is not a total order", queue);
 
     a_count_on_offer_only :
-    assert property (@(posedge clk) disable iff (rst)
-        counts_ok(valid[queue], route[queue], count[queue], offer_valid[queue], offer_place[queue]))
+    assert property (@(posedge clk) disable iff (rst) counts_ok(
+        valid[queue], route[queue], count[queue], offer_valid[queue], offer_place[queue]
+    ))
     else $error("queue %0d holds a contention count on a cell that is not offered", queue);
   end
 
@@ -105,33 +105,46 @@ module atq_formal_se_chk #(
   // --------------------------------------------------------------------------
   // A place that is being sent counts as empty from the cycle after the
   // header left, and a lag drop leaves at the end of its slot.
-  wire [PLACES-1:0] q0_held = q0_place_valid & ~(q0_sending & {PLACES{!slot_start}});
-  wire [PLACES-1:0] q1_held = q1_place_valid & ~(q1_sending & {PLACES{!slot_start}});
+  wire [PLACES-1:0] q0_held = q0_place_valid & ~(q0_sending &{PLACES{!slot_start}});
+  wire [PLACES-1:0] q1_held = q1_place_valid & ~(q1_sending &{PLACES{!slot_start}});
 
-  int inside_reg;
+  int               inside_reg;
 
   always_ff @(posedge clk) begin
     if (rst) inside_reg <= 0;
     else
-      inside_reg <= inside_reg + $countones(arrival) - $countones(departure) -
-          $countones(lag_drop);
+      inside_reg <= inside_reg + $countones(arrival) - $countones(departure) - $countones(lag_drop);
   end
 
   a_cells_conserved :
-  assert property (@(posedge clk) disable iff (rst)
-      inside_reg == $countones(q0_held) + $countones(q1_held))
-  else $error("element counts %0d cells and holds %0d", inside_reg,
-              $countones(q0_held) + $countones(q1_held));
+  assert property (@(posedge clk) disable iff (rst) inside_reg == $countones(
+      q0_held
+  ) + $countones(
+      q1_held
+  ))
+  else
+    $error(
+        "element counts %0d cells and holds %0d",
+        inside_reg,
+        $countones(
+            q0_held
+        ) + $countones(
+            q1_held
+        )
+    );
 
   a_queue_depth :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones(q0_place_valid) <= PLACES && $countones(q1_place_valid) <= PLACES);
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      q0_place_valid
+  ) <= PLACES && $countones(
+      q1_place_valid
+  ) <= PLACES);
 
   // --------------------------------------------------------------------------
   // Links and credits
   // --------------------------------------------------------------------------
-  int upstream_reg [2];
-  int downstream_reg [2];
+  int upstream_reg  [2];
+  int downstream_reg[2];
 
   always_ff @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
@@ -139,9 +152,8 @@ module atq_formal_se_chk #(
         upstream_reg[side]   <= 0;
         downstream_reg[side] <= 0;
       end else begin
-        upstream_reg[side]   <= upstream_reg[side] + int'(arrival[side]) - int'(s_credit[side]);
-        downstream_reg[side] <= downstream_reg[side] + int'(departure[side]) -
-            int'(m_credit[side]);
+        upstream_reg[side] <= upstream_reg[side] + int'(arrival[side]) - int'(s_credit[side]);
+        downstream_reg[side] <= downstream_reg[side] + int'(departure[side]) - int'(m_credit[side]);
       end
     end
   end
@@ -167,14 +179,18 @@ module atq_formal_se_chk #(
   // Lag drops
   // --------------------------------------------------------------------------
   a_drop_frees_one_place0 :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones(q0_drop_place) == $countones(lag_drop[1:0]) &&
-      (q0_drop_place & ~q0_place_valid) == '0 && (lag_drop[1:0] & taken[1:0]) == '0);
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      q0_drop_place
+  ) == $countones(
+      lag_drop[1:0]
+  ) && (q0_drop_place & ~q0_place_valid) == '0 && (lag_drop[1:0] & taken[1:0]) == '0);
 
   a_drop_frees_one_place1 :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones(q1_drop_place) == $countones(lag_drop[3:2]) &&
-      (q1_drop_place & ~q1_place_valid) == '0 && (lag_drop[3:2] & taken[3:2]) == '0);
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      q1_drop_place
+  ) == $countones(
+      lag_drop[3:2]
+  ) && (q1_drop_place & ~q1_place_valid) == '0 && (lag_drop[3:2] & taken[3:2]) == '0);
 
   // --------------------------------------------------------------------------
   // Wait per offer

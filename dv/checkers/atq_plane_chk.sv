@@ -7,26 +7,26 @@ module atq_plane_chk #(
     parameter N_PORTS = 16,
     parameter STAGES  = $clog2(N_PORTS)
 ) (
-    input logic                               clk,
-    input logic                               rst,
-    input logic [`ATQ_PHASE_W-1:0]            slot_phase,
-    input logic                               slot_start,
-    input logic [STAGES*`ATQ_PHASE_W-1:0]     stage_phase,
-    input logic [STAGES-1:0]                  stage_start,
-    input logic [N_PORTS-1:0]                 s_valid,
-    input logic [N_PORTS*`ATQ_SB_CODE_W-1:0]  s_sb,
-    input logic [N_PORTS-1:0]                 s_credit,
-    input logic [N_PORTS-1:0]                 m_valid,
-    input logic [N_PORTS*`ATQ_SB_CODE_W-1:0]  m_sb,
-    input logic                               plane_empty,
-    input logic [7:0]                         sb_cor_count,
-    input logic [7:0]                         sb_unc_count,
-    input logic [STAGES*N_PORTS*2-1:0]        tw_drop_valid
+    input logic                              clk,
+    input logic                              rst,
+    input logic [          `ATQ_PHASE_W-1:0] slot_phase,
+    input logic                              slot_start,
+    input logic [   STAGES*`ATQ_PHASE_W-1:0] stage_phase,
+    input logic [                STAGES-1:0] stage_start,
+    input logic [               N_PORTS-1:0] s_valid,
+    input logic [N_PORTS*`ATQ_SB_CODE_W-1:0] s_sb,
+    input logic [               N_PORTS-1:0] s_credit,
+    input logic [               N_PORTS-1:0] m_valid,
+    input logic [N_PORTS*`ATQ_SB_CODE_W-1:0] m_sb,
+    input logic                              plane_empty,
+    input logic [                       7:0] sb_cor_count,
+    input logic [                       7:0] sb_unc_count,
+    input logic [      STAGES*N_PORTS*2-1:0] tw_drop_valid
 );
 
   localparam int ELEMENTS = N_PORTS / 2;
-  localparam int DEPTH    = `ATQ_SE_QUEUE_DEPTH;
-  localparam int SB_W     = `ATQ_SB_CODE_W;
+  localparam int DEPTH = `ATQ_SE_QUEUE_DEPTH;
+  localparam int SB_W = `ATQ_SB_CODE_W;
 
   // --------------------------------------------------------------------------
   // Slot phase copies
@@ -41,10 +41,10 @@ module atq_plane_chk #(
   // --------------------------------------------------------------------------
   // Inlet and outlet links
   // --------------------------------------------------------------------------
-  logic [2:0] inlet_credit_reg[N_PORTS];
+  logic [        2:0] inlet_credit_reg                             [N_PORTS];
 
-  wire [N_PORTS-1:0] in_header  = s_valid & {N_PORTS{slot_start}};
-  wire [N_PORTS-1:0] out_header = m_valid & {N_PORTS{slot_start}};
+  wire  [N_PORTS-1:0] in_header = s_valid & {N_PORTS{slot_start}};
+  wire  [N_PORTS-1:0] out_header = m_valid & {N_PORTS{slot_start}};
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -58,28 +58,33 @@ module atq_plane_chk #(
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_port
     a_inlet_valid_whole_slot :
-    assert property (@(posedge clk) disable iff (rst)
-        !slot_start |-> s_valid[port] == $past(s_valid[port]));
+    assert property (@(posedge clk) disable iff (rst) !slot_start |-> s_valid[port] == $past(
+        s_valid[port]
+    ));
 
     a_inlet_sb_held :
     assert property (@(posedge clk) disable iff (rst)
-        s_valid[port] && !slot_start |-> s_sb[port*SB_W+:SB_W] == $past(s_sb[port*SB_W+:SB_W]));
+        s_valid[port] && !slot_start |-> s_sb[port*SB_W+:SB_W] == $past(
+        s_sb[port*SB_W+:SB_W]
+    ));
 
     a_outlet_valid_whole_slot :
-    assert property (@(posedge clk) disable iff (rst)
-        !slot_start |-> m_valid[port] == $past(m_valid[port]));
+    assert property (@(posedge clk) disable iff (rst) !slot_start |-> m_valid[port] == $past(
+        m_valid[port]
+    ));
 
     a_outlet_sb_held :
     assert property (@(posedge clk) disable iff (rst)
-        m_valid[port] && !slot_start |-> m_sb[port*SB_W+:SB_W] == $past(m_sb[port*SB_W+:SB_W]));
+        m_valid[port] && !slot_start |-> m_sb[port*SB_W+:SB_W] == $past(
+        m_sb[port*SB_W+:SB_W]
+    ));
 
     a_inlet_sent_with_credit :
     assert property (@(posedge clk) disable iff (rst)
         in_header[port] |-> inlet_credit_reg[port] != 3'd0);
 
     a_inlet_credit_not_over :
-    assert property (@(posedge clk) disable iff (rst)
-        inlet_credit_reg[port] <= 3'(DEPTH));
+    assert property (@(posedge clk) disable iff (rst) inlet_credit_reg[port] <= 3'(DEPTH));
   end
 
   // --------------------------------------------------------------------------
@@ -107,9 +112,11 @@ module atq_plane_chk #(
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage_held
     for (genvar element = 0; element < ELEMENTS; element++) begin : g_element_held
-      assign held[stage*ELEMENTS+element] =
-          8'($countones(g_stage[stage].g_element[element].u_se.u_se_chk.q0_held)) +
-          8'($countones(g_stage[stage].g_element[element].u_se.u_se_chk.q1_held));
+      assign held[stage*ELEMENTS+element] = 8'($countones(
+          g_stage[stage].g_element[element].u_se.u_se_chk.q0_held
+      )) + 8'($countones(
+          g_stage[stage].g_element[element].u_se.u_se_chk.q1_held
+      ));
     end
   end
 
@@ -141,19 +148,19 @@ endmodule
 bind atq_plane atq_plane_chk #(
     .N_PORTS(N_PORTS)
 ) u_plane_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .slot_phase  (slot_phase),
-    .slot_start  (slot_start),
-    .stage_phase (stage_phase_reg),
-    .stage_start (stage_start_reg),
-    .s_valid     (s_valid),
-    .s_sb        (s_sb),
-    .s_credit    (s_credit),
-    .m_valid     (m_valid),
-    .m_sb        (m_sb),
-    .plane_empty (plane_empty),
-    .sb_cor_count(sb_cor_count),
-    .sb_unc_count(sb_unc_count),
+    .clk          (clk),
+    .rst          (rst),
+    .slot_phase   (slot_phase),
+    .slot_start   (slot_start),
+    .stage_phase  (stage_phase_reg),
+    .stage_start  (stage_start_reg),
+    .s_valid      (s_valid),
+    .s_sb         (s_sb),
+    .s_credit     (s_credit),
+    .m_valid      (m_valid),
+    .m_sb         (m_sb),
+    .plane_empty  (plane_empty),
+    .sb_cor_count (sb_cor_count),
+    .sb_unc_count (sb_unc_count),
     .tw_drop_valid(tw_drop_valid)
 );

@@ -11,54 +11,54 @@ module atq_rasm_chk #(
     parameter int FIFO_CELLS = 4,
     parameter int DISC_DEPTH = 16
 ) (
-    input logic                       clk,
-    input logic                       rst,
-    input logic                       flush_active,
-    input logic                       rasm_idle,
-    input logic                       rel_valid,
-    input logic [`ATQ_ADDR_W-1:0]     rel_addr,
-    input logic                       rd_req,
-    input logic [`ATQ_ADDR_W-1:0]     rd_addr,
-    input logic                       rd_valid,
-    input logic                       free_valid,
-    input logic [`ATQ_ADDR_W-1:0]     free_addr,
-    input logic                       rasm_credit_valid,
-    input logic                       rasm_credit_ready,
-    input logic [`ATQ_PORT_W-1:0]     rasm_credit_src,
-    input logic                       rasm_credit_prot,
-    input logic [`ATQ_CREDIT_W-1:0]   rasm_credit_count,
-    input logic [CTXS-1:0]            ctx_head_valid,
-    input logic                       beat_valid,
-    input logic                       beat_ready,
-    input logic [`ATQ_BEAT_W-1:0]     beat_data,
-    input logic [`ATQ_KEEP_W-1:0]     beat_keep,
-    input logic                       beat_last,
-    input logic                       beat_cell_end,
-    input logic                       beat_err,
+    input logic                            clk,
+    input logic                            rst,
+    input logic                            flush_active,
+    input logic                            rasm_idle,
+    input logic                            rel_valid,
+    input logic [         `ATQ_ADDR_W-1:0] rel_addr,
+    input logic                            rd_req,
+    input logic [         `ATQ_ADDR_W-1:0] rd_addr,
+    input logic                            rd_valid,
+    input logic                            free_valid,
+    input logic [         `ATQ_ADDR_W-1:0] free_addr,
+    input logic                            rasm_credit_valid,
+    input logic                            rasm_credit_ready,
+    input logic [         `ATQ_PORT_W-1:0] rasm_credit_src,
+    input logic                            rasm_credit_prot,
+    input logic [       `ATQ_CREDIT_W-1:0] rasm_credit_count,
+    input logic [                CTXS-1:0] ctx_head_valid,
+    input logic                            beat_valid,
+    input logic                            beat_ready,
+    input logic [         `ATQ_BEAT_W-1:0] beat_data,
+    input logic [         `ATQ_KEEP_W-1:0] beat_keep,
+    input logic                            beat_last,
+    input logic                            beat_cell_end,
+    input logic                            beat_err,
     // internal state
-    input logic                       r_valid,
-    input logic [`ATQ_ADDR_W-1:0]     r_addr,
-    input logic [CTX_W-1:0]           r_ctx,
-    input logic                       r_last,
-    input logic                       new_chain,
-    input logic                       complete,
-    input logic [`ATQ_ADDR_W-1:0]     complete_first,
-    input logic [`ATQ_LEN_W-1:0]      complete_len,
-    input logic                       gap_alone,
-    input logic [CTX_W-1:0]           gap_ctx,
-    input logic                       pop_valid,
-    input logic [CTX_W-1:0]           pop_ctx,
-    input logic [`ATQ_ADDR_W-1:0]     pop_first,
-    input logic [`ATQ_LEN_W-1:0]      pop_len,
-    input logic                       walk_free,
-    input logic [CTX_W-1:0]           walk_ctx,
-    input logic                       walk_busy,
-    input logic [$clog2(DISC_DEPTH):0] walk_level,
-    input logic                       disc_overflow,
-    input logic [2:0]                 meta_count,
+    input logic                            r_valid,
+    input logic [         `ATQ_ADDR_W-1:0] r_addr,
+    input logic [               CTX_W-1:0] r_ctx,
+    input logic                            r_last,
+    input logic                            new_chain,
+    input logic                            complete,
+    input logic [         `ATQ_ADDR_W-1:0] complete_first,
+    input logic [          `ATQ_LEN_W-1:0] complete_len,
+    input logic                            gap_alone,
+    input logic [               CTX_W-1:0] gap_ctx,
+    input logic                            pop_valid,
+    input logic [               CTX_W-1:0] pop_ctx,
+    input logic [         `ATQ_ADDR_W-1:0] pop_first,
+    input logic [          `ATQ_LEN_W-1:0] pop_len,
+    input logic                            walk_free,
+    input logic [               CTX_W-1:0] walk_ctx,
+    input logic                            walk_busy,
+    input logic [    $clog2(DISC_DEPTH):0] walk_level,
+    input logic                            disc_overflow,
+    input logic [                     2:0] meta_count,
     input logic [$clog2(FIFO_CELLS+1)-1:0] cell_count,
-    input logic                       cell_push,
-    input logic [5:0]                 event_pending
+    input logic                            cell_push,
+    input logic [                     5:0] event_pending
 );
 
   localparam int PORT_W = $clog2(N_PORTS);
@@ -99,8 +99,15 @@ module atq_rasm_chk #(
   // --------------------------------------------------------------------------
   a_beat_hold :
   assert property (@(posedge clk) disable iff (rst || flush_active)
-      beat_valid && !beat_ready |=> beat_valid && $stable(beat_data) && $stable(beat_keep) &&
-                                    $stable(beat_last) && $stable(beat_cell_end));
+      beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat_data
+  ) && $stable(
+      beat_keep
+  ) && $stable(
+      beat_last
+  ) && $stable(
+      beat_cell_end
+  ));
 
   a_beat_keep_full :
   assert property (@(posedge clk) disable iff (rst)
@@ -143,12 +150,12 @@ module atq_rasm_chk #(
   // Discard credits
   // --------------------------------------------------------------------------
   // Cells freed by the walker and not yet credited, per source and group
-  int   uncredited[N_PORTS][2];
+  int   uncredited                                                       [N_PORTS][2];
   logic credit_over;
   logic credit_left;
 
-  wire credit_take = rasm_credit_valid && rasm_credit_ready;
-  wire walk_idle   = !walk_busy && walk_level == '0 && !rasm_credit_valid;
+  wire  credit_take = rasm_credit_valid && rasm_credit_ready;
+  wire  walk_idle = !walk_busy && walk_level == '0 && !rasm_credit_valid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -190,25 +197,30 @@ module atq_rasm_chk #(
   assert property (@(posedge clk) disable iff (rst) walk_idle |-> !credit_left);
 
   a_credit_count :
-  assert property (@(posedge clk) disable iff (rst)
-      rasm_credit_valid |-> rasm_credit_count != '0);
+  assert property (@(posedge clk) disable iff (rst) rasm_credit_valid |-> rasm_credit_count != '0);
 
   a_credit_hold :
   assert property (@(posedge clk) disable iff (rst)
       rasm_credit_valid && !rasm_credit_ready |=> flush_active || (rasm_credit_valid &&
-          $stable(rasm_credit_src) && $stable(rasm_credit_prot) && $stable(rasm_credit_count)));
+          $stable(
+      rasm_credit_src
+  ) && $stable(
+      rasm_credit_prot
+  ) && $stable(
+      rasm_credit_count
+  )));
 
   // --------------------------------------------------------------------------
   // Per-context packet and cell order
   // --------------------------------------------------------------------------
   // Open chains and complete packets are mirrored from the release stream,
   // then every pop and every read is compared with the front.
-  logic [ADDR_W-1:0]                 open_cells[CTXS][$];
-  logic [ADDR_W-1:0]                 queued_cells[CTXS][$];
-  logic [ADDR_W+`ATQ_LEN_W+5:0]      queued_pkts[CTXS][$];
-  logic                              order_error;
-  int                                read_left;
-  logic [CTX_W-1:0]                  read_ctx;
+  logic [           ADDR_W-1:0] open_cells  [CTXS][$];
+  logic [           ADDR_W-1:0] queued_cells[CTXS][$];
+  logic [ADDR_W+`ATQ_LEN_W+5:0] queued_pkts [CTXS][$];
+  logic                         order_error;
+  int                           read_left;
+  logic [            CTX_W-1:0] read_ctx;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -238,7 +250,8 @@ module atq_rasm_chk #(
         open_cells[r_ctx].push_back(r_addr);
         if (complete) begin
           if (open_cells[r_ctx][0] != complete_first) order_error <= 1'b1;
-          queued_pkts[r_ctx].push_back({complete_first, complete_len, 6'(open_cells[r_ctx].size())});
+          queued_pkts[r_ctx].push_back({complete_first, complete_len, 6'(open_cells[r_ctx].size())
+                                       });
           foreach (open_cells[r_ctx][n]) queued_cells[r_ctx].push_back(open_cells[r_ctx][n]);
         end
         if (r_last) open_cells[r_ctx].delete();

@@ -10,76 +10,76 @@ module atq_rsq_chk #(
     parameter int FLOWS      = N_PORTS * `ATQ_CLASSES,
     parameter int FLOW_W     = $clog2(FLOWS)
 ) (
-    input logic                       clk,
-    input logic                       rst,
-    input logic [`ATQ_PHASE_W-1:0]    slot_phase,
-    input logic                       s_p0_valid,
-    input logic                       s_p1_valid,
-    input logic                       chk_p0_valid,
-    input logic                       chk_p1_valid,
-    input logic                       rd_req,
-    input logic                       rd_valid,
-    input logic                       free_valid,
-    input logic [`ATQ_ADDR_W-1:0]     free_addr,
-    input logic                       rel_valid,
-    input logic                       gap_valid,
-    input logic                       rsq_credit_valid,
-    input logic                       rsq_credit_ready,
-    input logic                       flush_active,
-    input logic                       flush_restore,
-    input logic                       rsq_idle,
+    input logic                          clk,
+    input logic                          rst,
+    input logic [      `ATQ_PHASE_W-1:0] slot_phase,
+    input logic                          s_p0_valid,
+    input logic                          s_p1_valid,
+    input logic                          chk_p0_valid,
+    input logic                          chk_p1_valid,
+    input logic                          rd_req,
+    input logic                          rd_valid,
+    input logic                          free_valid,
+    input logic [       `ATQ_ADDR_W-1:0] free_addr,
+    input logic                          rel_valid,
+    input logic                          gap_valid,
+    input logic                          rsq_credit_valid,
+    input logic                          rsq_credit_ready,
+    input logic                          flush_active,
+    input logic                          flush_restore,
+    input logic                          rsq_idle,
     // internal state
-    input logic                       arr_valid,
-    input logic                       lookup,
-    input logic [FLOW_W-1:0]          lookup_flow,
-    input logic                       arr_forced,
-    input logic                       rel_forced,
-    input logic [`ATQ_SEQ_W-1:0]      force_target,
-    input logic                       arr_elim,
-    input logic                       arr_flush,
-    input logic [`ATQ_SEQ_W-1:0]      arr_seq,
-    input logic [`ATQ_SEQ_W-1:0]      arr_dist,
-    input logic                       tw_answer,
-    input logic                       list_free,
-    input logic [`ATQ_ADDR_W-1:0]     list_addr,
-    input logic                       disc_push,
-    input logic                       pick_valid,
-    input logic [FLOWS-1:0]           pick_sel,
-    input logic [2:0]                 flush_backlog,
-    input logic                       arr_good,
-    input logic [FLOW_W-1:0]          arr_flow,
-    input logic                       store,
-    input logic                       park,
-    input logic [`ATQ_ADDR_W-1:0]     store_addr,
+    input logic                          arr_valid,
+    input logic                          lookup,
+    input logic [            FLOW_W-1:0] lookup_flow,
+    input logic                          arr_forced,
+    input logic                          rel_forced,
+    input logic [        `ATQ_SEQ_W-1:0] force_target,
+    input logic                          arr_elim,
+    input logic                          arr_flush,
+    input logic [        `ATQ_SEQ_W-1:0] arr_seq,
+    input logic [        `ATQ_SEQ_W-1:0] arr_dist,
+    input logic                          tw_answer,
+    input logic                          list_free,
+    input logic [       `ATQ_ADDR_W-1:0] list_addr,
+    input logic                          disc_push,
+    input logic                          pick_valid,
+    input logic [             FLOWS-1:0] pick_sel,
+    input logic [                   2:0] flush_backlog,
+    input logic                          arr_good,
+    input logic [            FLOW_W-1:0] arr_flow,
+    input logic                          store,
+    input logic                          park,
+    input logic [       `ATQ_ADDR_W-1:0] store_addr,
     input logic [$clog2(SEQ_WINDOW)-1:0] store_pos,
-    input logic                       alloc_ready,
-    input logic                       free_overflow,
-    input logic                       rel_go,
-    input logic [FLOW_W-1:0]          rel_flow,
-    input logic [`ATQ_SEQ_W-1:0]      rel_seq,
-    input logic                       rel_gap,
-    input logic                       rel_settle,
-    input logic                       rel_parked,
-    input logic                       case_slide,
-    input logic                       force_on,
-    input logic [FLOW_W-1:0]          force_flow,
-    input logic [SEQ_WINDOW-1:0]      parked,
-    input logic                       credit_push,
-    input logic [2:0]                 credit_count,
-    input logic [FLOWS-1:0]           ready,
-    input logic                       step_valid,
-    input logic [FLOW_W-1:0]          step_flow,
-    input logic [`ATQ_SEQ_W-1:0]      step_exp,
-    input logic [FLOWS-1:0]           candidate,
-    input logic [`ATQ_SEQ_W-1:0]      expected [FLOWS],
-    input logic [SEQ_WINDOW-1:0]      held [FLOWS],
-    input logic [`ATQ_SEQ_W-1:0]      lost [FLOWS]
+    input logic                          alloc_ready,
+    input logic                          free_overflow,
+    input logic                          rel_go,
+    input logic [            FLOW_W-1:0] rel_flow,
+    input logic [        `ATQ_SEQ_W-1:0] rel_seq,
+    input logic                          rel_gap,
+    input logic                          rel_settle,
+    input logic                          rel_parked,
+    input logic                          case_slide,
+    input logic                          force_on,
+    input logic [            FLOW_W-1:0] force_flow,
+    input logic [        SEQ_WINDOW-1:0] parked,
+    input logic                          credit_push,
+    input logic [                   2:0] credit_count,
+    input logic [             FLOWS-1:0] ready,
+    input logic                          step_valid,
+    input logic [            FLOW_W-1:0] step_flow,
+    input logic [        `ATQ_SEQ_W-1:0] step_exp,
+    input logic [             FLOWS-1:0] candidate,
+    input logic [        `ATQ_SEQ_W-1:0] expected        [FLOWS],
+    input logic [        SEQ_WINDOW-1:0] held            [FLOWS],
+    input logic [        `ATQ_SEQ_W-1:0] lost            [FLOWS]
 );
 
   localparam int WIN_W = $clog2(SEQ_WINDOW);
 
   // Expected numbers with the write of the last release step applied
-  logic [`ATQ_SEQ_W-1:0] expected_view [FLOWS];
+  logic [`ATQ_SEQ_W-1:0] expected_view[FLOWS];
 
   always_comb begin
     for (int index = 0; index < FLOWS; index++) begin
@@ -100,12 +100,14 @@ module atq_rsq_chk #(
       s_p1_valid && slot_phase == 3'd4 |=> chk_p1_valid);
 
   a_verdict_has_cell_p0 :
-  assert property (@(posedge clk) disable iff (rst)
-      chk_p0_valid |-> $past(s_p0_valid && slot_phase == 3'd4));
+  assert property (@(posedge clk) disable iff (rst) chk_p0_valid |-> $past(
+      s_p0_valid && slot_phase == 3'd4
+  ));
 
   a_verdict_has_cell_p1 :
-  assert property (@(posedge clk) disable iff (rst)
-      chk_p1_valid |-> $past(s_p1_valid && slot_phase == 3'd4));
+  assert property (@(posedge clk) disable iff (rst) chk_p1_valid |-> $past(
+      s_p1_valid && slot_phase == 3'd4
+  ));
 
   a_verdict_phase :
   assert property (@(posedge clk) disable iff (rst)
@@ -152,8 +154,11 @@ module atq_rsq_chk #(
       free_valid && list_free |-> list_addr == free_addr);
 
   a_discard_held :
-  assert property (@(posedge clk) disable iff (rst)
-      disc_push |-> flush_active || $past(flush_active) || $past(flush_active, 2));
+  assert property (@(posedge clk) disable iff (rst) disc_push |-> flush_active || $past(
+      flush_active
+  ) || $past(
+      flush_active, 2
+  ));
 
   a_free_ring_room :
   assert property (@(posedge clk) disable iff (rst) !free_overflow);
@@ -176,8 +181,7 @@ module atq_rsq_chk #(
       store && !case_slide |-> !held[arr_flow][store_pos]);
 
   a_release_held :
-  assert property (@(posedge clk) disable iff (rst)
-      rel_go |-> held[rel_flow][rel_seq[WIN_W-1:0]]);
+  assert property (@(posedge clk) disable iff (rst) rel_go |-> held[rel_flow][rel_seq[WIN_W-1:0]]);
 
   a_pick_one_hot :
   assert property (@(posedge clk) disable iff (rst)
@@ -218,8 +222,7 @@ module atq_rsq_chk #(
   // The forcing cell is parked at the target, so the store is never empty
   // while the gap is open, and the placed cell is the expected one.
   a_park_target :
-  assert property (@(posedge clk) disable iff (rst)
-      force_on |-> parked[force_target[WIN_W-1:0]]);
+  assert property (@(posedge clk) disable iff (rst) force_on |-> parked[force_target[WIN_W-1:0]]);
 
   // Once placed, every parked place is a held place of the owner
   a_park_placed_held :
@@ -279,7 +282,7 @@ module atq_rsq_chk #(
 
   genvar flow;
   generate
-    for (flow = 0; flow < FLOWS; flow++) begin : g_flow
+    for (flow = 0; flow < FLOWS; flow ++) begin : g_flow
       a_ready_matches :
       assert property (@(posedge clk) disable iff (rst)
           ready[flow] == held[flow][expected_view[flow][WIN_W-1:0]]);
@@ -303,8 +306,8 @@ module atq_rsq_chk #(
   // Mirror of the held sequence numbers: after each store or release of a
   // flow, every cell it holds is less than the window above its expected
   // number, so no two held cells share a place of the bitmap.
-  bit          held_seq[FLOWS][int];
-  bit          park_seq[int];
+  bit          held_seq     [FLOWS][int];
+  bit          park_seq     [int];
   logic        window_error;
   int unsigned touched_flow;
   logic        touched;
@@ -347,7 +350,7 @@ module atq_rsq_chk #(
   // --------------------------------------------------------------------------
   // Release order
   // --------------------------------------------------------------------------
-  logic [`ATQ_SEQ_W-1:0] last_seq [FLOWS];
+  logic [`ATQ_SEQ_W-1:0] last_seq[FLOWS];
 
   always_ff @(posedge clk) begin
     if (rst) begin

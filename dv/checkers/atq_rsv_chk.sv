@@ -6,42 +6,42 @@
 module atq_rsv_chk #(
     parameter int N_PORTS = 16
 ) (
-    input logic                                clk,
-    input logic                                rst,
-    input logic [`ATQ_PHASE_W-1:0]             slot_phase,
-    input logic                                slot_start,
-    input logic [`ATQ_SLOT_W-1:0]              slot_count,
-    input logic [N_PORTS*`ATQ_VOQS-1:0]        voq_pending,
-    input logic [N_PORTS-1:0]                  grant_valid,
-    input logic [N_PORTS*`ATQ_VOQ_W-1:0]       grant_voq,
-    input logic [N_PORTS-1:0]                  grant_pair,
-    input logic [N_PORTS-1:0]                  pick_valid,
-    input logic [N_PORTS*`ATQ_PORT_W-1:0]      pick_dest,
-    input logic [N_PORTS-1:0]                  replica_owed,
-    input logic [N_PORTS*N_PORTS-1:0]          replica_owed_by,
-    input logic [N_PORTS-1:0]                  flush_active,
-    input logic [N_PORTS-1:0]                  sched_valid,
-    input logic [N_PORTS-1:0]                  sched_two,
-    input logic [N_PORTS*`ATQ_VOQ_W-1:0]       sched_voq_a,
-    input logic [N_PORTS*`ATQ_VOQ_W-1:0]       sched_voq_b,
-    input logic [N_PORTS-1:0]                  sched_pop,
-    input logic [`ATQ_PLANES-1:0]              planes_in_service,
-    input logic                                cfg_sched_en,
-    input logic [3:0]                          cfg_tau,
-    input logic [N_PORTS*N_PORTS*2-1:0]        table_count_reg,
-    input logic [N_PORTS*2-1:0]                table_cap_reg,
-    input logic [N_PORTS*5-1:0]                pair_send_reg
+    input logic                           clk,
+    input logic                           rst,
+    input logic [       `ATQ_PHASE_W-1:0] slot_phase,
+    input logic                           slot_start,
+    input logic [        `ATQ_SLOT_W-1:0] slot_count,
+    input logic [  N_PORTS*`ATQ_VOQS-1:0] voq_pending,
+    input logic [            N_PORTS-1:0] grant_valid,
+    input logic [ N_PORTS*`ATQ_VOQ_W-1:0] grant_voq,
+    input logic [            N_PORTS-1:0] grant_pair,
+    input logic [            N_PORTS-1:0] pick_valid,
+    input logic [N_PORTS*`ATQ_PORT_W-1:0] pick_dest,
+    input logic [            N_PORTS-1:0] replica_owed,
+    input logic [    N_PORTS*N_PORTS-1:0] replica_owed_by,
+    input logic [            N_PORTS-1:0] flush_active,
+    input logic [            N_PORTS-1:0] sched_valid,
+    input logic [            N_PORTS-1:0] sched_two,
+    input logic [ N_PORTS*`ATQ_VOQ_W-1:0] sched_voq_a,
+    input logic [ N_PORTS*`ATQ_VOQ_W-1:0] sched_voq_b,
+    input logic [            N_PORTS-1:0] sched_pop,
+    input logic [        `ATQ_PLANES-1:0] planes_in_service,
+    input logic                           cfg_sched_en,
+    input logic [                    3:0] cfg_tau,
+    input logic [  N_PORTS*N_PORTS*2-1:0] table_count_reg,
+    input logic [          N_PORTS*2-1:0] table_cap_reg,
+    input logic [          N_PORTS*5-1:0] pair_send_reg
 );
 
   localparam int ENTRIES = 2 * N_PORTS;
   localparam int INDEX_W = $clog2(ENTRIES);
-  localparam int VOQ_W   = `ATQ_VOQ_W;
-  localparam int PORT_W  = `ATQ_PORT_W;
-  localparam int PAIRS   = N_PORTS * N_PORTS;
+  localparam int VOQ_W = `ATQ_VOQ_W;
+  localparam int PORT_W = `ATQ_PORT_W;
+  localparam int PAIRS = N_PORTS * N_PORTS;
 
   // Variable loop bounds keep Verilator from unrolling the loops below
-  int port_total = N_PORTS;
-  int pair_total = PAIRS;
+  int         port_total = N_PORTS;
+  int         pair_total = PAIRS;
 
   // --------------------------------------------------------------------------
   // Reference terms
@@ -60,9 +60,9 @@ module atq_rsv_chk #(
   // --------------------------------------------------------------------------
   // A table keeps its target slot only while tau is constant, so a tau change
   // with tables not yet cleared can trip a_target_cap and a_target_planes.
-  logic [1:0] target_cells[ENTRIES][N_PORTS];
-  logic [1:0] target_cap  [ENTRIES];
-  logic [1:0] slot_picks  [N_PORTS];
+  logic [        1:0] target_cells      [ENTRIES] [N_PORTS];
+  logic [        1:0] target_cap        [ENTRIES];
+  logic [        1:0] slot_picks        [N_PORTS];
 
   logic [N_PORTS-1:0] grant_over_cap;
   logic [N_PORTS-1:0] grant_over_planes;
@@ -72,12 +72,12 @@ module atq_rsv_chk #(
   always_comb begin
     for (int i = 0; i < port_total; i++) begin
       automatic logic [INDEX_W-1:0] target = target_of(i);
-      automatic int egress = int'(pick_dest[i*PORT_W+:PORT_W]);
+      automatic int                 egress = int'(pick_dest[i*PORT_W+:PORT_W]);
       grant_over_cap[i]    = pick_valid[i] && (egress < N_PORTS) &&
                              (target_cells[target][egress] >= target_cap[target]);
       grant_over_planes[i] = pick_valid[i] && (egress < N_PORTS) &&
                              (target_cells[target][egress] >= 2'(`ATQ_PLANES));
-      picks_over[i]        = pick_valid[i] && (slot_picks[i] >= planes_up);
+      picks_over[i] = pick_valid[i] && (slot_picks[i] >= planes_up);
     end
   end
 
@@ -112,7 +112,7 @@ module atq_rsv_chk #(
   assign replica_pick = pick_valid & ~grant_valid;
 
   // Index ingress * N_PORTS + egress
-  int               owed      [PAIRS];
+  int               owed         [PAIRS];
   logic [PAIRS-1:0] pair_here;
   logic [PAIRS-1:0] replica_here;
 
@@ -129,7 +129,8 @@ module atq_rsv_chk #(
     if (rst) begin
       owed <= '{default: 0};
     end else begin
-      for (int p = 0; p < pair_total; p++) owed[p] <= owed[p] + int'(pair_here[p]) - int'(replica_here[p]);
+      for (int p = 0; p < pair_total; p++)
+      owed[p] <= owed[p] + int'(pair_here[p]) - int'(replica_here[p]);
     end
   end
 
@@ -170,8 +171,8 @@ module atq_rsv_chk #(
 
   a_replica_count :
   assert property (@(posedge clk) disable iff (rst) replica_count_bad == '0)
-  else $error("%s: replica count disagrees with the pair grants owed",
-              pair_name(replica_count_bad));
+  else
+    $error("%s: replica count disagrees with the pair grants owed", pair_name(replica_count_bad));
 
   a_replica_owed :
   assert property (@(posedge clk) disable iff (rst) owed_or_bad == '0)
@@ -191,15 +192,15 @@ module atq_rsv_chk #(
   // --------------------------------------------------------------------------
   // Grants and send schedule handshake
   // --------------------------------------------------------------------------
-  logic [N_PORTS-1:0] grant_unpending;
-  logic [N_PORTS-1:0] grant_egress_bad;
-  logic [N_PORTS-1:0] pair_flag_bad;
-  logic [N_PORTS-1:0] pick_unreported;
-  logic [N_PORTS-1:0] grant_flushed;
-  logic [N_PORTS-1:0] pair_sends_over;
-  logic [N_PORTS-1:0] pair_grant_over;
-  logic [N_PORTS-1:0] offer_changed;
-  logic               grant_phase_ok;
+  logic [      N_PORTS-1:0] grant_unpending;
+  logic [      N_PORTS-1:0] grant_egress_bad;
+  logic [      N_PORTS-1:0] pair_flag_bad;
+  logic [      N_PORTS-1:0] pick_unreported;
+  logic [      N_PORTS-1:0] grant_flushed;
+  logic [      N_PORTS-1:0] pair_sends_over;
+  logic [      N_PORTS-1:0] pair_grant_over;
+  logic [      N_PORTS-1:0] offer_changed;
+  logic                     grant_phase_ok;
 
   // Offer of the previous cycle that was not taken
   logic [      N_PORTS-1:0] offer_held_reg;
@@ -219,19 +220,19 @@ module atq_rsv_chk #(
   always_comb begin
     for (int i = 0; i < port_total; i++) begin
       automatic logic [VOQ_W-1:0] voq = grant_voq[i*VOQ_W+:VOQ_W];
-      automatic int egress = int'(voq[PORT_W-1:0]);
-      automatic logic [4:0] pair_sends = pair_send_reg[i*5+:5];
-      grant_unpending[i]  = grant_valid[i] && !voq_pending[i*`ATQ_VOQS+int'(voq)];
+      automatic int               egress = int'(voq[PORT_W-1:0]);
+      automatic logic [      4:0] pair_sends = pair_send_reg[i*5+:5];
+      grant_unpending[i] = grant_valid[i] && !voq_pending[i*`ATQ_VOQS+int'(voq)];
       grant_egress_bad[i] = grant_valid[i] && (egress >= N_PORTS);
       pair_flag_bad[i]    = grant_pair[i] != (grant_valid[i] &&
           (voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS) && (planes_in_service == 2'b11));
       pick_unreported[i]  = grant_valid[i] &&
           (!pick_valid[i] || (pick_dest[i*PORT_W+:PORT_W] != voq[PORT_W-1:0]));
-      grant_flushed[i]    = grant_valid[i] && (egress < N_PORTS) && flush_active[egress];
+      grant_flushed[i] = grant_valid[i] && (egress < N_PORTS) && flush_active[egress];
       // The count stays within the limit plus one pair grant, and a pair grant
       // is never made above the limit
-      pair_sends_over[i]  = pair_sends > 5'd14;
-      pair_grant_over[i]  = grant_pair[i] && (pair_sends > 5'd12);
+      pair_sends_over[i] = pair_sends > 5'd14;
+      pair_grant_over[i] = grant_pair[i] && (pair_sends > 5'd12);
       offer_changed[i]    = offer_held_reg[i] && (!sched_valid[i] ||
           (sched_two[i] != offer_two_reg[i]) ||
           (sched_voq_a[i*VOQ_W+:VOQ_W] != offer_voq_a_reg[i*VOQ_W+:VOQ_W]) ||
@@ -253,8 +254,10 @@ module atq_rsv_chk #(
 
   a_picks_planes :
   assert property (@(posedge clk) disable iff (rst) picks_over == '0)
-  else $error("ingresses 0x%0h made more picks in slot %0d than planes in service",
-              picks_over, slot_count);
+  else
+    $error(
+        "ingresses 0x%0h made more picks in slot %0d than planes in service", picks_over, slot_count
+    );
 
   a_target_cap :
   assert property (@(posedge clk) disable iff (rst) grant_over_cap == '0)
@@ -266,8 +269,10 @@ module atq_rsv_chk #(
 
   a_pair_grant :
   assert property (@(posedge clk) disable iff (rst) pair_flag_bad == '0)
-  else $error("ingresses 0x%0h grant_pair does not match a class 0 grant with both planes",
-              pair_flag_bad);
+  else
+    $error(
+        "ingresses 0x%0h grant_pair does not match a class 0 grant with both planes", pair_flag_bad
+    );
 
   a_replica_phase :
   assert property (@(posedge clk) disable iff (rst) replica_pick != '0 |-> slot_phase == 3'd1)
@@ -299,8 +304,7 @@ module atq_rsv_chk #(
 
   a_pair_limit :
   assert property (@(posedge clk) disable iff (rst) pair_grant_over == '0)
-  else $error("ingresses 0x%0h made a pair grant above 12 outstanding pair sends",
-              pair_grant_over);
+  else $error("ingresses 0x%0h made a pair grant above 12 outstanding pair sends", pair_grant_over);
 
 endmodule
 

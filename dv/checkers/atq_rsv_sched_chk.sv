@@ -10,7 +10,7 @@ module atq_rsv_sched_chk #(
     input logic                   rst,
     input logic [`ATQ_SLOT_W-1:0] slot_count,
     input logic [`ATQ_SLOT_W-1:0] target_slot,
-    input logic [1:0]             target_fill,
+    input logic [            1:0] target_fill,
     input logic                   write_valid,
     input logic [`ATQ_SLOT_W-1:0] read_slot_reg
 );
@@ -25,8 +25,12 @@ module atq_rsv_sched_chk #(
   a_read_lag :
   assert property (@(posedge clk) disable iff (rst)
       write_valid |-> read_lag[`ATQ_SLOT_W-1] || (int'(read_lag) < N_PORTS))
-  else $error("grant written with the send schedule read pointer at slot %0d, %0d slots behind",
-              read_slot_reg, read_lag);
+  else
+    $error(
+        "grant written with the send schedule read pointer at slot %0d, %0d slots behind",
+        read_slot_reg,
+        read_lag
+    );
 
   a_write_ahead :
   assert property (@(posedge clk) disable iff (rst)

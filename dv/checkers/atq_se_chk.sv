@@ -4,44 +4,44 @@
 `include "atq_defs.vh"
 
 module atq_se_chk #(
-    parameter LAST = 0,
+    parameter LAST         = 0,
     parameter PHASE_COPIES = 11
 ) (
-    input logic                      clk,
-    input logic                      rst,
-    input logic [`ATQ_PHASE_W-1:0]   slot_phase,
-    input logic                      slot_start,
-    input logic                      s0_valid,
-    input logic [`ATQ_SB_CODE_W-1:0] s0_sb,
-    input logic                      s0_credit,
-    input logic                      s1_valid,
-    input logic [`ATQ_SB_CODE_W-1:0] s1_sb,
-    input logic                      s1_credit,
-    input logic                      m0_valid,
-    input logic [`ATQ_SB_CODE_W-1:0] m0_sb,
-    input logic                      m0_credit,
-    input logic                      m1_valid,
-    input logic [`ATQ_SB_CODE_W-1:0] m1_sb,
-    input logic                      m1_credit,
-    input logic [3:0]                offer_valid,
-    input logic                      empty,
+    input logic                                     clk,
+    input logic                                     rst,
+    input logic [                 `ATQ_PHASE_W-1:0] slot_phase,
+    input logic                                     slot_start,
+    input logic                                     s0_valid,
+    input logic [               `ATQ_SB_CODE_W-1:0] s0_sb,
+    input logic                                     s0_credit,
+    input logic                                     s1_valid,
+    input logic [               `ATQ_SB_CODE_W-1:0] s1_sb,
+    input logic                                     s1_credit,
+    input logic                                     m0_valid,
+    input logic [               `ATQ_SB_CODE_W-1:0] m0_sb,
+    input logic                                     m0_credit,
+    input logic                                     m1_valid,
+    input logic [               `ATQ_SB_CODE_W-1:0] m1_sb,
+    input logic                                     m1_credit,
+    input logic [                              3:0] offer_valid,
+    input logic                                     empty,
     // internal state
-    input logic [3:0]                q0_place_valid,
-    input logic [3:0]                q1_place_valid,
-    input logic [3:0]                q0_sending,
-    input logic [3:0]                q1_sending,
-    input logic [1:0]                q0_send,
-    input logic [1:0]                q1_send,
-    input logic [1:0]                has_space,
-    input logic [3:0]                offer_paired,
-    input logic [3:0]                lag_drop,
-    input logic [1:0]                move_valid,
-    input logic [3:0]                drop_valid,
-    input logic [3:0]                q0_drop_place,
-    input logic [3:0]                q1_drop_place,
+    input logic [                              3:0] q0_place_valid,
+    input logic [                              3:0] q1_place_valid,
+    input logic [                              3:0] q0_sending,
+    input logic [                              3:0] q1_sending,
+    input logic [                              1:0] q0_send,
+    input logic [                              1:0] q1_send,
+    input logic [                              1:0] has_space,
+    input logic [                              3:0] offer_paired,
+    input logic [                              3:0] lag_drop,
+    input logic [                              1:0] move_valid,
+    input logic [                              3:0] drop_valid,
+    input logic [                              3:0] q0_drop_place,
+    input logic [                              3:0] q1_drop_place,
     input logic [PHASE_COPIES*`ATQ_SLOT_CYCLES-1:0] phase_copies,
-    input logic [15:0]               read_select,
-    input logic [7:0]                send_place
+    input logic [                             15:0] read_select,
+    input logic [                              7:0] send_place
 );
 
   localparam int DEPTH = `ATQ_SE_QUEUE_DEPTH;
@@ -68,17 +68,20 @@ module atq_se_chk #(
   // --------------------------------------------------------------------------
   // Link protocol
   // --------------------------------------------------------------------------
-  wire [3:0]                           link_valid = {m1_valid, m0_valid, s1_valid, s0_valid};
-  wire [3:0][`ATQ_SB_CODE_W-1:0]       link_sb = {m1_sb, m0_sb, s1_sb, s0_sb};
+  wire [3:0]                     link_valid = {m1_valid, m0_valid, s1_valid, s0_valid};
+  wire [3:0][`ATQ_SB_CODE_W-1:0] link_sb = {m1_sb, m0_sb, s1_sb, s0_sb};
 
   for (genvar link = 0; link < 4; link++) begin : g_link
     a_valid_whole_slot :
-    assert property (@(posedge clk) disable iff (rst)
-        !slot_start |-> link_valid[link] == $past(link_valid[link]));
+    assert property (@(posedge clk) disable iff (rst) !slot_start |-> link_valid[link] == $past(
+        link_valid[link]
+    ));
 
     a_sb_held :
     assert property (@(posedge clk) disable iff (rst)
-        link_valid[link] && !slot_start |-> link_sb[link] == $past(link_sb[link]));
+        link_valid[link] && !slot_start |-> link_sb[link] == $past(
+        link_sb[link]
+    ));
   end
 
   // --------------------------------------------------------------------------
@@ -86,13 +89,13 @@ module atq_se_chk #(
   // --------------------------------------------------------------------------
   // Sender counters are rebuilt from the link: the upstream one for each
   // input and this element's own one for each output.
-  logic [2:0] upstream_reg  [2];
-  logic [2:0] downstream_reg[2];
+  logic [2:0] upstream_reg                                        [2];
+  logic [2:0] downstream_reg                                      [2];
 
-  wire [1:0] in_header  = {s1_valid, s0_valid} & {2{slot_start}};
-  wire [1:0] out_header = {m1_valid, m0_valid} & {2{slot_start}};
-  wire [1:0] in_credit  = {s1_credit, s0_credit};
-  wire [1:0] out_credit = {m1_credit, m0_credit};
+  wire  [1:0] in_header = {s1_valid, s0_valid} & {2{slot_start}};
+  wire  [1:0] out_header = {m1_valid, m0_valid} & {2{slot_start}};
+  wire  [1:0] in_credit = {s1_credit, s0_credit};
+  wire  [1:0] out_credit = {m1_credit, m0_credit};
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -114,8 +117,7 @@ module atq_se_chk #(
         in_header[side] |-> upstream_reg[side] != 3'd0);
 
     a_input_credit_not_over :
-    assert property (@(posedge clk) disable iff (rst)
-        upstream_reg[side] <= 3'(DEPTH));
+    assert property (@(posedge clk) disable iff (rst) upstream_reg[side] <= 3'(DEPTH));
 
     if (LAST == 0) begin : g_inner
       a_send_with_credit :
@@ -123,8 +125,7 @@ module atq_se_chk #(
           out_header[side] |-> downstream_reg[side] != 3'd0);
 
       a_output_credit_not_over :
-      assert property (@(posedge clk) disable iff (rst)
-          downstream_reg[side] <= 3'(DEPTH));
+      assert property (@(posedge clk) disable iff (rst) downstream_reg[side] <= 3'(DEPTH));
     end
   end
 
@@ -147,17 +148,19 @@ module atq_se_chk #(
     end
   end
 
-  wire [3:0]  q0_held   = q0_place_valid & ~(q0_sending & {4{!slot_start}});
-  wire [3:0]  q1_held   = q1_place_valid & ~(q1_sending & {4{!slot_start}});
+  wire [ 3:0] q0_held = q0_place_valid & ~(q0_sending &{4{!slot_start}});
+  wire [ 3:0] q1_held = q1_place_valid & ~(q1_sending &{4{!slot_start}});
   wire [15:0] occupancy = 16'($countones(q0_held)) + 16'($countones(q1_held));
 
   a_cells_conserved :
-  assert property (@(posedge clk) disable iff (rst)
-      cells_in_reg - cells_out_reg == occupancy);
+  assert property (@(posedge clk) disable iff (rst) cells_in_reg - cells_out_reg == occupancy);
 
   a_queue_depth :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones(q0_place_valid) <= DEPTH && $countones(q1_place_valid) <= DEPTH);
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      q0_place_valid
+  ) <= DEPTH && $countones(
+      q1_place_valid
+  ) <= DEPTH);
 
   a_empty :
   assert property (@(posedge clk) disable iff (rst)
@@ -204,24 +207,32 @@ module atq_se_chk #(
 
   // A lag-dropped cell frees exactly one place of its own queue
   a_drop_frees_one_place0 :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones(q0_drop_place) == $countones(lag_drop[1:0]) &&
-      (q0_drop_place & q0_sending & {4{slot_end}}) == 4'd0 &&
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      q0_drop_place
+  ) == $countones(
+      lag_drop[1:0]
+  ) && (q0_drop_place & q0_sending & {4{slot_end}}) == 4'd0 &&
       (q0_drop_place & ~q0_place_valid) == 4'd0);
 
   a_drop_frees_one_place1 :
-  assert property (@(posedge clk) disable iff (rst)
-      $countones(q1_drop_place) == $countones(lag_drop[3:2]) &&
-      (q1_drop_place & q1_sending & {4{slot_end}}) == 4'd0 &&
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      q1_drop_place
+  ) == $countones(
+      lag_drop[3:2]
+  ) && (q1_drop_place & q1_sending & {4{slot_end}}) == 4'd0 &&
       (q1_drop_place & ~q1_place_valid) == 4'd0);
 
   a_drop_place_freed0 :
   assert property (@(posedge clk) disable iff (rst)
-      q0_drop_place != 4'd0 |=> (q0_place_valid & $past(q0_drop_place)) == 4'd0);
+      q0_drop_place != 4'd0 |=> (q0_place_valid & $past(
+      q0_drop_place
+  )) == 4'd0);
 
   a_drop_place_freed1 :
   assert property (@(posedge clk) disable iff (rst)
-      q1_drop_place != 4'd0 |=> (q1_place_valid & $past(q1_drop_place)) == 4'd0);
+      q1_drop_place != 4'd0 |=> (q1_place_valid & $past(
+      q1_drop_place
+  )) == 4'd0);
 
   for (genvar out = 0; out < 2; out++) begin : g_move
     a_move_at_phase0 :
@@ -237,44 +248,44 @@ endmodule
 bind atq_se atq_se_chk #(
     .LAST(LAST)
 ) u_se_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .slot_phase    (slot_phase),
-    .slot_start    (slot_start),
-    .s0_valid      (s0_valid),
-    .s0_sb         (s0_sb),
-    .s0_credit     (s0_credit),
-    .s1_valid      (s1_valid),
-    .s1_sb         (s1_sb),
-    .s1_credit     (s1_credit),
-    .m0_valid      (m0_valid),
-    .m0_sb         (m0_sb),
-    .m0_credit     (m0_credit),
-    .m1_valid      (m1_valid),
-    .m1_sb         (m1_sb),
-    .m1_credit     (m1_credit),
-    .offer_valid   (offer_valid),
-    .empty         (empty),
+    .clk(clk),
+    .rst(rst),
+    .slot_phase(slot_phase),
+    .slot_start(slot_start),
+    .s0_valid(s0_valid),
+    .s0_sb(s0_sb),
+    .s0_credit(s0_credit),
+    .s1_valid(s1_valid),
+    .s1_sb(s1_sb),
+    .s1_credit(s1_credit),
+    .m0_valid(m0_valid),
+    .m0_sb(m0_sb),
+    .m0_credit(m0_credit),
+    .m1_valid(m1_valid),
+    .m1_sb(m1_sb),
+    .m1_credit(m1_credit),
+    .offer_valid(offer_valid),
+    .empty(empty),
     .q0_place_valid(u_queue0.valid_reg),
     .q1_place_valid(u_queue1.valid_reg),
-    .q0_sending    (u_queue0.sending),
-    .q1_sending    (u_queue1.sending),
-    .q0_send       (queue_send[0]),
-    .q1_send       (queue_send[1]),
-    .has_space     (has_space),
-    .offer_paired  (tw_offer_paired),
-    .lag_drop      (lag_drop),
-    .move_valid    (tw_move_valid),
-    .drop_valid    (tw_drop_valid),
-    .q0_drop_place (u_queue0.drop_place),
-    .q1_drop_place (u_queue1.drop_place),
-    .phase_copies  ({
+    .q0_sending(u_queue0.sending),
+    .q1_sending(u_queue1.sending),
+    .q0_send(queue_send[0]),
+    .q1_send(queue_send[1]),
+    .has_space(has_space),
+    .offer_paired(tw_offer_paired),
+    .lag_drop(lag_drop),
+    .move_valid(tw_move_valid),
+    .drop_valid(tw_drop_valid),
+    .q0_drop_place(u_queue0.drop_place),
+    .q1_drop_place(u_queue1.drop_place),
+    .phase_copies({
       u_queue1.read_phase_reg,
       u_queue1.phase_reg,
       u_queue0.read_phase_reg,
       u_queue0.phase_reg,
       phase_reg
     }),
-    .read_select   ({u_queue1.read_select_reg, u_queue0.read_select_reg}),
-    .send_place    ({u_queue1.send_place_reg, u_queue0.send_place_reg})
+    .read_select({u_queue1.read_select_reg, u_queue0.read_select_reg}),
+    .send_place({u_queue1.send_place_reg, u_queue0.send_place_reg})
 );

@@ -28,7 +28,7 @@ module atq_se_wait_chk (
   // its rival is not, and wins the next decision. With cfg_aging at zero
   // every pair is a full tie, and the tie memory alternates. A lag drop takes
   // no part in the decision and leaves the rival's counter as it was.
-  logic [8:0] wait_reg[4];
+  logic [8:0] wait_reg                                                 [4];
 
   wire  [3:0] taken = {q1_send[1], q1_send[0], q0_send[1], q0_send[0]};
 

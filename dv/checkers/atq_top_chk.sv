@@ -6,37 +6,37 @@
 module atq_top_chk #(
     parameter N_PORTS = 16
 ) (
-    input wire                            clk,
-    input wire                            rst,
-    input wire [N_PORTS-1:0]              s_axis_tready,
-    input wire [N_PORTS-1:0]              m_axis_tvalid,
-    input wire                            s_apb_pready,
-    input wire                            irq,
-    input wire [N_PORTS*`ATQ_EV_W-1:0]    ing_ev,
-    input wire [N_PORTS*`ATQ_EV_W-1:0]    dc_ev,
-    input wire [N_PORTS*`ATQ_EV_W-1:0]    pmon_ev,
-    input wire [N_PORTS*`ATQ_EV_W-1:0]    rsq_ev,
-    input wire [N_PORTS*`ATQ_EV_W-1:0]    rasm_ev,
-    input wire [N_PORTS*`ATQ_EV_W-1:0]    egs_ev,
-    input wire [N_PORTS*`ATQ_EV_W-1:0]    twin_ev,
-    input wire [N_PORTS-1:0]              flush_active,
-    input wire [N_PORTS-1:0]              flush_restore,
-    input wire [N_PORTS-1:0]              out_flush
+    input wire                         clk,
+    input wire                         rst,
+    input wire [          N_PORTS-1:0] s_axis_tready,
+    input wire [          N_PORTS-1:0] m_axis_tvalid,
+    input wire                         s_apb_pready,
+    input wire                         irq,
+    input wire [N_PORTS*`ATQ_EV_W-1:0] ing_ev,
+    input wire [N_PORTS*`ATQ_EV_W-1:0] dc_ev,
+    input wire [N_PORTS*`ATQ_EV_W-1:0] pmon_ev,
+    input wire [N_PORTS*`ATQ_EV_W-1:0] rsq_ev,
+    input wire [N_PORTS*`ATQ_EV_W-1:0] rasm_ev,
+    input wire [N_PORTS*`ATQ_EV_W-1:0] egs_ev,
+    input wire [N_PORTS*`ATQ_EV_W-1:0] twin_ev,
+    input wire [          N_PORTS-1:0] flush_active,
+    input wire [          N_PORTS-1:0] flush_restore,
+    input wire [          N_PORTS-1:0] out_flush
 );
 
   // --------------------------------------------------------------------------
   // Counter bit owners
   // --------------------------------------------------------------------------
   localparam EVW = `ATQ_EV_W;
-  localparam [EVW-1:0] ING_BITS  = 40'h04_8000_7FFF;
-  localparam [EVW-1:0] DC_BITS   = 40'h0A_0000_8000;
-  localparam [EVW-1:0] EGS_BITS  = 40'h00_001F_0000;
-  localparam [EVW-1:0] RSQ_BITS  = 40'h10_19E0_0000;
+  localparam [EVW-1:0] ING_BITS = 40'h04_8000_7FFF;
+  localparam [EVW-1:0] DC_BITS = 40'h0A_0000_8000;
+  localparam [EVW-1:0] EGS_BITS = 40'h00_001F_0000;
+  localparam [EVW-1:0] RSQ_BITS = 40'h10_19E0_0000;
   localparam [EVW-1:0] RASM_BITS = 40'h20_0600_0000;
   localparam [EVW-1:0] PMON_BITS = 40'h00_6000_0000;
   localparam [EVW-1:0] TWIN_BITS = 40'h01_0000_0000;
 
-  reg foreign_bit;
+  reg     foreign_bit;
   integer p;
 
   always @* begin
@@ -52,7 +52,8 @@ module atq_top_chk #(
     end
   end
 
-  a_event_owner: assert property (@(posedge clk) disable iff (rst) !foreign_bit);
+  a_event_owner :
+  assert property (@(posedge clk) disable iff (rst) !foreign_bit);
 
   // --------------------------------------------------------------------------
   // Nothing accepted or sent in reset
@@ -64,27 +65,28 @@ module atq_top_chk #(
 
   always @(posedge clk) past_valid <= 1'b1;
 
-  a_tready_low_in_reset: assert property (@(posedge clk)
-    (past_valid && rst && $past(rst)) |-> (s_axis_tready == '0));
+  a_tready_low_in_reset :
+  assert property (@(posedge clk) (past_valid && rst && $past(rst)) |-> (s_axis_tready == '0));
 
-  a_tvalid_low_in_reset: assert property (@(posedge clk)
-    (past_valid && rst && $past(rst)) |-> (m_axis_tvalid == '0));
+  a_tvalid_low_in_reset :
+  assert property (@(posedge clk) (past_valid && rst && $past(rst)) |-> (m_axis_tvalid == '0));
 
-  a_pready_low_in_reset: assert property (@(posedge clk)
-    (past_valid && rst && $past(rst)) |-> !s_apb_pready);
+  a_pready_low_in_reset :
+  assert property (@(posedge clk) (past_valid && rst && $past(rst)) |-> !s_apb_pready);
 
-  a_irq_known: assert property (@(posedge clk) disable iff (rst) !$isunknown(irq));
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(irq));
 
   // --------------------------------------------------------------------------
   // Egress flush against its register bit
   // --------------------------------------------------------------------------
   // OUT_FLUSH is set in the cycle that flush_active rises and clears one
   // cycle after flush_active falls, with flush_done.
-  a_active_within_out_flush: assert property (@(posedge clk) disable iff (rst)
-    (flush_active & ~out_flush) == '0);
+  a_active_within_out_flush :
+  assert property (@(posedge clk) disable iff (rst) (flush_active & ~out_flush) == '0);
 
-  a_restore_while_active: assert property (@(posedge clk) disable iff (rst)
-    (flush_restore & ~flush_active) == '0);
+  a_restore_while_active :
+  assert property (@(posedge clk) disable iff (rst) (flush_restore & ~flush_active) == '0);
 
 endmodule
 

@@ -4,44 +4,44 @@
 `include "atq_defs.vh"
 
 module atq_twin_chk #(
-    parameter N_PORTS = 16,
-    parameter STAGES  = $clog2(N_PORTS),
+    parameter N_PORTS      = 16,
+    parameter STAGES       = $clog2(N_PORTS),
     parameter PHASE_COPIES = 2 + N_PORTS + 2 * STAGES
 ) (
-    input logic                                 clk,
-    input logic                                 rst,
-    input logic [`ATQ_PHASE_W-1:0]              slot_phase,
-    input logic                                 slot_start,
-    input logic                                 start_copy,
+    input logic                                     clk,
+    input logic                                     rst,
+    input logic [                 `ATQ_PHASE_W-1:0] slot_phase,
+    input logic                                     slot_start,
+    input logic                                     start_copy,
     input logic [PHASE_COPIES*`ATQ_SLOT_CYCLES-1:0] phase_copies,
-    input logic [N_PORTS-1:0]                   tw_free_valid,
-    input logic [N_PORTS*4-1:0]                 tw_free_pair,
-    input logic [N_PORTS-1:0]                   tw_take_valid,
-    input logic [N_PORTS-1:0]                   tw_cancel_valid,
-    input logic [N_PORTS-1:0]                   tw_credit_valid,
-    input logic [N_PORTS*4-1:0]                 tw_credit_dest,
-    input logic [N_PORTS-1:0]                   tw_credit_lag,
-    input logic [N_PORTS*`ATQ_EV_W-1:0]         ev,
-    input logic [2*N_PORTS-1:0]                 chk_valid,
-    input logic [2*N_PORTS-1:0]                 chk_crc_ok,
-    input logic [2*N_PORTS-1:0]                 chk_sb_ok,
-    input logic [2*N_PORTS-1:0]                 tw_out_valid,
-    input logic [2*N_PORTS-1:0]                 tw_out_elim,
-    input logic [2*N_PORTS-1:0]                 tw_out_sole,
-    input logic [STAGES*N_PORTS*2-1:0]          p0_tw_offer_paired,
-    input logic [STAGES*N_PORTS*2*8-1:0]        p0_tw_offer_id,
-    input logic [STAGES*N_PORTS*2-1:0]          p1_tw_offer_paired,
-    input logic [STAGES*N_PORTS*2*8-1:0]        p1_tw_offer_id,
-    input logic [N_PORTS*`ATQ_TWIN_RECORDS-1:0] tw_busy,
-    input logic [2*N_PORTS-1:0]                 header_paired_in,
-    input logic [2*N_PORTS*8-1:0]               header_id_in,
-    input logic [2*N_PORTS*16-1:0]              header_seq_in
+    input logic [                      N_PORTS-1:0] tw_free_valid,
+    input logic [                    N_PORTS*4-1:0] tw_free_pair,
+    input logic [                      N_PORTS-1:0] tw_take_valid,
+    input logic [                      N_PORTS-1:0] tw_cancel_valid,
+    input logic [                      N_PORTS-1:0] tw_credit_valid,
+    input logic [                    N_PORTS*4-1:0] tw_credit_dest,
+    input logic [                      N_PORTS-1:0] tw_credit_lag,
+    input logic [            N_PORTS*`ATQ_EV_W-1:0] ev,
+    input logic [                    2*N_PORTS-1:0] chk_valid,
+    input logic [                    2*N_PORTS-1:0] chk_crc_ok,
+    input logic [                    2*N_PORTS-1:0] chk_sb_ok,
+    input logic [                    2*N_PORTS-1:0] tw_out_valid,
+    input logic [                    2*N_PORTS-1:0] tw_out_elim,
+    input logic [                    2*N_PORTS-1:0] tw_out_sole,
+    input logic [             STAGES*N_PORTS*2-1:0] p0_tw_offer_paired,
+    input logic [           STAGES*N_PORTS*2*8-1:0] p0_tw_offer_id,
+    input logic [             STAGES*N_PORTS*2-1:0] p1_tw_offer_paired,
+    input logic [           STAGES*N_PORTS*2*8-1:0] p1_tw_offer_id,
+    input logic [    N_PORTS*`ATQ_TWIN_RECORDS-1:0] tw_busy,
+    input logic [                    2*N_PORTS-1:0] header_paired_in,
+    input logic [                  2*N_PORTS*8-1:0] header_id_in,
+    input logic [                 2*N_PORTS*16-1:0] header_seq_in
 );
 
-  localparam int RECORDS  = `ATQ_TWIN_RECORDS;
-  localparam int ALL      = N_PORTS * RECORDS;
+  localparam int RECORDS = `ATQ_TWIN_RECORDS;
+  localparam int ALL = N_PORTS * RECORDS;
   localparam int ELEMENTS = N_PORTS / 2;
-  localparam int POS_W    = `ATQ_POS_W;
+  localparam int POS_W = `ATQ_POS_W;
 
   // Copy states, as held by the records
   localparam logic [2:0] UNSENT = 3'd0;
@@ -74,16 +74,16 @@ module atq_twin_chk #(
   // --------------------------------------------------------------------------
   // Record state, read from the bound unit
   // --------------------------------------------------------------------------
-  logic [ALL-1:0][5:0]         state;
-  logic [ALL-1:0][2*POS_W-1:0] pos;
-  logic [ALL-1:0]              original;
-  logic [ALL-1:0][1:0]         owed;
-  logic [ALL-1:0][1:0]         timer;
-  logic [ALL-1:0][3:0]         egress;
-  logic [ALL-1:0]              take;
-  logic [2*N_PORTS-1:0]        header_paired;
-  logic [2*N_PORTS-1:0][7:0]   header_id;
-  logic [2*N_PORTS-1:0][15:0]  header_seq;
+  logic [      ALL-1:0][        5:0] state;
+  logic [      ALL-1:0][2*POS_W-1:0] pos;
+  logic [      ALL-1:0]              original;
+  logic [      ALL-1:0][        1:0] owed;
+  logic [      ALL-1:0][        1:0] timer;
+  logic [      ALL-1:0][        3:0] egress;
+  logic [      ALL-1:0]              take;
+  logic [2*N_PORTS-1:0]              header_paired;
+  logic [2*N_PORTS-1:0][        7:0] header_id;
+  logic [2*N_PORTS-1:0][       15:0] header_seq;
 
   assign header_paired = header_paired_in;
   assign header_id     = header_id_in;
@@ -107,38 +107,38 @@ module atq_twin_chk #(
   // --------------------------------------------------------------------------
   // A pair is live from its take until both copies are accounted for, or the
   // record timer has expired, and every credit owed for it has gone back.
-  logic [ALL-1:0]      taken_reg;
-  logic [ALL-1:0]      live;
-  logic [ALL-1:0][1:0] owed_past_reg;
-  logic [ALL-1:0][3:0] egress_past_reg;
+  logic [ALL-1:0]              taken_reg;
+  logic [ALL-1:0]              live;
+  logic [ALL-1:0][        1:0] owed_past_reg;
+  logic [ALL-1:0][        3:0] egress_past_reg;
   logic [ALL-1:0][2*POS_W-1:0] pos_past_reg;
-  logic [ALL-1:0]      take_past_reg;
-  logic                slot_start_past_reg;
+  logic [ALL-1:0]              take_past_reg;
+  logic                        slot_start_past_reg;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      taken_reg       <= '0;
-      owed_past_reg   <= '0;
-      egress_past_reg <= '0;
-      pos_past_reg    <= '0;
-      take_past_reg   <= '0;
+      taken_reg           <= '0;
+      owed_past_reg       <= '0;
+      egress_past_reg     <= '0;
+      pos_past_reg        <= '0;
+      take_past_reg       <= '0;
       slot_start_past_reg <= 1'b0;
     end else begin
-      pos_past_reg    <= pos;
-      take_past_reg   <= take;
+      pos_past_reg        <= pos;
+      take_past_reg       <= take;
       slot_start_past_reg <= slot_start;
-      taken_reg       <= take | live;
-      owed_past_reg   <= owed;
-      egress_past_reg <= egress;
+      taken_reg           <= take | live;
+      owed_past_reg       <= owed;
+      egress_past_reg     <= egress;
     end
   end
 
   for (genvar r = 0; r < ALL; r++) begin : g_live
-    wire [2:0] state0 = state[r][2:0];
-    wire [2:0] state1 = state[r][5:3];
+    wire        [      2:0] state0 = state[r][2:0];
+    wire        [      2:0] state1 = state[r][5:3];
     wire signed [POS_W-1:0] pos0 = pos[r][0+:POS_W];
     wire signed [POS_W-1:0] pos1 = pos[r][POS_W+:POS_W];
-    wire finished = (accounted(state0) && accounted(state1)) || timer[r] == 2'd2;
+    wire                    finished = (accounted(state0) && accounted(state1)) || timer[r] == 2'd2;
 
     assign live[r] = taken_reg[r] && !(finished && owed[r] == 2'b00);
 
@@ -164,20 +164,29 @@ module atq_twin_chk #(
 
       a_position_step :
       assert property (@(posedge clk) disable iff (rst) step_ok)
-      else $error("record %0d copy %0d moved from %0d to %0d", r, copy, $signed(previous), $signed(now));
+      else
+        $error(
+            "record %0d copy %0d moved from %0d to %0d", r, copy, $signed(previous), $signed(now)
+        );
 
       a_lag_drop_after_twin :
-      assert property (@(posedge clk) disable iff (rst)
-          own == DROPPED && $past(own) == FLIGHT && !$past(take[r]) |-> twin == PASSED)
+      assert property (@(posedge clk) disable iff (rst) own == DROPPED && $past(
+          own
+      ) == FLIGHT && !$past(
+          take[r]
+      ) |-> twin == PASSED)
       else $error("record %0d copy %0d dropped for lag before its twin passed", r, copy);
     end
 
     // The copy in front is the original
     a_original_in_front :
-    assert property (@(posedge clk) disable iff (rst)
-        tw_busy[r] && !lost(state0) && !lost(state1) |->
-        (original[r] ? pos1 >= pos0 : pos0 >= pos1))
-    else $error("record %0d original %0d behind its replica (%0d, %0d)", r, original[r], pos0, pos1);
+    assert property (@(posedge clk) disable iff (rst) tw_busy[r] && !lost(
+        state0
+    ) && !lost(
+        state1
+    ) |-> (original[r] ? pos1 >= pos0 : pos0 >= pos1))
+    else
+      $error("record %0d original %0d behind its replica (%0d, %0d)", r, original[r], pos0, pos1);
   end
 
   // --------------------------------------------------------------------------
@@ -191,7 +200,7 @@ module atq_twin_chk #(
     logic [31:0] owed_now;
     logic [31:0] owed_new;
     logic [31:0] cleared;
-    logic [3:0]  cleared_dest;
+    logic [ 3:0] cleared_dest;
 
     always_comb begin
       owed_now     = '0;
@@ -202,7 +211,7 @@ module atq_twin_chk #(
         automatic int r = ingress * RECORDS + index;
         owed_now += 32'($countones(owed[r]));
         owed_new += 32'($countones(owed[r] & ~owed_past_reg[r]));
-        cleared  += 32'($countones(owed_past_reg[r] & ~owed[r]));
+        cleared += 32'($countones(owed_past_reg[r] & ~owed[r]));
         if ((owed_past_reg[r] & ~owed[r]) != 2'b00) cleared_dest = egress_past_reg[r];
       end
     end
@@ -220,14 +229,26 @@ module atq_twin_chk #(
     a_credit_count :
     assert property (@(posedge clk) disable iff (rst)
         set_reg + owed_new == owed_now + back_reg + 32'(tw_credit_valid[ingress]))
-    else $error("ingress %0d: %0d credits owed, %0d held, %0d returned", ingress, set_reg + owed_new,
-                owed_now, back_reg);
+    else
+      $error(
+          "ingress %0d: %0d credits owed, %0d held, %0d returned",
+          ingress,
+          set_reg + owed_new,
+          owed_now,
+          back_reg
+      );
 
     a_one_return_per_clear :
-    assert property (@(posedge clk) disable iff (rst)
-        !$past(rst) |-> cleared <= 32'd1 && tw_credit_valid[ingress] == (cleared == 32'd1))
-    else $error("ingress %0d: %0d owed credits cleared, return %0d", ingress, cleared,
-                tw_credit_valid[ingress]);
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) |-> cleared <= 32'd1 && tw_credit_valid[ingress] == (cleared == 32'd1))
+    else
+      $error(
+          "ingress %0d: %0d owed credits cleared, return %0d",
+          ingress,
+          cleared,
+          tw_credit_valid[ingress]
+      );
 
     a_return_dest :
     assert property (@(posedge clk) disable iff (rst)
@@ -255,13 +276,27 @@ module atq_twin_chk #(
 
     a_elim_only_good :
     assert property (@(posedge clk) disable iff (rst)
-        tw_out_elim[link] |-> tw_out_valid[link] && $past(chk_crc_ok[link] && chk_sb_ok[link]))
-    else $error("link %0d eliminated: tag %0d, crc %0d, sideband %0d", link, tw_out_valid[link],
-                $past(chk_crc_ok[link]), $past(chk_sb_ok[link]));
+        tw_out_elim[link] |-> tw_out_valid[link] && $past(
+        chk_crc_ok[link] && chk_sb_ok[link]
+    ))
+    else
+      $error(
+          "link %0d eliminated: tag %0d, crc %0d, sideband %0d",
+          link,
+          tw_out_valid[link],
+          $past(
+              chk_crc_ok[link]
+          ),
+          $past(
+              chk_sb_ok[link]
+          )
+      );
 
     a_sole_only_failed :
     assert property (@(posedge clk) disable iff (rst)
-        tw_out_sole[link] |-> tw_out_valid[link] && !$past(chk_crc_ok[link] && chk_sb_ok[link]));
+        tw_out_sole[link] |-> tw_out_valid[link] && !$past(
+        chk_crc_ok[link] && chk_sb_ok[link]
+    ));
   end
 
   // Both twins good at one egress in one cycle: the copy on plane 1 goes

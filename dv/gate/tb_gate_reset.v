@@ -6,18 +6,18 @@
 
 module tb_gate_reset;
 
-  localparam N           = 16;
-  localparam PW          = `ATQ_PORT_W;
-  localparam CTXS        = N * `ATQ_CLASSES;
+  localparam N = 16;
+  localparam PW = `ATQ_PORT_W;
+  localparam CTXS = N * `ATQ_CLASSES;
   localparam RESET_CYCLES = 8;
   localparam CHECK_CYCLES = 200;
 
   // --------------------------------------------------------------------------
   // Clock, reset and slot start
   // --------------------------------------------------------------------------
-  reg clk = 1'b0;
-  reg rst = 1'b1;
-  reg slot_start = 1'b0;
+  reg     clk = 1'b0;
+  reg     rst = 1'b1;
+  reg     slot_start = 1'b0;
   integer cycle = 0;
 
   always #6.25 clk = ~clk;
@@ -32,20 +32,20 @@ module tb_gate_reset;
   // --------------------------------------------------------------------------
   wire                     egr_flush_idle;
   wire                     sel_valid;
-  wire [$clog2(CTXS)-1:0]  sel_ctx;
+  wire [ $clog2(CTXS)-1:0] sel_ctx;
   wire                     beat_ready;
   wire                     m_axis_tvalid;
-  wire [`ATQ_BEAT_W-1:0]   m_axis_tdata;
-  wire [`ATQ_KEEP_W-1:0]   m_axis_tkeep;
+  wire [  `ATQ_BEAT_W-1:0] m_axis_tdata;
+  wire [  `ATQ_KEEP_W-1:0] m_axis_tkeep;
   wire                     m_axis_tlast;
-  wire [`ATQ_TUSER_W-1:0]  m_axis_tuser;
+  wire [ `ATQ_TUSER_W-1:0] m_axis_tuser;
   wire                     rsq_credit_ready;
   wire                     rasm_credit_ready;
   wire                     credit_valid;
-  wire [PW-1:0]            credit_src;
+  wire [           PW-1:0] credit_src;
   wire                     credit_prot;
   wire [`ATQ_CREDIT_W-1:0] credit_count;
-  wire [`ATQ_EV_W-1:0]     egs_ev;
+  wire [    `ATQ_EV_W-1:0] egs_ev;
 
   atq_egs u_egs (
       .clk              (clk),
@@ -129,8 +129,17 @@ module tb_gate_reset;
   // Control outputs
   // --------------------------------------------------------------------------
   wire [`ATQ_EV_W+3*N+7-1:0] control = {
-    egr_flush_idle, sel_valid, beat_ready, m_axis_tvalid, rsq_credit_ready,
-    rasm_credit_ready, credit_valid, egs_ev, flush_active, flush_restore, flush_done
+    egr_flush_idle,
+    sel_valid,
+    beat_ready,
+    m_axis_tvalid,
+    rsq_credit_ready,
+    rasm_credit_ready,
+    credit_valid,
+    egs_ev,
+    flush_active,
+    flush_restore,
+    flush_done
   };
 
   integer errors = 0;
@@ -150,7 +159,7 @@ module tb_gate_reset;
   initial begin
     unknown = 0;
     for (bit_index = 0; bit_index < $bits(control); bit_index = bit_index + 1)
-      if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1) unknown = unknown + 1;
+    if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1) unknown = unknown + 1;
     $display("control outputs unknown at the start: %0d of %0d", unknown, $bits(control));
     repeat (RESET_CYCLES) @(negedge clk);
     rst = 1'b0;

@@ -2,242 +2,271 @@
 // atq_rsq_tests.svh : resequencer test sequences
 // ============================================================================
 
-  // --------------------------------------------------------------------------
-  // Common steps
-  // --------------------------------------------------------------------------
-  localparam int RSQ_OUTCOMES = 10;
+// --------------------------------------------------------------------------
+// Common steps
+// --------------------------------------------------------------------------
+localparam int RSQ_OUTCOMES = 10;
 
-  bit     rsq_follow_on;
-  bit     rsq_trace;
-  int     rsq_fail_src = -1;
-  int     rsq_fail_dest = -1;
-  longint rsq_outcomes[RSQ_OUTCOMES];
-  longint rsq_distinct;
+bit rsq_follow_on;
+bit rsq_trace;
+int rsq_fail_src = -1;
+int rsq_fail_dest = -1;
+longint rsq_outcomes[RSQ_OUTCOMES];
+longint rsq_distinct;
 
-  // Cells flipped on a last-stage link fail their outlet check
-  function automatic bit rsq_flipped(int src_port, int dest, int seq_number);
-    if (src_port != rsq_fail_src || dest != rsq_fail_dest) return 1'b0;
-    foreach (flip_seqs[k]) if (flip_seqs[k] == seq_number) return 1'b1;
-    return 1'b0;
-  endfunction
+// Cells flipped on a last-stage link fail their outlet check
+function automatic bit rsq_flipped(int src_port, int dest, int seq_number);
+  if (src_port != rsq_fail_src || dest != rsq_fail_dest) return 1'b0;
+  foreach (flip_seqs[k]) if (flip_seqs[k] == seq_number) return 1'b1;
+  return 1'b0;
+endfunction
 
-  // Every outlet cell goes to the model, plane 0 first within a cycle
-  task automatic rsq_follow();
-    outlet_event_t outlet;
-    int            src_port;
-    int            cls;
-    int            outcome;
-    while (rsq_follow_on) begin
-      @(posedge clk);
-      while (outlet_log.size() > 0) begin
-        outlet   = outlet_log.pop_front();
-        src_port = int'(outlet.sb[`ATQ_SB_SRC]);
-        cls      = int'(outlet.sb[`ATQ_SB_CLASS]);
-        outcome  = ref_rsq_arrive(outlet.egress, src_port, cls, outlet.seq,
-                                  int'(!rsq_flipped(src_port, outlet.egress, outlet.seq)),
-                                  int'(outlet.sb[`ATQ_SB_PAIRED]), outlet.cycle);
-        if (outcome == REF_RSQ_UNSURE) fail($sformatf("resequencing model: %s", ref_rsq_msg()));
-        if (outcome == REF_RSQ_UNTRACKED) continue;
-        if (rsq_trace)
-          $display("cycle %0d plane %0d egress %0d flow %0d class %0d cell %0d: outcome %0d",
-                   outlet.cycle, outlet.plane, outlet.egress, src_port, cls, outlet.seq, outcome);
-        rsq_outcomes[outcome]++;
-        if (outcome != REF_RSQ_ELIM && outcome != REF_RSQ_FAILED) rsq_distinct++;
-      end
+// Every outlet cell goes to the model, plane 0 first within a cycle
+task automatic rsq_follow();
+  outlet_event_t outlet;
+  int            src_port;
+  int            cls;
+  int            outcome;
+  while (rsq_follow_on) begin
+    @(posedge clk);
+    while (outlet_log.size() > 0) begin
+      outlet = outlet_log.pop_front();
+      src_port = int'(outlet.sb[`ATQ_SB_SRC]);
+      cls = int'(outlet.sb[`ATQ_SB_CLASS]);
+      outcome = ref_rsq_arrive(
+          outlet.egress,
+          src_port,
+          cls,
+          outlet.seq,
+          int'(!rsq_flipped(
+              src_port, outlet.egress, outlet.seq
+          )),
+          int'(outlet.sb[`ATQ_SB_PAIRED]),
+          outlet.cycle
+      );
+      if (outcome == REF_RSQ_UNSURE) fail($sformatf("resequencing model: %s", ref_rsq_msg()));
+      if (outcome == REF_RSQ_UNTRACKED) continue;
+      if (rsq_trace)
+        $display(
+            "cycle %0d plane %0d egress %0d flow %0d class %0d cell %0d: outcome %0d",
+            outlet.cycle,
+            outlet.plane,
+            outlet.egress,
+            src_port,
+            cls,
+            outlet.seq,
+            outcome
+        );
+      rsq_outcomes[outcome]++;
+      if (outcome != REF_RSQ_ELIM && outcome != REF_RSQ_FAILED) rsq_distinct++;
     end
-  endtask
+  end
+endtask
 
-  task automatic rsq_start();
-    rsq_trace = $test$plusargs("rsq_trace");
-    foreach (rsq_outcomes[k]) rsq_outcomes[k] = 0;
-    rsq_distinct = 0;
-    outlet_log.delete();
-    outlet_log_on = 1'b1;
-    rsq_follow_on = 1'b1;
-    fork
-      rsq_follow();
-    join_none
-  endtask
+task automatic rsq_start();
+  rsq_trace = $test$plusargs("rsq_trace");
+  foreach (rsq_outcomes[k]) rsq_outcomes[k] = 0;
+  rsq_distinct = 0;
+  outlet_log.delete();
+  outlet_log_on = 1'b1;
+  rsq_follow_on = 1'b1;
+  fork
+    rsq_follow();
+  join_none
+endtask
 
-  task automatic rsq_stop();
-    cycles(2);
-    rsq_follow_on = 1'b0;
-    outlet_log_on = 1'b0;
-    cycles(2);
-    if (ref_rsq_unsure() != 0) fail($sformatf("resequencing model undecided %0d times", ref_rsq_unsure()));
-  endtask
+task automatic rsq_stop();
+  cycles(2);
+  rsq_follow_on = 1'b0;
+  outlet_log_on = 1'b0;
+  cycles(2);
+  if (ref_rsq_unsure() != 0)
+    fail($sformatf("resequencing model undecided %0d times", ref_rsq_unsure()));
+endtask
 
-  // Resequencer counters of a tracked egress as the model predicts them
-  task automatic rsq_expect_counters(int egress);
-    ref_counter_allow(egress, `ATQ_EV_RSQ_FAILED, ref_rsq_failed(egress), ref_rsq_failed(egress));
-    ref_counter_allow(egress, `ATQ_EV_RSQ_LATE, ref_rsq_late(egress), ref_rsq_late(egress));
-    ref_counter_allow(egress, `ATQ_EV_RSQ_ELIM, ref_rsq_elim(egress), ref_rsq_elim(egress));
-    ref_counter_allow(egress, `ATQ_EV_OUT_ERR_P0, 0, ref_rsq_failed(egress));
-    ref_counter_allow(egress, `ATQ_EV_OUT_ERR_P1, 0, ref_rsq_failed(egress));
-  endtask
+// Resequencer counters of a tracked egress as the model predicts them
+task automatic rsq_expect_counters(int egress);
+  ref_counter_allow(egress, `ATQ_EV_RSQ_FAILED, ref_rsq_failed(egress), ref_rsq_failed(egress));
+  ref_counter_allow(egress, `ATQ_EV_RSQ_LATE, ref_rsq_late(egress), ref_rsq_late(egress));
+  ref_counter_allow(egress, `ATQ_EV_RSQ_ELIM, ref_rsq_elim(egress), ref_rsq_elim(egress));
+  ref_counter_allow(egress, `ATQ_EV_OUT_ERR_P0, 0, ref_rsq_failed(egress));
+  ref_counter_allow(egress, `ATQ_EV_OUT_ERR_P1, 0, ref_rsq_failed(egress));
+endtask
 
-  task automatic rsq_report(string tag, int egress);
-    $display("%s: forced %0d, held at the force %0d, arrivals inside the release %0d, late %0d (beyond the window %0d), failed %0d, eliminated %0d, packets lost %0d",
-             tag, ref_rsq_forced(egress), ref_rsq_force_held(egress), ref_rsq_parked(egress),
-             ref_rsq_late(egress), ref_rsq_dropped(egress), ref_rsq_failed(egress),
-             ref_rsq_elim(egress), ref_lost_count());
-  endtask
+task automatic rsq_report(string tag, int egress);
+  $display(
+      "%s: forced %0d, held at the force %0d, arrivals inside the release %0d, late %0d (beyond the window %0d), failed %0d, eliminated %0d, packets lost %0d",
+      tag, ref_rsq_forced(egress), ref_rsq_force_held(egress), ref_rsq_parked(egress),
+      ref_rsq_late(egress), ref_rsq_dropped(egress), ref_rsq_failed(egress), ref_rsq_elim(egress),
+      ref_lost_count());
+endtask
 
-  // --------------------------------------------------------------------------
-  // forced_stream: the flow keeps arriving through a forced release
-  // --------------------------------------------------------------------------
-  // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW. Its cell 0 fails, and
-  // so does one cell in every slot after it until the flow reaches half a
-  // window. Every failed cell returns its credit, so the flow keeps sending
-  // at full rate while its expected number waits at 0. PMON_THRESH keeps its
-  // default, so the first plane to count four failures is quarantined and
-  // the flow goes on over the other plane at one cell per slot. Cell
-  // SEQ_WINDOW then forces a gap with fewer cells held, and the cells granted
-  // on the returned credits arrive throughout the release. The model follows
-  // every outlet cell of the flow and gives the delivered packets and
-  // RSQ_LATE.
-  task automatic test_forced_stream();
-    int a       = 3;
-    int e       = 5;
-    int window  = 1024 / N;
-    int packets = 3 * window / 8;
-    int flipped;
+// --------------------------------------------------------------------------
+// forced_stream: the flow keeps arriving through a forced release
+// --------------------------------------------------------------------------
+// Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW. Its cell 0 fails, and
+// so does one cell in every slot after it until the flow reaches half a
+// window. Every failed cell returns its credit, so the flow keeps sending
+// at full rate while its expected number waits at 0. PMON_THRESH keeps its
+// default, so the first plane to count four failures is quarantined and
+// the flow goes on over the other plane at one cell per slot. Cell
+// SEQ_WINDOW then forces a gap with fewer cells held, and the cells granted
+// on the returned credits arrive throughout the release. The model follows
+// every outlet cell of the flow and gives the delivered packets and
+// RSQ_LATE.
+task automatic test_forced_stream();
+  int a = 3;
+  int e = 5;
+  int window = 1024 / N;
+  int packets = 3 * window / 8;
+  int flipped;
 
-    reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
-    raise_quotas(16'(1 << a), e, window);
-    set_voq_thresh(a, 1023);
-    set_class_thresh(a, 1, 1023);
-    allow_fault_counters(e);
-    ref_rsq_track(a, e, 1);
-    rsq_fail_src  = a;
-    rsq_fail_dest = e;
-    rsq_start();
+  reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
+  raise_quotas(16'(1 << a), e, window);
+  set_voq_thresh(a, 1023);
+  set_class_thresh(a, 1, 1023);
+  allow_fault_counters(e);
+  ref_rsq_track(a, e, 1);
+  rsq_fail_src  = a;
+  rsq_fail_dest = e;
+  rsq_start();
 
-    // Cell 0 alone
+  // Cell 0 alone
+  arm_flip(a, e, 1'b0, 22'h0, 128'h100);
+  send(a, e, 1, 64, 0);
+  wait_flip(1, 20000, "forced_stream");
+
+  // Back-to-back stream, failing cells up to half a window
+  for (int k = 0; k < packets; k++) send(a, e, 1, 512, 0);
+  while (flip_seqs[$] < window / 2) begin
+    flipped = flip_done;
     arm_flip(a, e, 1'b0, 22'h0, 128'h100);
-    send(a, e, 1, 64, 0);
-    wait_flip(1, 20000, "forced_stream");
+    wait_flip(flipped + 1, 20000, "forced_stream");
+    if (flip_done <= flipped) break;
+  end
+  foreach (flip_seqs[k])
+    if (flip_seqs[k] >= window - 1)
+      fail($sformatf("forced_stream: cell %0d failed beyond the forcing cell", flip_seqs[k]));
 
-    // Back-to-back stream, failing cells up to half a window
-    for (int k = 0; k < packets; k++) send(a, e, 1, 512, 0);
-    while (flip_seqs[$] < window / 2) begin
-      flipped = flip_done;
-      arm_flip(a, e, 1'b0, 22'h0, 128'h100);
-      wait_flip(flipped + 1, 20000, "forced_stream");
-      if (flip_done <= flipped) break;
+  drain();
+  rsq_stop();
+  rsq_expect_counters(e);
+  check_counters();
+  rsq_report("forced_stream", e);
+
+  if (ref_rsq_forced(e) != 1)
+    fail($sformatf("forced_stream: %0d forced gaps, the stimulus needs one", ref_rsq_forced(e)));
+  if (2 * `ATQ_SLOT_CYCLES * ref_rsq_parked(e) < ref_rsq_force_held(e) - 1)
+    fail($sformatf(
+         "forced_stream: %0d arrivals inside a release of %0d held cells, fewer than one per two slots",
+         ref_rsq_parked(
+             e
+         ),
+         ref_rsq_force_held(
+             e
+         )
+         ));
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+  restore_quotas(16'(1 << a), e);
+endtask
+
+// --------------------------------------------------------------------------
+// prot_twin_rate: one protected flow as fast as its credits allow
+// --------------------------------------------------------------------------
+// Flow (a, e, 0) has the largest PROTECTED quota and a backlog of full-size
+// packets, so its grants are bound by credits and table room alone. LAG
+// is at its maximum, so no copy is dropped, and unprotected traffic between
+// the other ports disturbs the planes so that copies of one cell can reach
+// both outlets in one slot. The egress keeps up when the cells it holds
+// never exceed three packets (one being assembled, one queued, one on the
+// wire).
+task automatic test_prot_twin_rate();
+  int     a = 2;
+  int     e = N - 3;
+  int     window = 1024 / N;
+  int     packets = 40;
+  int     backlog_limit = 3 * 24;
+  int     backlog;
+  int     backlog_peak = 0;
+  longint start;
+  longint finish;
+  longint arrived0;
+  longint arrived1;
+  longint late;
+  longint gaps;
+  longint lag;
+  longint cancel;
+
+  reg_write(`ATQ_REG_LAG, 32'd7);
+  reg_write(port_reg(e, `ATQ_P_PROT_BUCKET), 32'h0C000500);
+  for (int i = 0; i < N; i++) if (i != a) set_quota(i, e, quota_prot_default(), 24);
+  set_quota(a, e, window, quota_other_default());
+  set_voq_thresh(a, 1023);
+  set_class_thresh(a, 0, 1023);
+  ref_rsq_track(a, e, 0);
+  rsq_start();
+
+  // Protected backlog, and light traffic that avoids a and e
+  for (int k = 0; k < packets; k++) send(a, e, 0, 1536, 0);
+  for (int i = 0; i < N; i++) begin
+    longint planned = 0;
+    if (i == a) continue;
+    while (planned < packets * 120) begin
+      int len = $urandom_range(1536, 64);
+      int dest = $urandom_range(N - 1);
+      int gap = gap_for(len, 0.5);
+      if (dest == e) dest = (e + 1) % N;
+      send(i, dest, $urandom_range(3, 1), len, gap);
+      planned += gap + (len + 15) / 16;
     end
-    foreach (flip_seqs[k])
-      if (flip_seqs[k] >= window - 1)
-        fail($sformatf("forced_stream: cell %0d failed beyond the forcing cell", flip_seqs[k]));
+  end
 
-    drain();
-    rsq_stop();
-    rsq_expect_counters(e);
-    check_counters();
-    rsq_report("forced_stream", e);
+  // Egress backlog while the flow runs
+  start = cycle;
+  while (rsq_distinct < packets * 24 / 4 && cycle - start < 50000) cycles(1);
+  start    = cycle;
+  arrived0 = rsq_distinct;
+  while (rsq_distinct < packets * 24 * 3 / 4 && cycle - start < 50000) begin
+    cycles(10);
+    backlog = int'(rsq_distinct - sink[e].beats_taken / 4);
+    if (backlog > backlog_peak) backlog_peak = backlog;
+  end
+  finish   = cycle;
+  arrived1 = rsq_distinct;
+  if (arrived1 < packets * 24 * 3 / 4)
+    fail($sformatf("prot_twin_rate: only %0d cells of the flow left the planes", arrived1));
 
-    if (ref_rsq_forced(e) != 1)
-      fail($sformatf("forced_stream: %0d forced gaps, the stimulus needs one", ref_rsq_forced(e)));
-    if (2 * `ATQ_SLOT_CYCLES * ref_rsq_parked(e) < ref_rsq_force_held(e) - 1)
-      fail($sformatf("forced_stream: %0d arrivals inside a release of %0d held cells, fewer than one per two slots",
-                     ref_rsq_parked(e), ref_rsq_force_held(e)));
+  drain();
+  rsq_stop();
+  rsq_expect_counters(e);
+  check_counters();
+  check_copies("prot_twin_rate", 1'b1);
+  expect_no_fabric_loss("prot_twin_rate");
+  rsq_report("prot_twin_rate", e);
 
-    reg_write(`ATQ_REG_GAP_AGE, 32'd256);
-    restore_quotas(16'(1 << a), e);
-  endtask
+  read_count(e, `ATQ_EV_RSQ_LATE, late);
+  read_count(e, `ATQ_EV_RSQ_GAP, gaps);
+  read_count(a, `ATQ_EV_LAG_DROP, lag);
+  read_count(a, `ATQ_EV_TWIN_CANCEL, cancel);
+  $display(
+      "prot_twin_rate: %0d cells at %.3f cells per slot, egress backlog peak %0d cells, copies in one slot %0d, cancelled %0d",
+      arrived1 - arrived0, real'(arrived1 - arrived0) * `ATQ_SLOT_CYCLES / real'(finish - start),
+      backlog_peak, twin_same_slot_egress[e], cancel);
+  if (late != 0 || gaps != 0)
+    fail($sformatf("prot_twin_rate: RSQ_LATE %0d, RSQ_GAP %0d", late, gaps));
+  if (lag != 0) fail($sformatf("prot_twin_rate: %0d copies dropped for lag at LAG 7", lag));
+  if (backlog_peak > backlog_limit)
+    fail($sformatf(
+         "prot_twin_rate: the egress held %0d cells of the flow, more than %0d",
+         backlog_peak,
+         backlog_limit
+         ));
+  if (twin_same_slot_egress[e] == 0)
+    fail("prot_twin_rate: copies of one cell never reached both outlets in one slot");
 
-  // --------------------------------------------------------------------------
-  // prot_twin_rate: one protected flow as fast as its credits allow
-  // --------------------------------------------------------------------------
-  // Flow (a, e, 0) has the largest PROTECTED quota and a backlog of full-size
-  // packets, so its grants are bound by credits and table room alone. LAG
-  // is at its maximum, so no copy is dropped, and unprotected traffic between
-  // the other ports disturbs the planes so that copies of one cell can reach
-  // both outlets in one slot. The egress keeps up when the cells it holds
-  // never exceed three packets (one being assembled, one queued, one on the
-  // wire).
-  task automatic test_prot_twin_rate();
-    int     a       = 2;
-    int     e       = N - 3;
-    int     window  = 1024 / N;
-    int     packets = 40;
-    int     backlog_limit = 3 * 24;
-    int     backlog;
-    int     backlog_peak = 0;
-    longint start;
-    longint finish;
-    longint arrived0;
-    longint arrived1;
-    longint late;
-    longint gaps;
-    longint lag;
-    longint cancel;
-
-    reg_write(`ATQ_REG_LAG, 32'd7);
-    reg_write(port_reg(e, `ATQ_P_PROT_BUCKET), 32'h0C000500);
-    for (int i = 0; i < N; i++) if (i != a) set_quota(i, e, quota_prot_default(), 24);
-    set_quota(a, e, window, quota_other_default());
-    set_voq_thresh(a, 1023);
-    set_class_thresh(a, 0, 1023);
-    ref_rsq_track(a, e, 0);
-    rsq_start();
-
-    // Protected backlog, and light traffic that avoids a and e
-    for (int k = 0; k < packets; k++) send(a, e, 0, 1536, 0);
-    for (int i = 0; i < N; i++) begin
-      longint planned = 0;
-      if (i == a) continue;
-      while (planned < packets * 120) begin
-        int len  = $urandom_range(1536, 64);
-        int dest = $urandom_range(N - 1);
-        int gap  = gap_for(len, 0.5);
-        if (dest == e) dest = (e + 1) % N;
-        send(i, dest, $urandom_range(3, 1), len, gap);
-        planned += gap + (len + 15) / 16;
-      end
-    end
-
-    // Egress backlog while the flow runs
-    start = cycle;
-    while (rsq_distinct < packets * 24 / 4 && cycle - start < 50000) cycles(1);
-    start    = cycle;
-    arrived0 = rsq_distinct;
-    while (rsq_distinct < packets * 24 * 3 / 4 && cycle - start < 50000) begin
-      cycles(10);
-      backlog = int'(rsq_distinct - sink[e].beats_taken / 4);
-      if (backlog > backlog_peak) backlog_peak = backlog;
-    end
-    finish   = cycle;
-    arrived1 = rsq_distinct;
-    if (arrived1 < packets * 24 * 3 / 4)
-      fail($sformatf("prot_twin_rate: only %0d cells of the flow left the planes", arrived1));
-
-    drain();
-    rsq_stop();
-    rsq_expect_counters(e);
-    check_counters();
-    check_copies("prot_twin_rate", 1'b1);
-    expect_no_fabric_loss("prot_twin_rate");
-    rsq_report("prot_twin_rate", e);
-
-    read_count(e, `ATQ_EV_RSQ_LATE, late);
-    read_count(e, `ATQ_EV_RSQ_GAP, gaps);
-    read_count(a, `ATQ_EV_LAG_DROP, lag);
-    read_count(a, `ATQ_EV_TWIN_CANCEL, cancel);
-    $display("prot_twin_rate: %0d cells at %.3f cells per slot, egress backlog peak %0d cells, copies in one slot %0d, cancelled %0d",
-             arrived1 - arrived0,
-             real'(arrived1 - arrived0) * `ATQ_SLOT_CYCLES / real'(finish - start), backlog_peak,
-             twin_same_slot_egress[e], cancel);
-    if (late != 0 || gaps != 0) fail($sformatf("prot_twin_rate: RSQ_LATE %0d, RSQ_GAP %0d", late, gaps));
-    if (lag != 0) fail($sformatf("prot_twin_rate: %0d copies dropped for lag at LAG 7", lag));
-    if (backlog_peak > backlog_limit)
-      fail($sformatf("prot_twin_rate: the egress held %0d cells of the flow, more than %0d",
-                     backlog_peak, backlog_limit));
-    if (twin_same_slot_egress[e] == 0)
-      fail("prot_twin_rate: copies of one cell never reached both outlets in one slot");
-
-    reg_write(`ATQ_REG_LAG, 32'd2);
-    reg_write(port_reg(e, `ATQ_P_PROT_BUCKET), 32'h0C000280);
-    set_quota(a, e, quota_prot_default(), quota_other_default());
-    restore_quotas(16'h0, e);
-  endtask
+  reg_write(`ATQ_REG_LAG, 32'd2);
+  reg_write(port_reg(e, `ATQ_P_PROT_BUCKET), 32'h0C000280);
+  set_quota(a, e, quota_prot_default(), quota_other_default());
+  restore_quotas(16'h0, e);
+endtask

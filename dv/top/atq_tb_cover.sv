@@ -71,26 +71,26 @@ module atq_tb_cover #(
     twin_same_slot_last <= twin_same_slot;
 
     if (!rst_n) begin
-      since_rise <= -1;
-      ready_seen <= 1'b0;
-      reset_cut <= reset_cut | (|in_mid_packet);
-      in_mid_packet <= '0;
+      since_rise     <= -1;
+      ready_seen     <= 1'b0;
+      reset_cut      <= reset_cut | (|in_mid_packet);
+      in_mid_packet  <= '0;
       out_mid_packet <= '0;
       out_last_taken <= '0;
       foreach (in_bytes[k]) in_bytes[k] <= 0;
     end else begin
-      since_rise <= since_rise + 1;
+      since_rise       <= since_rise + 1;
 
       // A packet cut by reset is reported in the first cycle after it, because
       // the cover points are disabled while reset is asserted
       reset_mid_packet <= reset_cut;
-      reset_cut <= 1'b0;
+      reset_cut        <= 1'b0;
 
       // First cycle in which the ports may accept
       if (!ready_seen && |s_axis_tready) begin
-        ready_seen <= 1'b1;
+        ready_seen       <= 1'b1;
         first_cycle_beat <= |(s_axis_tvalid & s_axis_tready);
-        first_cycle_apb <= psel && penable && pready;
+        first_cycle_apb  <= psel && penable && pready;
       end
 
       for (int k = 0; k < N; k++) begin
@@ -104,10 +104,10 @@ module atq_tb_cover #(
           if (s_axis_tlast[k]) begin
             for (int z = 0; z < SIZES; z++)
             if (in_bytes[k] + bytes == sizes[z]) size_seen[z] <= 1'b1;
-            in_bytes[k] <= 0;
+            in_bytes[k]      <= 0;
             in_mid_packet[k] <= 1'b0;
           end else begin
-            in_bytes[k] <= in_bytes[k] + bytes;
+            in_bytes[k]      <= in_bytes[k] + bytes;
             in_mid_packet[k] <= 1'b1;
           end
         end

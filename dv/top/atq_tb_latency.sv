@@ -92,40 +92,42 @@ module atq_tb_latency #(
   // --------------------------------------------------------------------------
   // Ingress beats and admission
   // --------------------------------------------------------------------------
-  logic [N-1:0]    admit_valid;
-  logic [N-1:0]    admit_taken;
+  logic [   N-1:0] admit_valid;
+  logic [   N-1:0] admit_taken;
   logic [N*VW-1:0] admit_voq;
-  logic [N-1:0]    replica_valid;
+  logic [   N-1:0] replica_valid;
   logic [N*PW-1:0] replica_egress;
-  logic [N-1:0]    rel_valid;
+  logic [   N-1:0] rel_valid;
   logic [N*PW-1:0] rel_src;
-  logic [N*2-1:0]  rel_class;
-  logic [N-1:0]    rel_last;
+  logic [ N*2-1:0] rel_class;
+  logic [   N-1:0] rel_last;
 
-  logic [N-1:0]    picks_full;
-  logic [N-1:0]    pick_allowed;
-  logic [N-1:0]    class0_chosen;
+  logic [   N-1:0] picks_full;
+  logic [   N-1:0] pick_allowed;
+  logic [   N-1:0] class0_chosen;
   logic [N*PW-1:0] class0_pointer;
-  logic [N*N-1:0]  class0_window;
+  logic [ N*N-1:0] class0_window;
 
   for (genvar port = 0; port < N; port++) begin : g_port
     assign picks_full[port]            = tb_top.u_dut.u_rsv.g_ingress[port].picks_made >=
                                          tb_top.u_dut.u_rsv.planes_up;
-    assign pick_allowed[port]          = tb_top.u_dut.u_rsv.g_ingress[port].pick_allowed;
-    assign class0_chosen[port]         = tb_top.u_dut.u_rsv.g_ingress[port].u_pick.class_select[0];
+    assign pick_allowed[port] = tb_top.u_dut.u_rsv.g_ingress[port].pick_allowed;
+    assign class0_chosen[port] = tb_top.u_dut.u_rsv.g_ingress[port].u_pick.class_select[0];
     assign class0_pointer[port*PW+:PW] =
-        PW'(tb_top.u_dut.u_rsv.g_ingress[port].u_pick.voq_ptr_reg[$clog2(N)-1:0]);
+        PW'(tb_top.u_dut.u_rsv.g_ingress[port].u_pick.voq_ptr_reg[$clog2(
+        N
+    )-1:0]);
     assign class0_window[port*N+:N]    =
         tb_top.u_dut.u_rsv.g_ingress[port].u_pick.g_class[0].in_window;
-    assign admit_valid[port]           = tb_top.u_dut.g_ingress[port].u_ing.u_voq.pkt_valid;
-    assign admit_taken[port]           = tb_top.u_dut.g_ingress[port].u_ing.u_voq.admit;
-    assign admit_voq[port*VW+:VW]      = tb_top.u_dut.g_ingress[port].u_ing.u_voq.pkt_voq;
-    assign replica_valid[port]         = tb_top.u_dut.u_rsv.g_ingress[port].replica_valid;
+    assign admit_valid[port] = tb_top.u_dut.g_ingress[port].u_ing.u_voq.pkt_valid;
+    assign admit_taken[port] = tb_top.u_dut.g_ingress[port].u_ing.u_voq.admit;
+    assign admit_voq[port*VW+:VW] = tb_top.u_dut.g_ingress[port].u_ing.u_voq.pkt_voq;
+    assign replica_valid[port] = tb_top.u_dut.u_rsv.g_ingress[port].replica_valid;
     assign replica_egress[port*PW+:PW] = tb_top.u_dut.u_rsv.g_ingress[port].replica_egress;
-    assign rel_valid[port]             = tb_top.u_dut.g_egress[port].rel_valid;
-    assign rel_src[port*PW+:PW]        = tb_top.u_dut.g_egress[port].rel_src;
-    assign rel_class[port*2+:2]        = tb_top.u_dut.g_egress[port].rel_class;
-    assign rel_last[port]              = tb_top.u_dut.g_egress[port].rel_last;
+    assign rel_valid[port] = tb_top.u_dut.g_egress[port].rel_valid;
+    assign rel_src[port*PW+:PW] = tb_top.u_dut.g_egress[port].rel_src;
+    assign rel_class[port*2+:2] = tb_top.u_dut.g_egress[port].rel_class;
+    assign rel_last[port] = tb_top.u_dut.g_egress[port].rel_last;
   end
 
   function automatic void ingress_beat(int port);
@@ -153,7 +155,7 @@ module atq_tb_latency #(
     if (admit_taken[port] !== 1'b1 || pkt.cls != 0) return;
     if (int'(admit_voq[port*VW+:VW]) != pkt.dest) mismatches = mismatches + 1;
     foreach (pkt.cell_time[c]) begin
-      seq = admit_count[port][pkt.dest];
+      seq                         = admit_count[port][pkt.dest];
       admit_count[port][pkt.dest] = seq + 1;
       mark(port, pkt.dest, seq, ADMITTED);
       cell_steps[key(port, pkt.dest, seq)].t[IN_BEAT] = pkt.cell_time[c];
@@ -235,9 +237,9 @@ module atq_tb_latency #(
     int     seq;
     longint id;
     if (m_axis_tuser[port*UW+4+:2] == 2'd0 && out_beat[port] % 4 == 0) begin
-      seq = out_count[port][ingress];
+      seq                      = out_count[port][ingress];
       out_count[port][ingress] = seq + 1;
-      id = key(ingress, port, seq);
+      id                       = key(ingress, port, seq);
       mark(ingress, port, seq, OUT_BEAT);
       if (measure_latency && cell_steps[id].t[IN_BEAT] >= 0) done.push_back(cell_steps[id]);
       cell_steps.delete(id);
@@ -275,10 +277,10 @@ module atq_tb_latency #(
 
   localparam int VOQS = `ATQ_VOQS;
 
-  longint hold_pick  [2][HOLD_REASONS];
+  longint hold_pick  [           2] [HOLD_REASONS];
   longint hold_slot  [HOLD_REASONS];
-  hold_t  slot_reason[N][N];
-  bit     slot_waits [N][N];
+  hold_t  slot_reason[           N] [           N];
+  bit     slot_waits [           N] [           N];
 
   function automatic hold_t hold_reason(int ingress, int egress);
     int pointer;

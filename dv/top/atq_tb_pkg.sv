@@ -19,34 +19,34 @@ package atq_tb_pkg;
   // --------------------------------------------------------------------------
   // Shared state
   // --------------------------------------------------------------------------
-  int          n_ports = 16;
-  longint      now_cycle;
-  int          errors;
-  int          max_errors = 20;
+  int n_ports = 16;
+  longint now_cycle;
+  int errors;
+  int max_errors = 20;
 
   // Register state as seen by a packet: REF_NO, REF_YES or REF_UNKNOWN
-  int          in_dis_state[16];
-  int          out_dis_state[16];
-  int          in_flush_state[16];
-  int          out_flush_state[16];
+  int in_dis_state[16];
+  int out_dis_state[16];
+  int in_flush_state[16];
+  int out_flush_state[16];
 
   // Offered and delivered packets and bytes, per ingress and egress
-  longint      offered_pkts[16][16];
-  longint      offered_bytes[16][16];
-  longint      delivered_pkts[16][16];
-  longint      delivered_bytes[16][16];
-  longint      window_bytes[16][16];
-  longint      window_class_bytes[16][16][4];
-  bit          window_open;
+  longint offered_pkts[16][16];
+  longint offered_bytes[16][16];
+  longint delivered_pkts[16][16];
+  longint delivered_bytes[16][16];
+  longint window_bytes[16][16];
+  longint window_class_bytes[16][16][4];
+  bit window_open;
 
   // Packets refused at admission by the model's prediction, per egress: one
   // index per certain reason, and index 9 when the reason is uncertain
-  longint      refused_pkts[16][10];
+  longint refused_pkts[16][10];
 
   // Latency samples in cycles, protected class only
-  int          cell_latency[$];
-  int          pkt_latency[$];
-  bit          measure_latency;
+  int cell_latency[$];
+  int pkt_latency[$];
+  bit measure_latency;
 
   atq_axis_pkt in_flight[int];
 
@@ -55,8 +55,8 @@ package atq_tb_pkg;
   // --------------------------------------------------------------------------
   // Outlet events: a paired cell on both outlets of one egress in the same
   // slot, with the same source and pair index
-  int          twin_same_slot;
-  int          twin_same_slot_egress[16];
+  int twin_same_slot;
+  int twin_same_slot_egress[16];
 
   // Outlet log for directed cases, one entry per cell header
   typedef struct {
@@ -67,31 +67,31 @@ package atq_tb_pkg;
     int          seq;
   } outlet_event_t;
 
-  bit            outlet_log_on;
+  bit outlet_log_on;
   outlet_event_t outlet_log[$];
 
   // Sideband and payload flips on the input links of last-stage elements.
   // A flip is armed for the next cell whose sideband names flip_src and
   // flip_dest (and the paired flag when flip_paired), and flip_done counts
   // the cells that were flipped.
-  bit            flip_armed;
-  int            flip_src;
-  int            flip_dest;
-  bit            flip_paired;
-  logic [21:0]   flip_sb_mask;
-  logic [127:0]  flip_data_mask;
-  int            flip_done;
-  longint        flip_cycle;
-  int            flip_seqs[$];
+  bit flip_armed;
+  int flip_src;
+  int flip_dest;
+  bit flip_paired;
+  logic [21:0] flip_sb_mask;
+  logic [127:0] flip_data_mask;
+  int flip_done;
+  longint flip_cycle;
+  int flip_seqs[$];
 
   // Paired copies by (source, pair, sequence number) while pair_track is
   // set: copies that entered a first-stage queue and copies that reached an
   // outlet. A pair is in a plane while more of its copies entered than left.
-  bit            pair_track;
-  int            pair_entered[longint];
-  int            pair_left[longint];
-  int            pairs_in_plane[16];
-  int            pairs_in_plane_peak[16];
+  bit pair_track;
+  int pair_entered[longint];
+  int pair_left[longint];
+  int pairs_in_plane[16];
+  int pairs_in_plane_peak[16];
 
   function automatic void pair_event(int src, int pair, int seq, bit enter);
     longint key = (longint'(src) << 24) | (longint'(pair) << 16) | longint'(seq);
@@ -103,7 +103,8 @@ package atq_tb_pkg;
     else pair_left[key] = ++left;
     if (!in_plane && entered > left) pairs_in_plane[src]++;
     if (in_plane && entered <= left) pairs_in_plane[src]--;
-    if (pairs_in_plane[src] > pairs_in_plane_peak[src]) pairs_in_plane_peak[src] = pairs_in_plane[src];
+    if (pairs_in_plane[src] > pairs_in_plane_peak[src])
+      pairs_in_plane_peak[src] = pairs_in_plane[src];
   endfunction
 
   function automatic void fail(string msg);
@@ -173,13 +174,23 @@ package atq_tb_pkg;
       int keep_bad = int'(pkt.keep_fault != atq_axis_pkt::KEEP_GOOD);
       int out_dis = (dest < n_ports) ? out_dis_state[dest] : REF_NO;
 
-      pkt.outcome = ref_pkt_in(port, dest, pkt.cls(), pkt.len(), keep_bad, in_dis_state[port],
-                               out_dis, flush, int'(pkt.hash()), longint'(pkt.id));
+      pkt.outcome = ref_pkt_in(
+          port,
+          dest,
+          pkt.cls(),
+          pkt.len(),
+          keep_bad,
+          in_dis_state[port],
+          out_dis,
+          flush,
+          int'(pkt.hash()),
+          longint'(pkt.id)
+      );
       if (dest < n_ports) begin
         offered_pkts[port][dest]++;
         offered_bytes[port][dest] += longint'(pkt.len());
         if ((pkt.outcome & REF_ADMIT) == 0)
-          refused_pkts[dest][$onehot(pkt.outcome) ? $clog2(pkt.outcome) : 9]++;
+          refused_pkts[dest][$onehot(pkt.outcome)?$clog2(pkt.outcome) : 9]++;
       end
       if ((pkt.outcome & REF_ADMIT) != 0) in_flight[pkt.id] = pkt;
     endfunction
@@ -220,8 +231,8 @@ package atq_tb_pkg;
       int          status;
       atq_axis_pkt sent;
 
-      status = ref_pkt_out(port, pkt.src, pkt.cls, pkt.data.size(), int'(pkt.hash()),
-                           int'(pkt.err), tag);
+      status = ref_pkt_out(port, pkt.src, pkt.cls, pkt.data.size(), int'(pkt.hash()), int'(pkt.err),
+                           tag);
       if (status != REF_OUT_OK) begin
         fail($sformatf("egress %0d: %s", port, ref_last_msg()));
         return;
@@ -241,7 +252,7 @@ package atq_tb_pkg;
       if (measure_latency && pkt.cls == 0 && !pkt.err) begin
         pkt_latency.push_back(int'(pkt.beat_time[0] - sent.beat_time[0]));
         for (int b = 0; b < pkt.beat_time.size(); b += 4)
-          cell_latency.push_back(int'(pkt.beat_time[b] - sent.beat_time[b]));
+        cell_latency.push_back(int'(pkt.beat_time[b] - sent.beat_time[b]));
       end
       in_flight.delete(int'(tag));
     endfunction

@@ -12,10 +12,10 @@ module atq_tb_outlet_probe #(
 ) (
     input logic                              clk,
     input logic                              slot_start,
-    input logic [N_PORTS-1:0]                s_p0_valid,
-    input logic [N_PORTS-1:0]                s_p1_valid,
-    input logic [N_PORTS*`ATQ_BEAT_W-1:0]    s_p0_data,
-    input logic [N_PORTS*`ATQ_BEAT_W-1:0]    s_p1_data,
+    input logic [               N_PORTS-1:0] s_p0_valid,
+    input logic [               N_PORTS-1:0] s_p1_valid,
+    input logic [   N_PORTS*`ATQ_BEAT_W-1:0] s_p0_data,
+    input logic [   N_PORTS*`ATQ_BEAT_W-1:0] s_p1_data,
     input logic [N_PORTS*`ATQ_SB_CODE_W-1:0] s_p0_sb,
     input logic [N_PORTS*`ATQ_SB_CODE_W-1:0] s_p1_sb
 );
@@ -154,8 +154,8 @@ module atq_tb_link_flip #(
 
   import atq_tb_pkg::*;
 
-  int                  beat = -1;
-  int                  side;
+  int                        beat = -1;
+  int                        side;
   logic [`ATQ_SB_CODE_W-1:0] sb_value;
   logic [   `ATQ_BEAT_W-1:0] data_value;
 
@@ -198,7 +198,7 @@ module atq_tb_link_flip #(
           flip_cycle = now_cycle;
           data_value = (side == 0) ? s0_data : s1_data;
           flip_seqs.push_back(int'(data_value[64+:16]));
-          sb_value   = (side == 0 ? s0_sb : s1_sb) ^ flip_sb_mask;
+          sb_value = (side == 0 ? s0_sb : s1_sb) ^ flip_sb_mask;
           if (side == 0) force atq_se.s0_sb = sb_value;
           else force atq_se.s1_sb = sb_value;
           beat = 0;

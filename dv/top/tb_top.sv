@@ -19,7 +19,7 @@ module tb_top;
   import atq_bfm_pkg::*;
   import atq_tb_pkg::*;
 
-  localparam int N     = `ATQ_TB_PORTS;
+  localparam int N = `ATQ_TB_PORTS;
   localparam int BEATS = 128;
   localparam int KEEPS = 16;
   localparam int USERS = 8;
@@ -66,23 +66,23 @@ module tb_top;
       .rst_n(rst_n)
   );
 
-  logic [N-1:0]       s_axis_tvalid;
-  logic [N-1:0]       s_axis_tready;
-  logic [N*BEATS-1:0] s_axis_tdata;
-  logic [N*KEEPS-1:0] s_axis_tkeep;
-  logic [N-1:0]       s_axis_tlast;
-  logic [N*USERS-1:0] s_axis_tuser;
-  logic [N-1:0]       m_axis_tvalid;
-  logic [N-1:0]       m_axis_tready;
-  logic [N*BEATS-1:0] m_axis_tdata;
-  logic [N*KEEPS-1:0] m_axis_tkeep;
-  logic [N-1:0]       m_axis_tlast;
-  logic [N*USERS-1:0] m_axis_tuser;
-  logic               irq;
+  logic          [      N-1:0] s_axis_tvalid;
+  logic          [      N-1:0] s_axis_tready;
+  logic          [N*BEATS-1:0] s_axis_tdata;
+  logic          [N*KEEPS-1:0] s_axis_tkeep;
+  logic          [      N-1:0] s_axis_tlast;
+  logic          [N*USERS-1:0] s_axis_tuser;
+  logic          [      N-1:0] m_axis_tvalid;
+  logic          [      N-1:0] m_axis_tready;
+  logic          [N*BEATS-1:0] m_axis_tdata;
+  logic          [N*KEEPS-1:0] m_axis_tkeep;
+  logic          [      N-1:0] m_axis_tlast;
+  logic          [N*USERS-1:0] m_axis_tuser;
+  logic                        irq;
 
-  tb_src              src        [N];
-  tb_sink             sink       [N];
-  atq_apb_master      apb;
+  tb_src                       src           [N];
+  tb_sink                      sink          [N];
+  atq_apb_master               apb;
 
   for (genvar k = 0; k < N; k++) begin : g_port
     assign s_axis_tvalid[k]             = in_if[k].tvalid;
@@ -92,12 +92,12 @@ module tb_top;
     assign s_axis_tlast[k]              = in_if[k].tlast;
     assign s_axis_tuser[k*USERS+:USERS] = in_if[k].tuser;
 
-    assign out_if[k].tvalid = m_axis_tvalid[k];
-    assign m_axis_tready[k] = out_if[k].tready;
-    assign out_if[k].tdata  = m_axis_tdata[k*BEATS+:BEATS];
-    assign out_if[k].tkeep  = m_axis_tkeep[k*KEEPS+:KEEPS];
-    assign out_if[k].tlast  = m_axis_tlast[k];
-    assign out_if[k].tuser  = m_axis_tuser[k*USERS+:USERS];
+    assign out_if[k].tvalid             = m_axis_tvalid[k];
+    assign m_axis_tready[k]             = out_if[k].tready;
+    assign out_if[k].tdata              = m_axis_tdata[k*BEATS+:BEATS];
+    assign out_if[k].tkeep              = m_axis_tkeep[k*KEEPS+:KEEPS];
+    assign out_if[k].tlast              = m_axis_tlast[k];
+    assign out_if[k].tuser              = m_axis_tuser[k*USERS+:USERS];
 
     initial begin
       src[k]  = new(in_if[k], k);
@@ -255,10 +255,10 @@ module tb_top;
 
   function automatic int draw_len(int size_mode);
     case (size_mode)
-      0: return $urandom_range(1536, 1);
-      1: return 512;
-      2: return $urandom_range(64, 1);
-      3: return ($urandom_range(3) == 0) ? $urandom_range(64, 1) : $urandom_range(1536, 65);
+      0:       return $urandom_range(1536, 1);
+      1:       return 512;
+      2:       return $urandom_range(64, 1);
+      3:       return ($urandom_range(3) == 0) ? $urandom_range(64, 1) : $urandom_range(1536, 65);
       default: return size_mode;
     endcase
   endfunction
@@ -315,7 +315,7 @@ module tb_top;
     forever begin
       longint newest = 0;
       @(posedge clk);
-      quiet = 1'b1;
+      quiet       = 1'b1;
 
       // A packet behind a lost cell can stay held until a gap is declared,
       // GAP_AGE slots plus 8N cycles after its first cell is held, so the
@@ -329,8 +329,8 @@ module tb_top;
       if (ref_pending_unexcused() == 0 && quiet) break;
       if (total_errors() > 0 && quiet) begin
         report_pending();
-        fail($sformatf("drain stopped after errors: %0d packets still expected",
-                       ref_pending_unexcused()));
+        fail($sformatf(
+             "drain stopped after errors: %0d packets still expected", ref_pending_unexcused()));
         break;
       end
       if (cycle - start > limit) begin
@@ -347,8 +347,8 @@ module tb_top;
       for (int e = 0; e < N; e++)
         for (int c = 0; c < 4; c++)
           if (ref_flow_pending(i, e, c) > 0 && shown < 12) begin
-            $display("  pending flow %0d->%0d class %0d: %0d packets", i, e, c,
-                     ref_flow_pending(i, e, c));
+            $display("  pending flow %0d->%0d class %0d: %0d packets", i, e, c, ref_flow_pending(
+                     i, e, c));
             shown++;
           end
   endtask
@@ -413,9 +413,9 @@ module tb_top;
   // Every counter of every port against the model's range, and the sum rule
   // of the drop table
   task automatic check_counters();
-    logic [63:0] value;
-    longint      rx;
-    longint      sum;
+    logic   [63:0] value;
+    longint        rx;
+    longint        sum;
     ref_finalize();
     for (int p = 0; p < N; p++) begin
       sum = 0;
@@ -435,9 +435,10 @@ module tb_top;
   task automatic finish_test();
     int n;
     n = total_errors();
-    $display("SUMMARY test=%s seed=%0d ports=%0d cycles=%0d offered=%0d delivered=%0d uncertain=%0d lost=%0d",
-             test_name, seed, N, cycle, ref_offered_count(), ref_delivered_count(),
-             ref_uncertain_count(), ref_lost_count());
+    $display(
+        "SUMMARY test=%s seed=%0d ports=%0d cycles=%0d offered=%0d delivered=%0d uncertain=%0d lost=%0d",
+        test_name, seed, N, cycle, ref_offered_count(), ref_delivered_count(),
+        ref_uncertain_count(), ref_lost_count());
     if (n == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -459,7 +460,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 0;
-    if ($value$plusargs("max_cycles=%d", max_cycles)) ;
+    if ($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
     n_ports = N;
     ref_init(N);

@@ -4,14 +4,14 @@
 `include "atq_defs.vh"
 
 module atq_crc32_step (
-    input  wire [`ATQ_CRC_W-1:0]  crc_in,
+    input  wire [ `ATQ_CRC_W-1:0] crc_in,
     input  wire [`ATQ_BEAT_W-1:0] data,
-    output wire [`ATQ_CRC_W-1:0]  crc_out
+    output wire [ `ATQ_CRC_W-1:0] crc_out
 );
 
-  localparam CRC_W  = `ATQ_CRC_W;
+  localparam CRC_W = `ATQ_CRC_W;
   localparam BEAT_W = `ATQ_BEAT_W;
-  localparam IN_W   = CRC_W + BEAT_W;
+  localparam IN_W = CRC_W + BEAT_W;
 
   localparam [CRC_W-1:0] POLY_REFLECTED = 32'hEDB88320;
 
@@ -21,12 +21,12 @@ module atq_crc32_step (
   // gates deep instead of the long chain that the serial form synthesizes to.
   function [CRC_W*IN_W-1:0] masks;
     input integer unused;
-    integer input_index;
-    integer bit_index;
-    integer out_index;
-    reg [CRC_W-1:0]  crc;
-    reg [BEAT_W-1:0] beat;
-    reg              feedback;
+    integer              input_index;
+    integer              bit_index;
+    integer              out_index;
+    reg     [ CRC_W-1:0] crc;
+    reg     [BEAT_W-1:0] beat;
+    reg                  feedback;
     begin
       masks = {CRC_W * IN_W{1'b0}};
       for (input_index = 0; input_index < IN_W; input_index = input_index + 1) begin

@@ -12,25 +12,25 @@ module atq_fifo #(
     input  wire               rst,
     input  wire               s_valid,
     output wire               s_ready,
-    input  wire [WIDTH-1:0]   s_data,
+    input  wire [  WIDTH-1:0] s_data,
     output wire               m_valid,
     input  wire               m_ready,
-    output wire [WIDTH-1:0]   m_data,
+    output wire [  WIDTH-1:0] m_data,
     output wire [COUNT_W-1:0] count
 );
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  reg [WIDTH-1:0]   storage [0:DEPTH-1];
-  reg [PTR_W-1:0]   head_reg;
-  reg [PTR_W-1:0]   head_next;
-  reg [PTR_W-1:0]   tail_reg;
-  reg [PTR_W-1:0]   tail_next;
-  reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] count_next;
+  reg  [  WIDTH-1:0] storage                   [0:DEPTH-1];
+  reg  [  PTR_W-1:0] head_reg;
+  reg  [  PTR_W-1:0] head_next;
+  reg  [  PTR_W-1:0] tail_reg;
+  reg  [  PTR_W-1:0] tail_next;
+  reg  [COUNT_W-1:0] count_reg;
+  reg  [COUNT_W-1:0] count_next;
 
-  wire push = s_valid && s_ready;
-  wire pop  = m_valid && m_ready;
+  wire               push = s_valid && s_ready;
+  wire               pop = m_valid && m_ready;
 
   assign s_ready = count_reg != DEPTH[COUNT_W-1:0];
   assign m_valid = count_reg != {COUNT_W{1'b0}};

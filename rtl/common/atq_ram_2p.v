@@ -11,10 +11,10 @@ module atq_ram_2p #(
     input  wire              clk,
     input  wire              wen,
     input  wire [ADDR_W-1:0] waddr,
-    input  wire [WIDTH-1:0]  wdata,
+    input  wire [ WIDTH-1:0] wdata,
     input  wire              ren,
     input  wire [ADDR_W-1:0] raddr,
-    output wire [WIDTH-1:0]  rdata
+    output wire [ WIDTH-1:0] rdata
 );
 
 `ifdef ATQ_SRAM_MACROS
@@ -23,15 +23,15 @@ module atq_ram_2p #(
 
   // Macro grid: 32-bit tiles across the word, the last one only as wide as
   // it must be, and banks of up to 1,024 words across the depth
-  localparam BANK_DEPTH  = (DEPTH > 512) ? 1024 : (DEPTH > 256) ? 512 : 256;
+  localparam BANK_DEPTH = (DEPTH > 512) ? 1024 : (DEPTH > 256) ? 512 : 256;
   localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam BANKS       = (DEPTH + BANK_DEPTH - 1) / BANK_DEPTH;
-  localparam BANK_W      = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam TILE_MAX_W  = 32;
-  localparam TILES       = (WIDTH + TILE_MAX_W - 1) / TILE_MAX_W;
-  localparam LAST_W      = WIDTH - TILE_MAX_W * (TILES - 1);
+  localparam BANKS = (DEPTH + BANK_DEPTH - 1) / BANK_DEPTH;
+  localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam TILE_MAX_W = 32;
+  localparam TILES = (WIDTH + TILE_MAX_W - 1) / TILE_MAX_W;
+  localparam LAST_W = WIDTH - TILE_MAX_W * (TILES - 1);
   localparam LAST_TILE_W = (LAST_W <= 16) ? 16 : 32;
-  localparam WIDE_W      = TILE_MAX_W * (TILES - 1) + LAST_TILE_W;
+  localparam WIDE_W = TILE_MAX_W * (TILES - 1) + LAST_TILE_W;
 
   // Port A writes and port B reads. The macro has no collision logic, so a
   // read of the word being written in the same cycle returns undefined data
@@ -147,7 +147,7 @@ module atq_ram_2p #(
   // --------------------------------------------------------------------------
   // Behavioural model
   // --------------------------------------------------------------------------
-  reg [WIDTH-1:0] memory [0:DEPTH-1];
+  reg [WIDTH-1:0] memory    [0:DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
 
   always @(posedge clk) begin

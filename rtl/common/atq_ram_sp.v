@@ -12,8 +12,8 @@ module atq_ram_sp #(
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wdata,
-    output wire [WIDTH-1:0]  rdata
+    input  wire [ WIDTH-1:0] wdata,
+    output wire [ WIDTH-1:0] rdata
 );
 
 `ifdef ATQ_SRAM_MACROS
@@ -22,15 +22,15 @@ module atq_ram_sp #(
 
   // Macro grid: 64-bit tiles across the word, the last one only as wide as
   // it must be, and banks of up to 1,024 words across the depth
-  localparam BANK_DEPTH  = (DEPTH > 512) ? 1024 : (DEPTH > 256) ? 512 : 256;
+  localparam BANK_DEPTH = (DEPTH > 512) ? 1024 : (DEPTH > 256) ? 512 : 256;
   localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam BANKS       = (DEPTH + BANK_DEPTH - 1) / BANK_DEPTH;
-  localparam BANK_W      = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam TILE_MAX_W  = 64;
-  localparam TILES       = (WIDTH + TILE_MAX_W - 1) / TILE_MAX_W;
-  localparam LAST_W      = WIDTH - TILE_MAX_W * (TILES - 1);
+  localparam BANKS = (DEPTH + BANK_DEPTH - 1) / BANK_DEPTH;
+  localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam TILE_MAX_W = 64;
+  localparam TILES = (WIDTH + TILE_MAX_W - 1) / TILE_MAX_W;
+  localparam LAST_W = WIDTH - TILE_MAX_W * (TILES - 1);
   localparam LAST_TILE_W = (LAST_W <= 16) ? 16 : (LAST_W <= 32) ? 32 : 64;
-  localparam WIDE_W      = TILE_MAX_W * (TILES - 1) + LAST_TILE_W;
+  localparam WIDE_W = TILE_MAX_W * (TILES - 1) + LAST_TILE_W;
 
   // Every IHP SG13G2 single-port macro has the same pins, BIST held off
   `define ATQ_RAM_SP_MACRO(NAME)                \
@@ -129,7 +129,7 @@ module atq_ram_sp #(
   // --------------------------------------------------------------------------
   // Behavioural model
   // --------------------------------------------------------------------------
-  reg [WIDTH-1:0] memory [0:DEPTH-1];
+  reg [WIDTH-1:0] memory    [0:DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
 
   always @(posedge clk) begin

@@ -15,11 +15,11 @@ module atq_rr_arb #(
 );
 
   // Pointer holds a one-hot mask of the first requester with priority
-  reg  [WIDTH-1:0] pointer_reg;
-  reg  [WIDTH-1:0] pointer_next;
+  reg  [  WIDTH-1:0] pointer_reg;
+  reg  [  WIDTH-1:0] pointer_next;
 
-  wire [2*WIDTH-1:0] doubled     = {req, req};
-  wire [2*WIDTH-1:0] doubled_sel = doubled & ~(doubled - {{WIDTH{1'b0}}, pointer_reg});
+  wire [2*WIDTH-1:0] doubled = {req, req};
+  wire [2*WIDTH-1:0] doubled_sel = doubled & ~(doubled -{{WIDTH{1'b0}}, pointer_reg});
 
   always @* begin
     grant = doubled_sel[WIDTH-1:0] | doubled_sel[2*WIDTH-1:WIDTH];

@@ -4,7 +4,7 @@
 `include "atq_defs.vh"
 
 module atq_secded_dec #(
-    parameter DATA_W  = 64,
+    parameter DATA_W = 64,
     parameter CHECK_W = (DATA_W <= 1)  ? 2 :
                         (DATA_W <= 4)  ? 3 :
                         (DATA_W <= 11) ? 4 :
@@ -13,7 +13,7 @@ module atq_secded_dec #(
                         (DATA_W <= 120) ? 7 : 8
 ) (
     input  wire [DATA_W+CHECK_W:0] code,
-    output reg  [DATA_W-1:0]       data,
+    output reg  [      DATA_W-1:0] data,
     output reg                     corrected,
     output reg                     uncorrectable
 );
@@ -25,8 +25,8 @@ module atq_secded_dec #(
   // of two
   function [8*DATA_W-1:0] position_list;
     input integer count;
-    integer index;
-    reg [7:0] position;
+    integer       index;
+    reg     [7:0] position;
     begin
       position_list = {8 * DATA_W{1'b0}};
       position      = 8'd2;
@@ -43,17 +43,17 @@ module atq_secded_dec #(
   localparam [8*DATA_W-1:0] POSITION_TABLE = position_list(DATA_W);
   localparam [7:0] LAST_POS = POSITION_TABLE[8*DATA_W-1-:8];
 
-  wire [DATA_W-1:0]  data_in   = code[DATA_W-1:0];
-  wire [CHECK_W-1:0] check_in  = code[DATA_W+CHECK_W-1:DATA_W];
+  wire    [ DATA_W-1:0] data_in = code[DATA_W-1:0];
+  wire    [CHECK_W-1:0] check_in = code[DATA_W+CHECK_W-1:DATA_W];
 
   // --------------------------------------------------------------------------
   // Syndrome
   // --------------------------------------------------------------------------
-  reg [CHECK_W-1:0] syndrome;
-  reg               parity_error;
-  reg               syndrome_is_check;
-  integer           bit_index;
-  integer           check_index;
+  reg     [CHECK_W-1:0] syndrome;
+  reg                   parity_error;
+  reg                   syndrome_is_check;
+  integer               bit_index;
+  integer               check_index;
 
   always @* begin
     syndrome = check_in;

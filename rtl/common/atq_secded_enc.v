@@ -4,7 +4,7 @@
 `include "atq_defs.vh"
 
 module atq_secded_enc #(
-    parameter DATA_W  = 64,
+    parameter DATA_W = 64,
     parameter CHECK_W = (DATA_W <= 1)  ? 2 :
                         (DATA_W <= 4)  ? 3 :
                         (DATA_W <= 11) ? 4 :
@@ -12,8 +12,8 @@ module atq_secded_enc #(
                         (DATA_W <= 57) ? 6 :
                         (DATA_W <= 120) ? 7 : 8
 ) (
-    input  wire [DATA_W-1:0]            data,
-    output wire [DATA_W+CHECK_W:0]      code
+    input  wire [      DATA_W-1:0] data,
+    output wire [DATA_W+CHECK_W:0] code
 );
 
   // --------------------------------------------------------------------------
@@ -23,8 +23,8 @@ module atq_secded_enc #(
   // of two
   function [8*DATA_W-1:0] position_list;
     input integer count;
-    integer index;
-    reg [7:0] position;
+    integer       index;
+    reg     [7:0] position;
     begin
       position_list = {8 * DATA_W{1'b0}};
       position      = 8'd2;
@@ -43,10 +43,10 @@ module atq_secded_enc #(
   // --------------------------------------------------------------------------
   // Check bits and overall parity
   // --------------------------------------------------------------------------
-  reg [CHECK_W-1:0] check;
-  reg               parity;
-  integer           bit_index;
-  integer           check_index;
+  reg     [CHECK_W-1:0] check;
+  reg                   parity;
+  integer               bit_index;
+  integer               check_index;
 
   always @* begin
     check = {CHECK_W{1'b0}};

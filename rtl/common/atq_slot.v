@@ -8,15 +8,15 @@ module atq_slot (
     input  wire                    rst,
     output wire [`ATQ_PHASE_W-1:0] slot_phase,
     output wire                    slot_start,
-    output wire [`ATQ_SLOT_W-1:0]  slot_count
+    output wire [ `ATQ_SLOT_W-1:0] slot_count
 );
 
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
   reg [`ATQ_PHASE_W-1:0] phase_reg;
   reg [`ATQ_PHASE_W-1:0] phase_next;
-  reg [`ATQ_SLOT_W-1:0]  count_reg;
-  reg [`ATQ_SLOT_W-1:0]  count_next;
+  reg [ `ATQ_SLOT_W-1:0] count_reg;
+  reg [ `ATQ_SLOT_W-1:0] count_next;
 
   always @* begin
     phase_next = (phase_reg == LAST_PHASE) ? {`ATQ_PHASE_W{1'b0}} : phase_reg + 1'b1;

@@ -293,25 +293,25 @@ module atq_csr #(
         end
         `ATQ_REG_PLANE_CTRL: begin
           rd_word[1:0] = plane_enable_reg;
-          value_bad = (s_apb_pwdata[1:0] == 2'd0);
+          value_bad    = (s_apb_pwdata[1:0] == 2'd0);
         end
         `ATQ_REG_PLANE_STAT: begin
           rd_word[1:0] = planes_in_service;
           rd_word[5:4] = plane_empty;
           rd_word[9:8] = plane_quarantined;
-          writable = 1'b0;
+          writable     = 1'b0;
         end
         `ATQ_REG_AGING: begin
           rd_word[7:0] = aging_reg;
-          value_bad = (s_apb_pwdata[7:0] == 8'd0);
+          value_bad    = (s_apb_pwdata[7:0] == 8'd0);
         end
         `ATQ_REG_LAG: begin
           rd_word[2:0] = lag_reg;
-          value_bad = (s_apb_pwdata[2:0] == 3'd0);
+          value_bad    = (s_apb_pwdata[2:0] == 3'd0);
         end
         `ATQ_REG_GAP_AGE: begin
           rd_word[15:0] = gap_age_reg;
-          value_bad = (s_apb_pwdata[15:0] == 16'd0);
+          value_bad     = (s_apb_pwdata[15:0] == 16'd0);
         end
         `ATQ_REG_INJ_CTRL: begin
           rd_word = {
@@ -341,11 +341,11 @@ module atq_csr #(
         end
         `ATQ_REG_PMON_WINDOW: begin
           rd_word[15:0] = pmon_window_reg;
-          value_bad = (s_apb_pwdata[15:0] == 16'd0);
+          value_bad     = (s_apb_pwdata[15:0] == 16'd0);
         end
         `ATQ_REG_PMON_THRESH: begin
           rd_word[7:0] = pmon_thresh_reg;
-          value_bad = (s_apb_pwdata[7:0] == 8'd0);
+          value_bad    = (s_apb_pwdata[7:0] == 8'd0);
         end
         `ATQ_REG_SB_COR: begin
           rd_word = sb_cor_reg;
@@ -470,14 +470,14 @@ module atq_csr #(
   integer                  k;
 
   always @* begin
-    irq_set = {`ATQ_IRQ_W{1'b0}};
+    irq_set                      = {`ATQ_IRQ_W{1'b0}};
     irq_set[`ATQ_IRQ_PLANE0_ERR] = irq_plane_err[0];
     irq_set[`ATQ_IRQ_PLANE1_ERR] = irq_plane_err[1];
     irq_set[`ATQ_IRQ_PLANE0_DRN] = irq_plane_drained[0];
     irq_set[`ATQ_IRQ_PLANE1_DRN] = irq_plane_drained[1];
     irq_set[`ATQ_IRQ_FLUSH_DONE] = |(in_flush_reg & in_flush_done) | |(out_flush_reg & flush_done);
-    irq_set[`ATQ_IRQ_UNID] = |unid_fail;
-    inj_decrement = 5'd0;
+    irq_set[`ATQ_IRQ_UNID]       = |unid_fail;
+    inj_decrement                = 5'd0;
     for (k = 0; k < N_PORTS; k = k + 1) begin
       if (ev[k*EVW+`ATQ_EV_ING_ECC_UNC]) irq_set[`ATQ_IRQ_ING_ECC] = 1'b1;
       if (ev[k*EVW+`ATQ_EV_EGR_ECC_UNC]) irq_set[`ATQ_IRQ_EGR_ECC] = 1'b1;

@@ -168,7 +168,7 @@ module atq_csr_port #(
       end
       W_CLASS_QUANTUM: begin
         rd_data[23:0] = quantum_reg;
-        wr_reject = (wdata[7:0] == 8'd0) || (wdata[15:8] == 8'd0) || (wdata[23:16] == 8'd0);
+        wr_reject     = (wdata[7:0] == 8'd0) || (wdata[15:8] == 8'd0) || (wdata[23:16] == 8'd0);
       end
       W_IN_WEIGHT_LO: begin
         rd_data   = weight_wide[31:0];
@@ -236,7 +236,7 @@ module atq_csr_port #(
         default: begin
           if (quota_hit) begin
             quota_next[quota_index*QW+:QW] = {new_other, new_prot};
-            quota_sum_next = new_quota_sum;
+            quota_sum_next                 = new_quota_sum;
           end
         end
       endcase

@@ -54,9 +54,9 @@ module atq_flush #(
     reg     [      2:0] group_sum;
     integer             group;
     begin
-      padded = {PAD_W{1'b0}};
+      padded              = {PAD_W{1'b0}};
       padded[N_PORTS-1:0] = bits;
-      ones = {POP_W{1'b0}};
+      ones                = {POP_W{1'b0}};
       for (group = 0; group < GROUPS; group = group + 1) begin
         group_sum = ({2'd0, padded[group*4]} + {2'd0, padded[group*4+1]}) +
                     ({2'd0, padded[group*4+2]} + {2'd0, padded[group*4+3]});

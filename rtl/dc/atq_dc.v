@@ -130,10 +130,11 @@ module atq_dc #(
   end
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) phase_reg <= PHASE_FIRST;
-    else phase_reg <= phase_next;
-  end
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) phase_reg <= PHASE_FIRST;
+      else phase_reg <= phase_next;
+    end
 
   wire phase_start = phase_reg[0];
   wire phase_last = phase_reg[SLOT_CYCLES-1];
@@ -359,20 +360,20 @@ module atq_dc #(
   assign candidate_entry[0] = head_reg;
   assign candidate_entry[1] = head_behind;
 
-  wire [   `ATQ_TS_W-1:0] send_ts = slot_count + 1'b1;
+  wire [`ATQ_TS_W-1:0] send_ts = slot_count + 1'b1;
 
-  wire [PLANES-1:0] plane_open;
-  wire first_plane;
-  wire inject_here = cfg_inj_enable && (cfg_inj_all || cfg_inj_ingress == SRC_ID);
+  wire [   PLANES-1:0] plane_open;
+  wire                 first_plane;
+  wire                 inject_here = cfg_inj_enable && (cfg_inj_all || cfg_inj_ingress == SRC_ID);
 
   // Candidate kinds
-  wire [1:0] cand_ready;
-  wire [1:0] cand_single;
-  wire [1:0] cand_first;
-  wire [1:0] cand_copy2;
-  wire [1:0] cand_linked;
-  wire [1:0] cand_cleared;
-  wire [1:0] cand_plane;
+  wire [          1:0] cand_ready;
+  wire [          1:0] cand_single;
+  wire [          1:0] cand_first;
+  wire [          1:0] cand_copy2;
+  wire [          1:0] cand_linked;
+  wire [          1:0] cand_cleared;
+  wire [          1:0] cand_plane;
 
   genvar candidate;
   generate
@@ -425,8 +426,8 @@ module atq_dc #(
   assign tw_take_dest  = write_dest;
   assign tw_take_seq   = entry_seq_reg[write_entry];
 
-  wire [`ATQ_BEAT_W-1:0] candidate_header[0:1];
-  wire [`ATQ_SB_CODE_W-1:0] candidate_sb[0:1];
+  wire [   `ATQ_BEAT_W-1:0] candidate_header[0:1];
+  wire [`ATQ_SB_CODE_W-1:0] candidate_sb    [0:1];
 
   generate
     for (candidate = 0; candidate < 2; candidate = candidate + 1) begin : g_candidate
@@ -460,7 +461,7 @@ module atq_dc #(
   // --------------------------------------------------------------------------
   // Plane links
   // --------------------------------------------------------------------------
-  wire [PLANES-1:0] commit;
+  wire [               PLANES-1:0] commit;
   wire [PLANES*`ATQ_PAYLOAD_W-1:0] plan_payload;
 
   generate

@@ -89,30 +89,30 @@ module atq_dc_fetch #(
   localparam VOQ_W = `ATQ_VOQ_W;
   localparam LAST_STAGE = ANSWER_DELAY - 1;
 
-  integer stage;
-  integer voq_index;
+  integer                            stage;
+  integer                            voq_index;
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  reg fetch_last_reg;
-  reg second_pending_reg;
-  reg second_pending_next;
-  reg [VOQ_W-1:0] second_voq_reg;
-  reg [VOQ_W-1:0] second_voq_next;
-  reg [ENTRY_W-1:0] second_entry_reg;
-  reg [ENTRY_W-1:0] second_entry_next;
-  reg [`ATQ_VOQS-1:0] seq_known_reg;
-  reg [`ATQ_VOQS-1:0] seq_known_next;
+  reg                                fetch_last_reg;
+  reg                                second_pending_reg;
+  reg                                second_pending_next;
+  reg     [               VOQ_W-1:0] second_voq_reg;
+  reg     [               VOQ_W-1:0] second_voq_next;
+  reg     [             ENTRY_W-1:0] second_entry_reg;
+  reg     [             ENTRY_W-1:0] second_entry_next;
+  reg     [           `ATQ_VOQS-1:0] seq_known_reg;
+  reg     [           `ATQ_VOQS-1:0] seq_known_next;
 
   // Fetches in flight, stage k answered ANSWER_DELAY - 1 - k cycles later
-  reg [ANSWER_DELAY-1:0] pipe_valid_reg;
-  reg [ANSWER_DELAY-1:0] pipe_new_reg;
-  reg [ANSWER_DELAY-1:0] pipe_void_reg;
-  reg [ANSWER_DELAY-1:0] pipe_prot_reg;
-  reg [ANSWER_DELAY*PORT_W-1:0] pipe_egress_reg;
-  reg [ANSWER_DELAY*ENTRY_W-1:0] pipe_entry_reg;
-  reg [VOQ_W-1:0] seq_voq_reg;
+  reg     [        ANSWER_DELAY-1:0] pipe_valid_reg;
+  reg     [        ANSWER_DELAY-1:0] pipe_new_reg;
+  reg     [        ANSWER_DELAY-1:0] pipe_void_reg;
+  reg     [        ANSWER_DELAY-1:0] pipe_prot_reg;
+  reg     [ ANSWER_DELAY*PORT_W-1:0] pipe_egress_reg;
+  reg     [ANSWER_DELAY*ENTRY_W-1:0] pipe_entry_reg;
+  reg     [               VOQ_W-1:0] seq_voq_reg;
 
   // --------------------------------------------------------------------------
   // Fetch decision
@@ -121,8 +121,8 @@ module atq_dc_fetch #(
   // phantom left by a flush, then a new cell. While a new fetch of the same
   // protected VOQ is still unanswered, its pair flag is unknown, so the
   // decision waits for the answer.
-  wire [PORTS-1:0] flush_wide = {{(PORTS - N_PORTS) {1'b0}}, flush_active};
-  wire [PORTS-1:0] restore_wide = {{(PORTS - N_PORTS) {1'b0}}, flush_restore};
+  wire    [               PORTS-1:0] flush_wide = {{(PORTS - N_PORTS) {1'b0}}, flush_active};
+  wire    [               PORTS-1:0] restore_wide = {{(PORTS - N_PORTS) {1'b0}}, flush_restore};
 
   assign decide_voq    = second_pending_reg ? second_voq_reg : sched_voq_a;
   assign decide_entry  = second_pending_reg ? second_entry_reg : tail;

@@ -27,7 +27,7 @@ module atq_dc_hdr (
   // --------------------------------------------------------------------------
   // Header fields
   // --------------------------------------------------------------------------
-  reg [`ATQ_BEAT_W-1:0]    header_body;
+  reg [   `ATQ_BEAT_W-1:0] header_body;
   reg [`ATQ_SB_DATA_W-1:0] sb_data;
 
   always @* begin

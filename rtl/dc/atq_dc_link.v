@@ -60,31 +60,32 @@ module atq_dc_link #(
   reg [PLANES*SLOT_CYCLES-1:0] beat_phase_reg;
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) begin
-      phase_reg      <= PHASE_FIRST;
-      beat_phase_reg <= {PLANES{PHASE_FIRST}};
-    end else begin
-      phase_reg      <= phase_ahead;
-      beat_phase_reg <= {PLANES{phase_ahead}};
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) begin
+        phase_reg      <= PHASE_FIRST;
+        beat_phase_reg <= {PLANES{PHASE_FIRST}};
+      end else begin
+        phase_reg      <= phase_ahead;
+        beat_phase_reg <= {PLANES{phase_ahead}};
+      end
     end
-  end
 
-  reg [PLANES*CREDIT_W-1:0] credit_reg;
-  reg [PLANES*CREDIT_W-1:0] credit_next;
-  reg [PLANES-1:0] sending_reg;
-  reg inj_done_reg;
-  reg [PLANES*`ATQ_BEAT_W-1:0] tx_data_reg;
-  reg [PLANES*`ATQ_BEAT_W-1:0] tx_data_next;
-  reg [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_reg;
-  reg [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_next;
+  reg  [      PLANES*CREDIT_W-1:0] credit_reg;
+  reg  [      PLANES*CREDIT_W-1:0] credit_next;
+  reg  [               PLANES-1:0] sending_reg;
+  reg                              inj_done_reg;
+  reg  [   PLANES*`ATQ_BEAT_W-1:0] tx_data_reg;
+  reg  [   PLANES*`ATQ_BEAT_W-1:0] tx_data_next;
+  reg  [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_reg;
+  reg  [PLANES*`ATQ_SB_CODE_W-1:0] tx_sb_next;
 
   // --------------------------------------------------------------------------
   // Plane choice
   // --------------------------------------------------------------------------
   // A plane with more credits has fewer cells in its first-stage queue.
-  wire [CREDIT_W-1:0] credit_p0 = credit_reg[0+:CREDIT_W];
-  wire [CREDIT_W-1:0] credit_p1 = credit_reg[CREDIT_W+:CREDIT_W];
+  wire [             CREDIT_W-1:0] credit_p0 = credit_reg[0+:CREDIT_W];
+  wire [             CREDIT_W-1:0] credit_p1 = credit_reg[CREDIT_W+:CREDIT_W];
 
   assign plane_open[0] = planes_in_service[0] && (credit_p0 != {CREDIT_W{1'b0}});
   assign plane_open[1] = planes_in_service[1] && (credit_p1 != {CREDIT_W{1'b0}});
@@ -112,9 +113,9 @@ module atq_dc_link #(
   generate
     for (plane = 0; plane < PLANES; plane = plane + 1) begin : g_beat
       wire [`ATQ_PAYLOAD_W-1:0] payload = plan_payload[plane*`ATQ_PAYLOAD_W+:`ATQ_PAYLOAD_W];
-      wire [SLOT_CYCLES-1:0] beat_phase = beat_phase_reg[plane*SLOT_CYCLES+:SLOT_CYCLES];
-      reg [`ATQ_BEAT_W-1:0] payload_beat;
-      reg inject_beat;
+      wire [   SLOT_CYCLES-1:0] beat_phase = beat_phase_reg[plane*SLOT_CYCLES+:SLOT_CYCLES];
+      reg  [   `ATQ_BEAT_W-1:0] payload_beat;
+      reg                       inject_beat;
 
       always @* begin : select
         integer beat;

@@ -72,17 +72,17 @@ module atq_dc_twin #(
   // Second copies are fetched in the same order, so an egress owes a second
   // copy while the two counts differ. A phantom is the replica grant of a
   // pair cell that a flush discarded at its first fetch.
-  reg [PORTS*STAMP_W-1:0] first_count_reg;
-  reg [PORTS*STAMP_W-1:0] first_count_next;
-  reg [PORTS*STAMP_W-1:0] second_count_reg;
-  reg [PORTS*STAMP_W-1:0] second_count_next;
-  reg [PORTS*PHANTOM_W-1:0] phantom_reg;
-  reg [PORTS*PHANTOM_W-1:0] phantom_next;
+  reg  [  PORTS*STAMP_W-1:0] first_count_reg;
+  reg  [  PORTS*STAMP_W-1:0] first_count_next;
+  reg  [  PORTS*STAMP_W-1:0] second_count_reg;
+  reg  [  PORTS*STAMP_W-1:0] second_count_next;
+  reg  [PORTS*PHANTOM_W-1:0] phantom_reg;
+  reg  [PORTS*PHANTOM_W-1:0] phantom_next;
 
-  wire [STAMP_W-1:0] decide_first = first_count_reg[decide_egress*STAMP_W+:STAMP_W];
-  wire [STAMP_W-1:0] decide_second = second_count_reg[decide_egress*STAMP_W+:STAMP_W];
-  wire [PHANTOM_W-1:0] decide_phantoms = phantom_reg[decide_egress*PHANTOM_W+:PHANTOM_W];
-  wire [STAMP_W-1:0] answer_first = first_count_reg[answer_egress*STAMP_W+:STAMP_W];
+  wire [        STAMP_W-1:0] decide_first = first_count_reg[decide_egress*STAMP_W+:STAMP_W];
+  wire [        STAMP_W-1:0] decide_second = second_count_reg[decide_egress*STAMP_W+:STAMP_W];
+  wire [      PHANTOM_W-1:0] decide_phantoms = phantom_reg[decide_egress*PHANTOM_W+:PHANTOM_W];
+  wire [        STAMP_W-1:0] answer_first = first_count_reg[answer_egress*STAMP_W+:STAMP_W];
 
   assign decide_owed    = decide_first != decide_second;
   assign decide_phantom = decide_phantoms != {PHANTOM_W{1'b0}};
@@ -111,15 +111,15 @@ module atq_dc_twin #(
   // --------------------------------------------------------------------------
   // Records
   // --------------------------------------------------------------------------
-  reg [RECORDS-1:0] busy_reg;
-  reg [RECORDS-1:0] busy_next;
-  reg [RECORDS-1:0] sent_reg;
-  reg [RECORDS-1:0] sent_next;
-  reg [PORT_W-1:0] dest_reg[0:RECORDS-1];
-  reg [STAMP_W-1:0] stamp_reg[0:RECORDS-1];
-  reg [`ATQ_SEQ_W-1:0] seq_reg[0:RECORDS-1];
-  reg [`ATQ_TS_W-1:0] ts_reg[0:RECORDS-1];
-  reg [RECORDS-1:0] plane_reg;
+  reg [   RECORDS-1:0] busy_reg;
+  reg [   RECORDS-1:0] busy_next;
+  reg [   RECORDS-1:0] sent_reg;
+  reg [   RECORDS-1:0] sent_next;
+  reg [    PORT_W-1:0] dest_reg  [0:RECORDS-1];
+  reg [   STAMP_W-1:0] stamp_reg [0:RECORDS-1];
+  reg [`ATQ_SEQ_W-1:0] seq_reg   [0:RECORDS-1];
+  reg [ `ATQ_TS_W-1:0] ts_reg    [0:RECORDS-1];
+  reg [   RECORDS-1:0] plane_reg;
 
   always @* begin
     busy_next = busy_reg;

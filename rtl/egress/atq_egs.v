@@ -18,56 +18,56 @@ module atq_egs #(
     output wire                       egr_flush_idle,
     // Register bits 15:12 of both buckets are reserved
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [31:0]                cfg_prot_bucket,
-    input  wire [31:0]                cfg_shaper,
+    input  wire [               31:0] cfg_prot_bucket,
+    input  wire [               31:0] cfg_shaper,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [23:0]                cfg_class_quantum,
-    input  wire [N_PORTS*4-1:0]       cfg_in_weight,
-    input  wire [CTXS-1:0]            ctx_pkt,
-    input  wire [CTXS-1:0]            ctx_head_valid,
+    input  wire [               23:0] cfg_class_quantum,
+    input  wire [      N_PORTS*4-1:0] cfg_in_weight,
+    input  wire [           CTXS-1:0] ctx_pkt,
+    input  wire [           CTXS-1:0] ctx_head_valid,
     input  wire [CTXS*`ATQ_LEN_W-1:0] ctx_head_len,
     output wire                       sel_valid,
     input  wire                       sel_ready,
-    output wire [CTX_W-1:0]           sel_ctx,
+    output wire [          CTX_W-1:0] sel_ctx,
     input  wire                       beat_valid,
     output wire                       beat_ready,
-    input  wire [`ATQ_BEAT_W-1:0]     beat_data,
-    input  wire [`ATQ_KEEP_W-1:0]     beat_keep,
+    input  wire [    `ATQ_BEAT_W-1:0] beat_data,
+    input  wire [    `ATQ_KEEP_W-1:0] beat_keep,
     input  wire                       beat_last,
     input  wire                       beat_cell_end,
     input  wire                       beat_err,
-    input  wire [`ATQ_PORT_W-1:0]     beat_src,
-    input  wire [`ATQ_CLASS_W-1:0]    beat_class,
+    input  wire [    `ATQ_PORT_W-1:0] beat_src,
+    input  wire [   `ATQ_CLASS_W-1:0] beat_class,
     output wire                       m_axis_tvalid,
     input  wire                       m_axis_tready,
-    output wire [`ATQ_BEAT_W-1:0]     m_axis_tdata,
-    output wire [`ATQ_KEEP_W-1:0]     m_axis_tkeep,
+    output wire [    `ATQ_BEAT_W-1:0] m_axis_tdata,
+    output wire [    `ATQ_KEEP_W-1:0] m_axis_tkeep,
     output wire                       m_axis_tlast,
-    output wire [`ATQ_TUSER_W-1:0]    m_axis_tuser,
+    output wire [   `ATQ_TUSER_W-1:0] m_axis_tuser,
     input  wire                       rsq_credit_valid,
     output wire                       rsq_credit_ready,
-    input  wire [`ATQ_PORT_W-1:0]     rsq_credit_src,
+    input  wire [    `ATQ_PORT_W-1:0] rsq_credit_src,
     input  wire                       rsq_credit_prot,
-    input  wire [`ATQ_CREDIT_W-1:0]   rsq_credit_count,
+    input  wire [  `ATQ_CREDIT_W-1:0] rsq_credit_count,
     input  wire                       rasm_credit_valid,
     output wire                       rasm_credit_ready,
-    input  wire [`ATQ_PORT_W-1:0]     rasm_credit_src,
+    input  wire [    `ATQ_PORT_W-1:0] rasm_credit_src,
     input  wire                       rasm_credit_prot,
-    input  wire [`ATQ_CREDIT_W-1:0]   rasm_credit_count,
+    input  wire [  `ATQ_CREDIT_W-1:0] rasm_credit_count,
     output wire                       credit_valid,
-    output wire [`ATQ_PORT_W-1:0]     credit_src,
+    output wire [    `ATQ_PORT_W-1:0] credit_src,
     output wire                       credit_prot,
-    output wire [`ATQ_CREDIT_W-1:0]   credit_count,
-    output wire [`ATQ_EV_W-1:0]       ev
+    output wire [  `ATQ_CREDIT_W-1:0] credit_count,
+    output wire [      `ATQ_EV_W-1:0] ev
 );
 
-  localparam PORT_W    = $clog2(N_PORTS);
-  localparam LEN_W     = `ATQ_LEN_W;
-  localparam CLASSES   = `ATQ_CLASSES;
-  localparam FLOW_QW   = 13;
-  localparam CLASS_QW  = 14;
-  localparam DEF_W     = 16;
-  localparam CLASS_W   = `ATQ_CLASS_W;
+  localparam PORT_W = $clog2(N_PORTS);
+  localparam LEN_W = `ATQ_LEN_W;
+  localparam CLASSES = `ATQ_CLASSES;
+  localparam FLOW_QW = 13;
+  localparam CLASS_QW = 14;
+  localparam DEF_W = 16;
+  localparam CLASS_W = `ATQ_CLASS_W;
 
   genvar cls;
   genvar port;
@@ -79,11 +79,11 @@ module atq_egs #(
   // served in cycle t is offered again from t+2, after its deficit and head
   // have moved.
   wire [N_PORTS*FLOW_QW-1:0] flow_quantum;
-  wire [CLASSES-1:0]         flow_valid;
-  wire [CLASSES*PORT_W-1:0]  flow_index;
-  wire [CLASSES*LEN_W-1:0]   flow_len;
-  wire [CLASSES-1:1]         class_active;
-  wire [CLASSES-1:0]         flow_serve;
+  wire [        CLASSES-1:0] flow_valid;
+  wire [ CLASSES*PORT_W-1:0] flow_index;
+  wire [  CLASSES*LEN_W-1:0] flow_len;
+  wire [        CLASSES-1:1] class_active;
+  wire [        CLASSES-1:0] flow_serve;
 
   generate
     for (port = 0; port < N_PORTS; port = port + 1) begin : g_quantum
@@ -120,13 +120,13 @@ module atq_egs #(
   // --------------------------------------------------------------------------
   // Class DRR over classes 1 to 3
   // --------------------------------------------------------------------------
-  wire [3*CLASS_QW-1:0] class_quantum = {cfg_class_quantum[23:16], 6'd0,
-                                         cfg_class_quantum[15:8], 6'd0,
-                                         cfg_class_quantum[7:0], 6'd0};
-  wire                  class_valid;
-  wire [1:0]            class_index;
-  wire [LEN_W-1:0]      class_len;
-  wire                  class_serve;
+  wire [3*CLASS_QW-1:0] class_quantum = {
+    cfg_class_quantum[23:16], 6'd0, cfg_class_quantum[15:8], 6'd0, cfg_class_quantum[7:0], 6'd0
+  };
+  wire class_valid;
+  wire [1:0] class_index;
+  wire [LEN_W-1:0] class_len;
+  wire class_serve;
 
   atq_egs_drr #(
       .WIDTH  (3),
@@ -152,10 +152,10 @@ module atq_egs #(
   reg                sel_valid_next;
   reg  [CLASS_W-1:0] sel_class_reg;
   reg  [CLASS_W-1:0] sel_class_next;
-  reg  [PORT_W-1:0]  sel_port_reg;
-  reg  [PORT_W-1:0]  sel_port_next;
-  reg  [LEN_W-1:0]   sel_len_reg;
-  reg  [LEN_W-1:0]   sel_len_next;
+  reg  [ PORT_W-1:0] sel_port_reg;
+  reg  [ PORT_W-1:0] sel_port_next;
+  reg  [  LEN_W-1:0] sel_len_reg;
+  reg  [  LEN_W-1:0] sel_len_next;
   wire               start;
   wire               prot_positive;
   wire               shaper_positive;
@@ -193,17 +193,16 @@ module atq_egs #(
   // Packet selection
   // --------------------------------------------------------------------------
   wire [CLASS_W-1:0] class_pick = class_index + 1'b1;
-  wire               pick_prot  = flow_valid[0] && (prot_positive || !(|class_active));
+  wire               pick_prot = flow_valid[0] && (prot_positive || !(|class_active));
   wire               pick_other = !pick_prot && class_valid;
 
   // A selection is taken only in the cycle after it was formed, and none is
   // formed in the cycle of a start, so the pointers and deficits it names have
   // not moved when it is taken.
-  assign start = sel_valid_reg && sel_ready && shaper_positive && !cfg_out_disable
-              && !flush_active;
+  assign start = sel_valid_reg && sel_ready && shaper_positive && !cfg_out_disable && !flush_active;
 
-  assign sel_valid   = sel_valid_reg && shaper_positive && !cfg_out_disable && !flush_active;
-  assign sel_ctx     = {sel_class_reg, sel_port_reg};
+  assign sel_valid = sel_valid_reg && shaper_positive && !cfg_out_disable && !flush_active;
+  assign sel_ctx = {sel_class_reg, sel_port_reg};
   assign class_serve = start && (sel_class_reg != `ATQ_PROT_CLASS);
 
   generate
@@ -243,18 +242,18 @@ module atq_egs #(
   // it counts as a packet but not as a cell.
   reg                    out_valid_reg;
   reg                    wire_open_reg;
-  reg [`ATQ_BEAT_W-1:0]  out_data_reg;
-  reg [`ATQ_KEEP_W-1:0]  out_keep_reg;
+  reg  [`ATQ_BEAT_W-1:0] out_data_reg;
+  reg  [`ATQ_KEEP_W-1:0] out_keep_reg;
   reg                    out_last_reg;
   reg                    out_cell_end_reg;
   reg                    out_err_reg;
-  reg [`ATQ_PORT_W-1:0]  out_src_reg;
-  reg [CLASS_W-1:0]      out_class_reg;
+  reg  [`ATQ_PORT_W-1:0] out_src_reg;
+  reg  [    CLASS_W-1:0] out_class_reg;
 
-  wire out_accept = out_valid_reg && m_axis_tready;
-  wire open_after = out_valid_reg ? !out_last_reg : wire_open_reg;
-  wire cut        = flush_active && beat_ready && open_after;
-  wire load       = beat_ready && beat_valid && !flush_active;
+  wire                   out_accept = out_valid_reg && m_axis_tready;
+  wire                   open_after = out_valid_reg ? !out_last_reg : wire_open_reg;
+  wire                   cut = flush_active && beat_ready && open_after;
+  wire                   load = beat_ready && beat_valid && !flush_active;
 
   assign beat_ready    = !out_valid_reg || m_axis_tready;
   assign m_axis_tvalid = out_valid_reg;
@@ -302,14 +301,14 @@ module atq_egs #(
   // need no queue. The other two sources alternate. A flush returns nothing.
   // The other two sources hold their returns, and the returns already taken
   // are dropped.
-  reg                      own_valid_reg;
-  reg [`ATQ_PORT_W-1:0]    own_src_reg;
-  reg                      own_prot_reg;
-  reg                      turn_reg;
-  reg                      credit_valid_reg;
-  reg [`ATQ_PORT_W-1:0]    credit_src_reg;
-  reg                      credit_prot_reg;
-  reg [`ATQ_CREDIT_W-1:0]  credit_count_reg;
+  reg own_valid_reg;
+  reg [`ATQ_PORT_W-1:0] own_src_reg;
+  reg own_prot_reg;
+  reg turn_reg;
+  reg credit_valid_reg;
+  reg [`ATQ_PORT_W-1:0] credit_src_reg;
+  reg credit_prot_reg;
+  reg [`ATQ_CREDIT_W-1:0] credit_count_reg;
 
   wire take_rsq  = !own_valid_reg && rsq_credit_valid && (!rasm_credit_valid || !turn_reg)
                 && !flush_active;

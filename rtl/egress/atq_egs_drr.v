@@ -11,41 +11,41 @@ module atq_egs_drr #(
 ) (
     input  wire                        clk,
     input  wire                        rst,
-    input  wire [WIDTH-1:0]            active,
-    input  wire [WIDTH-1:0]            ready,
+    input  wire [           WIDTH-1:0] active,
+    input  wire [           WIDTH-1:0] ready,
     input  wire [WIDTH*`ATQ_LEN_W-1:0] len,
-    input  wire [WIDTH*QUANT_W-1:0]    quantum,
+    input  wire [   WIDTH*QUANT_W-1:0] quantum,
     input  wire                        serve,
     output wire                        fits,
-    output wire [INDEX_W-1:0]          fits_index,
-    output wire [`ATQ_LEN_W-1:0]       fits_len,
+    output wire [         INDEX_W-1:0] fits_index,
+    output wire [      `ATQ_LEN_W-1:0] fits_len,
     output reg                         cand_valid_reg,
-    output reg  [INDEX_W-1:0]          cand_index_reg,
-    output reg  [`ATQ_LEN_W-1:0]       cand_len_reg
+    output reg  [         INDEX_W-1:0] cand_index_reg,
+    output reg  [      `ATQ_LEN_W-1:0] cand_len_reg
 );
 
   localparam LEN_W = `ATQ_LEN_W;
 
   integer k;
 
-  reg [DEF_W-1:0]   deficit_reg [0:WIDTH-1];
+  reg [DEF_W-1:0] deficit_reg[0:WIDTH-1];
   reg [INDEX_W-1:0] ptr_reg;
   reg [INDEX_W-1:0] ptr_next;
   reg [INDEX_W-1:0] hop_reg;
-  reg               hop_valid_reg;
+  reg hop_valid_reg;
 
   // --------------------------------------------------------------------------
   // Queue under the pointer
   // --------------------------------------------------------------------------
-  wire [LEN_W-1:0] cur_len     = len[ptr_reg*LEN_W+:LEN_W];
+  wire [LEN_W-1:0] cur_len = len[ptr_reg*LEN_W+:LEN_W];
   wire [DEF_W-1:0] cur_len_ext = {{(DEF_W - LEN_W) {1'b0}}, cur_len};
   wire [DEF_W-1:0] cur_deficit = deficit_reg[ptr_reg];
-  wire             cur_active  = active[ptr_reg];
-  wire             cur_fits    = cur_active && ready[ptr_reg] && (cur_deficit >= cur_len_ext);
+  wire cur_active = active[ptr_reg];
+  wire cur_fits = cur_active && ready[ptr_reg] && (cur_deficit >= cur_len_ext);
 
   // A queue whose head descriptor is being reloaded is waited for, not passed
-  wire             cur_wait    = cur_active && !ready[ptr_reg];
-  wire             leave       = !serve && !cur_fits && !cur_wait;
+  wire cur_wait = cur_active && !ready[ptr_reg];
+  wire leave = !serve && !cur_fits && !cur_wait;
 
   assign fits       = cur_fits;
   assign fits_index = ptr_reg;
@@ -73,7 +73,7 @@ module atq_egs_drr #(
     end
   end
 
-  wire             hop         = leave && hop_valid_reg && active[hop_reg];
+  wire             hop = leave && hop_valid_reg && active[hop_reg];
   wire [DEF_W-1:0] hop_quantum = {{(DEF_W - QUANT_W) {1'b0}}, quantum[hop_reg*QUANT_W+:QUANT_W]};
 
   always @* begin

@@ -12,81 +12,81 @@ module atq_rasm #(
     input  wire                       clk,
     input  wire                       rst,
     input  wire                       rel_valid,
-    input  wire [`ATQ_ADDR_W-1:0]     rel_addr,
-    input  wire [`ATQ_PORT_W-1:0]     rel_src,
-    input  wire [`ATQ_CLASS_W-1:0]    rel_class,
+    input  wire [    `ATQ_ADDR_W-1:0] rel_addr,
+    input  wire [    `ATQ_PORT_W-1:0] rel_src,
+    input  wire [   `ATQ_CLASS_W-1:0] rel_class,
     input  wire                       rel_first,
     input  wire                       rel_last,
-    input  wire [`ATQ_INDEX_W-1:0]    rel_index,
-    input  wire [`ATQ_BYTES_W-1:0]    rel_bytes,
-    input  wire [`ATQ_LEN_W-1:0]      rel_pkt_len,
+    input  wire [   `ATQ_INDEX_W-1:0] rel_index,
+    input  wire [   `ATQ_BYTES_W-1:0] rel_bytes,
+    input  wire [     `ATQ_LEN_W-1:0] rel_pkt_len,
     input  wire                       gap_valid,
-    input  wire [`ATQ_PORT_W-1:0]     gap_src,
-    input  wire [`ATQ_CLASS_W-1:0]    gap_class,
+    input  wire [    `ATQ_PORT_W-1:0] gap_src,
+    input  wire [   `ATQ_CLASS_W-1:0] gap_class,
     input  wire                       flush_active,
     output wire                       rasm_idle,
     output wire                       rd_req,
-    output wire [`ATQ_ADDR_W-1:0]     rd_addr,
+    output wire [    `ATQ_ADDR_W-1:0] rd_addr,
     input  wire                       rd_valid,
-    input  wire [`ATQ_CELL_W-1:0]     rd_cell,
+    input  wire [    `ATQ_CELL_W-1:0] rd_cell,
     input  wire                       rd_unc,
     output wire                       free_valid,
-    output wire [`ATQ_ADDR_W-1:0]     free_addr,
+    output wire [    `ATQ_ADDR_W-1:0] free_addr,
     output wire                       rasm_credit_valid,
     input  wire                       rasm_credit_ready,
-    output wire [`ATQ_PORT_W-1:0]     rasm_credit_src,
+    output wire [    `ATQ_PORT_W-1:0] rasm_credit_src,
     output wire                       rasm_credit_prot,
-    output wire [`ATQ_CREDIT_W-1:0]   rasm_credit_count,
-    output wire [CTXS-1:0]            ctx_pkt,
-    output wire [CTXS-1:0]            ctx_head_valid,
+    output wire [  `ATQ_CREDIT_W-1:0] rasm_credit_count,
+    output wire [           CTXS-1:0] ctx_pkt,
+    output wire [           CTXS-1:0] ctx_head_valid,
     output wire [CTXS*`ATQ_LEN_W-1:0] ctx_head_len,
     input  wire                       sel_valid,
     output wire                       sel_ready,
-    input  wire [CTX_W-1:0]           sel_ctx,
+    input  wire [          CTX_W-1:0] sel_ctx,
     output wire                       beat_valid,
     input  wire                       beat_ready,
-    output wire [`ATQ_BEAT_W-1:0]     beat_data,
-    output wire [`ATQ_KEEP_W-1:0]     beat_keep,
+    output wire [    `ATQ_BEAT_W-1:0] beat_data,
+    output wire [    `ATQ_KEEP_W-1:0] beat_keep,
     output wire                       beat_last,
     output wire                       beat_cell_end,
     output wire                       beat_err,
-    output wire [`ATQ_PORT_W-1:0]     beat_src,
-    output wire [`ATQ_CLASS_W-1:0]    beat_class,
-    output wire [`ATQ_EV_W-1:0]       ev
+    output wire [    `ATQ_PORT_W-1:0] beat_src,
+    output wire [   `ATQ_CLASS_W-1:0] beat_class,
+    output wire [      `ATQ_EV_W-1:0] ev
 );
 
-  localparam ADDR_W    = `ATQ_ADDR_W;
-  localparam CHAIN_W   = `ATQ_ADDR_W + 1;
-  localparam RAM_AW    = $clog2(CELL_DEPTH);
+  localparam ADDR_W = `ATQ_ADDR_W;
+  localparam CHAIN_W = `ATQ_ADDR_W + 1;
+  localparam RAM_AW = $clog2(CELL_DEPTH);
   localparam PENDING_W = 6;
 
   // --------------------------------------------------------------------------
   // Contexts and packet queues
   // --------------------------------------------------------------------------
-  wire               link_wen;
-  wire [ADDR_W-1:0]  link_waddr;
-  wire [ADDR_W-1:0]  link_wdata;
-  wire               disc_rel_valid;
-  wire               disc_rel_flush;
-  wire               disc_rel_double;
-  wire [ADDR_W-1:0]  disc_rel_head;
-  wire [CHAIN_W-1:0] disc_rel_cells;
-  wire [CTX_W-1:0]   disc_rel_ctx;
-  wire               disc_gap_valid;
-  wire               disc_gap_flush;
-  wire [ADDR_W-1:0]  disc_gap_head;
-  wire [CHAIN_W-1:0] disc_gap_cells;
-  wire [CTX_W-1:0]   disc_gap_ctx;
-  wire               pop_valid;
-  wire [CTX_W-1:0]   pop_ctx;
-  wire [ADDR_W-1:0]  pop_first;
+  wire                  link_wen;
+  wire [    ADDR_W-1:0] link_waddr;
+  wire [    ADDR_W-1:0] link_wdata;
+  wire                  disc_rel_valid;
+  wire                  disc_rel_flush;
+  wire                  disc_rel_double;
+  wire [    ADDR_W-1:0] disc_rel_head;
+  wire [   CHAIN_W-1:0] disc_rel_cells;
+  wire [     CTX_W-1:0] disc_rel_ctx;
+  wire                  disc_gap_valid;
+  wire                  disc_gap_flush;
+  wire [    ADDR_W-1:0] disc_gap_head;
+  wire [   CHAIN_W-1:0] disc_gap_cells;
+  wire [     CTX_W-1:0] disc_gap_ctx;
+  wire                  pop_valid;
+  wire [     CTX_W-1:0] pop_ctx;
+  wire [    ADDR_W-1:0] pop_first;
   wire [`ATQ_LEN_W-1:0] pop_len;
-  wire               ctx_idle;
-  wire               walk_room;
-  wire               walk_flush_free;
-  wire               walk_idle;
-  wire               read_flush_drop;
-  wire               read_idle;
+  wire                  ctx_idle;
+  wire                  walk_room;
+  wire                  walk_flush_free;
+  wire                  walk_idle;
+  wire                  read_flush_drop;
+  wire                  read_idle;
 
   atq_rasm_ctx #(
       .N_PORTS   (N_PORTS),
@@ -149,7 +149,7 @@ module atq_rasm #(
   wire              walk_free_valid;
   wire [ADDR_W-1:0] walk_free_addr;
 
-  wire              link_ren   = read_link_ren || walk_link_ren;
+  wire              link_ren = read_link_ren || walk_link_ren;
   wire [ADDR_W-1:0] link_raddr = read_link_ren ? read_link_raddr : walk_link_raddr;
 
   atq_ram_2p #(
@@ -265,15 +265,15 @@ module atq_rasm #(
   reg [PENDING_W-1:0] pending_next;
   reg [PENDING_W-1:0] flush_pend_reg;
   reg [PENDING_W-1:0] flush_pend_next;
-  reg                 crc_event_reg;
-  reg                 idle_reg;
+  reg crc_event_reg;
+  reg idle_reg;
 
   wire [1:0] discards    = {1'b0, disc_rel_valid && !disc_rel_flush}
                          + {1'b0, disc_rel_double && !disc_rel_flush}
                          + {1'b0, disc_gap_valid && !disc_gap_flush};
   wire [1:0] flush_cells = {1'b0, walk_flush_free} + {1'b0, read_flush_drop};
-  wire       disc_event  = pending_reg != {PENDING_W{1'b0}};
-  wire       flush_event = flush_pend_reg != {PENDING_W{1'b0}};
+  wire disc_event = pending_reg != {PENDING_W{1'b0}};
+  wire flush_event = flush_pend_reg != {PENDING_W{1'b0}};
 
   always @* begin
     pending_next = pending_reg + {{(PENDING_W - 2) {1'b0}}, discards} -
@@ -289,11 +289,10 @@ module atq_rasm #(
       crc_event_reg  <= 1'b0;
       idle_reg       <= 1'b0;
     end else begin
-      pending_reg    <= pending_next;
+      pending_reg <= pending_next;
       flush_pend_reg <= flush_pend_next;
-      crc_event_reg  <= crc_fail;
-      idle_reg       <= ctx_idle && !(|ctx_pkt) && walk_idle && read_idle && !rel_valid
-                     && !gap_valid;
+      crc_event_reg <= crc_fail;
+      idle_reg <= ctx_idle && !(|ctx_pkt) && walk_idle && read_idle && !rel_valid && !gap_valid;
     end
   end
 

@@ -10,79 +10,79 @@ module atq_rasm_ctx #(
     parameter CTX_W      = $clog2(CTXS),
     parameter CHAIN_W    = `ATQ_ADDR_W + 1
 ) (
-    input  wire                          clk,
-    input  wire                          rst,
-    input  wire                          rel_valid,
-    input  wire [`ATQ_ADDR_W-1:0]        rel_addr,
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire                       rel_valid,
+    input  wire [    `ATQ_ADDR_W-1:0] rel_addr,
     // Source bits above the port count are unused in the smaller builds
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`ATQ_PORT_W-1:0]        rel_src,
+    input  wire [    `ATQ_PORT_W-1:0] rel_src,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`ATQ_CLASS_W-1:0]       rel_class,
-    input  wire                          rel_first,
-    input  wire                          rel_last,
-    input  wire [`ATQ_INDEX_W-1:0]       rel_index,
-    input  wire [`ATQ_BYTES_W-1:0]       rel_bytes,
-    input  wire [`ATQ_LEN_W-1:0]         rel_pkt_len,
-    input  wire                          gap_valid,
+    input  wire [   `ATQ_CLASS_W-1:0] rel_class,
+    input  wire                       rel_first,
+    input  wire                       rel_last,
+    input  wire [   `ATQ_INDEX_W-1:0] rel_index,
+    input  wire [   `ATQ_BYTES_W-1:0] rel_bytes,
+    input  wire [     `ATQ_LEN_W-1:0] rel_pkt_len,
+    input  wire                       gap_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`ATQ_PORT_W-1:0]        gap_src,
+    input  wire [    `ATQ_PORT_W-1:0] gap_src,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [`ATQ_CLASS_W-1:0]       gap_class,
-    input  wire                          flush_active,
-    input  wire                          walk_room,
-    output reg                           link_wen,
-    output reg  [`ATQ_ADDR_W-1:0]        link_waddr,
-    output reg  [`ATQ_ADDR_W-1:0]        link_wdata,
-    output reg                           disc_rel_valid,
-    output reg                           disc_rel_flush,
-    output reg                           disc_rel_double,
-    output reg  [`ATQ_ADDR_W-1:0]        disc_rel_head,
-    output reg  [CHAIN_W-1:0]            disc_rel_cells,
-    output wire [CTX_W-1:0]              disc_rel_ctx,
-    output reg                           disc_gap_valid,
-    output wire                          disc_gap_flush,
-    output wire [`ATQ_ADDR_W-1:0]        disc_gap_head,
-    output wire [CHAIN_W-1:0]            disc_gap_cells,
-    output wire [CTX_W-1:0]              disc_gap_ctx,
-    output reg                           complete,
-    output wire [CTXS-1:0]               ctx_pkt,
-    output wire [CTXS-1:0]               ctx_head_valid,
-    output wire [CTXS*`ATQ_LEN_W-1:0]    ctx_head_len,
-    input  wire                          pop_valid,
-    input  wire [CTX_W-1:0]              pop_ctx,
-    output wire [`ATQ_ADDR_W-1:0]        pop_first,
-    output wire [`ATQ_LEN_W-1:0]         pop_len,
-    output wire                          ctx_idle
+    input  wire [   `ATQ_CLASS_W-1:0] gap_class,
+    input  wire                       flush_active,
+    input  wire                       walk_room,
+    output reg                        link_wen,
+    output reg  [    `ATQ_ADDR_W-1:0] link_waddr,
+    output reg  [    `ATQ_ADDR_W-1:0] link_wdata,
+    output reg                        disc_rel_valid,
+    output reg                        disc_rel_flush,
+    output reg                        disc_rel_double,
+    output reg  [    `ATQ_ADDR_W-1:0] disc_rel_head,
+    output reg  [        CHAIN_W-1:0] disc_rel_cells,
+    output wire [          CTX_W-1:0] disc_rel_ctx,
+    output reg                        disc_gap_valid,
+    output wire                       disc_gap_flush,
+    output wire [    `ATQ_ADDR_W-1:0] disc_gap_head,
+    output wire [        CHAIN_W-1:0] disc_gap_cells,
+    output wire [          CTX_W-1:0] disc_gap_ctx,
+    output reg                        complete,
+    output wire [           CTXS-1:0] ctx_pkt,
+    output wire [           CTXS-1:0] ctx_head_valid,
+    output wire [CTXS*`ATQ_LEN_W-1:0] ctx_head_len,
+    input  wire                       pop_valid,
+    input  wire [          CTX_W-1:0] pop_ctx,
+    output wire [    `ATQ_ADDR_W-1:0] pop_first,
+    output wire [     `ATQ_LEN_W-1:0] pop_len,
+    output wire                       ctx_idle
 );
 
-  localparam PORT_W  = $clog2(N_PORTS);
-  localparam ADDR_W  = `ATQ_ADDR_W;
-  localparam LEN_W   = `ATQ_LEN_W;
+  localparam PORT_W = $clog2(N_PORTS);
+  localparam ADDR_W = `ATQ_ADDR_W;
+  localparam LEN_W = `ATQ_LEN_W;
   localparam INDEX_W = `ATQ_INDEX_W;
   localparam BYTES_W = `ATQ_BYTES_W;
-  localparam RAM_AW  = $clog2(CELL_DEPTH);
+  localparam RAM_AW = $clog2(CELL_DEPTH);
   localparam COUNT_W = ADDR_W + 1;
-  localparam DESC_W  = ADDR_W + LEN_W;
+  localparam DESC_W = ADDR_W + LEN_W;
 
-  localparam [BYTES_W-1:0] FULL_CELL  = `ATQ_PAYLOAD_BYTES;
-  localparam [LEN_W:0]     FULL_CELL_SUM = `ATQ_PAYLOAD_BYTES;
+  localparam [BYTES_W-1:0] FULL_CELL = `ATQ_PAYLOAD_BYTES;
+  localparam [LEN_W:0] FULL_CELL_SUM = `ATQ_PAYLOAD_BYTES;
 
-  integer k;
+  integer               k;
 
   // --------------------------------------------------------------------------
   // Input registers
   // --------------------------------------------------------------------------
-  reg                 r_valid_reg;
-  reg [ADDR_W-1:0]    r_addr_reg;
-  reg [CTX_W-1:0]     r_ctx_reg;
-  reg                 r_first_reg;
-  reg                 r_last_reg;
-  reg [INDEX_W-1:0]   r_index_reg;
-  reg [BYTES_W-1:0]   r_bytes_reg;
-  reg [LEN_W-1:0]     r_len_reg;
-  reg                 g_valid_reg;
-  reg [CTX_W-1:0]     g_ctx_reg;
+  reg                   r_valid_reg;
+  reg     [ ADDR_W-1:0] r_addr_reg;
+  reg     [  CTX_W-1:0] r_ctx_reg;
+  reg                   r_first_reg;
+  reg                   r_last_reg;
+  reg     [INDEX_W-1:0] r_index_reg;
+  reg     [BYTES_W-1:0] r_bytes_reg;
+  reg     [  LEN_W-1:0] r_len_reg;
+  reg                   g_valid_reg;
+  reg     [  CTX_W-1:0] g_ctx_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -108,44 +108,44 @@ module atq_rasm_ctx #(
   // --------------------------------------------------------------------------
   // Context state
   // --------------------------------------------------------------------------
-  reg [CTXS-1:0]    open_reg;
-  reg [CTXS-1:0]    bad_reg;
-  reg [ADDR_W-1:0]  chain_head_reg  [0:CTXS-1];
-  reg [ADDR_W-1:0]  chain_tail_reg  [0:CTXS-1];
-  reg [CHAIN_W-1:0] chain_cells_reg [0:CTXS-1];
-  reg [INDEX_W-1:0] expect_reg      [0:CTXS-1];
-  reg [LEN_W-1:0]   total_reg       [0:CTXS-1];
+  reg [CTXS-1:0] open_reg;
+  reg [CTXS-1:0] bad_reg;
+  reg [ADDR_W-1:0] chain_head_reg[0:CTXS-1];
+  reg [ADDR_W-1:0] chain_tail_reg[0:CTXS-1];
+  reg [CHAIN_W-1:0] chain_cells_reg[0:CTXS-1];
+  reg [INDEX_W-1:0] expect_reg[0:CTXS-1];
+  reg [LEN_W-1:0] total_reg[0:CTXS-1];
 
-  reg [COUNT_W-1:0] queue_count_reg [0:CTXS-1];
-  reg [CTXS-1:0]    head_valid_reg;
-  reg [ADDR_W-1:0]  head_first_reg  [0:CTXS-1];
-  reg [LEN_W-1:0]   head_len_reg    [0:CTXS-1];
-  reg [ADDR_W-1:0]  tail_first_reg  [0:CTXS-1];
-  reg               refetch_reg;
-  reg [CTX_W-1:0]   refetch_ctx_reg;
+  reg [COUNT_W-1:0] queue_count_reg[0:CTXS-1];
+  reg [CTXS-1:0] head_valid_reg;
+  reg [ADDR_W-1:0] head_first_reg[0:CTXS-1];
+  reg [LEN_W-1:0] head_len_reg[0:CTXS-1];
+  reg [ADDR_W-1:0] tail_first_reg[0:CTXS-1];
+  reg refetch_reg;
+  reg [CTX_W-1:0] refetch_ctx_reg;
 
-  wire               cur_open  = open_reg[r_ctx_reg];
-  wire               cur_bad   = bad_reg[r_ctx_reg];
-  wire [ADDR_W-1:0]  cur_head  = chain_head_reg[r_ctx_reg];
-  wire [ADDR_W-1:0]  cur_tail  = chain_tail_reg[r_ctx_reg];
+  wire cur_open = open_reg[r_ctx_reg];
+  wire cur_bad = bad_reg[r_ctx_reg];
+  wire [ADDR_W-1:0] cur_head = chain_head_reg[r_ctx_reg];
+  wire [ADDR_W-1:0] cur_tail = chain_tail_reg[r_ctx_reg];
   wire [CHAIN_W-1:0] cur_cells = chain_cells_reg[r_ctx_reg];
-  wire [INDEX_W-1:0] cur_exp   = expect_reg[r_ctx_reg];
-  wire [LEN_W-1:0]   cur_total = total_reg[r_ctx_reg];
+  wire [INDEX_W-1:0] cur_exp = expect_reg[r_ctx_reg];
+  wire [LEN_W-1:0] cur_total = total_reg[r_ctx_reg];
 
   // --------------------------------------------------------------------------
   // Cell checks
   // --------------------------------------------------------------------------
   // A gap on the flow of this release is applied first, so the release sees
   // the context closed.
-  wire gap_hit   = g_valid_reg && r_valid_reg && (g_ctx_reg == r_ctx_reg);
-  wire open_eff  = cur_open && !gap_hit;
-  wire kill_old  = r_valid_reg && cur_open && (gap_hit || r_first_reg);
+  wire gap_hit = g_valid_reg && r_valid_reg && (g_ctx_reg == r_ctx_reg);
+  wire open_eff = cur_open && !gap_hit;
+  wire kill_old = r_valid_reg && cur_open && (gap_hit || r_first_reg);
   wire new_chain = !open_eff || r_first_reg;
 
   wire [LEN_W:0] bytes_ext = {{(LEN_W + 1 - BYTES_W) {1'b0}}, r_bytes_reg};
-  wire [LEN_W:0] len_ext   = {1'b0, r_len_reg};
-  wire [LEN_W:0] sum       = {1'b0, cur_total} + bytes_ext;
-  wire           bytes_ok  = r_bytes_reg != {BYTES_W{1'b0}};
+  wire [LEN_W:0] len_ext = {1'b0, r_len_reg};
+  wire [LEN_W:0] sum = {1'b0, cur_total} + bytes_ext;
+  wire bytes_ok = r_bytes_reg != {BYTES_W{1'b0}};
 
   // Every cell but the last carries a full payload and leaves at least one
   // byte for the last, which keeps the running total inside LEN_W bits.
@@ -157,7 +157,7 @@ module atq_rasm_ctx #(
                   (r_last_reg ? (sum == len_ext)
                               : (r_bytes_reg == FULL_CELL && sum < len_ext));
 
-  wire cell_ok  = new_chain ? first_ok : cont_ok;
+  wire cell_ok = new_chain ? first_ok : cont_ok;
 
   // --------------------------------------------------------------------------
   // Flush scan
@@ -166,18 +166,17 @@ module atq_rasm_ctx #(
   // pops and discards the queued packets one at a time, and moves on when
   // the context is empty. Cells released while the flush runs are discarded
   // one by one instead of entering a context.
-  reg             scan_done_reg;
+  reg scan_done_reg;
   reg [CTX_W-1:0] scan_ctx_reg;
 
-  wire               scan_on     = flush_active && !scan_done_reg;
-  wire               scan_open   = open_reg[scan_ctx_reg];
-  wire               scan_queued = queue_count_reg[scan_ctx_reg] != {COUNT_W{1'b0}};
-  wire               scan_close  = scan_on && scan_open && walk_room;
-  wire               scan_pop    = scan_on && !scan_open && scan_queued
-                                && head_valid_reg[scan_ctx_reg] && walk_room;
-  wire               scan_step   = scan_on && !scan_open && !scan_queued;
-  wire               pop_go      = pop_valid || scan_pop;
-  wire [CTX_W-1:0]   pop_index   = scan_on ? scan_ctx_reg : pop_ctx;
+  wire scan_on = flush_active && !scan_done_reg;
+  wire scan_open = open_reg[scan_ctx_reg];
+  wire scan_queued = queue_count_reg[scan_ctx_reg] != {COUNT_W{1'b0}};
+  wire scan_close = scan_on && scan_open && walk_room;
+  wire scan_pop = scan_on && !scan_open && scan_queued && head_valid_reg[scan_ctx_reg] && walk_room;
+  wire scan_step = scan_on && !scan_open && !scan_queued;
+  wire pop_go = pop_valid || scan_pop;
+  wire [CTX_W-1:0] pop_index = scan_on ? scan_ctx_reg : pop_ctx;
   wire [CHAIN_W-1:0] pop_cells   = {{(CHAIN_W - LEN_W + 6) {1'b0}}, pop_len[LEN_W-1:6]}
                                 + {{(CHAIN_W - 1) {1'b0}}, |pop_len[5:0]};
 
@@ -194,11 +193,10 @@ module atq_rasm_ctx #(
     end
   end
 
-  wire [ADDR_W-1:0]  chain_head  = new_chain ? r_addr_reg : cur_head;
-  wire [CHAIN_W-1:0] chain_cells = new_chain ? {{(CHAIN_W - 1) {1'b0}}, 1'b1}
-                                             : cur_cells + 1'b1;
-  wire               chain_end   = r_valid_reg && r_last_reg;
-  wire               chain_drop  = chain_end && !cell_ok;
+  wire [ ADDR_W-1:0] chain_head = new_chain ? r_addr_reg : cur_head;
+  wire [CHAIN_W-1:0] chain_cells = new_chain ? {{(CHAIN_W - 1) {1'b0}}, 1'b1} : cur_cells + 1'b1;
+  wire               chain_end = r_valid_reg && r_last_reg;
+  wire               chain_drop = chain_end && !cell_ok;
 
   // --------------------------------------------------------------------------
   // Release outcome
@@ -246,7 +244,7 @@ module atq_rasm_ctx #(
   // Gap on a flow with no release this cycle. The flush scan shares this
   // discard port, which a flush leaves unused otherwise.
   wire             gap_alone = g_valid_reg && !gap_hit && !flush_active;
-  wire [CTX_W-1:0] side_ctx  = scan_on ? scan_ctx_reg : g_ctx_reg;
+  wire [CTX_W-1:0] side_ctx = scan_on ? scan_ctx_reg : g_ctx_reg;
 
   always @* begin
     disc_gap_valid = (gap_alone && open_reg[g_ctx_reg]) || scan_close || scan_pop;
@@ -261,7 +259,7 @@ module atq_rasm_ctx #(
   // Context update
   // --------------------------------------------------------------------------
   wire [INDEX_W-1:0] expect_next = r_index_reg + 1'b1;
-  wire [LEN_W-1:0]   total_next  = new_chain ? bytes_ext[LEN_W-1:0] : sum[LEN_W-1:0];
+  wire [  LEN_W-1:0] total_next = new_chain ? bytes_ext[LEN_W-1:0] : sum[LEN_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -297,16 +295,16 @@ module atq_rasm_ctx #(
   // Queued packets after the head are linked by descriptors held at the first
   // cell address of the packet in front, so each push and each pop costs one
   // RAM access.
-  wire [COUNT_W-1:0] push_count  = queue_count_reg[r_ctx_reg];
-  wire [COUNT_W-1:0] pop_count   = queue_count_reg[pop_index];
-  wire               pop_same    = pop_go && (pop_index == r_ctx_reg);
+  wire [COUNT_W-1:0] push_count = queue_count_reg[r_ctx_reg];
+  wire [COUNT_W-1:0] pop_count = queue_count_reg[pop_index];
+  wire pop_same = pop_go && (pop_index == r_ctx_reg);
   wire               push_direct = (push_count == {COUNT_W{1'b0}}) ||
                                    (pop_same && push_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
-  wire               pop_more    = pop_count > {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire pop_more = pop_count > {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
-  wire               desc_wen    = complete && !push_direct;
-  wire               desc_ren    = pop_go && pop_more;
-  wire [DESC_W-1:0]  desc_rdata;
+  wire desc_wen = complete && !push_direct;
+  wire desc_ren = pop_go && pop_more;
+  wire [DESC_W-1:0] desc_rdata;
 
   atq_ram_2p #(
       .DEPTH(CELL_DEPTH),
@@ -380,9 +378,9 @@ module atq_rasm_ctx #(
   genvar ctx;
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_status
-      assign ctx_pkt[ctx]                        = queue_count_reg[ctx] != {COUNT_W{1'b0}};
-      assign ctx_head_valid[ctx]                 = head_valid_reg[ctx];
-      assign ctx_head_len[ctx*LEN_W+:LEN_W]      = head_len_reg[ctx];
+      assign ctx_pkt[ctx]                   = queue_count_reg[ctx] != {COUNT_W{1'b0}};
+      assign ctx_head_valid[ctx]            = head_valid_reg[ctx];
+      assign ctx_head_len[ctx*LEN_W+:LEN_W] = head_len_reg[ctx];
     end
   endgenerate
 

@@ -16,23 +16,23 @@ module atq_rasm_walk #(
     input  wire                     flush_active,
     input  wire                     disc_a_valid,
     input  wire                     disc_a_flush,
-    input  wire [`ATQ_ADDR_W-1:0]   disc_a_head,
-    input  wire [CHAIN_W-1:0]       disc_a_cells,
-    input  wire [CTX_W-1:0]         disc_a_ctx,
+    input  wire [  `ATQ_ADDR_W-1:0] disc_a_head,
+    input  wire [      CHAIN_W-1:0] disc_a_cells,
+    input  wire [        CTX_W-1:0] disc_a_ctx,
     input  wire                     disc_b_valid,
     input  wire                     disc_b_flush,
-    input  wire [`ATQ_ADDR_W-1:0]   disc_b_head,
-    input  wire [CHAIN_W-1:0]       disc_b_cells,
-    input  wire [CTX_W-1:0]         disc_b_ctx,
+    input  wire [  `ATQ_ADDR_W-1:0] disc_b_head,
+    input  wire [      CHAIN_W-1:0] disc_b_cells,
+    input  wire [        CTX_W-1:0] disc_b_ctx,
     input  wire                     walk_go,
     output wire                     link_ren,
-    output wire [`ATQ_ADDR_W-1:0]   link_raddr,
-    input  wire [`ATQ_ADDR_W-1:0]   link_rdata,
+    output wire [  `ATQ_ADDR_W-1:0] link_raddr,
+    input  wire [  `ATQ_ADDR_W-1:0] link_rdata,
     output wire                     free_valid,
-    output wire [`ATQ_ADDR_W-1:0]   free_addr,
+    output wire [  `ATQ_ADDR_W-1:0] free_addr,
     output wire                     rasm_credit_valid,
     input  wire                     rasm_credit_ready,
-    output wire [`ATQ_PORT_W-1:0]   rasm_credit_src,
+    output wire [  `ATQ_PORT_W-1:0] rasm_credit_src,
     output wire                     rasm_credit_prot,
     output wire [`ATQ_CREDIT_W-1:0] rasm_credit_count,
     output wire                     room,
@@ -41,68 +41,67 @@ module atq_rasm_walk #(
     output wire                     overflow
 );
 
-  localparam PORT_W  = $clog2(N_PORTS);
-  localparam ADDR_W  = `ATQ_ADDR_W;
+  localparam PORT_W = $clog2(N_PORTS);
+  localparam ADDR_W = `ATQ_ADDR_W;
   localparam ENTRY_W = 1 + ADDR_W + CHAIN_W + CTX_W;
-  localparam PTR_W   = $clog2(DISC_DEPTH);
+  localparam PTR_W = $clog2(DISC_DEPTH);
   localparam LEVEL_W = PTR_W + 1;
 
   // --------------------------------------------------------------------------
   // Discard queue, two pushes per cycle
   // --------------------------------------------------------------------------
-  reg [ENTRY_W-1:0] entry_reg [0:DISC_DEPTH-1];
-  reg [PTR_W-1:0]   wr_ptr_reg;
-  reg [PTR_W-1:0]   wr_ptr_next;
-  reg [PTR_W-1:0]   rd_ptr_reg;
-  reg [PTR_W-1:0]   rd_ptr_next;
+  reg [ENTRY_W-1:0] entry_reg[0:DISC_DEPTH-1];
+  reg [PTR_W-1:0] wr_ptr_reg;
+  reg [PTR_W-1:0] wr_ptr_next;
+  reg [PTR_W-1:0] rd_ptr_reg;
+  reg [PTR_W-1:0] rd_ptr_next;
   reg [LEVEL_W-1:0] level_reg;
   reg [LEVEL_W-1:0] level_next;
 
-  wire [ENTRY_W-1:0] entry_a   = {disc_a_flush, disc_a_head, disc_a_cells, disc_a_ctx};
-  wire [ENTRY_W-1:0] entry_b   = {disc_b_flush, disc_b_head, disc_b_cells, disc_b_ctx};
-  wire [PTR_W-1:0]   wr_ptr_b  = disc_a_valid ? wr_ptr_reg + 1'b1 : wr_ptr_reg;
-  wire [1:0]         pushes    = {1'b0, disc_a_valid} + {1'b0, disc_b_valid};
-  wire               queued    = level_reg != {LEVEL_W{1'b0}};
+  wire [ENTRY_W-1:0] entry_a = {disc_a_flush, disc_a_head, disc_a_cells, disc_a_ctx};
+  wire [ENTRY_W-1:0] entry_b = {disc_b_flush, disc_b_head, disc_b_cells, disc_b_ctx};
+  wire [PTR_W-1:0] wr_ptr_b = disc_a_valid ? wr_ptr_reg + 1'b1 : wr_ptr_reg;
+  wire [1:0] pushes = {1'b0, disc_a_valid} + {1'b0, disc_b_valid};
+  wire queued = level_reg != {LEVEL_W{1'b0}};
   wire [ENTRY_W-1:0] head_entry = entry_reg[rd_ptr_reg];
 
-  assign overflow = ({1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, pushes}) >
-                    DISC_DEPTH[LEVEL_W:0];
+  assign overflow = ({1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, pushes}) > DISC_DEPTH[LEVEL_W:0];
 
   // Room for the two pushes a cycle can bring
-  assign room = {1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, 2'd2} <= DISC_DEPTH[LEVEL_W:0];
+  assign room     = {1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, 2'd2} <= DISC_DEPTH[LEVEL_W:0];
 
   // --------------------------------------------------------------------------
   // Walker
   // --------------------------------------------------------------------------
-  reg                 busy_reg;
-  reg                 busy_next;
-  reg                 fresh_reg;
-  reg                 fresh_next;
-  reg [ADDR_W-1:0]    addr_reg;
-  reg [ADDR_W-1:0]    addr_next;
-  reg [CHAIN_W-1:0]   left_reg;
-  reg [CHAIN_W-1:0]   left_next;
-  reg [CHAIN_W-1:0]   cells_reg;
-  reg [CHAIN_W-1:0]   cells_next;
-  reg [CTX_W-1:0]     ctx_reg;
-  reg [CTX_W-1:0]     ctx_next;
-  reg                 flush_reg;
-  reg                 flush_next;
-  reg                 credit_valid_reg;
-  reg                 credit_valid_next;
-  reg [CTX_W-1:0]     credit_ctx_reg;
-  reg [CTX_W-1:0]     credit_ctx_next;
-  reg [CHAIN_W-1:0]   credit_cells_reg;
-  reg [CHAIN_W-1:0]   credit_cells_next;
-  reg                 pop;
+  reg                busy_reg;
+  reg                busy_next;
+  reg                fresh_reg;
+  reg                fresh_next;
+  reg  [ ADDR_W-1:0] addr_reg;
+  reg  [ ADDR_W-1:0] addr_next;
+  reg  [CHAIN_W-1:0] left_reg;
+  reg  [CHAIN_W-1:0] left_next;
+  reg  [CHAIN_W-1:0] cells_reg;
+  reg  [CHAIN_W-1:0] cells_next;
+  reg  [  CTX_W-1:0] ctx_reg;
+  reg  [  CTX_W-1:0] ctx_next;
+  reg                flush_reg;
+  reg                flush_next;
+  reg                credit_valid_reg;
+  reg                credit_valid_next;
+  reg  [  CTX_W-1:0] credit_ctx_reg;
+  reg  [  CTX_W-1:0] credit_ctx_next;
+  reg  [CHAIN_W-1:0] credit_cells_reg;
+  reg  [CHAIN_W-1:0] credit_cells_next;
+  reg                pop;
 
   // The link RAM output is used in the cycle after a read and kept in
   // addr_reg, because another reader may take the port before the walker
   // steps again.
-  wire [ADDR_W-1:0] walk_addr   = fresh_reg ? link_rdata : addr_reg;
-  wire              walk_last   = left_reg == {{(CHAIN_W - 1) {1'b0}}, 1'b1};
-  wire              credit_free = !credit_valid_reg || rasm_credit_ready || flush_active;
-  wire              step        = busy_reg && walk_go && (!walk_last || credit_free);
+  wire [ ADDR_W-1:0] walk_addr = fresh_reg ? link_rdata : addr_reg;
+  wire               walk_last = left_reg == {{(CHAIN_W - 1) {1'b0}}, 1'b1};
+  wire               credit_free = !credit_valid_reg || rasm_credit_ready || flush_active;
+  wire               step = busy_reg && walk_go && (!walk_last || credit_free);
 
   assign free_valid = step;
   assign flush_free = step && flush_reg;
@@ -150,8 +149,7 @@ module atq_rasm_walk #(
     wr_ptr_next = wr_ptr_reg + {{(PTR_W - 1) {1'b0}}, disc_a_valid} +
                   {{(PTR_W - 1) {1'b0}}, disc_b_valid};
     rd_ptr_next = pop ? rd_ptr_reg + 1'b1 : rd_ptr_reg;
-    level_next  = level_reg + {{(LEVEL_W - 2) {1'b0}}, pushes} -
-                  {{(LEVEL_W - 1) {1'b0}}, pop};
+    level_next = level_reg + {{(LEVEL_W - 2) {1'b0}}, pushes} - {{(LEVEL_W - 1) {1'b0}}, pop};
   end
 
   always @(posedge clk) begin

@@ -4,10 +4,10 @@
 `include "atq_defs.vh"
 
 module atq_plane #(
-    parameter N_PORTS = 16,
-    parameter PLANE = 0,
+    parameter N_PORTS  = 16,
+    parameter PLANE    = 0,
     // Derived, not to be overridden
-    parameter STAGES = $clog2(N_PORTS),
+    parameter STAGES   = $clog2(N_PORTS),
     parameter SE_COUNT = STAGES * N_PORTS / 2
 ) (
     input wire                    clk,
@@ -57,24 +57,25 @@ module atq_plane #(
   // Each stage takes its own copy of the phase, registered a cycle ahead
   // from the inputs, so that no phase net spans the plane.
   wire [PHASE_W-1:0] phase_ahead = (slot_phase == LAST_PHASE) ? {PHASE_W{1'b0}} : slot_phase + 1'b1;
-  wire               start_ahead = slot_phase == LAST_PHASE;
+  wire start_ahead = slot_phase == LAST_PHASE;
 
   // slot_start is implied by the phase and is kept for the bound checks
   wire unused_slot_start = &{1'b0, slot_start};
 
-  reg  [STAGES*PHASE_W-1:0] stage_phase_reg;
-  reg  [        STAGES-1:0] stage_start_reg;
+  reg [STAGES*PHASE_W-1:0] stage_phase_reg;
+  reg [STAGES-1:0] stage_start_reg;
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) begin
-      stage_phase_reg <= {STAGES * PHASE_W{1'b0}};
-      stage_start_reg <= {STAGES{1'b1}};
-    end else begin
-      stage_phase_reg <= {STAGES{phase_ahead}};
-      stage_start_reg <= {STAGES{start_ahead}};
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) begin
+        stage_phase_reg <= {STAGES * PHASE_W{1'b0}};
+        stage_start_reg <= {STAGES{1'b1}};
+      end else begin
+        stage_phase_reg <= {STAGES{phase_ahead}};
+        stage_start_reg <= {STAGES{start_ahead}};
+      end
     end
-  end
 
   // --------------------------------------------------------------------------
   // Inter-stage wiring

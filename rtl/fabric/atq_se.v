@@ -84,29 +84,30 @@ module atq_se #(
   end
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) phase_reg <= PHASE_FIRST;
-    else phase_reg <= phase_ahead;
-  end
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) phase_reg <= PHASE_FIRST;
+      else phase_reg <= phase_ahead;
+    end
 
-  wire phase_start = phase_reg[0];
-  wire slot_end = phase_reg[LAST_PHASE];
+  wire                     phase_start = phase_reg[0];
+  wire                     slot_end = phase_reg[LAST_PHASE];
 
   // --------------------------------------------------------------------------
   // Input queues
   // --------------------------------------------------------------------------
-  wire [              1:0] queue_offer_valid                   [0:1];
-  wire [      2*AGE_W-1:0] queue_offer_count                   [0:1];
-  wire [4*`ATQ_PAIR_W-1:0] queue_offer_pair                    [0:1];
-  wire [              1:0] queue_offer_paired                  [0:1];
-  wire [              1:0] queue_drop                          [0:1];
-  wire [              1:0] queue_send_paired                   [0:1];
-  wire [4*`ATQ_PAIR_W-1:0] queue_send_pair                     [0:1];
-  wire [     2*BEAT_W-1:0] queue_data                          [0:1];
-  wire [       2*SB_W-1:0] queue_sb                            [0:1];
+  wire [              1:0] queue_offer_valid                [0:1];
+  wire [      2*AGE_W-1:0] queue_offer_count                [0:1];
+  wire [4*`ATQ_PAIR_W-1:0] queue_offer_pair                 [0:1];
+  wire [              1:0] queue_offer_paired               [0:1];
+  wire [              1:0] queue_drop                       [0:1];
+  wire [              1:0] queue_send_paired                [0:1];
+  wire [4*`ATQ_PAIR_W-1:0] queue_send_pair                  [0:1];
+  wire [     2*BEAT_W-1:0] queue_data                       [0:1];
+  wire [       2*SB_W-1:0] queue_sb                         [0:1];
   wire [              1:0] queue_busy;
-  wire [              1:0] queue_send                          [0:1];
-  wire [              1:0] queue_lose                          [0:1];
+  wire [              1:0] queue_send                       [0:1];
+  wire [              1:0] queue_lose                       [0:1];
 
   atq_se_queue #(
       .ROUTE_BIT(ROUTE_BIT)
@@ -171,11 +172,11 @@ module atq_se #(
   genvar offer;
   generate
     for (offer = 0; offer < 4; offer = offer + 1) begin : g_offer
-      assign offer_valid[offer] = queue_offer_valid[offer/2][offer%2];
-      assign tw_offer_paired[offer] = queue_offer_paired[offer/2][offer%2];
+      assign offer_valid[offer]            = queue_offer_valid[offer/2][offer%2];
+      assign tw_offer_paired[offer]        = queue_offer_paired[offer/2][offer%2];
       assign tw_offer_id[offer*ID_W+:ID_W] = queue_offer_pair[offer/2][(offer%2)*ID_W+:ID_W];
-      assign lag_mark[offer] = tw_offer_paired[offer] && tw_offer_lag[offer];
-      assign lag_drop[offer] = slot_end && lag_mark[offer];
+      assign lag_mark[offer]               = tw_offer_paired[offer] && tw_offer_lag[offer];
+      assign lag_drop[offer]               = slot_end && lag_mark[offer];
     end
   endgenerate
 

@@ -50,23 +50,23 @@ module atq_se_arb (
   // --------------------------------------------------------------------------
   // Full-tie memory
   // --------------------------------------------------------------------------
-  reg tie_winner_reg;
-  reg tie_winner_next;
+  reg        tie_winner_reg;
+  reg        tie_winner_next;
 
   // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
-  wire aged_0 = count_0 >= cfg_aging;
-  wire aged_1 = count_1 >= cfg_aging;
+  wire       aged_0 = count_0 >= cfg_aging;
+  wire       aged_1 = count_1 >= cfg_aging;
 
   wire [1:0] rank_0 = rank(role_0);
   wire [1:0] rank_1 = rank(role_1);
 
   // Distance only orders two originals or two replicas
-  wire paired_roles = (rank_0 == rank_1) && (rank_0 != RANK_SINGLE);
+  wire       paired_roles = (rank_0 == rank_1) && (rank_0 != RANK_SINGLE);
 
-  reg pick_1;
-  reg full_tie;
+  reg        pick_1;
+  reg        full_tie;
 
   always @* begin
     full_tie = 1'b0;

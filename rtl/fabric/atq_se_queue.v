@@ -8,7 +8,7 @@ module atq_se_queue #(
 ) (
     input  wire                        clk,
     input  wire                        rst,
-    input  wire [ `ATQ_SLOT_CYCLES-1:0] phase_ahead,
+    input  wire [`ATQ_SLOT_CYCLES-1:0] phase_ahead,
     input  wire                        s_valid,
     input  wire [     `ATQ_BEAT_W-1:0] s_data,
     input  wire [  `ATQ_SB_CODE_W-1:0] s_sb,
@@ -42,12 +42,12 @@ module atq_se_queue #(
   localparam OWED_W = 2;
   localparam [PLACES-1:0] PLACE_FIRST = 1;
 
-  integer                      place;
-  integer                      other;
-  integer                      output_index;
-  integer                      sending_output;
-  integer                      arrival_other;
-  integer                      departure_output;
+  integer                          place;
+  integer                          other;
+  integer                          output_index;
+  integer                          sending_output;
+  integer                          arrival_other;
+  integer                          departure_output;
 
   // --------------------------------------------------------------------------
   // Slot phase copies
@@ -55,30 +55,31 @@ module atq_se_queue #(
   // The element hands over the phase of the next cycle. One copy steers the
   // control and the writes, and each place has its own copy for the beat
   // select of its reads, which loads every bit of a beat.
-  reg [       SLOT_CYCLES-1:0] phase_reg;
-  reg [PLACES*SLOT_CYCLES-1:0] read_phase_reg;
+  reg     [       SLOT_CYCLES-1:0] phase_reg;
+  reg     [PLACES*SLOT_CYCLES-1:0] read_phase_reg;
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) begin
-      phase_reg      <= PHASE_FIRST;
-      read_phase_reg <= {PLACES{PHASE_FIRST}};
-    end else begin
-      phase_reg      <= phase_ahead;
-      read_phase_reg <= {PLACES{phase_ahead}};
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) begin
+        phase_reg      <= PHASE_FIRST;
+        read_phase_reg <= {PLACES{PHASE_FIRST}};
+      end else begin
+        phase_reg      <= phase_ahead;
+        read_phase_reg <= {PLACES{phase_ahead}};
+      end
     end
-  end
 
-  wire header_beat = phase_reg[0];
-  wire slot_end = phase_reg[LAST_PHASE];
+  wire                      header_beat = phase_reg[0];
+  wire                      slot_end = phase_reg[LAST_PHASE];
 
   // --------------------------------------------------------------------------
   // Sideband correction
   // --------------------------------------------------------------------------
-  wire    [`ATQ_SB_DATA_W-1:0] sb_fixed;
-  wire    [          SB_W-1:0] sb_clean;
-  wire                         sb_corrected;
-  wire                         sb_uncorrectable;
+  wire [`ATQ_SB_DATA_W-1:0] sb_fixed;
+  wire [          SB_W-1:0] sb_clean;
+  wire                      sb_corrected;
+  wire                      sb_uncorrectable;
 
   atq_secded_dec #(
       .DATA_W(`ATQ_SB_DATA_W)
@@ -154,7 +155,7 @@ module atq_se_queue #(
     end
   end
 
-  wire    allocate   = arrival && free_found;
+  wire    allocate = arrival && free_found;
   integer free_index;
 
   always @* free_index = {{(32 - PLACE_W) {1'b0}}, free_place};
@@ -198,7 +199,7 @@ module atq_se_queue #(
             has_older = 1'b1;
         end
         if (candidate[output_index*PLACES+place] && !has_older) begin
-          oldest_valid[output_index] = 1'b1;
+          oldest_valid[output_index]                  = 1'b1;
           oldest_place[output_index*PLACE_W+:PLACE_W] = place[PLACE_W-1:0];
         end
       end
@@ -334,7 +335,7 @@ module atq_se_queue #(
   // --------------------------------------------------------------------------
   // A header claims the free place and the payload beats follow it into the
   // same place, one beat register per phase.
-  reg     [PLACES-1:0] write_select;
+  reg  [       PLACES-1:0] write_select;
   wire [PLACES*BEAT_W-1:0] place_data;
 
   always @* begin
@@ -385,12 +386,12 @@ module atq_se_queue #(
   genvar output_slot;
   generate
     for (output_slot = 0; output_slot < 2; output_slot = output_slot + 1) begin : g_output
-      wire [PLACE_W-1:0] read_place = send_place_reg[output_slot*PLACE_W+:PLACE_W];
-      wire [PLACE_W-1:0] offer_at = oldest_place[output_slot*PLACE_W+:PLACE_W];
+      wire    [PLACE_W-1:0] read_place = send_place_reg[output_slot*PLACE_W+:PLACE_W];
+      wire    [PLACE_W-1:0] offer_at = oldest_place[output_slot*PLACE_W+:PLACE_W];
 
       // Place select
-      reg     [BEAT_W-1:0] data_or;
-      integer              select_place;
+      reg     [ BEAT_W-1:0] data_or;
+      integer               select_place;
 
       always @* begin
         data_or = {BEAT_W{1'b0}};

@@ -95,38 +95,38 @@ module atq_ing_kept #(
   // The kept cells of one VOQ leave in the order they came, so each entry
   // carries its arrival count in that VOQ and a kept fetch matches the
   // count of the next departure.
-  reg [KEPT_CELLS-1:0] valid_reg;
-  reg [KEPT_CELLS-1:0] valid_next;
-  reg [PORT_W-1:0] egress_reg[0:KEPT_CELLS-1];
-  reg [KEPT_W-1:0] tag_reg[0:KEPT_CELLS-1];
-  reg [ADDR_W-1:0] addr_reg[0:KEPT_CELLS-1];
-  reg [INDEX_W-1:0] index_reg[0:KEPT_CELLS-1];
-  reg [LEN_W-1:0] len_reg[0:KEPT_CELLS-1];
-  reg [PORTS*KEPT_W-1:0] in_count_reg;
-  reg [PORTS*KEPT_W-1:0] in_count_next;
-  reg [PORTS*KEPT_W-1:0] out_count_reg;
-  reg [PORTS*KEPT_W-1:0] out_count_next;
-  reg [COUNT_W-1:0] class_reg;
-  reg [COUNT_W-1:0] class_next;
+  reg     [  KEPT_CELLS-1:0] valid_reg;
+  reg     [  KEPT_CELLS-1:0] valid_next;
+  reg     [      PORT_W-1:0] egress_reg      [0:KEPT_CELLS-1];
+  reg     [      KEPT_W-1:0] tag_reg         [0:KEPT_CELLS-1];
+  reg     [      ADDR_W-1:0] addr_reg        [0:KEPT_CELLS-1];
+  reg     [     INDEX_W-1:0] index_reg       [0:KEPT_CELLS-1];
+  reg     [       LEN_W-1:0] len_reg         [0:KEPT_CELLS-1];
+  reg     [PORTS*KEPT_W-1:0] in_count_reg;
+  reg     [PORTS*KEPT_W-1:0] in_count_next;
+  reg     [PORTS*KEPT_W-1:0] out_count_reg;
+  reg     [PORTS*KEPT_W-1:0] out_count_next;
+  reg     [     COUNT_W-1:0] class_reg;
+  reg     [     COUNT_W-1:0] class_next;
 
   // Fetch in flight
-  reg pend_valid_reg;
-  reg pend_kept_reg;
-  reg pend_flush_reg;
-  reg pend_hit_reg;
-  reg [PORT_W-1:0] pend_egress_reg;
-  reg [ADDR_W-1:0] pend_addr_reg;
-  reg [INDEX_W-1:0] pend_index_reg;
-  reg [LEN_W-1:0] pend_len_reg;
+  reg                        pend_valid_reg;
+  reg                        pend_kept_reg;
+  reg                        pend_flush_reg;
+  reg                        pend_hit_reg;
+  reg     [      PORT_W-1:0] pend_egress_reg;
+  reg     [      ADDR_W-1:0] pend_addr_reg;
+  reg     [     INDEX_W-1:0] pend_index_reg;
+  reg     [       LEN_W-1:0] pend_len_reg;
 
   // Kept fetch lookup. Each entry knows from the registers alone whether it
   // is the next to leave its egress, so the fetch only compares the egress.
-  reg [KEPT_CELLS-1:0] due;
-  reg [KEPT_CELLS-1:0] match;
-  reg [ADDR_W-1:0] match_addr;
-  reg [INDEX_W-1:0] match_index;
-  reg [LEN_W-1:0] match_len;
-  integer entry;
+  reg     [  KEPT_CELLS-1:0] due;
+  reg     [  KEPT_CELLS-1:0] match;
+  reg     [      ADDR_W-1:0] match_addr;
+  reg     [     INDEX_W-1:0] match_index;
+  reg     [       LEN_W-1:0] match_len;
+  integer                    entry;
 
   always @* begin
     match       = {KEPT_CELLS{1'b0}};
@@ -158,9 +158,9 @@ module atq_ing_kept #(
   // Keep or release, the cycle after the fetch
   // --------------------------------------------------------------------------
   // A flushed egress takes its cells back even when they carry the pair flag.
-  wire keep = pend_valid_reg && !pend_kept_reg && flag_read && !pend_flush_reg;
-  wire [KEPT_W-1:0] pend_in = in_count_reg[pend_egress_reg*KEPT_W+:KEPT_W];
-  integer port;
+  wire                 keep = pend_valid_reg && !pend_kept_reg && flag_read && !pend_flush_reg;
+  wire    [KEPT_W-1:0] pend_in = in_count_reg[pend_egress_reg*KEPT_W+:KEPT_W];
+  integer              port;
 
   always @* begin
     valid_next     = valid_reg;
@@ -226,7 +226,7 @@ module atq_ing_kept #(
   // Outputs
   // --------------------------------------------------------------------------
   wire [INDEX_W-1:0] pend_cells = cells_of(pend_len_reg);
-  wire pend_last = pend_index_reg == pend_cells - 1'b1;
+  wire               pend_last = pend_index_reg == pend_cells - 1'b1;
 
   assign read_valid = pend_valid_reg;
   assign read_addr = pend_addr_reg;

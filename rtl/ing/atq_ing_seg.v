@@ -183,11 +183,11 @@ module atq_ing_seg #(
   // Beat b of the cell is staged below the position, the input beat at the
   // position and zero above it. Each beat lane has its own copy of the
   // position decode, because the select loads every bit of the lane.
-  reg [`ATQ_PAYLOAD_W-1:0] cell_data;
-  reg [      LANES-1:0] lane_below;
-  integer               lane;
-  integer               upper;
-  integer               stage_lane;
+  reg     [`ATQ_PAYLOAD_W-1:0] cell_data;
+  reg     [         LANES-1:0] lane_below;
+  integer                      lane;
+  integer                      upper;
+  integer                      stage_lane;
 
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -358,10 +358,11 @@ module atq_ing_seg #(
   end
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) lane_position_reg <= {LANES{POSITION_FIRST}};
-    else lane_position_reg <= {LANES{position_next}};
-  end
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) lane_position_reg <= {LANES{POSITION_FIRST}};
+      else lane_position_reg <= {LANES{position_next}};
+    end
 
   // Addresses and staged beats are qualified by the control state above
   always @(posedge clk) begin

@@ -125,94 +125,94 @@ module atq_ing_voq #(
     end
   endfunction
 
-  wire [VOQS-1:0] pkt_onehot = onehot_of(pkt_voq);
-  wire [VOQS-1:0] grant_onehot = onehot_of(grant_voq);
-  wire [VOQS-1:0] fetch_onehot = onehot_of(fetch_voq);
+  wire [           VOQS-1:0] pkt_onehot = onehot_of(pkt_voq);
+  wire [           VOQS-1:0] grant_onehot = onehot_of(grant_voq);
+  wire [           VOQS-1:0] fetch_onehot = onehot_of(fetch_voq);
 
   // --------------------------------------------------------------------------
   // Per-VOQ state
   // --------------------------------------------------------------------------
-  reg [COUNT_W-1:0] queued_reg[0:VOQS-1];
-  reg [COUNT_W-1:0] queued_next[0:VOQS-1];
-  reg [COUNT_W-1:0] ungranted_reg[0:VOQS-1];
-  reg [COUNT_W-1:0] ungranted_next[0:VOQS-1];
-  reg [ADDR_W-1:0] tail_reg[0:VOQS-1];
-  reg [ADDR_W-1:0] tail_next[0:VOQS-1];
-  reg [ADDR_W-1:0] cursor_reg[0:VOQS-1];
-  reg [ADDR_W-1:0] cursor_next[0:VOQS-1];
-  reg [ADDR_W-1:0] granted_reg[0:VOQS-1];
-  reg [ADDR_W-1:0] granted_next[0:VOQS-1];
-  reg [INDEX_W-1:0] left_reg[0:VOQS-1];
-  reg [INDEX_W-1:0] left_next[0:VOQS-1];
-  reg [VOQS-1:0] start_reg;
-  reg [VOQS-1:0] start_next;
-  reg [VOQS-1:0] pending_reg;
-  reg [VOQS-1:0] pending_next;
-  reg [ADDR_W-1:0] head_reg[0:VOQS-1];
-  reg [ADDR_W-1:0] head_next[0:VOQS-1];
-  reg [LEN_W-1:0] length_reg[0:VOQS-1];
-  reg [LEN_W-1:0] length_next[0:VOQS-1];
-  reg [INDEX_W-1:0] index_reg[0:VOQS-1];
-  reg [INDEX_W-1:0] index_next[0:VOQS-1];
-  reg [CLASSES*COUNT_W-1:0] class_reg;
-  reg [CLASSES*COUNT_W-1:0] class_next;
+  reg  [        COUNT_W-1:0] queued_reg                          [0:VOQS-1];
+  reg  [        COUNT_W-1:0] queued_next                         [0:VOQS-1];
+  reg  [        COUNT_W-1:0] ungranted_reg                       [0:VOQS-1];
+  reg  [        COUNT_W-1:0] ungranted_next                      [0:VOQS-1];
+  reg  [         ADDR_W-1:0] tail_reg                            [0:VOQS-1];
+  reg  [         ADDR_W-1:0] tail_next                           [0:VOQS-1];
+  reg  [         ADDR_W-1:0] cursor_reg                          [0:VOQS-1];
+  reg  [         ADDR_W-1:0] cursor_next                         [0:VOQS-1];
+  reg  [         ADDR_W-1:0] granted_reg                         [0:VOQS-1];
+  reg  [         ADDR_W-1:0] granted_next                        [0:VOQS-1];
+  reg  [        INDEX_W-1:0] left_reg                            [0:VOQS-1];
+  reg  [        INDEX_W-1:0] left_next                           [0:VOQS-1];
+  reg  [           VOQS-1:0] start_reg;
+  reg  [           VOQS-1:0] start_next;
+  reg  [           VOQS-1:0] pending_reg;
+  reg  [           VOQS-1:0] pending_next;
+  reg  [         ADDR_W-1:0] head_reg                            [0:VOQS-1];
+  reg  [         ADDR_W-1:0] head_next                           [0:VOQS-1];
+  reg  [          LEN_W-1:0] length_reg                          [0:VOQS-1];
+  reg  [          LEN_W-1:0] length_next                         [0:VOQS-1];
+  reg  [        INDEX_W-1:0] index_reg                           [0:VOQS-1];
+  reg  [        INDEX_W-1:0] index_next                          [0:VOQS-1];
+  reg  [CLASSES*COUNT_W-1:0] class_reg;
+  reg  [CLASSES*COUNT_W-1:0] class_next;
 
   // Grant and fetch applied in the next cycle
-  reg [VOQS-1:0] grant_hit_reg;
-  reg grant_pend_reg;
-  reg grant_wait_reg;
-  reg grant_fill_reg;
-  reg [VOQ_W-1:0] grant_wait_voq_reg;
-  reg grant_last_reg;
-  reg [VOQS-1:0] fetch_hit_reg;
-  reg fetch_pend_reg;
-  reg fetch_wait_reg;
-  reg fetch_fill_reg;
-  reg [CLASS_W-1:0] fetch_class_reg;
-  reg fetch_last_reg;
-  reg [INDEX_W-1:0] fetch_step_reg;
-  reg [ADDR_W-1:0] fill_head_reg;
-  reg [LEN_W-1:0] fill_len_reg;
-  reg [INDEX_W-1:0] fill_cells_reg;
+  reg  [           VOQS-1:0] grant_hit_reg;
+  reg                        grant_pend_reg;
+  reg                        grant_wait_reg;
+  reg                        grant_fill_reg;
+  reg  [          VOQ_W-1:0] grant_wait_voq_reg;
+  reg                        grant_last_reg;
+  reg  [           VOQS-1:0] fetch_hit_reg;
+  reg                        fetch_pend_reg;
+  reg                        fetch_wait_reg;
+  reg                        fetch_fill_reg;
+  reg  [        CLASS_W-1:0] fetch_class_reg;
+  reg                        fetch_last_reg;
+  reg  [        INDEX_W-1:0] fetch_step_reg;
+  reg  [         ADDR_W-1:0] fill_head_reg;
+  reg  [          LEN_W-1:0] fill_len_reg;
+  reg  [        INDEX_W-1:0] fill_cells_reg;
 
   // Flush
-  reg [1:0] cut_state_reg;
-  reg [1:0] cut_state_next;
-  reg [VOQ_W-1:0] flush_voq_reg;
-  reg [VOQ_W-1:0] flush_voq_next;
-  reg [1:0] flush_wait_reg;
-  reg [1:0] flush_wait_next;
-  reg flush_level_reg;
-  reg in_flush_reg;
-  reg in_flush_next;
-  reg [VOQS-1:0] in_pend_reg;
-  reg [VOQS-1:0] in_pend_next;
-  reg flush_done_reg;
-  reg flush_done_next;
-  reg [COUNT_W-1:0] flush_cells_reg;
-  reg [COUNT_W-1:0] flush_cells_next;
-  reg ing_flush_busy_reg;
+  reg  [                1:0] cut_state_reg;
+  reg  [                1:0] cut_state_next;
+  reg  [          VOQ_W-1:0] flush_voq_reg;
+  reg  [          VOQ_W-1:0] flush_voq_next;
+  reg  [                1:0] flush_wait_reg;
+  reg  [                1:0] flush_wait_next;
+  reg                        flush_level_reg;
+  reg                        in_flush_reg;
+  reg                        in_flush_next;
+  reg  [           VOQS-1:0] in_pend_reg;
+  reg  [           VOQS-1:0] in_pend_next;
+  reg                        flush_done_reg;
+  reg                        flush_done_next;
+  reg  [        COUNT_W-1:0] flush_cells_reg;
+  reg  [        COUNT_W-1:0] flush_cells_next;
+  reg                        ing_flush_busy_reg;
 
   // Events
-  reg [CLASSES-1:0] ev_admit_reg;
-  reg [CLASSES-1:0] ev_admit_next;
-  reg [DROPS-1:0] ev_drop_reg;
-  reg [DROPS-1:0] ev_drop_next;
-  reg ev_rx_reg;
+  reg  [        CLASSES-1:0] ev_admit_reg;
+  reg  [        CLASSES-1:0] ev_admit_next;
+  reg  [          DROPS-1:0] ev_drop_reg;
+  reg  [          DROPS-1:0] ev_drop_next;
+  reg                        ev_rx_reg;
 
   // --------------------------------------------------------------------------
   // Counts as seen in this cycle
   // --------------------------------------------------------------------------
   // A grant or fetch updates its VOQ one cycle late, so the registered counts
   // still hold it for that cycle. These are the counts without it.
-  wire [COUNT_W-1:0] queued_now[0:VOQS-1];
-  wire [COUNT_W-1:0] ungranted_now[0:VOQS-1];
-  wire [VOQS-1:0] queued_empty;
-  wire [VOQS-1:0] queued_more;
-  wire [VOQS-1:0] ungranted_empty;
-  wire [VOQS-1:0] ungranted_one;
-  wire [VOQS-1:0] ungranted_more;
-  wire [VOQS-1:0] left_one;
+  wire [        COUNT_W-1:0] queued_now                          [0:VOQS-1];
+  wire [        COUNT_W-1:0] ungranted_now                       [0:VOQS-1];
+  wire [           VOQS-1:0] queued_empty;
+  wire [           VOQS-1:0] queued_more;
+  wire [           VOQS-1:0] ungranted_empty;
+  wire [           VOQS-1:0] ungranted_one;
+  wire [           VOQS-1:0] ungranted_more;
+  wire [           VOQS-1:0] left_one;
 
   genvar count_voq;
   generate
@@ -367,12 +367,12 @@ module atq_ing_voq #(
     end
   endgenerate
 
-  wire [VOQS-1:0] in_hold = in_pend_reg & start_reg;
-  wire [VOQS-1:0] cut_want = has_ungranted & (out_flush_voq | in_hold);
+  wire    [ VOQS-1:0] in_hold = in_pend_reg & start_reg;
+  wire    [ VOQS-1:0] cut_want = has_ungranted & (out_flush_voq | in_hold);
 
   // Lowest VOQ that wants a cut
-  reg [VOQ_W-1:0] cut_pick;
-  integer pick_voq;
+  reg     [VOQ_W-1:0] cut_pick;
+  integer             pick_voq;
   always @* begin
     cut_pick = {VOQ_W{1'b0}};
     for (pick_voq = VOQS - 1; pick_voq >= 0; pick_voq = pick_voq - 1) begin
@@ -466,17 +466,17 @@ module atq_ing_voq #(
     class_next   = class_reg;
 
     for (voq = 0; voq < VOQS; voq = voq + 1) begin
-      tail_next[voq] = tail_reg[voq];
-      cursor_next[voq] = cursor_reg[voq];
+      tail_next[voq]    = tail_reg[voq];
+      cursor_next[voq]  = cursor_reg[voq];
       granted_next[voq] = granted_reg[voq];
-      left_next[voq] = left_reg[voq];
-      head_next[voq] = head_reg[voq];
-      length_next[voq] = length_reg[voq];
-      index_next[voq] = index_reg[voq];
+      left_next[voq]    = left_reg[voq];
+      head_next[voq]    = head_reg[voq];
+      length_next[voq]  = length_reg[voq];
+      index_next[voq]   = index_reg[voq];
 
-      hit_admit = admit && pkt_onehot[voq];
-      hit_grant = grant_valid && grant_onehot[voq];
-      hit_cut = flush_cut && flush_onehot[voq];
+      hit_admit         = admit && pkt_onehot[voq];
+      hit_grant         = grant_valid && grant_onehot[voq];
+      hit_cut           = flush_cut && flush_onehot[voq];
 
       // Counts
       if (hit_admit) begin

@@ -57,8 +57,8 @@ module atq_pmon #(
 
   genvar link;
   genvar port;
-  integer                            plane_index;
-  integer                            port_index;
+  integer                          plane_index;
+  integer                          port_index;
 
   // --------------------------------------------------------------------------
   // Slot phase copies
@@ -81,25 +81,26 @@ module atq_pmon #(
   end
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) begin
-      phase_reg       <= PHASE_FIRST;
-      plane_phase_reg <= {PLANES{PHASE_FIRST}};
-    end else begin
-      phase_reg       <= phase_ahead;
-      plane_phase_reg <= {PLANES{phase_ahead}};
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) begin
+        phase_reg       <= PHASE_FIRST;
+        plane_phase_reg <= {PLANES{PHASE_FIRST}};
+      end else begin
+        phase_reg       <= phase_ahead;
+        plane_phase_reg <= {PLANES{phase_ahead}};
+      end
     end
-  end
 
-  wire phase_start = phase_reg[0];
-  wire phase_last = phase_reg[LAST_PHASE];
+  wire                            phase_start = phase_reg[0];
+  wire                            phase_last = phase_reg[LAST_PHASE];
 
   // --------------------------------------------------------------------------
   // Outlet checkers
   // --------------------------------------------------------------------------
-  wire    [               LINKS-1:0] link_valid = {s_p1_valid, s_p0_valid};
-  wire    [   LINKS*`ATQ_BEAT_W-1:0] link_data = {s_p1_data, s_p0_data};
-  wire    [LINKS*`ATQ_SB_CODE_W-1:0] link_sb = {s_p1_sb, s_p0_sb};
+  wire [               LINKS-1:0] link_valid = {s_p1_valid, s_p0_valid};
+  wire [   LINKS*`ATQ_BEAT_W-1:0] link_data = {s_p1_data, s_p0_data};
+  wire [LINKS*`ATQ_SB_CODE_W-1:0] link_sb = {s_p1_sb, s_p0_sb};
 
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_link

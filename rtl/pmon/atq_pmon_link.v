@@ -4,8 +4,8 @@
 `include "atq_defs.vh"
 
 module atq_pmon_link (
-    input wire                    clk,
-    input wire                    rst,
+    input wire                        clk,
+    input wire                        rst,
     input wire [`ATQ_SLOT_CYCLES-1:0] phase_ahead,
 
     input wire                      s_valid,
@@ -30,10 +30,11 @@ module atq_pmon_link (
   reg [SLOT_CYCLES-1:0] phase_reg;
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) phase_reg <= PHASE_FIRST;
-    else phase_reg <= phase_ahead;
-  end
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) phase_reg <= PHASE_FIRST;
+      else phase_reg <= phase_ahead;
+    end
 
   wire phase_start = phase_reg[0];
   wire phase_last = phase_reg[LAST_PHASE];

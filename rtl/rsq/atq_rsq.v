@@ -11,17 +11,17 @@ module atq_rsq #(
 ) (
     input  wire                      clk,
     input  wire                      rst,
-    input  wire [`ATQ_PHASE_W-1:0]   slot_phase,
+    input  wire [  `ATQ_PHASE_W-1:0] slot_phase,
     // The slot start is implied by the phase, and the outlet sideband reaches
     // this unit already decoded by the plane monitor on chk_sb_id.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                      slot_start,
-    input  wire [`ATQ_SLOT_W-1:0]    slot_count,
+    input  wire [   `ATQ_SLOT_W-1:0] slot_count,
     input  wire                      s_p0_valid,
-    input  wire [`ATQ_BEAT_W-1:0]    s_p0_data,
+    input  wire [   `ATQ_BEAT_W-1:0] s_p0_data,
     input  wire [`ATQ_SB_CODE_W-1:0] s_p0_sb,
     input  wire                      s_p1_valid,
-    input  wire [`ATQ_BEAT_W-1:0]    s_p1_data,
+    input  wire [   `ATQ_BEAT_W-1:0] s_p1_data,
     input  wire [`ATQ_SB_CODE_W-1:0] s_p1_sb,
     /* verilator lint_on UNUSEDSIGNAL */
     // A failed cell is identified by the destination, source and class of
@@ -47,67 +47,67 @@ module atq_rsq #(
     input  wire                      gap_arm_all_in,
     output wire                      gap_arm_all_out,
     output wire                      rel_valid,
-    output wire [`ATQ_ADDR_W-1:0]    rel_addr,
-    output wire [`ATQ_PORT_W-1:0]    rel_src,
-    output wire [`ATQ_CLASS_W-1:0]   rel_class,
+    output wire [   `ATQ_ADDR_W-1:0] rel_addr,
+    output wire [   `ATQ_PORT_W-1:0] rel_src,
+    output wire [  `ATQ_CLASS_W-1:0] rel_class,
     output wire                      rel_first,
     output wire                      rel_last,
-    output wire [`ATQ_INDEX_W-1:0]   rel_index,
-    output wire [`ATQ_BYTES_W-1:0]   rel_bytes,
-    output wire [`ATQ_LEN_W-1:0]     rel_pkt_len,
+    output wire [  `ATQ_INDEX_W-1:0] rel_index,
+    output wire [  `ATQ_BYTES_W-1:0] rel_bytes,
+    output wire [    `ATQ_LEN_W-1:0] rel_pkt_len,
     output wire                      gap_valid,
-    output wire [`ATQ_PORT_W-1:0]    gap_src,
-    output wire [`ATQ_CLASS_W-1:0]   gap_class,
+    output wire [   `ATQ_PORT_W-1:0] gap_src,
+    output wire [  `ATQ_CLASS_W-1:0] gap_class,
     input  wire                      rd_req,
-    input  wire [`ATQ_ADDR_W-1:0]    rd_addr,
+    input  wire [   `ATQ_ADDR_W-1:0] rd_addr,
     output wire                      rd_valid,
-    output wire [`ATQ_CELL_W-1:0]    rd_cell,
+    output wire [   `ATQ_CELL_W-1:0] rd_cell,
     output wire                      rd_unc,
     input  wire                      free_valid,
-    input  wire [`ATQ_ADDR_W-1:0]    free_addr,
+    input  wire [   `ATQ_ADDR_W-1:0] free_addr,
     output wire                      rsq_credit_valid,
     input  wire                      rsq_credit_ready,
-    output wire [`ATQ_PORT_W-1:0]    rsq_credit_src,
+    output wire [   `ATQ_PORT_W-1:0] rsq_credit_src,
     output wire                      rsq_credit_prot,
-    output wire [`ATQ_CREDIT_W-1:0]  rsq_credit_count,
-    input  wire [`ATQ_SLOT_W-1:0]    cfg_gap_age,
+    output wire [ `ATQ_CREDIT_W-1:0] rsq_credit_count,
+    input  wire [   `ATQ_SLOT_W-1:0] cfg_gap_age,
     input  wire                      flush_active,
     input  wire                      flush_restore,
     output wire                      rsq_idle,
-    output wire [`ATQ_EV_W-1:0]      ev
+    output wire [     `ATQ_EV_W-1:0] ev
 );
 
-  localparam SEQ_W      = `ATQ_SEQ_W;
-  localparam ADDR_W     = `ATQ_ADDR_W;
-  localparam FLOWS      = N_PORTS * `ATQ_CLASSES;
-  localparam FLOW_W     = $clog2(FLOWS);
-  localparam SRC_W      = $clog2(N_PORTS);
-  localparam WIN_W      = $clog2(SEQ_WINDOW);
-  localparam INFO_W     = 2 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W;
-  localparam ID_W       = 10;
-  localparam USED_W     = $clog2(CELL_DEPTH + 1);
+  localparam SEQ_W = `ATQ_SEQ_W;
+  localparam ADDR_W = `ATQ_ADDR_W;
+  localparam FLOWS = N_PORTS * `ATQ_CLASSES;
+  localparam FLOW_W = $clog2(FLOWS);
+  localparam SRC_W = $clog2(N_PORTS);
+  localparam WIN_W = $clog2(SEQ_WINDOW);
+  localparam INFO_W = 2 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W;
+  localparam ID_W = 10;
+  localparam USED_W = $clog2(CELL_DEPTH + 1);
   localparam DISC_DEPTH = 4;
-  localparam DISC_CW    = $clog2(DISC_DEPTH + 1);
+  localparam DISC_CW = $clog2(DISC_DEPTH + 1);
 
   // ==========================================================================
   // Outlet staging
   // ==========================================================================
-  wire                     staged;
-  wire [FLOW_W-1:0]        lookup_flow;
-  wire [SEQ_W-1:0]         lookup_seq;
-  wire                     hard_valid;
-  wire [FLOW_W-1:0]        hard_flow;
-  wire                     soft_valid;
-  wire [FLOW_W-1:0]        soft_flow;
-  wire                     arr_valid;
-  wire [`ATQ_CELL_W-1:0]   arr_cell;
-  wire                     arr_crc_ok;
-  wire                     arr_sb_ok;
-  wire [ID_W-1:0]          arr_sb_id;
-  wire                     arr_sb_unc;
-  wire                     arr_tw_valid;
-  wire                     arr_tw_elim;
-  wire                     arr_tw_sole;
+  wire                   staged;
+  wire [     FLOW_W-1:0] lookup_flow;
+  wire [      SEQ_W-1:0] lookup_seq;
+  wire                   hard_valid;
+  wire [     FLOW_W-1:0] hard_flow;
+  wire                   soft_valid;
+  wire [     FLOW_W-1:0] soft_flow;
+  wire                   arr_valid;
+  wire [`ATQ_CELL_W-1:0] arr_cell;
+  wire                   arr_crc_ok;
+  wire                   arr_sb_ok;
+  wire [       ID_W-1:0] arr_sb_id;
+  wire                   arr_sb_unc;
+  wire                   arr_tw_valid;
+  wire                   arr_tw_elim;
+  wire                   arr_tw_sole;
 
   atq_rsq_arrive #(
       .N_PORTS(N_PORTS),
@@ -160,58 +160,60 @@ module atq_rsq #(
   // A flushed egress takes every cell in and discards it. A good copy that
   // its twin record eliminates never reaches the flow rules. An answer that
   // is missing counts as that of an unpaired cell.
-  wire                    arr_intact = arr_valid && arr_crc_ok && arr_sb_ok;
-  wire                    arr_flush  = arr_valid && flush_active;
-  wire                    arr_elim   = arr_intact && !flush_active && arr_tw_valid && arr_tw_elim;
-  wire                    arr_good   = arr_intact && !flush_active && !arr_elim;
-  wire                    arr_bad    = arr_valid && !(arr_crc_ok && arr_sb_ok);
-  wire                    arr_failed = arr_bad && !flush_active;
-  wire                    arr_sole   = !arr_tw_valid || arr_tw_sole;
+  wire arr_intact = arr_valid && arr_crc_ok && arr_sb_ok;
+  wire arr_flush = arr_valid && flush_active;
+  wire arr_elim = arr_intact && !flush_active && arr_tw_valid && arr_tw_elim;
+  wire arr_good = arr_intact && !flush_active && !arr_elim;
+  wire arr_bad = arr_valid && !(arr_crc_ok && arr_sb_ok);
+  wire arr_failed = arr_bad && !flush_active;
+  wire arr_sole = !arr_tw_valid || arr_tw_sole;
 
-  wire [`ATQ_PORT_W-1:0]  hdr_src    = arr_cell[`ATQ_HDR_SRC];
-  wire [`ATQ_CLASS_W-1:0] hdr_class  = arr_cell[`ATQ_HDR_CLASS];
-  wire [INFO_W-1:0]       arr_info   = {arr_cell[`ATQ_HDR_FIRST],
-                                        arr_cell[`ATQ_HDR_LAST],
-                                        arr_cell[`ATQ_HDR_INDEX],
-                                        arr_cell[`ATQ_HDR_BYTES],
-                                        arr_cell[`ATQ_HDR_LEN]};
+  wire [`ATQ_PORT_W-1:0] hdr_src = arr_cell[`ATQ_HDR_SRC];
+  wire [`ATQ_CLASS_W-1:0] hdr_class = arr_cell[`ATQ_HDR_CLASS];
+  wire [INFO_W-1:0] arr_info = {
+    arr_cell[`ATQ_HDR_FIRST],
+    arr_cell[`ATQ_HDR_LAST],
+    arr_cell[`ATQ_HDR_INDEX],
+    arr_cell[`ATQ_HDR_BYTES],
+    arr_cell[`ATQ_HDR_LEN]
+  };
 
   // Identity of a failed cell: header when its CRC held, else the sideband
-  wire [`ATQ_PORT_W-1:0]  id_dest    = arr_crc_ok ? arr_cell[`ATQ_HDR_DEST] : arr_sb_id[`ATQ_SB_DEST];
-  wire [`ATQ_PORT_W-1:0]  id_src     = arr_crc_ok ? hdr_src : arr_sb_id[`ATQ_SB_SRC];
-  wire [`ATQ_CLASS_W-1:0] id_class   = arr_crc_ok ? hdr_class : arr_sb_id[`ATQ_SB_CLASS];
+  wire [`ATQ_PORT_W-1:0] id_dest = arr_crc_ok ? arr_cell[`ATQ_HDR_DEST] : arr_sb_id[`ATQ_SB_DEST];
+  wire [`ATQ_PORT_W-1:0] id_src = arr_crc_ok ? hdr_src : arr_sb_id[`ATQ_SB_SRC];
+  wire [`ATQ_CLASS_W-1:0] id_class = arr_crc_ok ? hdr_class : arr_sb_id[`ATQ_SB_CLASS];
   wire                    id_known   = (arr_crc_ok || !arr_sb_unc)
                                     && (id_dest == PORT_INDEX[`ATQ_PORT_W-1:0])
                                     && ({1'b0, id_src} < N_PORTS[`ATQ_PORT_W:0]);
-  wire [FLOW_W-1:0]       fail_flow  = {id_src[SRC_W-1:0], id_class};
-  wire                    fail_known = arr_failed && id_known;
-  wire                    fail_arm   = fail_known && arr_sole;
-  wire                    fail_blind = arr_bad && !id_known;
+  wire [FLOW_W-1:0] fail_flow = {id_src[SRC_W-1:0], id_class};
+  wire fail_known = arr_failed && id_known;
+  wire fail_arm = fail_known && arr_sole;
+  wire fail_blind = arr_bad && !id_known;
 
   // ==========================================================================
   // Flow state and release pick
   // ==========================================================================
-  wire                    store;
-  wire                    park;
-  wire                    alloc = store || park;
-  wire [FLOW_W-1:0]       arr_flow;
-  wire [WIN_W-1:0]        store_pos;
-  wire                    dropped;
-  wire                    pick_valid;
-  wire [FLOW_W-1:0]       pick_flow;
-  wire [FLOWS-1:0]        pick_sel;
-  wire                    pick_spared;
-  wire                    flush_step;
-  wire                    rel_go;
-  wire [FLOW_W-1:0]       rel_flow;
-  wire [WIN_W-1:0]        rel_pos;
-  wire                    rel_gap;
-  wire                    rel_parked;
-  wire [FLOWS-1:0]        flow_ready;
-  wire [FLOWS-1:0]        flow_pend;
-  wire [FLOWS-1:0]        flow_held;
-  wire                    force_valid;
-  wire [FLOW_W-1:0]       force_flow;
+  wire store;
+  wire park;
+  wire alloc = store || park;
+  wire [FLOW_W-1:0] arr_flow;
+  wire [WIN_W-1:0] store_pos;
+  wire dropped;
+  wire pick_valid;
+  wire [FLOW_W-1:0] pick_flow;
+  wire [FLOWS-1:0] pick_sel;
+  wire pick_spared;
+  wire flush_step;
+  wire rel_go;
+  wire [FLOW_W-1:0] rel_flow;
+  wire [WIN_W-1:0] rel_pos;
+  wire rel_gap;
+  wire rel_parked;
+  wire [FLOWS-1:0] flow_ready;
+  wire [FLOWS-1:0] flow_pend;
+  wire [FLOWS-1:0] flow_held;
+  wire force_valid;
+  wire [FLOW_W-1:0] force_flow;
 
   atq_rsq_flow #(
       .N_PORTS   (N_PORTS),
@@ -277,16 +279,16 @@ module atq_rsq #(
   // ==========================================================================
   // Places of held cells discarded by a flush return through a short queue
   // that yields to the frees of the reassembly.
-  wire [ADDR_W-1:0]  alloc_addr;
+  wire [ ADDR_W-1:0] alloc_addr;
   wire               rd_cor;
   wire               disc_push;
-  wire [ADDR_W-1:0]  disc_addr;
+  wire [ ADDR_W-1:0] disc_addr;
   wire [DISC_CW-1:0] disc_count;
   wire               disc_valid;
-  wire [ADDR_W-1:0]  disc_head;
-  wire               disc_pop   = disc_valid && !free_valid;
-  wire               list_free  = free_valid || disc_pop;
-  wire [ADDR_W-1:0]  list_addr  = free_valid ? free_addr : disc_head;
+  wire [ ADDR_W-1:0] disc_head;
+  wire               disc_pop = disc_valid && !free_valid;
+  wire               list_free = free_valid || disc_pop;
+  wire [ ADDR_W-1:0] list_addr = free_valid ? free_addr : disc_head;
 
   atq_fifo #(
       .WIDTH(ADDR_W),
@@ -405,12 +407,11 @@ module atq_rsq #(
   // because the scheduler restores the counters when the flush ends.
   localparam CREDIT_DEPTH = 4;
 
-  wire                   credit_push  = fail_known || dropped || arr_elim;
-  wire [`ATQ_PORT_W-1:0] credit_src   = fail_known ? id_src : hdr_src;
-  wire                   credit_prot  = arr_elim
-                                     || ((fail_known ? id_class : hdr_class) == `ATQ_PROT_CLASS);
-  wire                   credit_valid;
-  wire [`ATQ_PORT_W:0]   credit_head;
+  wire credit_push = fail_known || dropped || arr_elim;
+  wire [`ATQ_PORT_W-1:0] credit_src = fail_known ? id_src : hdr_src;
+  wire credit_prot = arr_elim || ((fail_known ? id_class : hdr_class) == `ATQ_PROT_CLASS);
+  wire credit_valid;
+  wire [`ATQ_PORT_W:0] credit_head;
 
   atq_fifo #(
       .WIDTH(`ATQ_PORT_W + 1),
@@ -455,26 +456,26 @@ module atq_rsq #(
   // only when the flush starts, so their count waits in a small backlog.
   localparam FLUSH_PEND_W = 3;
 
-  reg [`ATQ_EV_W-1:0]    ev_reg;
-  reg [`ATQ_EV_W-1:0]    ev_next;
-  reg                    arm_out_reg;
+  reg [`ATQ_EV_W-1:0] ev_reg;
+  reg [`ATQ_EV_W-1:0] ev_next;
+  reg arm_out_reg;
   reg [FLUSH_PEND_W-1:0] flush_pend_reg;
 
-  wire                    flush_event = (flush_pend_reg != {FLUSH_PEND_W{1'b0}});
+  wire flush_event = (flush_pend_reg != {FLUSH_PEND_W{1'b0}});
   wire [FLUSH_PEND_W-1:0] flush_pend_next = flush_pend_reg
                                           + {{(FLUSH_PEND_W - 1) {1'b0}}, arr_flush}
                                           + {{(FLUSH_PEND_W - 1) {1'b0}}, disc_push}
                                           - {{(FLUSH_PEND_W - 1) {1'b0}}, flush_event};
 
   always @* begin
-    ev_next                        = {`ATQ_EV_W{1'b0}};
-    ev_next[`ATQ_EV_RSQ_FAILED]    = arr_failed;
-    ev_next[`ATQ_EV_RSQ_LATE]      = dropped;
-    ev_next[`ATQ_EV_RSQ_GAP]       = gap_valid;
-    ev_next[`ATQ_EV_RSQ_ELIM]      = arr_elim;
-    ev_next[`ATQ_EV_EGR_ECC_COR]   = rd_cor;
-    ev_next[`ATQ_EV_EGR_ECC_UNC]   = rd_unc;
-    ev_next[`ATQ_EV_RSQ_FLUSH]     = flush_event;
+    ev_next                      = {`ATQ_EV_W{1'b0}};
+    ev_next[`ATQ_EV_RSQ_FAILED]  = arr_failed;
+    ev_next[`ATQ_EV_RSQ_LATE]    = dropped;
+    ev_next[`ATQ_EV_RSQ_GAP]     = gap_valid;
+    ev_next[`ATQ_EV_RSQ_ELIM]    = arr_elim;
+    ev_next[`ATQ_EV_EGR_ECC_COR] = rd_cor;
+    ev_next[`ATQ_EV_EGR_ECC_UNC] = rd_unc;
+    ev_next[`ATQ_EV_RSQ_FLUSH]   = flush_event;
   end
 
   always @(posedge clk) begin

@@ -9,52 +9,52 @@ module atq_rsq_arrive #(
     parameter FLOW_W  = $clog2(FLOWS),
     parameter ID_W    = 10
 ) (
-    input  wire                      clk,
-    input  wire                      rst,
-    input  wire [`ATQ_PHASE_W-1:0]   slot_phase,
-    input  wire                      s_p0_valid,
-    input  wire [`ATQ_BEAT_W-1:0]    s_p0_data,
-    input  wire                      s_p1_valid,
-    input  wire [`ATQ_BEAT_W-1:0]    s_p1_data,
-    input  wire                      chk_p0_valid,
-    input  wire                      chk_p0_crc_ok,
-    input  wire                      chk_p0_sb_ok,
-    input  wire [ID_W-1:0]           chk_p0_sb_id,
-    input  wire                      chk_p0_sb_unc,
-    input  wire                      chk_p1_valid,
-    input  wire                      chk_p1_crc_ok,
-    input  wire                      chk_p1_sb_ok,
-    input  wire [ID_W-1:0]           chk_p1_sb_id,
-    input  wire                      chk_p1_sb_unc,
-    input  wire                      tw_p0_out_valid,
-    input  wire                      tw_p0_out_elim,
-    input  wire                      tw_p0_out_sole,
-    input  wire                      tw_p1_out_valid,
-    input  wire                      tw_p1_out_elim,
-    input  wire                      tw_p1_out_sole,
-    output wire                      staged,
-    output wire [FLOW_W-1:0]         lookup_flow,
-    output wire [`ATQ_SEQ_W-1:0]     lookup_seq,
-    output wire                      hard_valid,
-    output wire [FLOW_W-1:0]         hard_flow,
-    output wire                      soft_valid,
-    output wire [FLOW_W-1:0]         soft_flow,
-    output wire                      arr_valid,
-    output wire [`ATQ_CELL_W-1:0]    arr_cell,
-    output wire                      arr_crc_ok,
-    output wire                      arr_sb_ok,
-    output wire [ID_W-1:0]           arr_sb_id,
-    output wire                      arr_sb_unc,
-    output wire                      arr_tw_valid,
-    output wire                      arr_tw_elim,
-    output wire                      arr_tw_sole
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire [`ATQ_PHASE_W-1:0] slot_phase,
+    input  wire                    s_p0_valid,
+    input  wire [ `ATQ_BEAT_W-1:0] s_p0_data,
+    input  wire                    s_p1_valid,
+    input  wire [ `ATQ_BEAT_W-1:0] s_p1_data,
+    input  wire                    chk_p0_valid,
+    input  wire                    chk_p0_crc_ok,
+    input  wire                    chk_p0_sb_ok,
+    input  wire [        ID_W-1:0] chk_p0_sb_id,
+    input  wire                    chk_p0_sb_unc,
+    input  wire                    chk_p1_valid,
+    input  wire                    chk_p1_crc_ok,
+    input  wire                    chk_p1_sb_ok,
+    input  wire [        ID_W-1:0] chk_p1_sb_id,
+    input  wire                    chk_p1_sb_unc,
+    input  wire                    tw_p0_out_valid,
+    input  wire                    tw_p0_out_elim,
+    input  wire                    tw_p0_out_sole,
+    input  wire                    tw_p1_out_valid,
+    input  wire                    tw_p1_out_elim,
+    input  wire                    tw_p1_out_sole,
+    output wire                    staged,
+    output wire [      FLOW_W-1:0] lookup_flow,
+    output wire [  `ATQ_SEQ_W-1:0] lookup_seq,
+    output wire                    hard_valid,
+    output wire [      FLOW_W-1:0] hard_flow,
+    output wire                    soft_valid,
+    output wire [      FLOW_W-1:0] soft_flow,
+    output wire                    arr_valid,
+    output wire [ `ATQ_CELL_W-1:0] arr_cell,
+    output wire                    arr_crc_ok,
+    output wire                    arr_sb_ok,
+    output wire [        ID_W-1:0] arr_sb_id,
+    output wire                    arr_sb_unc,
+    output wire                    arr_tw_valid,
+    output wire                    arr_tw_elim,
+    output wire                    arr_tw_sole
 );
 
   localparam BEAT_W = `ATQ_BEAT_W;
   localparam CELL_W = `ATQ_CELL_W;
-  localparam SRC_W  = $clog2(N_PORTS);
-  localparam SEQ_W  = `ATQ_SEQ_W;
-  localparam KEY_W  = FLOW_W + SEQ_W;
+  localparam SRC_W = $clog2(N_PORTS);
+  localparam SEQ_W = `ATQ_SEQ_W;
+  localparam KEY_W = FLOW_W + SEQ_W;
 
   // ==========================================================================
   // Verdict stages
@@ -71,17 +71,17 @@ module atq_rsq_arrive #(
   reg              v0_valid_reg;
   reg              v0_crc_ok_reg;
   reg              v0_sb_ok_reg;
-  reg [ID_W-1:0]   v0_sb_id_reg;
+  reg [  ID_W-1:0] v0_sb_id_reg;
   reg              v0_sb_unc_reg;
   reg              wait1_valid_reg;
   reg              wait1_crc_ok_reg;
   reg              wait1_sb_ok_reg;
-  reg [ID_W-1:0]   wait1_sb_id_reg;
+  reg [  ID_W-1:0] wait1_sb_id_reg;
   reg              wait1_sb_unc_reg;
   reg              v1_valid_reg;
   reg              v1_crc_ok_reg;
   reg              v1_sb_ok_reg;
-  reg [ID_W-1:0]   v1_sb_id_reg;
+  reg [  ID_W-1:0] v1_sb_id_reg;
   reg              v1_sb_unc_reg;
   reg              v1_tw_valid_reg;
   reg              v1_tw_elim_reg;
@@ -134,7 +134,7 @@ module atq_rsq_arrive #(
 
   wire [`ATQ_PHASE_W-1:0]    phase_next = (slot_phase == LAST_PHASE) ? {`ATQ_PHASE_W{1'b0}}
                                                                       : slot_phase + 1'b1;
-  reg  [`ATQ_CELL_BEATS-1:0] beat_sel_reg;
+  reg [`ATQ_CELL_BEATS-1:0] beat_sel_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -179,9 +179,9 @@ module atq_rsq_arrive #(
   wire [`ATQ_PORT_W-1:0] src1 = cell1_reg[`ATQ_HDR_SRC];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [FLOW_W-1:0]      flow0 = {src0[SRC_W-1:0], cell0_reg[`ATQ_HDR_CLASS]};
-  wire [FLOW_W-1:0]      flow1 = {src1[SRC_W-1:0], cell1_reg[`ATQ_HDR_CLASS]};
-  reg  [KEY_W-1:0]       lookup_reg;
+  wire [     FLOW_W-1:0] flow0 = {src0[SRC_W-1:0], cell0_reg[`ATQ_HDR_CLASS]};
+  wire [     FLOW_W-1:0] flow1 = {src1[SRC_W-1:0], cell1_reg[`ATQ_HDR_CLASS]};
+  reg  [      KEY_W-1:0] lookup_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -249,18 +249,17 @@ module atq_rsq_arrive #(
   // plane 1 at phase 2.
   wire arr_plane1 = !v0_valid_reg;
 
-  assign staged       = chk_p0_valid || chk_p1_valid || v0_valid_reg || wait1_valid_reg
-                     || v1_valid_reg;
-  assign arr_valid    = v0_valid_reg || v1_valid_reg;
+  assign staged = chk_p0_valid || chk_p1_valid || v0_valid_reg || wait1_valid_reg || v1_valid_reg;
+  assign arr_valid = v0_valid_reg || v1_valid_reg;
 
   assign arr_cell     = arr_plane1 ? {cell1_reg[CELL_W-1:2*BEAT_W], body1_reg, head1_reg}
                                    : {cell0_reg[CELL_W-1:BEAT_W], head0_reg};
-  assign arr_crc_ok   = arr_plane1 ? v1_crc_ok_reg : v0_crc_ok_reg;
-  assign arr_sb_ok    = arr_plane1 ? v1_sb_ok_reg : v0_sb_ok_reg;
-  assign arr_sb_id    = arr_plane1 ? v1_sb_id_reg : v0_sb_id_reg;
-  assign arr_sb_unc   = arr_plane1 ? v1_sb_unc_reg : v0_sb_unc_reg;
+  assign arr_crc_ok = arr_plane1 ? v1_crc_ok_reg : v0_crc_ok_reg;
+  assign arr_sb_ok = arr_plane1 ? v1_sb_ok_reg : v0_sb_ok_reg;
+  assign arr_sb_id = arr_plane1 ? v1_sb_id_reg : v0_sb_id_reg;
+  assign arr_sb_unc = arr_plane1 ? v1_sb_unc_reg : v0_sb_unc_reg;
   assign arr_tw_valid = arr_plane1 ? v1_tw_valid_reg : tw_p0_out_valid;
-  assign arr_tw_elim  = arr_plane1 ? v1_tw_elim_reg : tw_p0_out_elim;
-  assign arr_tw_sole  = arr_plane1 ? v1_tw_sole_reg : tw_p0_out_sole;
+  assign arr_tw_elim = arr_plane1 ? v1_tw_elim_reg : tw_p0_out_elim;
+  assign arr_tw_sole = arr_plane1 ? v1_tw_sole_reg : tw_p0_out_sole;
 
 endmodule

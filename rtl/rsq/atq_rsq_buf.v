@@ -10,20 +10,20 @@ module atq_rsq_buf #(
     input  wire                    rst,
     input  wire [`ATQ_PHASE_W-1:0] slot_phase,
     input  wire                    wr_valid,
-    input  wire [`ATQ_ADDR_W-1:0]  wr_addr,
-    input  wire [`ATQ_CELL_W-1:0]  wr_cell,
+    input  wire [ `ATQ_ADDR_W-1:0] wr_addr,
+    input  wire [ `ATQ_CELL_W-1:0] wr_cell,
     input  wire                    rd_req,
-    input  wire [`ATQ_ADDR_W-1:0]  rd_addr,
+    input  wire [ `ATQ_ADDR_W-1:0] rd_addr,
     output wire                    rd_valid,
-    output wire [`ATQ_CELL_W-1:0]  rd_cell,
+    output wire [ `ATQ_CELL_W-1:0] rd_cell,
     output wire                    rd_unc,
     output wire                    rd_cor
 );
 
-  localparam WORDS  = `ATQ_CELL_W / `ATQ_RAM_DATA_W;
+  localparam WORDS = `ATQ_CELL_W / `ATQ_RAM_DATA_W;
   localparam DATA_W = `ATQ_RAM_DATA_W;
   localparam CODE_W = `ATQ_RAM_CODE_W;
-  localparam RAM_W  = WORDS * CODE_W;
+  localparam RAM_W = WORDS * CODE_W;
   localparam RAM_AW = $clog2(CELL_DEPTH);
 
   // --------------------------------------------------------------------------
@@ -33,16 +33,16 @@ module atq_rsq_buf #(
   // arrives in a write phase waits in the pending register.
   reg                    pending_reg;
   reg                    pending_next;
-  reg [`ATQ_ADDR_W-1:0]  pending_addr_reg;
-  reg [`ATQ_ADDR_W-1:0]  pending_addr_next;
+  reg  [`ATQ_ADDR_W-1:0] pending_addr_reg;
+  reg  [`ATQ_ADDR_W-1:0] pending_addr_next;
   reg                    issued_reg;
   reg                    issued_next;
   reg                    out_valid_reg;
   reg                    out_valid_next;
 
-  wire read_phase = (slot_phase >= 3'd3) || (slot_phase == 3'd0);
-  wire want_read  = pending_reg || rd_req;
-  wire issue      = want_read && read_phase && !wr_valid;
+  wire                   read_phase = (slot_phase >= 3'd3) || (slot_phase == 3'd0);
+  wire                   want_read = pending_reg || rd_req;
+  wire                   issue = want_read && read_phase && !wr_valid;
   wire [`ATQ_ADDR_W-1:0] read_addr = pending_reg ? pending_addr_reg : rd_addr;
 
   always @* begin
@@ -108,8 +108,8 @@ module atq_rsq_buf #(
   // Decode and answer
   // --------------------------------------------------------------------------
   wire [`ATQ_CELL_W-1:0] dec_data;
-  wire [WORDS-1:0]       dec_cor;
-  wire [WORDS-1:0]       dec_unc;
+  wire [      WORDS-1:0] dec_cor;
+  wire [      WORDS-1:0] dec_unc;
 
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_dec

@@ -10,95 +10,95 @@ module atq_rsq_flow #(
     parameter FLOW_W     = $clog2(FLOWS),
     parameter WIN_W      = $clog2(SEQ_WINDOW)
 ) (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire [`ATQ_SLOT_W-1:0]  slot_count,
-    input  wire [`ATQ_SLOT_W-1:0]  cfg_gap_age,
-    input  wire                    flush_active,
-    input  wire                    flush_restore,
-    input  wire                    gap_arm_all_in,
-    input  wire [FLOW_W-1:0]       lookup_flow,
-    input  wire [`ATQ_SEQ_W-1:0]   lookup_seq,
-    input  wire                    arr_good,
-    input  wire                    fail_arm,
-    input  wire [FLOW_W-1:0]       fail_flow,
-    input  wire                    pick_valid,
-    input  wire [FLOW_W-1:0]       pick_flow,
-    input  wire [FLOWS-1:0]        pick_sel,
-    input  wire                    pick_spared,
-    input  wire                    flush_step,
-    output wire [FLOW_W-1:0]       arr_flow,
-    output wire                    store,
-    output wire                    park,
-    output wire [WIN_W-1:0]        store_pos,
-    output wire                    dropped,
-    output wire                    rel_go,
-    output wire [FLOW_W-1:0]       rel_flow,
-    output wire [WIN_W-1:0]        rel_pos,
-    output wire                    rel_gap,
-    output wire                    rel_parked,
-    output wire [FLOWS-1:0]        flow_ready,
-    output wire [FLOWS-1:0]        flow_pend,
-    output wire [FLOWS-1:0]        flow_held,
-    output wire                    force_valid,
-    output wire [FLOW_W-1:0]       force_flow
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [`ATQ_SLOT_W-1:0] slot_count,
+    input  wire [`ATQ_SLOT_W-1:0] cfg_gap_age,
+    input  wire                   flush_active,
+    input  wire                   flush_restore,
+    input  wire                   gap_arm_all_in,
+    input  wire [     FLOW_W-1:0] lookup_flow,
+    input  wire [ `ATQ_SEQ_W-1:0] lookup_seq,
+    input  wire                   arr_good,
+    input  wire                   fail_arm,
+    input  wire [     FLOW_W-1:0] fail_flow,
+    input  wire                   pick_valid,
+    input  wire [     FLOW_W-1:0] pick_flow,
+    input  wire [      FLOWS-1:0] pick_sel,
+    input  wire                   pick_spared,
+    input  wire                   flush_step,
+    output wire [     FLOW_W-1:0] arr_flow,
+    output wire                   store,
+    output wire                   park,
+    output wire [      WIN_W-1:0] store_pos,
+    output wire                   dropped,
+    output wire                   rel_go,
+    output wire [     FLOW_W-1:0] rel_flow,
+    output wire [      WIN_W-1:0] rel_pos,
+    output wire                   rel_gap,
+    output wire                   rel_parked,
+    output wire [      FLOWS-1:0] flow_ready,
+    output wire [      FLOWS-1:0] flow_pend,
+    output wire [      FLOWS-1:0] flow_held,
+    output wire                   force_valid,
+    output wire [     FLOW_W-1:0] force_flow
 );
 
-  localparam SEQ_W  = `ATQ_SEQ_W;
+  localparam SEQ_W = `ATQ_SEQ_W;
   localparam LOST_W = SEQ_W;
   localparam HIGH_W = SEQ_W - WIN_W;
 
   localparam [1:0] T_IDLE = 2'd0;
-  localparam [1:0] T_RUN  = 2'd1;
+  localparam [1:0] T_RUN = 2'd1;
   localparam [1:0] T_WAIT = 2'd2;
   localparam [1:0] T_PEND = 2'd3;
 
   // ==========================================================================
   // Flow tables
   // ==========================================================================
-  reg [SEQ_W-1:0]      exp_reg      [0:FLOWS-1];
-  reg [SEQ_W-1:0]      exp_next     [0:FLOWS-1];
-  reg [SEQ_WINDOW-1:0] held_reg     [0:FLOWS-1];
-  reg [SEQ_WINDOW-1:0] held_next    [0:FLOWS-1];
-  reg [LOST_W-1:0]     lost_reg     [0:FLOWS-1];
-  reg [LOST_W-1:0]     lost_next    [0:FLOWS-1];
-  reg [1:0]            timer_reg    [0:FLOWS-1];
-  reg [1:0]            timer_next   [0:FLOWS-1];
-  reg [SEQ_W-1:0]      start_reg    [0:FLOWS-1];
-  reg [SEQ_W-1:0]      start_next   [0:FLOWS-1];
-  reg [FLOWS-1:0]      ready_reg;
-  reg [FLOWS-1:0]      ready_next;
-  reg [FLOWS-1:0]      gap_next_reg;
-  reg [FLOWS-1:0]      gap_next_next;
+  reg     [     SEQ_W-1:0] exp_reg           [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] exp_next          [0:FLOWS-1];
+  reg     [SEQ_WINDOW-1:0] held_reg          [0:FLOWS-1];
+  reg     [SEQ_WINDOW-1:0] held_next         [0:FLOWS-1];
+  reg     [    LOST_W-1:0] lost_reg          [0:FLOWS-1];
+  reg     [    LOST_W-1:0] lost_next         [0:FLOWS-1];
+  reg     [           1:0] timer_reg         [0:FLOWS-1];
+  reg     [           1:0] timer_next        [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] start_reg         [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] start_next        [0:FLOWS-1];
+  reg     [     FLOWS-1:0] ready_reg;
+  reg     [     FLOWS-1:0] ready_next;
+  reg     [     FLOWS-1:0] gap_next_reg;
+  reg     [     FLOWS-1:0] gap_next_next;
 
   // One forced gap at a time, for a cell that lands beyond the held window.
   // The park bits mark the cells of the owner whose addresses sit in the park
   // table: the cells that arrive while the held cells are released, and the
   // same cells after they are placed, until each has been released.
-  reg                  force_reg;
-  reg                  force_next;
-  reg [FLOW_W-1:0]     force_flow_reg;
-  reg [FLOW_W-1:0]     force_flow_next;
-  reg [SEQ_W-1:0]      force_target_reg;
-  reg [SEQ_W-1:0]      force_target_next;
-  reg [SEQ_WINDOW-1:0] park_reg;
-  reg [SEQ_WINDOW-1:0] park_next;
+  reg                      force_reg;
+  reg                      force_next;
+  reg     [    FLOW_W-1:0] force_flow_reg;
+  reg     [    FLOW_W-1:0] force_flow_next;
+  reg     [     SEQ_W-1:0] force_target_reg;
+  reg     [     SEQ_W-1:0] force_target_next;
+  reg     [SEQ_WINDOW-1:0] park_reg;
+  reg     [SEQ_WINDOW-1:0] park_next;
 
-  reg [FLOW_W-1:0]     scan_reg;
-  reg [FLOW_W-1:0]     scan_next;
+  reg     [    FLOW_W-1:0] scan_reg;
+  reg     [    FLOW_W-1:0] scan_next;
 
   // The expected number and ready flag that a release step computes are
   // written one cycle later, so that the search does not also drive the
   // write to every flow. Readers take the pending values through the views.
-  reg                  step_valid_reg;
-  reg [FLOW_W-1:0]     step_flow_reg;
-  reg [SEQ_W-1:0]      step_exp_reg;
-  reg                  step_more_reg;
-  reg [FLOWS-1:0]      ready_view;
+  reg                      step_valid_reg;
+  reg     [    FLOW_W-1:0] step_flow_reg;
+  reg     [     SEQ_W-1:0] step_exp_reg;
+  reg                      step_more_reg;
+  reg     [     FLOWS-1:0] ready_view;
 
-  reg [FLOWS-1:0]      held_any;
-  reg [FLOWS-1:0]      pend_any;
-  integer              any_index;
+  reg     [     FLOWS-1:0] held_any;
+  reg     [     FLOWS-1:0] pend_any;
+  integer                  any_index;
 
   always @* begin
     for (any_index = 0; any_index < FLOWS; any_index = any_index + 1) begin
@@ -122,7 +122,7 @@ module atq_rsq_flow #(
   assign force_valid = force_reg;
   assign force_flow  = force_flow_reg;
 
-  wire park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
+  wire              park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
 
   // ==========================================================================
   // Arrival classification
@@ -130,26 +130,26 @@ module atq_rsq_flow #(
   // A flow that owns the forced gap measures from its target, the number of
   // the parked cell that forced it.
   reg  [FLOW_W-1:0] arr_flow_reg;
-  reg  [WIN_W-1:0]  arr_pos_reg;
-  reg  [SEQ_W-1:0]  arr_dist_reg;
-  reg  [SEQ_W-1:0]  arr_slide_reg;
-  reg  [SEQ_W-1:0]  arr_seq_reg;
+  reg  [ WIN_W-1:0] arr_pos_reg;
+  reg  [ SEQ_W-1:0] arr_dist_reg;
+  reg  [ SEQ_W-1:0] arr_slide_reg;
+  reg  [ SEQ_W-1:0] arr_seq_reg;
   reg               arr_forced_reg;
 
-  wire arr_any     = held_any[arr_flow_reg];
-  wire arr_behind  = arr_dist_reg[SEQ_W-1];
-  wire arr_in_win  = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
-  wire arr_beyond  = !arr_behind && !arr_in_win;
-  wire arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
+  wire              arr_any = held_any[arr_flow_reg];
+  wire              arr_behind = arr_dist_reg[SEQ_W-1];
+  wire              arr_in_win = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
+  wire              arr_beyond = !arr_behind && !arr_in_win;
+  wire              arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
 
   // Cases of a good cell
-  wire case_late   = arr_good && arr_behind;
-  wire case_park   = arr_good && arr_forced_reg && arr_in_win;
-  wire case_hold   = arr_good && !arr_forced_reg && arr_in_win;
-  wire case_slide  = arr_good && !arr_forced_reg && !arr_any && arr_beyond;
-  wire case_force  = arr_good && (arr_forced_reg || arr_any) && arr_beyond;
-  wire force_start = case_force && !arr_forced_reg && park_free;
-  wire force_lost  = case_force && !force_start;
+  wire              case_late = arr_good && arr_behind;
+  wire              case_park = arr_good && arr_forced_reg && arr_in_win;
+  wire              case_hold = arr_good && !arr_forced_reg && arr_in_win;
+  wire              case_slide = arr_good && !arr_forced_reg && !arr_any && arr_beyond;
+  wire              case_force = arr_good && (arr_forced_reg || arr_any) && arr_beyond;
+  wire              force_start = case_force && !arr_forced_reg && park_free;
+  wire              force_lost = case_force && !force_start;
 
   assign store     = case_hold || case_slide;
   assign park      = case_park || force_start;
@@ -168,10 +168,10 @@ module atq_rsq_flow #(
   wire             rel_settle;
   wire             lookup_settle = rel_settle && (rel_flow == lookup_flow);
   wire             lookup_forced = force_reg && (force_flow_reg == lookup_flow);
-  wire             lookup_step   = step_valid_reg && (step_flow_reg == lookup_flow);
-  wire [SEQ_W-1:0] lookup_exp    = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
-  wire [SEQ_W-1:0] lookup_base   = lookup_forced ? force_target_reg : lookup_exp;
-  wire             lookup_same   = arr_flow_reg == lookup_flow;
+  wire             lookup_step = step_valid_reg && (step_flow_reg == lookup_flow);
+  wire [SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
+  wire [SEQ_W-1:0] lookup_base = lookup_forced ? force_target_reg : lookup_exp;
+  wire             lookup_same = arr_flow_reg == lookup_flow;
   reg  [SEQ_W-1:0] dist_next;
   reg              forced_next;
 
@@ -217,19 +217,19 @@ module atq_rsq_flow #(
   // The picked flow releases its lowest held cell from the expected number
   // on, searched as the first set bit at or above the expected place, else
   // the first set bit below it.
-  wire                  rel_pick   = pick_valid;
-  wire [SEQ_WINDOW-1:0] rel_held   = held_reg[rel_flow];
-  wire                  rel_step   = step_valid_reg && (step_flow_reg == rel_flow);
-  wire [SEQ_W-1:0]      rel_exp    = rel_step ? step_exp_reg : exp_reg[rel_flow];
-  wire [WIN_W-1:0]      rel_base   = rel_exp[WIN_W-1:0];
-  wire [HIGH_W-1:0]     rel_high   = rel_exp[SEQ_W-1:WIN_W];
-  wire                  rel_any    = held_any[rel_flow];
-  wire                  rel_ready  = ready_view[rel_flow];
-  wire                  rel_forced = force_reg && (force_flow_reg == rel_flow);
-  wire                  rel_pend   = timer_reg[rel_flow] == T_PEND;
+  wire                     rel_pick = pick_valid;
+  wire    [SEQ_WINDOW-1:0] rel_held = held_reg[rel_flow];
+  wire                     rel_step = step_valid_reg && (step_flow_reg == rel_flow);
+  wire    [     SEQ_W-1:0] rel_exp = rel_step ? step_exp_reg : exp_reg[rel_flow];
+  wire    [     WIN_W-1:0] rel_base = rel_exp[WIN_W-1:0];
+  wire    [    HIGH_W-1:0] rel_high = rel_exp[SEQ_W-1:WIN_W];
+  wire                     rel_any = held_any[rel_flow];
+  wire                     rel_ready = ready_view[rel_flow];
+  wire                     rel_forced = force_reg && (force_flow_reg == rel_flow);
+  wire                     rel_pend = timer_reg[rel_flow] == T_PEND;
 
-  reg [SEQ_WINDOW-1:0] rel_upper;
-  integer              bit_index;
+  reg     [SEQ_WINDOW-1:0] rel_upper;
+  integer                  bit_index;
 
   always @* begin
     for (bit_index = 0; bit_index < SEQ_WINDOW; bit_index = bit_index + 1) begin
@@ -259,19 +259,19 @@ module atq_rsq_flow #(
 
   // The upper sequence bits are incremented alongside the search, so that
   // only a select follows it.
-  wire [HIGH_W-1:0]     high_plus1   = rel_high + 1'b1;
-  wire [HIGH_W-1:0]     high_plus2   = rel_high + {{(HIGH_W - 2) {1'b0}}, 2'd2};
-  wire                  rel_wrap     = !upper_found;
-  wire                  rel_last     = &rel_pos;
-  wire [HIGH_W-1:0]     next_high    = rel_wrap ? high_plus2 : high_plus1;
-  wire [SEQ_W-1:0]      rel_seq      = {rel_wrap ? high_plus1 : rel_high, rel_pos};
+  wire [HIGH_W-1:0] high_plus1 = rel_high + 1'b1;
+  wire [HIGH_W-1:0] high_plus2 = rel_high + {{(HIGH_W - 2) {1'b0}}, 2'd2};
+  wire rel_wrap = !upper_found;
+  wire rel_last = &rel_pos;
+  wire [HIGH_W-1:0] next_high = rel_wrap ? high_plus2 : high_plus1;
+  wire [SEQ_W-1:0] rel_seq = {rel_wrap ? high_plus1 : rel_high, rel_pos};
   wire [SEQ_W-1:0]      rel_next_seq = rel_last ? {next_high, {WIN_W{1'b0}}}
                                                 : {rel_seq[SEQ_W-1:WIN_W], rel_seq[WIN_W-1:0] + 1'b1};
 
-  wire [SEQ_WINDOW-1:0] rel_later    = {rel_held[0], rel_held[SEQ_WINDOW-1:1]};
-  wire                  rel_more     = rel_later[rel_pos];
-  wire                  rel_skip     = rel_pos != rel_base;
-  wire [WIN_W-1:0]      rel_offset   = rel_pos - rel_base;
+  wire [SEQ_WINDOW-1:0] rel_later = {rel_held[0], rel_held[SEQ_WINDOW-1:1]};
+  wire rel_more = rel_later[rel_pos];
+  wire rel_skip = rel_pos != rel_base;
+  wire [WIN_W-1:0] rel_offset = rel_pos - rel_base;
 
   assign rel_flow   = pick_flow;
   assign rel_pos    = upper_found ? upper_pos : lower_pos;
@@ -289,8 +289,8 @@ module atq_rsq_flow #(
 
   // The parked cells are placed once the held cells are gone, during a
   // flush too, so that the flush can discard them.
-  assign rel_settle  = rel_pick && !rel_any && rel_forced;
-  wire   settle_skip = rel_exp != force_target_reg;
+  assign rel_settle = rel_pick && !rel_any && rel_forced;
+  wire settle_skip = rel_exp != force_target_reg;
   wire rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced && !flush_active;
 
   // ==========================================================================
@@ -299,9 +299,9 @@ module atq_rsq_flow #(
   // Numbers skipped by a timed-out gap are taken off the lost count in the
   // next cycle, off the path of the search. In between the timer of the
   // flow may read as running, which no decision depends on.
-  reg              cover_valid_reg;
+  reg cover_valid_reg;
   reg [FLOW_W-1:0] cover_flow_reg;
-  reg [WIN_W-1:0]  cover_count_reg;
+  reg [WIN_W-1:0] cover_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -334,19 +334,19 @@ module atq_rsq_flow #(
   // ==========================================================================
   // One flow is compared per cycle, so an expiry is seen at most FLOWS
   // cycles after the gap age is reached.
-  wire [SEQ_W-1:0] scan_age     = slot_count - start_reg[scan_reg];
-  wire             scan_expired = (timer_reg[scan_reg] == T_RUN) && (scan_age >= cfg_gap_age);
+  wire    [ SEQ_W-1:0] scan_age = slot_count - start_reg[scan_reg];
+  wire                 scan_expired = (timer_reg[scan_reg] == T_RUN) && (scan_age >= cfg_gap_age);
 
   // ==========================================================================
   // Flow state update
   // ==========================================================================
-  reg [LOST_W-1:0] lost_base;
-  reg [LOST_W:0]   lost_sum;
-  reg [1:0]        lost_count;
-  reg              lost_add;
-  reg              cover_hit;
-  reg [FLOWS-1:0]  lost_none;
-  integer          flow;
+  reg     [LOST_W-1:0] lost_base;
+  reg     [  LOST_W:0] lost_sum;
+  reg     [       1:0] lost_count;
+  reg                  lost_add;
+  reg                  cover_hit;
+  reg     [ FLOWS-1:0] lost_none;
+  integer              flow;
 
   always @* begin
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
@@ -395,8 +395,8 @@ module atq_rsq_flow #(
       lost_count = {1'b0, gap_arm_all_in}
                  + {1'b0, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
                  + {1'b0, force_lost && (arr_flow == flow[FLOW_W-1:0])};
-      lost_add   = lost_count != 2'd0;
-      lost_sum   = {1'b0, lost_base} + {{(LOST_W - 1) {1'b0}}, lost_count};
+      lost_add = lost_count != 2'd0;
+      lost_sum = {1'b0, lost_base} + {{(LOST_W - 1) {1'b0}}, lost_count};
       lost_next[flow] = lost_sum[LOST_W] ? {LOST_W{1'b1}} : lost_sum[LOST_W-1:0];
       if (lost_add && (timer_reg[flow] == T_IDLE || timer_reg[flow] == T_WAIT)) begin
         timer_next[flow] = T_RUN;

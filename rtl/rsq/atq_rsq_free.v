@@ -16,10 +16,10 @@ module atq_rsq_free #(
     output wire                   free_overflow
 );
 
-  localparam ADDR_W     = `ATQ_ADDR_W;
-  localparam RAM_AW     = $clog2(CELL_DEPTH);
-  localparam COUNT_W    = $clog2(CELL_DEPTH + 1);
-  localparam PREFETCH   = 4;
+  localparam ADDR_W = `ATQ_ADDR_W;
+  localparam RAM_AW = $clog2(CELL_DEPTH);
+  localparam COUNT_W = $clog2(CELL_DEPTH + 1);
+  localparam PREFETCH = 4;
   localparam PREFETCH_W = $clog2(PREFETCH + 1);
 
   // --------------------------------------------------------------------------
@@ -28,24 +28,24 @@ module atq_rsq_free #(
   // Never-used addresses go out first, so no RAM word is read before it is
   // written. Returned addresses go round a ring RAM and are read ahead into
   // a short flop queue, so an allocation never waits for a RAM read.
-  reg  [ADDR_W:0]       fresh_reg;
-  reg  [ADDR_W:0]       fresh_next;
-  reg  [RAM_AW-1:0]     wr_ptr_reg;
-  reg  [RAM_AW-1:0]     wr_ptr_next;
-  reg  [RAM_AW-1:0]     rd_ptr_reg;
-  reg  [RAM_AW-1:0]     rd_ptr_next;
-  reg  [COUNT_W-1:0]    ring_count_reg;
-  reg  [COUNT_W-1:0]    ring_count_next;
-  reg                   inflight_reg;
-  reg                   inflight_next;
+  reg [ADDR_W:0] fresh_reg;
+  reg [ADDR_W:0] fresh_next;
+  reg [RAM_AW-1:0] wr_ptr_reg;
+  reg [RAM_AW-1:0] wr_ptr_next;
+  reg [RAM_AW-1:0] rd_ptr_reg;
+  reg [RAM_AW-1:0] rd_ptr_next;
+  reg [COUNT_W-1:0] ring_count_reg;
+  reg [COUNT_W-1:0] ring_count_next;
+  reg inflight_reg;
+  reg inflight_next;
 
-  wire                  fresh_left = fresh_reg != CELL_DEPTH[ADDR_W:0];
-  wire                  queue_valid;
-  wire [ADDR_W-1:0]     queue_addr;
+  wire fresh_left = fresh_reg != CELL_DEPTH[ADDR_W:0];
+  wire queue_valid;
+  wire [ADDR_W-1:0] queue_addr;
   wire [PREFETCH_W-1:0] queue_count;
-  wire [ADDR_W-1:0]     ring_rdata;
-  wire                  queue_pop   = alloc && !fresh_left;
-  wire                  ring_push   = free_valid && (ring_count_reg != CELL_DEPTH[COUNT_W-1:0]);
+  wire [ADDR_W-1:0] ring_rdata;
+  wire queue_pop = alloc && !fresh_left;
+  wire ring_push = free_valid && (ring_count_reg != CELL_DEPTH[COUNT_W-1:0]);
   wire                  ring_read   = (ring_count_reg != {COUNT_W{1'b0}})
                                    && ({1'b0, queue_count} + {{PREFETCH_W{1'b0}}, inflight_reg}
                                        < PREFETCH[PREFETCH_W:0]);

@@ -12,40 +12,40 @@ module atq_rsq_out #(
     parameter WIN_W      = $clog2(SEQ_WINDOW),
     parameter INFO_W     = 2 + `ATQ_INDEX_W + `ATQ_BYTES_W + `ATQ_LEN_W
 ) (
-    input  wire                     clk,
-    input  wire                     rst,
-    input  wire                     flush_active,
-    input  wire                     store,
-    input  wire                     park,
-    input  wire [FLOW_W-1:0]        store_flow,
-    input  wire [WIN_W-1:0]         store_pos,
-    input  wire [`ATQ_ADDR_W-1:0]   store_addr,
-    input  wire [INFO_W-1:0]        store_info,
-    input  wire                     rel_go,
-    input  wire [FLOW_W-1:0]        rel_flow,
-    input  wire [WIN_W-1:0]         rel_pos,
-    input  wire                     rel_gap,
-    input  wire                     rel_parked,
-    output wire                     busy,
-    output wire [1:0]               in_flight,
-    output wire                     rel_valid,
-    output wire [`ATQ_ADDR_W-1:0]   rel_addr,
-    output wire [`ATQ_PORT_W-1:0]   rel_src,
-    output wire [`ATQ_CLASS_W-1:0]  rel_class,
-    output wire                     rel_first,
-    output wire                     rel_last,
-    output wire [`ATQ_INDEX_W-1:0]  rel_index,
-    output wire [`ATQ_BYTES_W-1:0]  rel_bytes,
-    output wire [`ATQ_LEN_W-1:0]    rel_pkt_len,
-    output wire                     gap_valid,
-    output wire [`ATQ_PORT_W-1:0]   gap_src,
-    output wire [`ATQ_CLASS_W-1:0]  gap_class,
-    output wire                     disc_push,
-    output wire [`ATQ_ADDR_W-1:0]   disc_addr
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    flush_active,
+    input  wire                    store,
+    input  wire                    park,
+    input  wire [      FLOW_W-1:0] store_flow,
+    input  wire [       WIN_W-1:0] store_pos,
+    input  wire [ `ATQ_ADDR_W-1:0] store_addr,
+    input  wire [      INFO_W-1:0] store_info,
+    input  wire                    rel_go,
+    input  wire [      FLOW_W-1:0] rel_flow,
+    input  wire [       WIN_W-1:0] rel_pos,
+    input  wire                    rel_gap,
+    input  wire                    rel_parked,
+    output wire                    busy,
+    output wire [             1:0] in_flight,
+    output wire                    rel_valid,
+    output wire [ `ATQ_ADDR_W-1:0] rel_addr,
+    output wire [ `ATQ_PORT_W-1:0] rel_src,
+    output wire [`ATQ_CLASS_W-1:0] rel_class,
+    output wire                    rel_first,
+    output wire                    rel_last,
+    output wire [`ATQ_INDEX_W-1:0] rel_index,
+    output wire [`ATQ_BYTES_W-1:0] rel_bytes,
+    output wire [  `ATQ_LEN_W-1:0] rel_pkt_len,
+    output wire                    gap_valid,
+    output wire [ `ATQ_PORT_W-1:0] gap_src,
+    output wire [`ATQ_CLASS_W-1:0] gap_class,
+    output wire                    disc_push,
+    output wire [ `ATQ_ADDR_W-1:0] disc_addr
 );
 
   localparam ADDR_W = `ATQ_ADDR_W;
-  localparam SRC_W  = $clog2(N_PORTS);
+  localparam SRC_W = $clog2(N_PORTS);
   localparam RAM_AW = $clog2(CELL_DEPTH);
 
   // ==========================================================================
@@ -116,27 +116,27 @@ module atq_rsq_out #(
 
   always @(posedge clk) begin
     if (rst) begin
-      read_valid_reg <= 1'b0;
+      read_valid_reg  <= 1'b0;
       read_parked_reg <= 1'b0;
-      read_disc_reg  <= 1'b0;
-      read_flow_reg  <= {FLOW_W{1'b0}};
-      read_gap_reg   <= 1'b0;
-      out_valid_reg  <= 1'b0;
-      out_disc_reg   <= 1'b0;
-      out_flow_reg   <= {FLOW_W{1'b0}};
-      out_gap_reg    <= 1'b0;
-      out_addr_reg   <= {ADDR_W{1'b0}};
+      read_disc_reg   <= 1'b0;
+      read_flow_reg   <= {FLOW_W{1'b0}};
+      read_gap_reg    <= 1'b0;
+      out_valid_reg   <= 1'b0;
+      out_disc_reg    <= 1'b0;
+      out_flow_reg    <= {FLOW_W{1'b0}};
+      out_gap_reg     <= 1'b0;
+      out_addr_reg    <= {ADDR_W{1'b0}};
     end else begin
-      read_valid_reg <= rel_go;
+      read_valid_reg  <= rel_go;
       read_parked_reg <= rel_go && rel_parked;
-      read_disc_reg  <= flush_active;
-      read_flow_reg  <= rel_flow;
-      read_gap_reg   <= rel_gap;
-      out_valid_reg  <= read_valid_reg;
-      out_disc_reg   <= read_disc_reg || flush_active;
-      out_flow_reg   <= read_flow_reg;
-      out_gap_reg    <= read_gap_reg;
-      out_addr_reg   <= held_addr;
+      read_disc_reg   <= flush_active;
+      read_flow_reg   <= rel_flow;
+      read_gap_reg    <= rel_gap;
+      out_valid_reg   <= read_valid_reg;
+      out_disc_reg    <= read_disc_reg || flush_active;
+      out_flow_reg    <= read_flow_reg;
+      out_gap_reg     <= read_gap_reg;
+      out_addr_reg    <= held_addr;
     end
   end
 

@@ -8,22 +8,22 @@ module atq_rsq_pick #(
     parameter FLOWS   = N_PORTS * `ATQ_CLASSES,
     parameter FLOW_W  = $clog2(FLOWS)
 ) (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    flush_active,
-    input  wire [FLOWS-1:0]        flow_ready,
-    input  wire [FLOWS-1:0]        flow_pend,
-    input  wire [FLOWS-1:0]        flow_held,
-    input  wire                    force_valid,
-    input  wire [FLOW_W-1:0]       force_flow,
-    input  wire                    hard_valid,
-    input  wire [FLOW_W-1:0]       hard_flow,
-    input  wire                    soft_valid,
-    input  wire [FLOW_W-1:0]       soft_flow,
-    output wire                    pick_valid,
-    output wire [FLOW_W-1:0]       pick_flow,
-    output wire [FLOWS-1:0]        pick_sel,
-    output wire                    pick_spared
+    input  wire              clk,
+    input  wire              rst,
+    input  wire              flush_active,
+    input  wire [ FLOWS-1:0] flow_ready,
+    input  wire [ FLOWS-1:0] flow_pend,
+    input  wire [ FLOWS-1:0] flow_held,
+    input  wire              force_valid,
+    input  wire [FLOW_W-1:0] force_flow,
+    input  wire              hard_valid,
+    input  wire [FLOW_W-1:0] hard_flow,
+    input  wire              soft_valid,
+    input  wire [FLOW_W-1:0] soft_flow,
+    output wire              pick_valid,
+    output wire [FLOW_W-1:0] pick_flow,
+    output wire [ FLOWS-1:0] pick_sel,
+    output wire              pick_spared
 );
 
   // ==========================================================================
@@ -36,8 +36,8 @@ module atq_rsq_pick #(
   // the next cycle, which keeps the arbiter off the release path. A soft
   // block spares the owner of the forced gap, so that a forced release is
   // not held up by the next cell of its flow.
-  wire [FLOWS-1:0]  candidate;
-  wire [FLOWS-1:0]  grant;
+  wire [ FLOWS-1:0] candidate;
+  wire [ FLOWS-1:0] grant;
   wire              grant_valid;
   reg  [FLOW_W-1:0] grant_flow;
 
@@ -46,7 +46,7 @@ module atq_rsq_pick #(
     for (cand_index = 0; cand_index < FLOWS; cand_index = cand_index + 1) begin : g_candidate
       localparam [FLOW_W-1:0] FLOW_ID = cand_index;
 
-      wire forced       = force_valid && (force_flow == FLOW_ID);
+      wire forced = force_valid && (force_flow == FLOW_ID);
       wire blocked_hard = hard_valid && (hard_flow == FLOW_ID);
       wire blocked_soft = soft_valid && (soft_flow == FLOW_ID) && !forced;
 
@@ -84,10 +84,10 @@ module atq_rsq_pick #(
   // ==========================================================================
   // The grant is also kept one-hot, so that the writes of the release step
   // to every flow need no decode behind the search.
-  reg              pick_valid_reg;
+  reg pick_valid_reg;
   reg [FLOW_W-1:0] pick_flow_reg;
-  reg [FLOWS-1:0]  pick_sel_reg;
-  reg              pick_spared_reg;
+  reg [FLOWS-1:0] pick_sel_reg;
+  reg pick_spared_reg;
 
   // The granted flow was let through the soft block as the owner of the
   // forced gap
@@ -96,20 +96,20 @@ module atq_rsq_pick #(
 
   always @(posedge clk) begin
     if (rst) begin
-      pick_valid_reg <= 1'b0;
-      pick_flow_reg  <= {FLOW_W{1'b0}};
-      pick_sel_reg   <= {FLOWS{1'b0}};
+      pick_valid_reg  <= 1'b0;
+      pick_flow_reg   <= {FLOW_W{1'b0}};
+      pick_sel_reg    <= {FLOWS{1'b0}};
       pick_spared_reg <= 1'b0;
     end else begin
-      pick_valid_reg <= grant_valid;
-      pick_flow_reg  <= grant_flow;
-      pick_sel_reg   <= grant;
+      pick_valid_reg  <= grant_valid;
+      pick_flow_reg   <= grant_flow;
+      pick_sel_reg    <= grant;
       pick_spared_reg <= grant_valid && grant_spared;
     end
   end
 
-  assign pick_valid = pick_valid_reg;
-  assign pick_flow  = pick_flow_reg;
+  assign pick_valid  = pick_valid_reg;
+  assign pick_flow   = pick_flow_reg;
   assign pick_sel    = pick_sel_reg;
   assign pick_spared = pick_spared_reg;
 

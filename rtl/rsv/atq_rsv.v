@@ -8,39 +8,39 @@ module atq_rsv #(
 ) (
     input  wire                                       clk,
     input  wire                                       rst,
-    input  wire [`ATQ_PHASE_W-1:0]                    slot_phase,
+    input  wire [                   `ATQ_PHASE_W-1:0] slot_phase,
     input  wire                                       slot_start,
-    input  wire [`ATQ_SLOT_W-1:0]                     slot_count,
-    input  wire [N_PORTS*`ATQ_VOQS-1:0]               voq_pending,
-    input  wire [N_PORTS*`ATQ_VOQS-1:0]               voq_head_last,
-    output wire [N_PORTS-1:0]                         grant_valid,
-    output wire [N_PORTS*`ATQ_VOQ_W-1:0]              grant_voq,
-    output wire [N_PORTS-1:0]                         grant_pair,
-    output wire [N_PORTS-1:0]                         sched_valid,
-    output wire [N_PORTS-1:0]                         sched_two,
-    output wire [N_PORTS*`ATQ_VOQ_W-1:0]              sched_voq_a,
-    output wire [N_PORTS*`ATQ_VOQ_W-1:0]              sched_voq_b,
-    input  wire [N_PORTS-1:0]                         sched_pop,
-    input  wire [N_PORTS-1:0]                         credit_valid,
-    input  wire [N_PORTS*`ATQ_PORT_W-1:0]             credit_src,
-    input  wire [N_PORTS-1:0]                         credit_prot,
-    input  wire [N_PORTS*`ATQ_CREDIT_W-1:0]           credit_count,
-    input  wire [N_PORTS-1:0]                         tw_credit_valid,
-    input  wire [N_PORTS*`ATQ_PORT_W-1:0]             tw_credit_dest,
-    input  wire [N_PORTS-1:0]                         tw_credit_lag,
-    input  wire [N_PORTS-1:0]                         flush_active,
-    input  wire [N_PORTS-1:0]                         flush_restore,
-    output wire [N_PORTS-1:0]                         pick_valid,
-    output wire [N_PORTS*`ATQ_PORT_W-1:0]             pick_dest,
-    output wire [N_PORTS-1:0]                         replica_owed,
-    input  wire [`ATQ_PLANES-1:0]                     planes_in_service,
+    input  wire [                    `ATQ_SLOT_W-1:0] slot_count,
+    input  wire [              N_PORTS*`ATQ_VOQS-1:0] voq_pending,
+    input  wire [              N_PORTS*`ATQ_VOQS-1:0] voq_head_last,
+    output wire [                        N_PORTS-1:0] grant_valid,
+    output wire [             N_PORTS*`ATQ_VOQ_W-1:0] grant_voq,
+    output wire [                        N_PORTS-1:0] grant_pair,
+    output wire [                        N_PORTS-1:0] sched_valid,
+    output wire [                        N_PORTS-1:0] sched_two,
+    output wire [             N_PORTS*`ATQ_VOQ_W-1:0] sched_voq_a,
+    output wire [             N_PORTS*`ATQ_VOQ_W-1:0] sched_voq_b,
+    input  wire [                        N_PORTS-1:0] sched_pop,
+    input  wire [                        N_PORTS-1:0] credit_valid,
+    input  wire [            N_PORTS*`ATQ_PORT_W-1:0] credit_src,
+    input  wire [                        N_PORTS-1:0] credit_prot,
+    input  wire [          N_PORTS*`ATQ_CREDIT_W-1:0] credit_count,
+    input  wire [                        N_PORTS-1:0] tw_credit_valid,
+    input  wire [            N_PORTS*`ATQ_PORT_W-1:0] tw_credit_dest,
+    input  wire [                        N_PORTS-1:0] tw_credit_lag,
+    input  wire [                        N_PORTS-1:0] flush_active,
+    input  wire [                        N_PORTS-1:0] flush_restore,
+    output wire [                        N_PORTS-1:0] pick_valid,
+    output wire [            N_PORTS*`ATQ_PORT_W-1:0] pick_dest,
+    output wire [                        N_PORTS-1:0] replica_owed,
+    input  wire [                    `ATQ_PLANES-1:0] planes_in_service,
     input  wire                                       cfg_sched_en,
-    input  wire [3:0]                                 cfg_tau,
-    input  wire [4:0]                                 cfg_depth,
-    input  wire [15:0]                                cfg_class_wt,
-    input  wire [N_PORTS*N_PORTS*4-1:0]               cfg_in_weight,
+    input  wire [                                3:0] cfg_tau,
+    input  wire [                                4:0] cfg_depth,
+    input  wire [                               15:0] cfg_class_wt,
+    input  wire [              N_PORTS*N_PORTS*4-1:0] cfg_in_weight,
     input  wire [N_PORTS*N_PORTS*2*`ATQ_CREDIT_W-1:0] cfg_quota,
-    output wire [N_PORTS-1:0]                         quota_full
+    output wire [                        N_PORTS-1:0] quota_full
 );
 
   function integer log2;
@@ -52,25 +52,25 @@ module atq_rsv #(
     end
   endfunction
 
-  localparam RING_W    = log2(N_PORTS);
-  localparam COUNT_W   = 2;
-  localparam TABLE_W   = N_PORTS * COUNT_W;
-  localparam PICKS_W   = 2;
-  localparam SLOT_W    = `ATQ_SLOT_W;
-  localparam VOQS      = `ATQ_VOQS;
-  localparam VOQ_W     = `ATQ_VOQ_W;
-  localparam PORT_W    = `ATQ_PORT_W;
-  localparam CLASSES   = `ATQ_CLASSES;
-  localparam CLASS_W   = `ATQ_CLASS_W;
+  localparam RING_W = log2(N_PORTS);
+  localparam COUNT_W = 2;
+  localparam TABLE_W = N_PORTS * COUNT_W;
+  localparam PICKS_W = 2;
+  localparam SLOT_W = `ATQ_SLOT_W;
+  localparam VOQS = `ATQ_VOQS;
+  localparam VOQ_W = `ATQ_VOQ_W;
+  localparam PORT_W = `ATQ_PORT_W;
+  localparam CLASSES = `ATQ_CLASSES;
+  localparam CLASS_W = `ATQ_CLASS_W;
   localparam CLASS_VOQ = `ATQ_MAX_PORTS;
-  localparam QUOTA_W   = 2 * `ATQ_CREDIT_W;
-  localparam WEIGHT_W  = 4;
+  localparam QUOTA_W = 2 * `ATQ_CREDIT_W;
+  localparam WEIGHT_W = 4;
 
   localparam [`ATQ_PHASE_W-1:0] PHASE_PICK_A = 3'd1;
   localparam [`ATQ_PHASE_W-1:0] PHASE_PICK_B = 3'd3;
-  localparam [`ATQ_PHASE_W-1:0] PHASE_LAST   = `ATQ_SLOT_CYCLES - 1;
-  localparam [RING_W-1:0]       CRI_FIRST    = {RING_W{1'b1}};
-  localparam [COUNT_W-1:0]      CAP_RESET    = `ATQ_PLANES;
+  localparam [`ATQ_PHASE_W-1:0] PHASE_LAST = `ATQ_SLOT_CYCLES - 1;
+  localparam [RING_W-1:0] CRI_FIRST = {RING_W{1'b1}};
+  localparam [COUNT_W-1:0] CAP_RESET = `ATQ_PLANES;
 
   // --------------------------------------------------------------------------
   // Slot terms
@@ -78,8 +78,8 @@ module atq_rsv #(
   // The planes in service change only at a slot start, and no pick is made
   // at phase 0, so the picks use a copy from the cycle before. Only the cap
   // of a cleared table reads the port itself.
-  reg  [`ATQ_PLANES-1:0] planes_pick_reg;
-  reg  [RING_W-1:0]      tau_reg;
+  reg [`ATQ_PLANES-1:0] planes_pick_reg;
+  reg [     RING_W-1:0] tau_reg;
 
   // Tau is used from the cycle after it is written, by the ring step and by
   // the CRI terms alike, so that the two never disagree.
@@ -89,9 +89,9 @@ module atq_rsv #(
   end
 
   wire [1:0] planes_cap = {1'b0, planes_in_service[0]} + {1'b0, planes_in_service[1]};
-  wire [1:0] planes_up  = {1'b0, planes_pick_reg[0]} + {1'b0, planes_pick_reg[1]};
-  wire       pick_phase = (slot_phase == PHASE_PICK_A) || (slot_phase == PHASE_PICK_B);
-  wire       pair_mode  = &planes_pick_reg;
+  wire [1:0] planes_up = {1'b0, planes_pick_reg[0]} + {1'b0, planes_pick_reg[1]};
+  wire pick_phase = (slot_phase == PHASE_PICK_A) || (slot_phase == PHASE_PICK_B);
+  wire pair_mode = &planes_pick_reg;
 
   // --------------------------------------------------------------------------
   // CRI terms per ingress, one cycle ahead
@@ -99,29 +99,29 @@ module atq_rsv #(
   // The terms of the next cycle's slot are registered, which keeps the tau
   // product and the target adder out of the pick enable. Out of reset they
   // hold the terms of slot 0.
-  wire [SLOT_W-1:0]         slot_ahead = slot_count + (slot_phase == PHASE_LAST);
-  wire [RING_W-1:0]         base_ahead = cfg_tau[RING_W-1:0] * slot_ahead[RING_W-1:0];
-  reg  [N_PORTS*RING_W-1:0] ring_source;
-  reg  [N_PORTS-1:0]        first_ahead;
-  reg  [N_PORTS*SLOT_W-1:0] target_ahead;
-  reg  [N_PORTS-1:0]        first_reset;
-  reg  [N_PORTS*SLOT_W-1:0] target_reset;
-  reg  [N_PORTS-1:0]        first_reserver_reg;
-  reg  [N_PORTS*SLOT_W-1:0] target_slot_reg;
-  reg  [RING_W-1:0]         position;
-  reg  [RING_W-1:0]         cri_ahead;
+  wire [SLOT_W-1:0] slot_ahead = slot_count + (slot_phase == PHASE_LAST);
+  wire [RING_W-1:0] base_ahead = cfg_tau[RING_W-1:0] * slot_ahead[RING_W-1:0];
+  reg [N_PORTS*RING_W-1:0] ring_source;
+  reg [N_PORTS-1:0] first_ahead;
+  reg [N_PORTS*SLOT_W-1:0] target_ahead;
+  reg [N_PORTS-1:0] first_reset;
+  reg [N_PORTS*SLOT_W-1:0] target_reset;
+  reg [N_PORTS-1:0] first_reserver_reg;
+  reg [N_PORTS*SLOT_W-1:0] target_slot_reg;
+  reg [RING_W-1:0] position;
+  reg [RING_W-1:0] cri_ahead;
 
   always @* begin : ring_terms
     integer ingress;
 
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      position                            = ingress[RING_W-1:0];
-      cri_ahead                           = position + base_ahead;
+      position = ingress[RING_W-1:0];
+      cri_ahead = position + base_ahead;
       ring_source[ingress*RING_W+:RING_W] = position + tau_reg + 1'b1;
-      first_ahead[ingress]                = cri_ahead == CRI_FIRST;
+      first_ahead[ingress] = cri_ahead == CRI_FIRST;
       target_ahead[ingress*SLOT_W+:SLOT_W] = slot_ahead +
           {{(SLOT_W - RING_W) {1'b0}}, cri_ahead} + 1'b1;
-      first_reset[ingress]                = position == CRI_FIRST;
+      first_reset[ingress] = position == CRI_FIRST;
       target_reset[ingress*SLOT_W+:SLOT_W] = {{(SLOT_W - RING_W) {1'b0}}, position} + 1'b1;
     end
   end
@@ -147,17 +147,17 @@ module atq_rsv #(
   wire [N_PORTS*PICKS_W-1:0] picks_next;
   wire [N_PORTS*N_PORTS-1:0] table_room;
 
-  wire [TABLE_W-1:0]         table_held [0:N_PORTS-1];
-  wire [COUNT_W-1:0]         cap_held   [0:N_PORTS-1];
+  wire [        TABLE_W-1:0] table_held       [0:N_PORTS-1];
+  wire [        COUNT_W-1:0] cap_held         [0:N_PORTS-1];
 
   // Every table grant, ordinary or replica, also as one bit per egress
-  wire [N_PORTS-1:0]         pick_valid_w;
-  wire [N_PORTS*PORT_W-1:0]  pick_dest_w;
+  wire [        N_PORTS-1:0] pick_valid_w;
+  wire [ N_PORTS*PORT_W-1:0] pick_dest_w;
   wire [N_PORTS*N_PORTS-1:0] pick_hit;
 
-  wire [N_PORTS-1:0]         grant_valid_w;
-  wire [N_PORTS*VOQ_W-1:0]   grant_voq_w;
-  wire [N_PORTS*VOQS-1:0]    grant_onehot;
+  wire [        N_PORTS-1:0] grant_valid_w;
+  wire [  N_PORTS*VOQ_W-1:0] grant_voq_w;
+  wire [   N_PORTS*VOQS-1:0] grant_onehot;
   wire [N_PORTS*N_PORTS-1:0] replica_owed_by;
 
   genvar i;
@@ -165,12 +165,12 @@ module atq_rsv #(
   genvar class_idx;
   generate
     for (i = 0; i < N_PORTS; i = i + 1) begin : g_table
-      wire [RING_W-1:0]  source   = ring_source[i*RING_W+:RING_W];
+      wire [ RING_W-1:0] source = ring_source[i*RING_W+:RING_W];
       wire [TABLE_W-1:0] received = table_held[source];
-      wire [COUNT_W-1:0] cap      = table_cap_reg[i*COUNT_W+:COUNT_W];
+      wire [COUNT_W-1:0] cap = table_cap_reg[i*COUNT_W+:COUNT_W];
 
       assign table_held[i] = table_count_reg[i*TABLE_W+:TABLE_W];
-      assign cap_held[i]   = cap;
+      assign cap_held[i] = cap;
 
       // Ring step, then the first reserver clears what it received. The step
       // in slot 0 moves identical reset tables, so it needs no exception.
@@ -183,7 +183,7 @@ module atq_rsv #(
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_entry
         wire [COUNT_W-1:0] count = table_count_reg[i*TABLE_W+e*COUNT_W+:COUNT_W];
-        wire               hit   = pick_hit[i*N_PORTS+e];
+        wire               hit = pick_hit[i*N_PORTS+e];
 
         assign table_room[i*N_PORTS+e] = count < cap;
         assign table_count_next[i*TABLE_W+e*COUNT_W+:COUNT_W] =
@@ -212,12 +212,12 @@ module atq_rsv #(
   // Credits, allowances and locks take a grant one cycle after the pick, so
   // the pick path stays clear of the credit adders. The next pick comes two
   // cycles later and already sees the update.
-  reg  [N_PORTS-1:0]       take_valid_reg;
+  reg  [      N_PORTS-1:0] take_valid_reg;
   reg  [N_PORTS*VOQ_W-1:0] take_voq_reg;
-  reg  [N_PORTS-1:0]       take_pair_reg;
-  reg  [N_PORTS-1:0]       take_last_reg;
-  wire [N_PORTS-1:0]       grant_last;
-  wire [N_PORTS-1:0]       pair_grant_w;
+  reg  [      N_PORTS-1:0] take_pair_reg;
+  reg  [      N_PORTS-1:0] take_last_reg;
+  wire [      N_PORTS-1:0] grant_last;
+  wire [      N_PORTS-1:0] pair_grant_w;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -237,15 +237,15 @@ module atq_rsv #(
   // Per-egress credits, allowances and locks
   // --------------------------------------------------------------------------
   wire [N_PORTS*N_PORTS*CLASSES-1:0] egress_pending;
-  wire [N_PORTS*N_PORTS-1:0]         egress_take_hit;
-  wire [N_PORTS*N_PORTS-1:0]         egress_twin_hit;
-  wire [N_PORTS*CLASS_W-1:0]         take_class;
+  wire [        N_PORTS*N_PORTS-1:0] egress_take_hit;
+  wire [        N_PORTS*N_PORTS-1:0] egress_twin_hit;
+  wire [        N_PORTS*CLASS_W-1:0] take_class;
   wire [N_PORTS*N_PORTS*CLASSES-1:0] egress_voq_ok;
 
   generate
     for (i = 0; i < N_PORTS; i = i + 1) begin : g_fanout
-      wire [VOQS-1:0]   head_last = voq_head_last[i*VOQS+:VOQS];
-      wire [VOQ_W-1:0]  take_voq  = take_voq_reg[i*VOQ_W+:VOQ_W];
+      wire [  VOQS-1:0] head_last = voq_head_last[i*VOQS+:VOQS];
+      wire [ VOQ_W-1:0] take_voq = take_voq_reg[i*VOQ_W+:VOQ_W];
       wire [PORT_W-1:0] twin_dest = tw_credit_dest[i*PORT_W+:PORT_W];
 
       assign grant_last[i]                  = |(head_last & grant_onehot[i*VOQS+:VOQS]);
@@ -302,8 +302,8 @@ module atq_rsv #(
   localparam PAIR_SEND_W = 5;
   localparam [PAIR_SEND_W-1:0] PAIR_SEND_MAX = 5'd12;
 
-  wire [           N_PORTS-1:0] pair_room;
-  wire [       2*N_PORTS-1:0] pop_pairs_w;
+  wire [            N_PORTS-1:0] pair_room;
+  wire [          2*N_PORTS-1:0] pop_pairs_w;
   reg  [N_PORTS*PAIR_SEND_W-1:0] pair_send_reg;
 
   generate
@@ -356,17 +356,17 @@ module atq_rsv #(
   // --------------------------------------------------------------------------
   generate
     for (i = 0; i < N_PORTS; i = i + 1) begin : g_ingress
-      wire [1:0]         target_fill;
-      wire               sched_behind;
+      wire [1:0] target_fill;
+      wire sched_behind;
       wire [PICKS_W-1:0] picks_made = picks_reg[i*PICKS_W+:PICKS_W];
-      wire               replica_valid;
-      wire [PORT_W-1:0]  replica_egress;
+      wire replica_valid;
+      wire [PORT_W-1:0] replica_egress;
       wire [N_PORTS-1:0] owed;
-      wire               ordinary_en;
-      wire               pair_grant;
+      wire ordinary_en;
+      wire pair_grant;
       wire [N_PORTS-1:0] pair_add;
       wire [N_PORTS-1:0] grant_hit;
-      reg  [N_PORTS-1:0] replica_hit;
+      reg [N_PORTS-1:0] replica_hit;
 
       // An entry holding more cells than this slot's grants is left from a lap
       // that the data path has not sent yet.
@@ -429,9 +429,9 @@ module atq_rsv #(
           grant_onehot[i*VOQS+e]
         };
 
-        assign grant_hit[e]            = |classes_hit;
-        assign pair_add[e]             = pair_mode && classes_hit[`ATQ_PROT_CLASS];
-        assign pick_hit[i*N_PORTS+e]   = grant_hit[e] || replica_hit[e];
+        assign grant_hit[e]          = |classes_hit;
+        assign pair_add[e]           = pair_mode && classes_hit[`ATQ_PROT_CLASS];
+        assign pick_hit[i*N_PORTS+e] = grant_hit[e] || replica_hit[e];
       end
 
       assign pick_valid_w[i] = grant_valid_w[i] || replica_valid;

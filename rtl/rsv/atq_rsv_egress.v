@@ -13,57 +13,57 @@ module atq_rsv_egress #(
     input  wire                               flush_active,
     input  wire                               flush_restore,
     input  wire                               credit_valid,
-    input  wire [`ATQ_PORT_W-1:0]             credit_src,
+    input  wire [            `ATQ_PORT_W-1:0] credit_src,
     input  wire                               credit_prot,
-    input  wire [`ATQ_CREDIT_W-1:0]           credit_count,
-    input  wire [N_PORTS-1:0]                 twin_hit,
+    input  wire [          `ATQ_CREDIT_W-1:0] credit_count,
+    input  wire [                N_PORTS-1:0] twin_hit,
     input  wire [N_PORTS*2*`ATQ_CREDIT_W-1:0] cfg_quota,
-    input  wire [N_PORTS*4-1:0]               cfg_in_weight,
-    input  wire [N_PORTS-1:0]                 take_hit,
-    input  wire [N_PORTS*`ATQ_CLASS_W-1:0]    take_class,
-    input  wire [N_PORTS-1:0]                 take_last,
-    input  wire [N_PORTS-1:0]                 take_pair,
-    input  wire [N_PORTS*`ATQ_CLASSES-1:0]    voq_pending,
-    output reg  [N_PORTS*`ATQ_CLASSES-1:0]    voq_ok,
+    input  wire [              N_PORTS*4-1:0] cfg_in_weight,
+    input  wire [                N_PORTS-1:0] take_hit,
+    input  wire [   N_PORTS*`ATQ_CLASS_W-1:0] take_class,
+    input  wire [                N_PORTS-1:0] take_last,
+    input  wire [                N_PORTS-1:0] take_pair,
+    input  wire [   N_PORTS*`ATQ_CLASSES-1:0] voq_pending,
+    output reg  [   N_PORTS*`ATQ_CLASSES-1:0] voq_ok,
     output wire                               quota_full
 );
 
-  localparam QUOTA_W   = `ATQ_CREDIT_W;
-  localparam CREDIT_W  = `ATQ_CREDIT_W + 1;
-  localparam GROUPS    = 2;
-  localparam WEIGHT_W  = 4;
-  localparam ALLOW_W   = WEIGHT_W + 3;
-  localparam CLASSES   = `ATQ_CLASSES;
-  localparam CLASS_W   = `ATQ_CLASS_W;
-  localparam COUNTERS  = N_PORTS * GROUPS;
+  localparam QUOTA_W = `ATQ_CREDIT_W;
+  localparam CREDIT_W = `ATQ_CREDIT_W + 1;
+  localparam GROUPS = 2;
+  localparam WEIGHT_W = 4;
+  localparam ALLOW_W = WEIGHT_W + 3;
+  localparam CLASSES = `ATQ_CLASSES;
+  localparam CLASS_W = `ATQ_CLASS_W;
+  localparam COUNTERS = N_PORTS * GROUPS;
 
   // Counter group 0 is protected (class 0), group 1 is other
-  localparam GROUP_PROT  = 0;
+  localparam GROUP_PROT = 0;
   localparam GROUP_OTHER = 1;
 
   localparam [CREDIT_W-1:0] TAKE_SINGLE = 1;
-  localparam [CREDIT_W-1:0] TAKE_PAIR   = 2;
+  localparam [CREDIT_W-1:0] TAKE_PAIR = 2;
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg [COUNTERS*CREDIT_W-1:0] credit_reg;
+  reg  [COUNTERS*CREDIT_W-1:0] credit_reg;
   wire [COUNTERS*CREDIT_W-1:0] credit_next;
-  reg [COUNTERS*QUOTA_W-1:0]  applied_reg;
-  wire [COUNTERS*QUOTA_W-1:0] applied_next;
-  reg [N_PORTS*ALLOW_W-1:0]   allowance_reg;
-  reg [N_PORTS*ALLOW_W-1:0]   allowance_next;
-  reg [N_PORTS-1:0]           lock_active_reg;
-  reg [N_PORTS-1:0]           lock_active_next;
-  reg [N_PORTS*CLASS_W-1:0]   lock_class_reg;
-  reg [N_PORTS*CLASS_W-1:0]   lock_class_next;
+  reg  [ COUNTERS*QUOTA_W-1:0] applied_reg;
+  wire [ COUNTERS*QUOTA_W-1:0] applied_next;
+  reg  [  N_PORTS*ALLOW_W-1:0] allowance_reg;
+  reg  [  N_PORTS*ALLOW_W-1:0] allowance_next;
+  reg  [          N_PORTS-1:0] lock_active_reg;
+  reg  [          N_PORTS-1:0] lock_active_next;
+  reg  [  N_PORTS*CLASS_W-1:0] lock_class_reg;
+  reg  [  N_PORTS*CLASS_W-1:0] lock_class_next;
 
   // --------------------------------------------------------------------------
   // Reload values
   // --------------------------------------------------------------------------
-  reg [COUNTERS*CREDIT_W-1:0] credit_reset;
-  reg [N_PORTS*ALLOW_W-1:0]   allowance_full;
-  reg [WEIGHT_W-1:0]          weight;
+  reg  [COUNTERS*CREDIT_W-1:0] credit_reset;
+  reg  [  N_PORTS*ALLOW_W-1:0] allowance_full;
+  reg  [         WEIGHT_W-1:0] weight;
 
   always @* begin : reload_values
     integer ingress;
@@ -73,7 +73,7 @@ module atq_rsv_egress #(
       credit_reset[counter*CREDIT_W+:CREDIT_W] = {1'b0, cfg_quota[counter*QUOTA_W+:QUOTA_W]};
     end
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
-      weight = cfg_in_weight[ingress*WEIGHT_W+:WEIGHT_W];
+      weight                                   = cfg_in_weight[ingress*WEIGHT_W+:WEIGHT_W];
       allowance_full[ingress*ALLOW_W+:ALLOW_W] = {weight, 3'b000};
     end
   end
@@ -81,10 +81,10 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   // Eligibility terms and demand
   // --------------------------------------------------------------------------
-  wire [COUNTERS-1:0]        credit_ok;
-  reg [N_PORTS-1:0]          allowance_ok;
-  reg [N_PORTS*CLASSES-1:0]  lock_free;
-  reg [N_PORTS-1:0]          demand;
+  wire [       COUNTERS-1:0] credit_ok;
+  reg  [        N_PORTS-1:0] allowance_ok;
+  reg  [N_PORTS*CLASSES-1:0] lock_free;
+  reg  [        N_PORTS-1:0] demand;
   reg                        group_of_class;
 
   always @* begin : eligibility_terms
@@ -127,19 +127,19 @@ module atq_rsv_egress #(
       localparam GROUP = counter % GROUPS;
       localparam [`ATQ_PORT_W-1:0] SOURCE = INGRESS[`ATQ_PORT_W-1:0];
 
-      wire [CREDIT_W-1:0] credit_now  = credit_reg[counter*CREDIT_W+:CREDIT_W];
-      wire [QUOTA_W-1:0]  quota_new   = cfg_quota[counter*QUOTA_W+:QUOTA_W];
-      wire [QUOTA_W-1:0]  quota_old   = applied_reg[counter*QUOTA_W+:QUOTA_W];
-      wire                quota_lower = quota_new < quota_old;
+      wire [CREDIT_W-1:0] credit_now = credit_reg[counter*CREDIT_W+:CREDIT_W];
+      wire [QUOTA_W-1:0] quota_new = cfg_quota[counter*QUOTA_W+:QUOTA_W];
+      wire [QUOTA_W-1:0] quota_old = applied_reg[counter*QUOTA_W+:QUOTA_W];
+      wire quota_lower = quota_new < quota_old;
 
       // Returns for an egress under flush are dropped
       wire returned = credit_valid && !flush_active &&
                       (credit_src == SOURCE) && (credit_prot == (GROUP == GROUP_PROT));
-      wire twin     = twin_hit[INGRESS] && !flush_active && (GROUP == GROUP_PROT);
+      wire twin = twin_hit[INGRESS] && !flush_active && (GROUP == GROUP_PROT);
       wire take     = take_hit[INGRESS] &&
           ((take_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
 
-      wire [CREDIT_W-1:0] twin_amount     = {{(CREDIT_W - 1) {1'b0}}, twin};
+      wire [CREDIT_W-1:0] twin_amount = {{(CREDIT_W - 1) {1'b0}}, twin};
       wire [CREDIT_W-1:0] returned_amount = returned ? {1'b0, credit_count} : {CREDIT_W{1'b0}};
       wire [CREDIT_W-1:0] take_amount =
           !take ? {CREDIT_W{1'b0}} :
@@ -149,15 +149,15 @@ module atq_rsv_egress #(
       // change. The old quota is taken off ahead of the return, so the quota
       // register meets the raise test through one adder only. With an equal
       // quota both sums are the same.
-      wire [CREDIT_W-1:0] credit_kept   = credit_now + twin_amount - take_amount;
+      wire [CREDIT_W-1:0] credit_kept = credit_now + twin_amount - take_amount;
       wire [CREDIT_W-1:0] kept_less_old = credit_kept - {1'b0, quota_old};
-      wire [CREDIT_W-1:0] credit_base   = credit_kept + returned_amount;
-      wire [CREDIT_W-1:0] credit_quota  = kept_less_old + returned_amount + {1'b0, quota_new};
+      wire [CREDIT_W-1:0] credit_base = credit_kept + returned_amount;
+      wire [CREDIT_W-1:0] credit_quota = kept_less_old + returned_amount + {1'b0, quota_new};
 
       // A decrease applies at once, an increase waits for the raise test
       assign base_negative[counter] = quota_lower ? credit_quota[CREDIT_W-1] :
                                                     credit_base[CREDIT_W-1];
-      assign counter_full[counter]  = credit_now == {1'b0, quota_old};
+      assign counter_full[counter] = credit_now == {1'b0, quota_old};
 
       // A pair grant takes two protected credits, so its VOQ needs two
       assign credit_ok[counter] = !credit_now[CREDIT_W-1] &&
@@ -191,7 +191,7 @@ module atq_rsv_egress #(
       if (take_hit[ingress]) begin
         allowance_next[ingress*ALLOW_W+:ALLOW_W] = allowance_reg[ingress*ALLOW_W+:ALLOW_W] - 1'b1;
         if (take_class[ingress*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) begin
-          lock_active_next[ingress] = !take_last[ingress];
+          lock_active_next[ingress]                 = !take_last[ingress];
           lock_class_next[ingress*CLASS_W+:CLASS_W] = take_class[ingress*CLASS_W+:CLASS_W];
         end
       end

@@ -9,13 +9,13 @@ module atq_rsv_pick #(
     input  wire                  clk,
     input  wire                  rst,
     input  wire                  pick_en,
-    input  wire [`ATQ_VOQS-1:0]  voq_pending,
-    input  wire [`ATQ_VOQS-1:0]  voq_eligible,
-    input  wire [4:0]            cfg_depth,
-    input  wire [15:0]           cfg_class_wt,
+    input  wire [ `ATQ_VOQS-1:0] voq_pending,
+    input  wire [ `ATQ_VOQS-1:0] voq_eligible,
+    input  wire [           4:0] cfg_depth,
+    input  wire [          15:0] cfg_class_wt,
     output wire                  grant_valid,
     output wire [`ATQ_VOQ_W-1:0] grant_voq,
-    output wire [`ATQ_VOQS-1:0]  grant_onehot
+    output wire [ `ATQ_VOQS-1:0] grant_onehot
 );
 
   function integer log2;
@@ -27,24 +27,24 @@ module atq_rsv_pick #(
     end
   endfunction
 
-  localparam RING_W    = log2(N_PORTS);
-  localparam WINDOW_W  = RING_W + 1;
-  localparam DEPTH_W   = 5;
-  localparam WEIGHT_W  = 4;
-  localparam CLASSES   = `ATQ_CLASSES;
-  localparam CLASS_W   = `ATQ_CLASS_W;
+  localparam RING_W = log2(N_PORTS);
+  localparam WINDOW_W = RING_W + 1;
+  localparam DEPTH_W = 5;
+  localparam WEIGHT_W = 4;
+  localparam CLASSES = `ATQ_CLASSES;
+  localparam CLASS_W = `ATQ_CLASS_W;
   localparam CLASS_VOQ = `ATQ_MAX_PORTS;
-  localparam PORT_W    = `ATQ_PORT_W;
+  localparam PORT_W = `ATQ_PORT_W;
 
   // --------------------------------------------------------------------------
   // WRR and VOQ pointers
   // --------------------------------------------------------------------------
-  reg [CLASS_W-1:0]          class_ptr_reg;
-  reg [CLASS_W-1:0]          class_ptr_next;
+  reg [         CLASS_W-1:0] class_ptr_reg;
+  reg [         CLASS_W-1:0] class_ptr_next;
   reg [CLASSES*WEIGHT_W-1:0] class_count_reg;
   reg [CLASSES*WEIGHT_W-1:0] class_count_next;
-  reg [CLASSES*RING_W-1:0]   voq_ptr_reg;
-  reg [CLASSES*RING_W-1:0]   voq_ptr_next;
+  reg [  CLASSES*RING_W-1:0] voq_ptr_reg;
+  reg [  CLASSES*RING_W-1:0] voq_ptr_next;
 
   // --------------------------------------------------------------------------
   // Search depth
@@ -52,7 +52,7 @@ module atq_rsv_pick #(
   // A local copy keeps the register file out of the window compare. The depth
   // changes only while the scheduler is disabled, so the extra cycle is never
   // seen.
-  reg [DEPTH_W-1:0] depth_reg;
+  reg [         DEPTH_W-1:0] depth_reg;
 
   always @(posedge clk) begin
     depth_reg <= cfg_depth;
@@ -67,24 +67,24 @@ module atq_rsv_pick #(
   // search.
   localparam LEVELS = RING_W;
 
-  wire [CLASSES-1:0]          class_found;
-  wire [CLASSES*RING_W-1:0]   class_egress;
-  wire [CLASSES*N_PORTS-1:0]  class_onehot;
+  wire [        CLASSES-1:0] class_found;
+  wire [ CLASSES*RING_W-1:0] class_egress;
+  wire [CLASSES*N_PORTS-1:0] class_onehot;
 
   genvar class_gen;
   genvar slot;
   genvar level;
   generate
     for (class_gen = 0; class_gen < CLASSES; class_gen = class_gen + 1) begin : g_class
-      wire [RING_W-1:0]  pointer  = voq_ptr_reg[class_gen*RING_W+:RING_W];
-      wire [N_PORTS-1:0] pending  = voq_pending[class_gen*CLASS_VOQ+:N_PORTS];
-      wire [N_PORTS-1:0] eligible = voq_eligible[class_gen*CLASS_VOQ+:N_PORTS];
+      wire [                     RING_W-1:0] pointer = voq_ptr_reg[class_gen*RING_W+:RING_W];
+      wire [                    N_PORTS-1:0] pending = voq_pending[class_gen*CLASS_VOQ+:N_PORTS];
+      wire [                    N_PORTS-1:0] eligible = voq_eligible[class_gen*CLASS_VOQ+:N_PORTS];
 
       // Pointer order
-      wire [2*N_PORTS-1:0] pending_twice  = {pending, pending} >> pointer;
-      wire [2*N_PORTS-1:0] eligible_twice = {eligible, eligible} >> pointer;
-      wire [N_PORTS-1:0]   ring_pending   = pending_twice[N_PORTS-1:0];
-      wire [N_PORTS-1:0]   ring_eligible  = eligible_twice[N_PORTS-1:0];
+      wire [                  2*N_PORTS-1:0] pending_twice = {pending, pending} >> pointer;
+      wire [                  2*N_PORTS-1:0] eligible_twice = {eligible, eligible} >> pointer;
+      wire [                    N_PORTS-1:0] ring_pending = pending_twice[N_PORTS-1:0];
+      wire [                    N_PORTS-1:0] ring_eligible = eligible_twice[N_PORTS-1:0];
 
       // Candidates up to and including each position, one level per power of
       // two, level l at bits [l*N_PORTS*WINDOW_W +: N_PORTS*WINDOW_W]
@@ -121,9 +121,9 @@ module atq_rsv_pick #(
 
       // First eligible VOQ in egress order from the pointer
       wire [N_PORTS-1:0] from_pointer = eligible & ({N_PORTS{1'b1}} << pointer);
-      wire [N_PORTS-1:0] search       = (|from_pointer) ? from_pointer : eligible;
-      wire [N_PORTS-1:0] first        = search & ~(search - 1'b1);
-      reg  [RING_W-1:0]  first_egress;
+      wire [N_PORTS-1:0] search = (|from_pointer) ? from_pointer : eligible;
+      wire [N_PORTS-1:0] first = search & ~(search - 1'b1);
+      reg  [ RING_W-1:0] first_egress;
 
       always @* begin : encode
         integer bit_idx;
@@ -142,9 +142,9 @@ module atq_rsv_pick #(
         upto[(LEVELS*N_PORTS+N_PORTS-1)*WINDOW_W+:WINDOW_W]
       };
 
-      assign class_found[class_gen]                    = |(ring_eligible & in_window);
-      assign class_egress[class_gen*RING_W+:RING_W]    = first_egress;
-      assign class_onehot[class_gen*N_PORTS+:N_PORTS]  = first;
+      assign class_found[class_gen]                   = |(ring_eligible & in_window);
+      assign class_egress[class_gen*RING_W+:RING_W]   = first_egress;
+      assign class_onehot[class_gen*N_PORTS+:N_PORTS] = first;
     end
   endgenerate
 
@@ -161,9 +161,9 @@ module atq_rsv_pick #(
   reg                ready_taken;
   reg                found_taken;
 
-  wire               any_found     = |class_found;
+  wire               any_found = |class_found;
   wire               counts_reload = !(|class_ready) && any_found;
-  wire [CLASSES-1:0] class_select  = counts_reload ? found_first : ready_first;
+  wire [CLASSES-1:0] class_select = counts_reload ? found_first : ready_first;
 
   always @* begin : class_choice
     integer class_idx;
@@ -196,7 +196,7 @@ module atq_rsv_pick #(
   // Grant
   // --------------------------------------------------------------------------
   reg [`ATQ_VOQ_W-1:0] voq_chosen;
-  reg [`ATQ_VOQS-1:0]  onehot_chosen;
+  reg [ `ATQ_VOQS-1:0] onehot_chosen;
 
   always @* begin : grant_select
     integer class_idx;
@@ -226,9 +226,9 @@ module atq_rsv_pick #(
   // later and already sees them.
   reg                taken_reg;
   reg                reload_reg;
-  reg [CLASSES-1:0]  select_reg;
-  reg [CLASS_W-1:0]  chosen_reg;
-  reg [RING_W-1:0]   egress_reg;
+  reg [ CLASSES-1:0] select_reg;
+  reg [ CLASS_W-1:0] chosen_reg;
+  reg [  RING_W-1:0] egress_reg;
   reg [WEIGHT_W-1:0] chosen_count;
 
   always @(posedge clk) begin

@@ -9,11 +9,11 @@ module atq_rsv_replica #(
     input  wire                   clk,
     input  wire                   rst,
     input  wire                   replica_en,
-    input  wire [N_PORTS-1:0]     table_room,
-    input  wire [N_PORTS-1:0]     pair_add,
+    input  wire [    N_PORTS-1:0] table_room,
+    input  wire [    N_PORTS-1:0] pair_add,
     output wire                   replica_valid,
     output reg  [`ATQ_PORT_W-1:0] replica_egress,
-    output wire [N_PORTS-1:0]     replica_owed
+    output wire [    N_PORTS-1:0] replica_owed
 );
 
   function integer log2;
@@ -25,8 +25,8 @@ module atq_rsv_replica #(
     end
   endfunction
 
-  localparam RING_W    = log2(N_PORTS);
-  localparam PORT_W    = `ATQ_PORT_W;
+  localparam RING_W = log2(N_PORTS);
+  localparam PORT_W = `ATQ_PORT_W;
   localparam REPLICA_W = `ATQ_CREDIT_W;
 
   localparam [N_PORTS-1:0] ONE = 1;
@@ -34,25 +34,25 @@ module atq_rsv_replica #(
   // --------------------------------------------------------------------------
   // Replica pointer and counts per egress
   // --------------------------------------------------------------------------
-  reg  [RING_W-1:0]            pointer_reg;
-  reg  [RING_W-1:0]            pointer_next;
+  reg  [           RING_W-1:0] pointer_reg;
+  reg  [           RING_W-1:0] pointer_next;
   reg  [N_PORTS*REPLICA_W-1:0] replicas_reg;
   wire [N_PORTS*REPLICA_W-1:0] replicas_next;
-  wire [N_PORTS-1:0]           wanted;
+  wire [          N_PORTS-1:0] wanted;
 
   genvar e;
   generate
     for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
       wire [REPLICA_W-1:0] count = replicas_reg[e*REPLICA_W+:REPLICA_W];
-      wire                 add   = pair_add[e];
-      wire                 take  = replica_valid && (replica_egress == e);
+      wire                 add = pair_add[e];
+      wire                 take = replica_valid && (replica_egress == e);
 
       // Both sums are formed ahead of the late pair grant, which only selects
-      wire [REPLICA_W-1:0] count_kept  = count - {{(REPLICA_W - 1) {1'b0}}, take};
+      wire [REPLICA_W-1:0] count_kept = count - {{(REPLICA_W - 1) {1'b0}}, take};
       wire [REPLICA_W-1:0] count_added = count_kept + 1'b1;
 
       assign replica_owed[e] = count != {REPLICA_W{1'b0}};
-      assign wanted[e]       = replica_owed[e] && table_room[e];
+      assign wanted[e] = replica_owed[e] && table_room[e];
       assign replicas_next[e*REPLICA_W+:REPLICA_W] =
           ({REPLICA_W{add}} & count_added) | ({REPLICA_W{!add}} & count_kept);
     end
@@ -63,7 +63,7 @@ module atq_rsv_replica #(
   // --------------------------------------------------------------------------
   // Egresses at or after the pointer come first, then the wrap
   wire [N_PORTS-1:0] from_pointer = wanted & ~((ONE << pointer_reg) - ONE);
-  wire [N_PORTS-1:0] search       = (|from_pointer) ? from_pointer : wanted;
+  wire [N_PORTS-1:0] search = (|from_pointer) ? from_pointer : wanted;
   wire [N_PORTS-1:0] first_onehot = search & (~search + ONE);
 
   always @* begin : encode

@@ -6,21 +6,21 @@
 module atq_rsv_sched #(
     parameter N_PORTS = 16
 ) (
-    input  wire                  clk,
-    input  wire                  rst,
+    input  wire                   clk,
+    input  wire                   rst,
     input  wire [`ATQ_SLOT_W-1:0] slot_count,
     input  wire [`ATQ_SLOT_W-1:0] target_slot,
-    output wire [1:0]            target_fill,
-    output wire                  behind,
-    input  wire                  write_valid,
-    input  wire [`ATQ_VOQ_W-1:0] write_voq,
-    input  wire                  write_pair,
-    output wire                  sched_valid,
-    output wire                  sched_two,
-    output wire [`ATQ_VOQ_W-1:0] sched_voq_a,
-    output wire [`ATQ_VOQ_W-1:0] sched_voq_b,
-    input  wire                  sched_pop,
-    output wire [1:0]            pop_pairs
+    output wire [            1:0] target_fill,
+    output wire                   behind,
+    input  wire                   write_valid,
+    input  wire [ `ATQ_VOQ_W-1:0] write_voq,
+    input  wire                   write_pair,
+    output wire                   sched_valid,
+    output wire                   sched_two,
+    output wire [ `ATQ_VOQ_W-1:0] sched_voq_a,
+    output wire [ `ATQ_VOQ_W-1:0] sched_voq_b,
+    input  wire                   sched_pop,
+    output wire [            1:0] pop_pairs
 );
 
   function integer log2;
@@ -34,31 +34,31 @@ module atq_rsv_sched #(
 
   localparam ENTRIES = 2 * N_PORTS;
   localparam INDEX_W = log2(ENTRIES);
-  localparam FILL_W  = 2;
-  localparam VOQ_W   = `ATQ_VOQ_W;
-  localparam SLOT_W  = `ATQ_SLOT_W;
+  localparam FILL_W = 2;
+  localparam VOQ_W = `ATQ_VOQ_W;
+  localparam SLOT_W = `ATQ_SLOT_W;
 
   localparam [FILL_W-1:0] FILL_EMPTY = 2'd0;
-  localparam [FILL_W-1:0] FILL_ONE   = 2'd1;
-  localparam [FILL_W-1:0] FILL_TWO   = 2'd2;
+  localparam [FILL_W-1:0] FILL_ONE = 2'd1;
+  localparam [FILL_W-1:0] FILL_TWO = 2'd2;
 
   // --------------------------------------------------------------------------
   // Ring entries and read pointer
   // --------------------------------------------------------------------------
   reg [ENTRIES*FILL_W-1:0] fill_reg;
   reg [ENTRIES*FILL_W-1:0] fill_next;
-  reg [ENTRIES-1:0]        lap_reg;
-  reg [ENTRIES-1:0]        lap_next;
-  reg [ENTRIES*VOQ_W-1:0]  voq_a_reg;
-  reg [ENTRIES*VOQ_W-1:0]  voq_a_next;
-  reg [ENTRIES*VOQ_W-1:0]  voq_b_reg;
-  reg [ENTRIES*VOQ_W-1:0]  voq_b_next;
-  reg [ENTRIES-1:0]        pair_a_reg;
-  reg [ENTRIES-1:0]        pair_a_next;
-  reg [ENTRIES-1:0]        pair_b_reg;
-  reg [ENTRIES-1:0]        pair_b_next;
-  reg [SLOT_W-1:0]         read_slot_reg;
-  reg [SLOT_W-1:0]         read_slot_next;
+  reg [       ENTRIES-1:0] lap_reg;
+  reg [       ENTRIES-1:0] lap_next;
+  reg [ ENTRIES*VOQ_W-1:0] voq_a_reg;
+  reg [ ENTRIES*VOQ_W-1:0] voq_a_next;
+  reg [ ENTRIES*VOQ_W-1:0] voq_b_reg;
+  reg [ ENTRIES*VOQ_W-1:0] voq_b_next;
+  reg [       ENTRIES-1:0] pair_a_reg;
+  reg [       ENTRIES-1:0] pair_a_next;
+  reg [       ENTRIES-1:0] pair_b_reg;
+  reg [       ENTRIES-1:0] pair_b_next;
+  reg [        SLOT_W-1:0] read_slot_reg;
+  reg [        SLOT_W-1:0] read_slot_next;
 
   // --------------------------------------------------------------------------
   // Write held for one cycle
@@ -67,9 +67,9 @@ module atq_rsv_sched #(
   // choice off the entry muxes. The next pick comes two cycles later, and an
   // entry is read at the earliest in the next slot, so neither sees the delay.
   reg                      append_reg;
-  reg [INDEX_W-1:0]        append_index_reg;
+  reg [       INDEX_W-1:0] append_index_reg;
   reg                      append_lap_reg;
-  reg [VOQ_W-1:0]          append_voq_reg;
+  reg [         VOQ_W-1:0] append_voq_reg;
   reg                      append_pair_reg;
 
   always @(posedge clk) begin
@@ -91,20 +91,19 @@ module atq_rsv_sched #(
   // --------------------------------------------------------------------------
   // Offer
   // --------------------------------------------------------------------------
-  wire [INDEX_W-1:0] read_index  = read_slot_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] read_index = read_slot_reg[INDEX_W-1:0];
   wire [INDEX_W-1:0] write_index = target_slot[INDEX_W-1:0];
-  wire [SLOT_W-1:0]  read_lag    = slot_count - read_slot_reg;
+  wire [SLOT_W-1:0] read_lag = slot_count - read_slot_reg;
 
-  wire [FILL_W-1:0]  read_fill   = fill_reg[read_index*FILL_W+:FILL_W];
-  wire [FILL_W-1:0]  write_fill  = fill_reg[write_index*FILL_W+:FILL_W];
-  wire [FILL_W-1:0]  append_fill = fill_reg[append_index_reg*FILL_W+:FILL_W];
+  wire [FILL_W-1:0] read_fill = fill_reg[read_index*FILL_W+:FILL_W];
+  wire [FILL_W-1:0] write_fill = fill_reg[write_index*FILL_W+:FILL_W];
+  wire [FILL_W-1:0] append_fill = fill_reg[append_index_reg*FILL_W+:FILL_W];
 
   // An entry holding cells of a later lap is passed over as empty, because the
   // read pointer can fall more than N slots behind while the data path waits.
-  wire               read_due    = !read_lag[SLOT_W-1];
-  wire               read_holds  = (read_fill != FILL_EMPTY) &&
-                                   (lap_reg[read_index] == read_slot_reg[INDEX_W]);
-  wire               read_skip   = read_due && !read_holds;
+  wire read_due = !read_lag[SLOT_W-1];
+  wire read_holds = (read_fill != FILL_EMPTY) && (lap_reg[read_index] == read_slot_reg[INDEX_W]);
+  wire read_skip = read_due && !read_holds;
 
   assign sched_valid = read_due && read_holds;
   assign sched_two   = sched_valid && (read_fill == FILL_TWO);
@@ -113,13 +112,13 @@ module atq_rsv_sched #(
   assign target_fill = write_fill;
 
   // Pair cells taken by the data path
-  wire               pop_a       = sched_valid && sched_pop && pair_a_reg[read_index];
-  wire               pop_b       = sched_two && sched_pop && pair_b_reg[read_index];
-  assign pop_pairs   = {1'b0, pop_a} + {1'b0, pop_b};
+  wire pop_a = sched_valid && sched_pop && pair_a_reg[read_index];
+  wire pop_b = sched_two && sched_pop && pair_b_reg[read_index];
+  assign pop_pairs = {1'b0, pop_a} + {1'b0, pop_b};
 
   // Grants stop while the data path is N slots or more behind, so that a new
   // entry can never alias an older lap that is still unread.
-  assign behind      = read_due && ({16'd0, read_lag} >= N_PORTS);
+  assign behind    = read_due && ({16'd0, read_lag} >= N_PORTS);
 
   // --------------------------------------------------------------------------
   // Pop and append

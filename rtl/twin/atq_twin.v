@@ -124,19 +124,20 @@ module atq_twin #(
   end
 
   // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always @(posedge clk) begin
-    if (rst) begin
-      start_reg         <= 1'b1;
-      outlet_phase_reg  <= {`ATQ_PLANES{PHASE_FIRST}};
-      ingress_phase_reg <= {N_PORTS{PHASE_FIRST}};
-      lookup_phase_reg  <= {PLANE_STAGES{PHASE_FIRST}};
-    end else begin
-      start_reg         <= phase_ahead[0];
-      outlet_phase_reg  <= {`ATQ_PLANES{phase_ahead}};
-      ingress_phase_reg <= {N_PORTS{phase_ahead}};
-      lookup_phase_reg  <= {PLANE_STAGES{phase_ahead}};
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) begin
+        start_reg         <= 1'b1;
+        outlet_phase_reg  <= {`ATQ_PLANES{PHASE_FIRST}};
+        ingress_phase_reg <= {N_PORTS{PHASE_FIRST}};
+        lookup_phase_reg  <= {PLANE_STAGES{PHASE_FIRST}};
+      end else begin
+        start_reg         <= phase_ahead[0];
+        outlet_phase_reg  <= {`ATQ_PLANES{phase_ahead}};
+        ingress_phase_reg <= {N_PORTS{phase_ahead}};
+        lookup_phase_reg  <= {PLANE_STAGES{phase_ahead}};
+      end
     end
-  end
 
   wire phase_start = start_reg;
 
@@ -184,16 +185,16 @@ module atq_twin #(
   genvar link;
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_outlet
-      wire [BEAT_W-1:0] header = outlet_data[link*BEAT_W+:BEAT_W];
+      wire [   BEAT_W-1:0] header = outlet_data[link*BEAT_W+:BEAT_W];
       wire [SB_DATA_W-1:0] sb = chk_sb_id[link*SB_DATA_W+:SB_DATA_W];
-      wire header_paired = header[`ATQ_HDR_PAIRED];
-      wire [ID_W-1:0] header_id = {header[`ATQ_HDR_SRC], header[`ATQ_HDR_PAIR]};
-      wire [SEQ_W-1:0] header_seq = header[`ATQ_HDR_SEQ];
-      wire sb_paired = sb[`ATQ_SB_PAIRED];
-      wire [ID_W-1:0] sb_id = {sb[`ATQ_SB_SRC], sb[`ATQ_SB_PAIR]};
-      wire unused_fields = &{1'b0, header, sb};
-      wire from_header = chk_crc_ok[link];
-      wire [ID_W-1:0] id = from_header ? header_id_reg[link*ID_W+:ID_W] : sb_id;
+      wire                 header_paired = header[`ATQ_HDR_PAIRED];
+      wire [     ID_W-1:0] header_id = {header[`ATQ_HDR_SRC], header[`ATQ_HDR_PAIR]};
+      wire [    SEQ_W-1:0] header_seq = header[`ATQ_HDR_SEQ];
+      wire                 sb_paired = sb[`ATQ_SB_PAIRED];
+      wire [     ID_W-1:0] sb_id = {sb[`ATQ_SB_SRC], sb[`ATQ_SB_PAIR]};
+      wire                 unused_fields = &{1'b0, header, sb};
+      wire                 from_header = chk_crc_ok[link];
+      wire [     ID_W-1:0] id = from_header ? header_id_reg[link*ID_W+:ID_W] : sb_id;
 
       always @(posedge clk) begin
         if (rst) begin

@@ -7,8 +7,8 @@ module atq_twin_ingress #(
     parameter N_PORTS = 16,
     parameter STAGES  = 4
 ) (
-    input wire                    clk,
-    input wire                    rst,
+    input wire                        clk,
+    input wire                        rst,
     input wire [`ATQ_SLOT_CYCLES-1:0] phase,
 
     // Requests of atq_dc

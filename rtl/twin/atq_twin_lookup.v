@@ -8,10 +8,10 @@ module atq_twin_lookup #(
     parameter STAGE  = 0,
     parameter SPAN   = 2
 ) (
-    input wire                    clk,
-    input wire                    rst,
+    input wire                        clk,
+    input wire                        rst,
     input wire [`ATQ_SLOT_CYCLES-1:0] phase_ahead,
-    input wire [  `ATQ_LAG_W-1:0] cfg_lag,
+    input wire [      `ATQ_LAG_W-1:0] cfg_lag,
 
     input wire [                                                3:0] offer_paired,
     input wire [                                 4*`ATQ_TW_ID_W-1:0] offer_id,
@@ -73,26 +73,27 @@ module atq_twin_lookup #(
       reg              result_load_reg;
 
       // Kept, because synthesis would merge equal copies into one register
-      (* keep *) always @(posedge clk) begin
-        if (rst) begin
-          narrow_load_reg <= {GROUPS{1'b0}};
-          view_load_reg   <= 1'b0;
-          result_load_reg <= 1'b0;
-        end else begin
-          narrow_load_reg <= {GROUPS{phase_ahead[1]}};
-          view_load_reg   <= phase_ahead[2];
-          result_load_reg <= phase_ahead[3];
+      (* keep *) always
+        @(posedge clk) begin
+          if (rst) begin
+            narrow_load_reg <= {GROUPS{1'b0}};
+            view_load_reg   <= 1'b0;
+            result_load_reg <= 1'b0;
+          end else begin
+            narrow_load_reg <= {GROUPS{phase_ahead[1]}};
+            view_load_reg   <= phase_ahead[2];
+            result_load_reg <= phase_ahead[3];
+          end
         end
-      end
 
-      reg         [SPAN*VIEW_W-1:0] narrow_reg;
-      reg         [     VIEW_W-1:0] view_reg;
-      reg         [     ROLE_W-1:0] role_reg;
-      reg         [      LAG_W-1:0] dist_reg;
-      reg                           lag_reg;
+      reg     [SPAN*VIEW_W-1:0] narrow_reg;
+      reg     [     VIEW_W-1:0] view_reg;
+      reg     [     ROLE_W-1:0] role_reg;
+      reg     [      LAG_W-1:0] dist_reg;
+      reg                       lag_reg;
 
-      reg         [SPAN*VIEW_W-1:0] narrow_next;
-      integer                       narrow_ingress;
+      reg     [SPAN*VIEW_W-1:0] narrow_next;
+      integer                   narrow_ingress;
 
       always @* begin
         for (narrow_ingress = 0; narrow_ingress < SPAN; narrow_ingress = narrow_ingress + 1) begin
@@ -101,12 +102,12 @@ module atq_twin_lookup #(
         end
       end
 
-      wire        [     VIEW_W-1:0] chosen = narrow_reg[offset*VIEW_W+:VIEW_W];
-      wire        [     ROLE_W-1:0] role = view_reg[POS_W+:ROLE_W];
-      wire signed [        POS_W:0] twin_pos = {view_reg[POS_W-1], view_reg[POS_W-1:0]};
-      wire signed [        POS_W:0] gap = OWN_STAGE - twin_pos;
-      wire                          single = !offer_paired[offer] || role == `ATQ_ROLE_SINGLE;
-      wire        [      LAG_W-1:0] distance = gap[POS_W] ? ~gap[LAG_W-1:0] + 1'b1 : gap[LAG_W-1:0];
+      wire        [VIEW_W-1:0] chosen = narrow_reg[offset*VIEW_W+:VIEW_W];
+      wire        [ROLE_W-1:0] role = view_reg[POS_W+:ROLE_W];
+      wire signed [   POS_W:0] twin_pos = {view_reg[POS_W-1], view_reg[POS_W-1:0]};
+      wire signed [   POS_W:0] gap = OWN_STAGE - twin_pos;
+      wire                     single = !offer_paired[offer] || role == `ATQ_ROLE_SINGLE;
+      wire        [ LAG_W-1:0] distance = gap[POS_W] ? ~gap[LAG_W-1:0] + 1'b1 : gap[LAG_W-1:0];
 
       always @(posedge clk) begin
         if (rst) begin

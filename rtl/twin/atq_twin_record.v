@@ -7,8 +7,8 @@ module atq_twin_record #(
     parameter N_PORTS = 16,
     parameter STAGES  = 4
 ) (
-    input wire                    clk,
-    input wire                    rst,
+    input wire                        clk,
+    input wire                        rst,
     input wire [`ATQ_SLOT_CYCLES-1:0] phase,
 
     // Requests of atq_dc
@@ -153,27 +153,27 @@ module atq_twin_record #(
     end
   end
 
-  wire [3:0] outlet_nibble0 = nibbles0[port*4+:4];
-  wire [3:0] outlet_nibble1 = nibbles1[port*4+:4];
-  wire [1:0] nibble_equal = {outlet_nibble1 == own_nibble, outlet_nibble0 == own_nibble};
+  wire    [        3:0] outlet_nibble0 = nibbles0[port*4+:4];
+  wire    [        3:0] outlet_nibble1 = nibbles1[port*4+:4];
+  wire    [        1:0] nibble_equal = {outlet_nibble1 == own_nibble, outlet_nibble0 == own_nibble};
 
   // --------------------------------------------------------------------------
   // Moves
   // --------------------------------------------------------------------------
-  reg [1:0] moved;
-  reg [2*POS_W-1:0] moved_to;
-  integer stage;
+  reg     [        1:0] moved;
+  reg     [2*POS_W-1:0] moved_to;
+  integer               stage;
 
   always @* begin
     moved    = 2'b00;
     moved_to = {2 * POS_W{1'b0}};
     for (stage = 0; stage < STAGES; stage = stage + 1) begin
       if (move_stage[stage]) begin
-        moved[0] = 1'b1;
+        moved[0]           = 1'b1;
         moved_to[0+:POS_W] = stage[POS_W-1:0] + 1'b1;
       end
       if (move_stage[STAGES+stage]) begin
-        moved[1] = 1'b1;
+        moved[1]               = 1'b1;
         moved_to[POS_W+:POS_W] = stage[POS_W-1:0] + 1'b1;
       end
     end
@@ -182,11 +182,11 @@ module atq_twin_record #(
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
-  reg [1:0] copy;
-  reg [POS_W-1:0] pos_original;
-  reg [POS_W-1:0] pos_replica;
-  reg timer_release;
-  integer plane;
+  reg     [      1:0] copy;
+  reg     [POS_W-1:0] pos_original;
+  reg     [POS_W-1:0] pos_replica;
+  reg                 timer_release;
+  integer             plane;
 
   always @* begin
     busy_next      = busy_reg;

@@ -45,7 +45,7 @@ module tb_common_fifo #(
       .count  (count)
   );
 
-  logic [7:0] model[$];
+  logic [7:0] model      [$];
   logic [7:0] next_value;
 
   initial begin
@@ -117,7 +117,7 @@ module tb_common;
   always #6.25 clk = ~clk;
 
   int errors = 0;
-  int cycle  = 0;
+  int cycle = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > 1000000) begin
@@ -149,15 +149,29 @@ module tb_common;
   logic        ram_cor;
   logic        ram_unc;
 
-  atq_secded_enc #(.DATA_W(16)) u_enc16 (.data(sb_data), .code(sb_code));
-  atq_secded_dec #(.DATA_W(16)) u_dec16 (
+  atq_secded_enc #(
+      .DATA_W(16)
+  ) u_enc16 (
+      .data(sb_data),
+      .code(sb_code)
+  );
+  atq_secded_dec #(
+      .DATA_W(16)
+  ) u_dec16 (
       .code         (sb_code ^ sb_flip),
       .data         (sb_out),
       .corrected    (sb_cor),
       .uncorrectable(sb_unc)
   );
-  atq_secded_enc #(.DATA_W(64)) u_enc64 (.data(ram_data), .code(ram_code));
-  atq_secded_dec #(.DATA_W(64)) u_dec64 (
+  atq_secded_enc #(
+      .DATA_W(64)
+  ) u_enc64 (
+      .data(ram_data),
+      .code(ram_code)
+  );
+  atq_secded_dec #(
+      .DATA_W(64)
+  ) u_dec64 (
       .code         (ram_code ^ ram_flip),
       .data         (ram_out),
       .corrected    (ram_cor),
@@ -187,9 +201,9 @@ module tb_common;
     sb_flip  = '0;
     ram_flip = '0;
     if (flips >= 1) begin
-      a = $urandom_range(21);
-      sb_flip[a] = 1'b1;
-      a = $urandom_range(71);
+      a           = $urandom_range(21);
+      sb_flip[a]  = 1'b1;
+      a           = $urandom_range(71);
       ram_flip[a] = 1'b1;
     end
     if (flips == 2) begin
@@ -221,11 +235,11 @@ module tb_common;
       ram_data = (k < 64) ? 64'(1) << k : {$urandom, $urandom};
       #1;
       expect_code = ref_secded({48'd0, sb_data}, 16, 5);
-      check(sb_code === expect_code[21:0], $sformatf("secded16 code %h for %h, expected %h", sb_code,
-                                                     sb_data, expect_code[21:0]));
+      check(sb_code === expect_code[21:0], $sformatf(
+            "secded16 code %h for %h, expected %h", sb_code, sb_data, expect_code[21:0]));
       expect_code = ref_secded(ram_data, 64, 7);
-      check(ram_code === expect_code, $sformatf("secded64 code %h for %h, expected %h", ram_code,
-                                                ram_data, expect_code));
+      check(ram_code === expect_code, $sformatf(
+            "secded64 code %h for %h, expected %h", ram_code, ram_data, expect_code));
     end
 
     sb_data  = 16'hA5C3;
@@ -234,20 +248,22 @@ module tb_common;
       sb_flip  = (a < 22) ? 22'(1) << a : '0;
       ram_flip = 72'(1) << a;
       #1;
-      check(ram_out === ram_data && ram_cor === 1'b1 && ram_unc === 1'b0,
-            $sformatf("secded64 single flip at %0d", a));
+      check(ram_out === ram_data && ram_cor === 1'b1 && ram_unc === 1'b0, $sformatf(
+            "secded64 single flip at %0d", a));
       if (a < 22)
-        check(sb_out === sb_data && sb_cor === 1'b1 && sb_unc === 1'b0,
-              $sformatf("secded16 single flip at %0d", a));
+        check(sb_out === sb_data && sb_cor === 1'b1 && sb_unc === 1'b0, $sformatf(
+              "secded16 single flip at %0d", a));
     end
     for (int a = 0; a < 72; a++)
       for (int b = a + 1; b < 72; b++) begin
         sb_flip  = (b < 22) ? (22'(1) << a) | (22'(1) << b) : '0;
         ram_flip = (72'(1) << a) | (72'(1) << b);
         #1;
-        check(ram_cor === 1'b0 && ram_unc === 1'b1, $sformatf("secded64 double flip %0d %0d", a, b));
+        check(ram_cor === 1'b0 && ram_unc === 1'b1, $sformatf("secded64 double flip %0d %0d", a, b
+              ));
         if (b < 22)
-          check(sb_cor === 1'b0 && sb_unc === 1'b1, $sformatf("secded16 double flip %0d %0d", a, b));
+          check(sb_cor === 1'b0 && sb_unc === 1'b1, $sformatf("secded16 double flip %0d %0d", a, b
+                ));
       end
 
     // Three flips may look like one, but the flags must not contradict
@@ -258,7 +274,7 @@ module tb_common;
       do b = $urandom_range(71); while (b == a);
       do c = $urandom_range(71); while (c == a || c == b);
       ram_flip = (72'(1) << a) | (72'(1) << b) | (72'(1) << c);
-      a = $urandom_range(21);
+      a        = $urandom_range(21);
       do b = $urandom_range(21); while (b == a);
       do c = $urandom_range(21); while (c == a || c == b);
       sb_flip = (22'(1) << a) | (22'(1) << b) | (22'(1) << c);
@@ -276,11 +292,15 @@ module tb_common;
   // --------------------------------------------------------------------------
   // CRC-32 against a byte-wise reference
   // --------------------------------------------------------------------------
-  logic [31:0]  crc_in;
+  logic [ 31:0] crc_in;
   logic [127:0] crc_data;
-  logic [31:0]  crc_out;
+  logic [ 31:0] crc_out;
 
-  atq_crc32_step u_crc (.crc_in(crc_in), .data(crc_data), .crc_out(crc_out));
+  atq_crc32_step u_crc (
+      .crc_in (crc_in),
+      .data   (crc_data),
+      .crc_out(crc_out)
+  );
 
   function automatic logic [31:0] ref_crc_byte(logic [31:0] crc, logic [7:0] value);
     crc = crc ^ {24'd0, value};
@@ -322,11 +342,13 @@ module tb_common;
   logic fifo_run = 1'b0;
   int   fill_pct = 50;
   int   drain_pct = 50;
-  int   fifo_errors[4];
-  int   fifo_pushes[4];
-  bit   fifo_full[4];
+  int   fifo_errors     [4];
+  int   fifo_pushes     [4];
+  bit   fifo_full       [4];
 
-  tb_common_fifo #(.DEPTH(1)) u_fifo1 (
+  tb_common_fifo #(
+      .DEPTH(1)
+  ) u_fifo1 (
       .clk      (clk),
       .rst      (rst),
       .run      (fifo_run),
@@ -336,7 +358,9 @@ module tb_common;
       .pushes   (fifo_pushes[0]),
       .was_full (fifo_full[0])
   );
-  tb_common_fifo #(.DEPTH(2)) u_fifo2 (
+  tb_common_fifo #(
+      .DEPTH(2)
+  ) u_fifo2 (
       .clk      (clk),
       .rst      (rst),
       .run      (fifo_run),
@@ -346,7 +370,9 @@ module tb_common;
       .pushes   (fifo_pushes[1]),
       .was_full (fifo_full[1])
   );
-  tb_common_fifo #(.DEPTH(4)) u_fifo4 (
+  tb_common_fifo #(
+      .DEPTH(4)
+  ) u_fifo4 (
       .clk      (clk),
       .rst      (rst),
       .run      (fifo_run),
@@ -356,7 +382,9 @@ module tb_common;
       .pushes   (fifo_pushes[2]),
       .was_full (fifo_full[2])
   );
-  tb_common_fifo #(.DEPTH(5)) u_fifo5 (
+  tb_common_fifo #(
+      .DEPTH(5)
+  ) u_fifo5 (
       .clk      (clk),
       .rst      (rst),
       .run      (fifo_run),
@@ -369,21 +397,21 @@ module tb_common;
 
   // Balanced, filling and draining phases, and a reset while full
   task automatic run_fifos();
-    fifo_run = 1'b1;
-    fill_pct = 50;
+    fifo_run  = 1'b1;
+    fill_pct  = 50;
     drain_pct = 50;
     repeat (2000) @(posedge clk);
-    fill_pct = 95;
+    fill_pct  = 95;
     drain_pct = 10;
     repeat (500) @(posedge clk);
-    fill_pct = 100;
+    fill_pct  = 100;
     drain_pct = 100;
     repeat (200) @(posedge clk);
     @(negedge clk);
     rst = 1'b1;
     @(negedge clk);
-    rst = 1'b0;
-    fill_pct = 10;
+    rst       = 1'b0;
+    fill_pct  = 10;
     drain_pct = 95;
     repeat (500) @(posedge clk);
     fill_pct = 0;
@@ -404,25 +432,25 @@ module tb_common;
   // because which word it returns is not stated.
   logic        sp_en;
   logic        sp_we;
-  logic [9:0]  sp_addr;
+  logic [ 9:0] sp_addr;
   logic [63:0] sp_wdata;
   logic [63:0] sp_rdata;
   logic        sp_small_en;
   logic        sp_small_we;
-  logic [3:0]  sp_small_addr;
+  logic [ 3:0] sp_small_addr;
   logic [71:0] sp_small_wdata;
   logic [71:0] sp_small_rdata;
   logic        tp_wen;
-  logic [9:0]  tp_waddr;
+  logic [ 9:0] tp_waddr;
   logic [31:0] tp_wdata;
   logic        tp_ren;
-  logic [9:0]  tp_raddr;
+  logic [ 9:0] tp_raddr;
   logic [31:0] tp_rdata;
   logic        tp_small_wen;
-  logic [5:0]  tp_small_waddr;
+  logic [ 5:0] tp_small_waddr;
   logic [63:0] tp_small_wdata;
   logic        tp_small_ren;
-  logic [5:0]  tp_small_raddr;
+  logic [ 5:0] tp_small_raddr;
   logic [63:0] tp_small_rdata;
 
   atq_ram_sp #(
@@ -474,12 +502,12 @@ module tb_common;
 
   logic [63:0] sp_model      [1024];
   bit          sp_known      [1024];
-  logic [71:0] sp_small_model[16];
-  bit          sp_small_known[16];
+  logic [71:0] sp_small_model[  16];
+  bit          sp_small_known[  16];
   logic [31:0] tp_model      [1024];
   bit          tp_known      [1024];
-  logic [63:0] tp_small_model[64];
-  bit          tp_small_known[64];
+  logic [63:0] tp_small_model[  64];
+  bit          tp_small_known[  64];
   int          ram_reads;
 
   task automatic run_rams(int steps);
@@ -495,22 +523,22 @@ module tb_common;
       @(negedge clk);
 
       // Single-port, large and small
-      sp_en    = $urandom_range(3) != 0;
-      sp_we    = $urandom_range(1);
-      sp_addr  = (step < 1024) ? 10'(step) : 10'($urandom_range(63));
+      sp_en   = $urandom_range(3) != 0;
+      sp_we   = $urandom_range(1);
+      sp_addr = (step < 1024) ? 10'(step) : 10'($urandom_range(63));
       if (step < 1024) sp_we = 1'b1;
-      sp_wdata = {$urandom, $urandom};
-      check_sp = sp_en && !sp_we && sp_known[sp_addr];
+      sp_wdata  = {$urandom, $urandom};
+      check_sp  = sp_en && !sp_we && sp_known[sp_addr];
       expect_sp = sp_model[sp_addr];
       if (sp_en && sp_we) begin
         sp_model[sp_addr] = sp_wdata;
         sp_known[sp_addr] = 1'b1;
       end
-      sp_small_en    = $urandom_range(3) != 0;
-      sp_small_we    = $urandom_range(1);
-      sp_small_addr  = 4'($urandom);
-      sp_small_wdata = {8'($urandom), $urandom, $urandom};
-      check_sp_small = sp_small_en && !sp_small_we && sp_small_known[sp_small_addr];
+      sp_small_en     = $urandom_range(3) != 0;
+      sp_small_we     = $urandom_range(1);
+      sp_small_addr   = 4'($urandom);
+      sp_small_wdata  = {8'($urandom), $urandom, $urandom};
+      check_sp_small  = sp_small_en && !sp_small_we && sp_small_known[sp_small_addr];
       expect_sp_small = sp_small_model[sp_small_addr];
       if (sp_small_en && sp_small_we) begin
         sp_small_model[sp_small_addr] = sp_small_wdata;
@@ -518,21 +546,21 @@ module tb_common;
       end
 
       // Two-port, large and small
-      tp_wen   = (step < 1024) || $urandom_range(1);
-      tp_waddr = (step < 1024) ? 10'(step) : 10'($urandom_range(63));
-      tp_wdata = $urandom;
-      tp_ren   = $urandom_range(1);
-      tp_raddr = 10'($urandom_range(63));
-      check_tp = tp_ren && tp_known[tp_raddr] && !(tp_wen && tp_waddr == tp_raddr);
+      tp_wen    = (step < 1024) || $urandom_range(1);
+      tp_waddr  = (step < 1024) ? 10'(step) : 10'($urandom_range(63));
+      tp_wdata  = $urandom;
+      tp_ren    = $urandom_range(1);
+      tp_raddr  = 10'($urandom_range(63));
+      check_tp  = tp_ren && tp_known[tp_raddr] && !(tp_wen && tp_waddr == tp_raddr);
       expect_tp = tp_model[tp_raddr];
       if (tp_wen) begin
         tp_model[tp_waddr] = tp_wdata;
         tp_known[tp_waddr] = 1'b1;
       end
-      tp_small_wen   = $urandom_range(1);
+      tp_small_wen = $urandom_range(1);
       tp_small_waddr = 6'($urandom);
       tp_small_wdata = {$urandom, $urandom};
-      tp_small_ren   = $urandom_range(1);
+      tp_small_ren = $urandom_range(1);
       tp_small_raddr = 6'($urandom);
       check_tp_small = tp_small_ren && tp_small_known[tp_small_raddr] &&
                        !(tp_small_wen && tp_small_waddr == tp_small_raddr);
@@ -546,29 +574,31 @@ module tb_common;
       @(posedge clk);
       #1;
       if (check_sp) begin
-        check(sp_rdata === expect_sp, $sformatf("ram_sp read %h, expected %h", sp_rdata, expect_sp));
+        check(sp_rdata === expect_sp, $sformatf("ram_sp read %h, expected %h", sp_rdata, expect_sp
+              ));
         ram_reads++;
       end
       if (check_sp_small) begin
-        check(sp_small_rdata === expect_sp_small,
-              $sformatf("small ram_sp read %h, expected %h", sp_small_rdata, expect_sp_small));
+        check(sp_small_rdata === expect_sp_small, $sformatf(
+              "small ram_sp read %h, expected %h", sp_small_rdata, expect_sp_small));
         ram_reads++;
       end
       if (check_tp) begin
-        check(tp_rdata === expect_tp, $sformatf("ram_2p read %h, expected %h", tp_rdata, expect_tp));
+        check(tp_rdata === expect_tp, $sformatf("ram_2p read %h, expected %h", tp_rdata, expect_tp
+              ));
         ram_reads++;
       end
       if (check_tp_small) begin
-        check(tp_small_rdata === expect_tp_small,
-              $sformatf("small ram_2p read %h, expected %h", tp_small_rdata, expect_tp_small));
+        check(tp_small_rdata === expect_tp_small, $sformatf(
+              "small ram_2p read %h, expected %h", tp_small_rdata, expect_tp_small));
         ram_reads++;
       end
     end
     @(negedge clk);
-    sp_en = 1'b0;
-    sp_small_en = 1'b0;
-    tp_wen = 1'b0;
-    tp_ren = 1'b0;
+    sp_en        = 1'b0;
+    sp_small_en  = 1'b0;
+    tp_wen       = 1'b0;
+    tp_ren       = 1'b0;
     tp_small_wen = 1'b0;
     tp_small_ren = 1'b0;
     check(ram_reads > steps, $sformatf("only %0d RAM reads checked", ram_reads));
@@ -589,7 +619,9 @@ module tb_common;
   wire  [6:0] arb7_grant;
   wire        arb7_valid;
 
-  atq_rr_arb #(.WIDTH(4)) u_arb4 (
+  atq_rr_arb #(
+      .WIDTH(4)
+  ) u_arb4 (
       .clk        (clk),
       .rst        (rst),
       .req        (arb4_req),
@@ -597,7 +629,9 @@ module tb_common;
       .grant      (arb4_grant),
       .grant_valid(arb4_valid)
   );
-  atq_rr_arb #(.WIDTH(7)) u_arb7 (
+  atq_rr_arb #(
+      .WIDTH(7)
+  ) u_arb7 (
       .clk        (clk),
       .rst        (rst),
       .req        (arb7_req),
@@ -609,10 +643,10 @@ module tb_common;
   function automatic int one_hot_index(logic [6:0] value, int width);
     int found = -1;
     for (int k = 0; k < width; k++)
-      if (value[k]) begin
-        if (found >= 0) return -2;
-        found = k;
-      end
+    if (value[k]) begin
+      if (found >= 0) return -2;
+      found = k;
+    end
     return found;
   endfunction
 
@@ -626,12 +660,12 @@ module tb_common;
   endfunction
 
   task automatic run_arbiter(int width, int rounds);
-    int          last = -1;
-    int          index;
-    int          served[7];
-    logic  [6:0] req;
-    logic  [6:0] grant;
-    logic        valid;
+    int         last = -1;
+    int         index;
+    int         served    [7];
+    logic [6:0] req;
+    logic [6:0] grant;
+    logic       valid;
     foreach (served[k]) served[k] = 0;
     for (int round = 0; round < rounds; round++) begin
       @(negedge clk);
@@ -648,13 +682,14 @@ module tb_common;
         grant = (width == 4) ? {3'd0, arb4_grant} : arb7_grant;
         valid = (width == 4) ? arb4_valid : arb7_valid;
         index = one_hot_index(grant, width);
-        check(valid === (req != 0), $sformatf("arb%0d: valid %b for request %b", width, valid, req));
+        check(valid === (req != 0), $sformatf("arb%0d: valid %b for request %b", width, valid, req
+              ));
         check(index != -2, $sformatf("arb%0d: grant %b not one-hot", width, grant));
-        check(req == 0 || (index >= 0 && req[index]),
-              $sformatf("arb%0d: grant %b outside request %b", width, grant, req));
+        check(req == 0 || (index >= 0 && req[index]), $sformatf(
+              "arb%0d: grant %b outside request %b", width, grant, req));
         if (last >= 0 && req != 0)
-          check(index == next_after(req, last, width),
-                $sformatf("arb%0d: grant %0d after %0d for request %b", width, index, last, req));
+          check(index == next_after(req, last, width), $sformatf(
+                "arb%0d: grant %0d after %0d for request %b", width, index, last, req));
         if (hold == 1 && req != 0 && index >= 0) begin
           last = index;
           served[index]++;
@@ -677,12 +712,16 @@ module tb_common;
   wire  sync_rst4;
   wire  sync_rst2;
 
-  atq_rst_sync #(.STRETCH(4)) u_rst_sync4 (
+  atq_rst_sync #(
+      .STRETCH(4)
+  ) u_rst_sync4 (
       .clk     (clk),
       .rst_n_in(rst_n_in),
       .rst     (sync_rst4)
   );
-  atq_rst_sync #(.STRETCH(2)) u_rst_sync2 (
+  atq_rst_sync #(
+      .STRETCH(2)
+  ) u_rst_sync2 (
       .clk     (clk),
       .rst_n_in(rst_n_in),
       .rst     (sync_rst2)
@@ -722,8 +761,10 @@ module tb_common;
         @(posedge clk);
         #1;
       end
-      check(count2 >= 2 && count2 <= 4, $sformatf("rst_sync stretch 2: released after %0d", count2));
-      check(count4 >= 4 && count4 <= 6, $sformatf("rst_sync stretch 4: released after %0d", count4));
+      check(count2 >= 2 && count2 <= 4, $sformatf("rst_sync stretch 2: released after %0d", count2
+            ));
+      check(count4 >= 4 && count4 <= 6, $sformatf("rst_sync stretch 4: released after %0d", count4
+            ));
       if (release4 >= 0)
         check(count4 == release4 && count2 == release2, "rst_sync: release time varies");
       if (trial == 0) $display("rst_sync: released after %0d and %0d edges", count2, count4);
@@ -738,9 +779,9 @@ module tb_common;
   // Slot counter
   // --------------------------------------------------------------------------
   logic                    slot_rst = 1'b1;
-  wire [`ATQ_PHASE_W-1:0]  slot_phase;
+  wire  [`ATQ_PHASE_W-1:0] slot_phase;
   wire                     slot_start;
-  wire [`ATQ_SLOT_W-1:0]   slot_count;
+  wire  [ `ATQ_SLOT_W-1:0] slot_count;
 
   atq_slot u_slot (
       .clk       (clk),

@@ -116,15 +116,15 @@ module tb_csr;
     write_done <= apb_if.psel && apb_if.penable && apb_if.pready && apb_if.pwrite;
   end
 
-  wire  [         1:0] irq_plane_err = plane_err_drive | {1'b0, race_irq && write_done};
-  wire  [       N-1:0] inj_done = inj_done_drive | {{(N - 1) {1'b0}}, race_inj && write_done};
-  wire  [        15:0] sb_cor_count = (race_cor && write_done) ? {8'd7, 8'd5} : sb_cor_drive;
-  wire  [        15:0] sb_unc_count = (race_unc && write_done) ? {8'd9, 8'd2} : sb_unc_drive;
-  wire  [       N-1:0] unid_fail = unid_drive | {{(N - 1) {1'b0}}, race_unid && write_done};
+  wire [  1:0] irq_plane_err = plane_err_drive | {1'b0, race_irq && write_done};
+  wire [N-1:0] inj_done = inj_done_drive | {{(N - 1) {1'b0}}, race_inj && write_done};
+  wire [ 15:0] sb_cor_count = (race_cor && write_done) ? {8'd7, 8'd5} : sb_cor_drive;
+  wire [ 15:0] sb_unc_count = (race_unc && write_done) ? {8'd9, 8'd2} : sb_unc_drive;
+  wire [N-1:0] unid_fail = unid_drive | {{(N - 1) {1'b0}}, race_unid && write_done};
 
-  wire                 irq;
-  wire  [       N-1:0] flush_req;
-  wire                 cfg_inj_enable;
+  wire         irq;
+  wire [N-1:0] flush_req;
+  wire         cfg_inj_enable;
 
   atq_csr #(
       .N_PORTS(N)
@@ -196,8 +196,7 @@ module tb_csr;
   int     counter_reads = 0;
 
   function automatic bit counter_low(logic [15:0] addr);
-    return addr >= 16'h8000 && addr < 16'h8000 + 16'(N * 16'h0200) && !addr[2] &&
-           addr[8:3] < EVW;
+    return addr >= 16'h8000 && addr < 16'h8000 + 16'(N * 16'h0200) && !addr[2] && addr[8:3] < EVW;
   endfunction
 
   always @(posedge clk) begin
@@ -232,7 +231,7 @@ module tb_csr;
   // --------------------------------------------------------------------------
   // Events are driven at the falling edge and counted at the rising edge,
   // where the design samples them. Reset clears every count.
-  longint unsigned model[COUNTERS];
+  longint unsigned model          [COUNTERS];
   bit              traffic = 1'b0;
   int              density = 3;
 
@@ -292,8 +291,7 @@ module tb_csr;
   endtask
 
   // A rejected write leaves the register as it was
-  task automatic reject(input logic [15:0] addr, input logic [31:0] data,
-                        input logic [31:0] kept);
+  task automatic reject(input logic [15:0] addr, input logic [31:0] data, input logic [31:0] kept);
     wr(addr, data, 1'b1);
     rd(addr, kept);
   endtask
@@ -323,7 +321,7 @@ module tb_csr;
     idle(cycles - 1);
     rst_last = 1'b1;
     idle(1);
-    rst = 1'b0;
+    rst      = 1'b0;
     rst_last = 1'b0;
   endtask
 
@@ -335,12 +333,12 @@ module tb_csr;
 
   // A counter read returns a count between those before and after the access
   task automatic read_counter(input int port, input int index);
-    longint unsigned lower;
-    longint unsigned upper;
-    logic [31:0]     low;
-    logic [31:0]     high;
-    bit              err;
-    int              c = port * EVW + index;
+    longint unsigned        lower;
+    longint unsigned        upper;
+    logic            [31:0] low;
+    logic            [31:0] high;
+    bit                     err;
+    int                     c = port * EVW + index;
     lower = model[c];
     apb.read(counter_reg(port, index), low, err);
     upper = model[c];
@@ -348,8 +346,8 @@ module tb_csr;
     apb.read(counter_reg(port, index) + 16'd4, high, err);
     if (err) fail($sformatf("counter %0d.%0d high read error", port, index));
     if ({high, low} < lower || {high, low} > upper)
-      fail($sformatf("counter %0d.%0d = %0d, expected %0d to %0d", port, index, {high, low},
-                     lower, upper));
+      fail($sformatf(
+           "counter %0d.%0d = %0d, expected %0d to %0d", port, index, {high, low}, lower, upper));
   endtask
 
   // --------------------------------------------------------------------------
@@ -742,11 +740,11 @@ module tb_csr;
 
     @(negedge clk);
     planes_in_service = 2'b01;
-    plane_empty = 2'b10;
+    plane_empty       = 2'b10;
     plane_quarantined = 2'b10;
     rd(PLANE_STAT, 32'h0000_0221);
     planes_in_service = 2'b11;
-    plane_empty = 2'b11;
+    plane_empty       = 2'b11;
     plane_quarantined = 2'b00;
   endtask
 
@@ -804,8 +802,8 @@ module tb_csr;
   // Reset starts in the setup phase, or with in_access in the first access
   // cycle, which is a wait state only for a counter read
   task automatic reset_during_access(input logic [15:0] addr, input bit write,
-                                     input logic [31:0] data, input bit in_access,
-                                     input bit check, input logic [31:0] expect_data);
+                                     input logic [31:0] data, input bit in_access, input bit check,
+                                     input logic [31:0] expect_data);
     logic [31:0] value;
     bit          err;
     fork
@@ -830,10 +828,10 @@ module tb_csr;
     hold_reset(3);
 
     // Setup phase in the first cycle in which the design sees rst low
-    apb_if.psel = 1'b1;
+    apb_if.psel    = 1'b1;
     apb_if.penable = 1'b0;
-    apb_if.pwrite = 1'b0;
-    apb_if.paddr = addr;
+    apb_if.pwrite  = 1'b0;
+    apb_if.paddr   = addr;
     @(negedge clk);
     apb_if.penable = 1'b1;
     #1;
@@ -842,49 +840,55 @@ module tb_csr;
       #1;
     end
     if (apb_if.pslverr !== 1'b0 || apb_if.prdata !== expect_data)
-      fail($sformatf("first read %h after reset = %h, expected %h", addr, apb_if.prdata,
-                     expect_data));
+      fail($sformatf("first read %h after reset = %h, expected %h", addr, apb_if.prdata, expect_data
+           ));
     @(negedge clk);
-    apb_if.psel = 1'b0;
+    apb_if.psel    = 1'b0;
     apb_if.penable = 1'b0;
-    apb.busy = 1'b0;
+    apb.busy       = 1'b0;
   endtask
 
   // Setup phase in reset and the access phase held over it. PREADY stays low
   // in every reset cycle and is high in the first cycle after reset, with
   // the read data and PSLVERR of the access.
-  task automatic held_over_reset(input logic [15:0] addr, input bit write,
-                                 input logic [31:0] data, input bit expect_err,
-                                 input logic [31:0] expect_data);
+  task automatic held_over_reset(input logic [15:0] addr, input bit write, input logic [31:0] data,
+                                 input bit expect_err, input logic [31:0] expect_data);
     while (apb.busy) @(negedge clk);
     apb.busy = 1'b1;
     @(negedge clk);
-    rst = 1'b1;
-    apb_if.psel = 1'b1;
+    rst            = 1'b1;
+    apb_if.psel    = 1'b1;
     apb_if.penable = 1'b0;
-    apb_if.pwrite = write;
-    apb_if.paddr = addr;
-    apb_if.pwdata = data;
-    apb_if.pstrb = 4'hF;
+    apb_if.pwrite  = write;
+    apb_if.paddr   = addr;
+    apb_if.pwdata  = data;
+    apb_if.pstrb   = 4'hF;
 
     for (int k = 0; k < 3; k++) begin
       @(negedge clk);
       apb_if.penable = 1'b1;
-      rst_last = (k == 2);
-      if (apb_if.pready !== 1'b0) fail($sformatf("access %h held over reset: pready in reset", addr));
+      rst_last       = (k == 2);
+      if (apb_if.pready !== 1'b0)
+        fail($sformatf("access %h held over reset: pready in reset", addr));
     end
     @(negedge clk);
-    rst = 1'b0;
+    rst      = 1'b0;
     rst_last = 1'b0;
     #1;
     if (apb_if.pready !== 1'b1)
       fail($sformatf("access %h held over reset: no pready in the first cycle", addr));
     else if (apb_if.pslverr !== expect_err || (!write && apb_if.prdata !== expect_data))
-      fail($sformatf("access %h held over reset: prdata %h pslverr %b, expected %h %b", addr,
-                     apb_if.prdata, apb_if.pslverr, expect_data, expect_err));
+      fail($sformatf(
+           "access %h held over reset: prdata %h pslverr %b, expected %h %b",
+           addr,
+           apb_if.prdata,
+           apb_if.pslverr,
+           expect_data,
+           expect_err
+           ));
 
     @(negedge clk);
-    apb_if.psel = 1'b0;
+    apb_if.psel    = 1'b0;
     apb_if.penable = 1'b0;
     #1;
     if (apb_if.pready !== 1'b0)

@@ -159,7 +159,7 @@ module tb_dc_smoke;
 
   function automatic logic [21:0] secded16(input logic [15:0] data);
     logic [4:0] check = '0;
-    int position = 2;
+    int         position = 2;
     for (int bit_index = 0; bit_index < 16; bit_index++) begin
       do position++; while ((position & (position - 1)) == 0);
       for (int check_index = 0; check_index < 5; check_index++) begin
@@ -329,7 +329,7 @@ module tb_dc_smoke;
   // Tokens due in this slot become send-schedule entries of two cells
   task automatic schedule_due();
     automatic int now = int'(slot_count);
-    automatic int ready[$];
+    automatic int ready                  [$];
     tokens.sort() with (item.slot);
     while (tokens.size() != 0 && tokens[0].slot <= now) ready.push_back(tokens.pop_front().voq);
     while (ready.size() != 0) begin
@@ -381,7 +381,7 @@ module tb_dc_smoke;
           if (granted[voq].size() == 0) begin
             fail($sformatf("new fetch of VOQ %0d with no granted cell", voq));
           end else begin
-            copy.id = granted[voq].pop_front();
+            copy.id                = granted[voq].pop_front();
             cells[copy.id].fetched = 1;
             if (flush_active[voq%16]) begin
               cells[copy.id].voided = 1;
@@ -491,11 +491,11 @@ module tb_dc_smoke;
           if (cells[index].record >= 0) fail("second take for one cell");
           cells[index].record = int'(tw_free_pair);
         end
-        rec_busy[tw_free_pair] = 1;
-        rec_cell[tw_free_pair] = index;
-        rec_passed[tw_free_pair] = 0;
-        rec_failed[tw_free_pair] = 0;
-        rec_done[tw_free_pair] = 0;
+        rec_busy[tw_free_pair]      = 1;
+        rec_cell[tw_free_pair]      = index;
+        rec_passed[tw_free_pair]    = 0;
+        rec_failed[tw_free_pair]    = 0;
+        rec_done[tw_free_pair]      = 0;
         rec_pass_slot[tw_free_pair] = 32'h7FFFFFFF;
       end
 
@@ -521,8 +521,8 @@ module tb_dc_smoke;
                cells[index].first_slot
                ));
         cells[index].second_cancelled = 1;
-        rec_done[record] = 1;
-        rec_release_at[record] = int'(slot_count) + 2;
+        rec_done[record]              = 1;
+        rec_release_at[record]        = int'(slot_count) + 2;
         seconds_cancelled++;
       end
     end
@@ -622,9 +622,9 @@ module tb_dc_smoke;
         fail("event bit of another unit");
 
       if (slot_start) begin
-        automatic int position[2] = '{-1, -1};
+        automatic int position                              [2] = '{-1, -1};
         automatic int count = link_valid[0] + link_valid[1];
-        automatic bit open[2];
+        automatic bit open                                  [2];
         automatic int preferred;
         for (int plane = 0; plane < 2; plane++) begin
           open[plane] = service_snapshot[plane] && credit_snapshot[plane] > 0;
@@ -922,12 +922,12 @@ module tb_dc_smoke;
   task automatic test_records();
     int waits;
     int sent_before;
-    class_low = 0;
-    class_high = 0;
-    pair_rate = 100;
+    class_low      = 0;
+    class_high     = 0;
+    pair_rate      = 100;
     replica_spread = 2;
-    hold_records = 1;
-    waits = wait_events;
+    hold_records   = 1;
+    waits          = wait_events;
     for (int id = 0; id < 17; id++) begin
       @(posedge clk);
       while (slot_phase != 3'd1) @(posedge clk);
@@ -949,12 +949,12 @@ module tb_dc_smoke;
   // First copies pass before the replica slots: every second copy is cancelled
   task automatic test_cancel();
     int cancelled;
-    cancelled = seconds_cancelled;
-    class_low = 0;
-    class_high = 0;
-    pair_rate = 100;
-    replica_spread = 1;
-    pass_delay_low = 0;
+    cancelled       = seconds_cancelled;
+    class_low       = 0;
+    class_high      = 0;
+    pair_rate       = 100;
+    replica_spread  = 1;
+    pass_delay_low  = 0;
     pass_delay_high = 0;
     for (int id = 0; id < 6; id++) begin
       @(posedge clk);
@@ -977,18 +977,18 @@ module tb_dc_smoke;
     int sent;
     int cancelled;
     int start;
-    int kinds[3] = '{0, 0, 0};
-    bit marked[8] = '{default: 0};
+    int kinds      [3] = '{0, 0, 0};
+    bit marked     [8] = '{default: 0};
     bit toggle = 1;
-    start = cells.size();
-    p0_delay = 12;
-    class_low = 0;
-    class_high = 0;
-    pair_rate = 100;
-    pass_delay_low = 1000;
+    start           = cells.size();
+    p0_delay        = 12;
+    class_low       = 0;
+    class_high      = 0;
+    pair_rate       = 100;
+    pass_delay_low  = 1000;
     pass_delay_high = 1000;
-    sent = seconds_sent;
-    cancelled = seconds_cancelled;
+    sent            = seconds_sent;
+    cancelled       = seconds_cancelled;
     for (int id = 0; id < 8; id++) begin
       @(posedge clk);
       while (slot_phase != 3'd1) @(posedge clk);
@@ -1041,18 +1041,18 @@ module tb_dc_smoke;
     int phantoms;
     int flushes;
     int cancelled;
-    e = 3;
-    cancelled = seconds_cancelled;
-    class_low = 0;
-    class_high = 1;
-    pair_rate = 100;
-    egress_mask = 1 << e;
-    pass_delay_low = 1000;
+    e               = 3;
+    cancelled       = seconds_cancelled;
+    class_low       = 0;
+    class_high      = 1;
+    pair_rate       = 100;
+    egress_mask     = 1 << e;
+    pass_delay_low  = 1000;
     pass_delay_high = 1000;
-    voided = cells_voided;
-    voids = voids_seen;
-    phantoms = phantoms_expected;
-    flushes = flush_events;
+    voided          = cells_voided;
+    voids           = voids_seen;
+    phantoms        = phantoms_expected;
+    flushes         = flush_events;
     for (int id = 0; id < 12; id++) begin
       @(posedge clk);
       while (slot_phase != 3'd1) @(posedge clk);
@@ -1132,9 +1132,10 @@ module tb_dc_smoke;
       fail($sformatf("inj_done %0d, injected %0d", inj_pulses, cells_injected));
     if (cells_injected == 0) fail("no injected cell seen");
     if (cancel_events != seconds_cancelled) fail("cancel events");
-    $display("paths: hold %0d, check behind %0d, late cancel %0d, phantom %0d, replan %0d, paired behind %0d",
-             reach_hold, reach_behind_check, reach_late_cancel, reach_phantom, reach_replan,
-             reach_behind_paired);
+    $display(
+        "paths: hold %0d, check behind %0d, late cancel %0d, phantom %0d, replan %0d, paired behind %0d",
+        reach_hold, reach_behind_check, reach_late_cancel, reach_phantom, reach_replan,
+        reach_behind_paired);
     $display("slots with two paired copies %0d, with two second copies %0d", two_copies_seen,
              two_seconds_seen);
     if (reach_hold == 0 || reach_behind_check == 0 || reach_phantom == 0 ||

@@ -8,30 +8,30 @@ module tb_egress_smoke #(
 );
 
   localparam int CELL_DEPTH = 1024;
-  localparam int CTXS       = N_PORTS * 4;
-  localparam int CTX_W      = $clog2(CTXS);
-  localparam int WATCHDOG   = 200000;
-  localparam int SEED       = 7;
+  localparam int CTXS = N_PORTS * 4;
+  localparam int CTX_W = $clog2(CTXS);
+  localparam int WATCHDOG = 200000;
+  localparam int SEED = 7;
   localparam int RANDOM_PKTS = 600;
-  localparam int PROT_FLOW   = 6 % N_PORTS;
-  localparam int BULK_FLOW   = 3 * N_PORTS + 4 % N_PORTS;
+  localparam int PROT_FLOW = 6 % N_PORTS;
+  localparam int BULK_FLOW = 3 * N_PORTS + 4 % N_PORTS;
 
   // Packet kinds
-  localparam int K_GOOD   = 0;
-  localparam int K_CRC    = 1;
-  localparam int K_UNC    = 2;
-  localparam int K_SKIP   = 3;
+  localparam int K_GOOD = 0;
+  localparam int K_CRC = 1;
+  localparam int K_UNC = 2;
+  localparam int K_SKIP = 3;
   localparam int K_LENBAD = 4;
-  localparam int K_GAP    = 5;
+  localparam int K_GAP = 5;
   localparam int K_ORPHAN = 6;
-  localparam int K_OPEN   = 7;
+  localparam int K_OPEN = 7;
 
   // --------------------------------------------------------------------------
   // Clock, reset and slots
   // --------------------------------------------------------------------------
   logic        clk = 1'b0;
   logic        rst = 1'b1;
-  logic [2:0]  slot_phase;
+  logic [ 2:0] slot_phase;
   logic        slot_start;
   logic [15:0] slot_count;
   int          cycle = 0;
@@ -49,68 +49,68 @@ module tb_egress_smoke #(
   // --------------------------------------------------------------------------
   // Device under test
   // --------------------------------------------------------------------------
-  logic                    rel_valid = 1'b0;
-  logic [9:0]              rel_addr = '0;
-  logic [3:0]              rel_src = '0;
-  logic [1:0]              rel_class = '0;
-  logic                    rel_first = 1'b0;
-  logic                    rel_last = 1'b0;
-  logic [4:0]              rel_index = '0;
-  logic [6:0]              rel_bytes = '0;
-  logic [10:0]             rel_pkt_len = '0;
-  logic                    gap_valid = 1'b0;
-  logic [3:0]              gap_src = '0;
-  logic [1:0]              gap_class = '0;
-  logic                    rd_req;
-  logic [9:0]              rd_addr;
-  logic                    rd_valid = 1'b0;
-  logic [639:0]            rd_cell = '0;
-  logic                    rd_unc = 1'b0;
-  logic                    free_valid;
-  logic [9:0]              free_addr;
-  logic                    rasm_credit_valid;
-  logic                    rasm_credit_ready;
-  logic [3:0]              rasm_credit_src;
-  logic                    rasm_credit_prot;
-  logic [10:0]             rasm_credit_count;
-  logic                    rsq_credit_valid = 1'b0;
-  logic                    rsq_credit_ready;
-  logic [3:0]              rsq_credit_src = '0;
-  logic                    rsq_credit_prot = 1'b0;
-  logic [10:0]             rsq_credit_count = '0;
-  logic [CTXS-1:0]         ctx_pkt;
-  logic [CTXS-1:0]         ctx_head_valid;
-  logic [CTXS*11-1:0]      ctx_head_len;
-  logic                    sel_valid;
-  logic                    sel_ready;
-  logic [CTX_W-1:0]        sel_ctx;
-  logic                    beat_valid;
-  logic                    beat_ready;
-  logic [127:0]            beat_data;
-  logic [15:0]             beat_keep;
-  logic                    beat_last;
-  logic                    beat_cell_end;
-  logic                    beat_err;
-  logic [3:0]              beat_src;
-  logic [1:0]              beat_class;
-  logic                    m_axis_tvalid;
-  logic                    m_axis_tready = 1'b0;
-  logic [127:0]            m_axis_tdata;
-  logic [15:0]             m_axis_tkeep;
-  logic                    m_axis_tlast;
-  logic [7:0]              m_axis_tuser;
-  logic                    credit_valid;
-  logic [3:0]              credit_src;
-  logic                    credit_prot;
-  logic [10:0]             credit_count;
-  logic [`ATQ_EV_W-1:0]    rasm_ev;
-  logic [`ATQ_EV_W-1:0]    egs_ev;
-  logic                    cfg_out_disable = 1'b0;
-  logic                    flush_active = 1'b0;
-  logic                    rasm_idle;
-  logic                    egr_flush_idle;
-  logic                    rsq_idle = 1'b0;
-  logic [N_PORTS*4-1:0]    cfg_in_weight = {N_PORTS{4'h1}};
+  logic                 rel_valid = 1'b0;
+  logic [          9:0] rel_addr = '0;
+  logic [          3:0] rel_src = '0;
+  logic [          1:0] rel_class = '0;
+  logic                 rel_first = 1'b0;
+  logic                 rel_last = 1'b0;
+  logic [          4:0] rel_index = '0;
+  logic [          6:0] rel_bytes = '0;
+  logic [         10:0] rel_pkt_len = '0;
+  logic                 gap_valid = 1'b0;
+  logic [          3:0] gap_src = '0;
+  logic [          1:0] gap_class = '0;
+  logic                 rd_req;
+  logic [          9:0] rd_addr;
+  logic                 rd_valid = 1'b0;
+  logic [        639:0] rd_cell = '0;
+  logic                 rd_unc = 1'b0;
+  logic                 free_valid;
+  logic [          9:0] free_addr;
+  logic                 rasm_credit_valid;
+  logic                 rasm_credit_ready;
+  logic [          3:0] rasm_credit_src;
+  logic                 rasm_credit_prot;
+  logic [         10:0] rasm_credit_count;
+  logic                 rsq_credit_valid = 1'b0;
+  logic                 rsq_credit_ready;
+  logic [          3:0] rsq_credit_src = '0;
+  logic                 rsq_credit_prot = 1'b0;
+  logic [         10:0] rsq_credit_count = '0;
+  logic [     CTXS-1:0] ctx_pkt;
+  logic [     CTXS-1:0] ctx_head_valid;
+  logic [  CTXS*11-1:0] ctx_head_len;
+  logic                 sel_valid;
+  logic                 sel_ready;
+  logic [    CTX_W-1:0] sel_ctx;
+  logic                 beat_valid;
+  logic                 beat_ready;
+  logic [        127:0] beat_data;
+  logic [         15:0] beat_keep;
+  logic                 beat_last;
+  logic                 beat_cell_end;
+  logic                 beat_err;
+  logic [          3:0] beat_src;
+  logic [          1:0] beat_class;
+  logic                 m_axis_tvalid;
+  logic                 m_axis_tready = 1'b0;
+  logic [        127:0] m_axis_tdata;
+  logic [         15:0] m_axis_tkeep;
+  logic                 m_axis_tlast;
+  logic [          7:0] m_axis_tuser;
+  logic                 credit_valid;
+  logic [          3:0] credit_src;
+  logic                 credit_prot;
+  logic [         10:0] credit_count;
+  logic [`ATQ_EV_W-1:0] rasm_ev;
+  logic [`ATQ_EV_W-1:0] egs_ev;
+  logic                 cfg_out_disable = 1'b0;
+  logic                 flush_active = 1'b0;
+  logic                 rasm_idle;
+  logic                 egr_flush_idle;
+  logic                 rsq_idle = 1'b0;
+  logic [N_PORTS*4-1:0] cfg_in_weight = {N_PORTS{4'h1}};
 
   atq_rasm #(
       .N_PORTS   (N_PORTS),
@@ -220,11 +220,11 @@ module tb_egress_smoke #(
   // --------------------------------------------------------------------------
   function automatic logic [31:0] crc_cell(input logic [639:0] cword);
     logic [31:0] crc;
-    logic [7:0]  octet;
+    logic [ 7:0] octet;
     crc = 32'hFFFFFFFF;
     for (int n = 0; n < 80; n++) begin
       octet = (n >= 12 && n < 16) ? 8'h00 : cword[8*n+:8];
-      crc = crc ^ {24'h0, octet};
+      crc   = crc ^ {24'h0, octet};
       for (int b = 0; b < 8; b++) begin
         crc = crc[0] ? ((crc >> 1) ^ 32'hEDB88320) : (crc >> 1);
       end
@@ -236,20 +236,20 @@ module tb_egress_smoke #(
   // Stimulus state
   // --------------------------------------------------------------------------
   // Per flow: cells to release (or gap markers) and the packets expected out
-  logic [639:0] pend_cell[CTXS][$];
-  logic [31:0]  pend_ctl[CTXS][$];
-  logic [7:0]   exp_bytes[CTXS][$];
-  int           exp_len[CTXS][$];
-  bit           exp_err[CTXS][$];
+  logic [639:0] pend_cell             [      CTXS] [$];
+  logic [ 31:0] pend_ctl              [      CTXS] [$];
+  logic [  7:0] exp_bytes             [      CTXS] [$];
+  int           exp_len               [      CTXS] [$];
+  bit           exp_err               [      CTXS] [$];
 
-  logic [639:0] ram[CELL_DEPTH];
-  bit           ram_unc[CELL_DEPTH];
-  bit           in_use[CELL_DEPTH];
-  int           free_list[$];
+  logic [639:0] ram                   [CELL_DEPTH];
+  bit           ram_unc               [CELL_DEPTH];
+  bit           in_use                [CELL_DEPTH];
+  int           free_list             [         $];
 
-  int           cells_released[N_PORTS][2];
-  int           credits_seen[N_PORTS][2];
-  int           rsq_injected[N_PORTS][2];
+  int           cells_released        [   N_PORTS] [2];
+  int           credits_seen          [   N_PORTS] [2];
+  int           rsq_injected          [   N_PORTS] [2];
   int           exp_discards = 0;
   int           exp_crc_events = 0;
   int           seen_discards = 0;
@@ -269,17 +269,17 @@ module tb_egress_smoke #(
   // Control word of a pending entry: bit 31 marks a gap, bit 30 an
   // uncorrectable read of the cell
   function automatic void add_packet(input int ctx, input int len, input int kind);
-    int          cells;
-    int          target;
-    logic [7:0]  payload[$];
+    int           cells;
+    int           target;
+    logic [  7:0] payload    [$];
     logic [639:0] cword;
-    logic [31:0] ctl;
-    int          bytes;
-    int          index;
-    int          start_cell;
-    int          stop_cell;
-    bit          deliver;
-    bit          err;
+    logic [ 31:0] ctl;
+    int           bytes;
+    int           index;
+    int           start_cell;
+    int           stop_cell;
+    bit           deliver;
+    bit           err;
     cells  = (len + 63) / 64;
     target = (cells > 1) ? 1 + ($urandom % (cells - 1)) : 0;
     for (int n = 0; n < len; n++) payload.push_back(8'($urandom));
@@ -292,7 +292,7 @@ module tb_egress_smoke #(
       bytes = (c == cells - 1) ? len - 64 * c : 64;
       index = c;
       if (kind == K_SKIP && c >= target) index = c + 1;
-      cword = '0;
+      cword        = '0;
       cword[3:0]   = 4'd0;
       cword[7:4]   = 4'(ctx % N_PORTS);
       cword[9:8]   = 2'(ctx / N_PORTS);
@@ -308,11 +308,11 @@ module tb_egress_smoke #(
       cword[127:96] = crc_cell(cword);
       if (kind == K_CRC && c == target) begin
         int bit_pos;
-        bit_pos = 128 + ($urandom % (8 * bytes));
-        cword[bit_pos] = ~cword[bit_pos];
-        payload[64 * c + (bit_pos - 128) / 8] = cword[128+8*((bit_pos-128)/8)+:8];
+        bit_pos                       = 128 + ($urandom % (8 * bytes));
+        cword[bit_pos]                = ~cword[bit_pos];
+        payload[64*c+(bit_pos-128)/8] = cword[128+8*((bit_pos-128)/8)+:8];
       end
-      ctl = '0;
+      ctl     = '0;
       ctl[30] = (kind == K_UNC && c == target);
       if (err && c == target) exp_crc_events++;
       pend_cell[ctx].push_back(cword);
@@ -358,12 +358,12 @@ module tb_egress_smoke #(
   // --------------------------------------------------------------------------
   // Release, read answers, frees and credit sources
   // --------------------------------------------------------------------------
-  logic [9:0] answer_addr[$];
-  int         answer_due[$];
+  logic [9:0] answer_addr  [$];
+  int         answer_due   [$];
   int         last_due = 0;
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
+    cycle     <= cycle + 1;
     rel_valid <= 1'b0;
     gap_valid <= 1'b0;
     rd_valid  <= 1'b0;
@@ -394,18 +394,18 @@ module tb_egress_smoke #(
           int f;
           f = (ctx + 7 * probe) % CTXS;
           if (pend_ctl[f].size() != 0 && !pend_ctl[f][0][31] && free_list.size() != 0) begin
-            int addr;
-            int slot;
+            int           addr;
+            int           slot;
             logic [639:0] cword;
             slot = $urandom % free_list.size();
             addr = free_list[slot];
             free_list.delete(slot);
-            cword = pend_cell[f].pop_front();
+            cword         = pend_cell[f].pop_front();
             ram[addr]     = cword;
             ram_unc[addr] = pend_ctl[f][0][30];
             in_use[addr]  = 1'b1;
             void'(pend_ctl[f].pop_front());
-            cells_released[cword[7:4]][cword[9:8] == 2'd0]++;
+            cells_released[cword[7:4]][cword[9:8]==2'd0]++;
             rel_valid   <= 1'b1;
             rel_addr    <= 10'(addr);
             rel_src     <= cword[7:4];
@@ -486,8 +486,8 @@ module tb_egress_smoke #(
   // --------------------------------------------------------------------------
   // Output scoreboard
   // --------------------------------------------------------------------------
-  logic [7:0] got_bytes[$];
-  int         out_order[$];
+  logic [7:0] got_bytes            [$];
+  int         out_order            [$];
   int         idle_in_burst = 0;
   bit         measuring = 1'b0;
   bit         burst_started = 1'b0;
@@ -499,9 +499,9 @@ module tb_egress_smoke #(
     logic [7:0]   user;
   } beat_t;
 
-  beat_t      flush_beats[$];
-  int         flush_late_valid;
-  bit         flush_cut_seen;
+  beat_t flush_beats      [$];
+  int    flush_late_valid;
+  bit    flush_cut_seen;
 
   // Beats taken while the egress is flushed, and anything presented after
   // the cut beat
@@ -528,9 +528,9 @@ module tb_egress_smoke #(
         if (m_axis_tkeep[b]) got_bytes.push_back(m_axis_tdata[8*b+:8]);
       end
       if (m_axis_tlast) begin
-        int  ctx;
-        int  len;
-        bit  err;
+        int ctx;
+        int len;
+        bit err;
         ctx = int'(m_axis_tuser[5:4]) * N_PORTS + int'(m_axis_tuser[3:0]);
         if (exp_len[ctx].size() == 0) begin
           $display("TEST FAILED unexpected packet on flow %0d at cycle %0d", ctx, cycle);
@@ -539,8 +539,8 @@ module tb_egress_smoke #(
           len = exp_len[ctx].pop_front();
           err = exp_err[ctx].pop_front();
           if (got_bytes.size() != len) begin
-            $display("TEST FAILED flow %0d length %0d expected %0d at cycle %0d",
-                     ctx, got_bytes.size(), len, cycle);
+            $display("TEST FAILED flow %0d length %0d expected %0d at cycle %0d", ctx,
+                     got_bytes.size(), len, cycle);
             errors++;
           end
           for (int n = 0; n < len; n++) begin
@@ -548,15 +548,15 @@ module tb_egress_smoke #(
             want = exp_bytes[ctx].pop_front();
             if (n < got_bytes.size() && got_bytes[n] != want) begin
               if (errors < 10) begin
-                $display("TEST FAILED flow %0d byte %0d got %02x expected %02x at cycle %0d",
-                         ctx, n, got_bytes[n], want, cycle);
+                $display("TEST FAILED flow %0d byte %0d got %02x expected %02x at cycle %0d", ctx,
+                         n, got_bytes[n], want, cycle);
               end
               errors++;
             end
           end
           if (m_axis_tuser[`ATQ_TUSER_ERR] != err) begin
-            $display("TEST FAILED flow %0d error bit %0d expected %0d at cycle %0d",
-                     ctx, m_axis_tuser[`ATQ_TUSER_ERR], err, cycle);
+            $display("TEST FAILED flow %0d error bit %0d expected %0d at cycle %0d", ctx,
+                     m_axis_tuser[`ATQ_TUSER_ERR], err, cycle);
             errors++;
           end
         end
@@ -630,8 +630,9 @@ module tb_egress_smoke #(
     for (int s = 0; s < N_PORTS; s++) begin
       for (int g = 0; g < 2; g++) begin
         if (credits_seen[s][g] != cells_released[s][g] + rsq_injected[s][g]) begin
-          $display("TEST FAILED %s credits src %0d prot %0d: %0d returned, %0d cells + %0d injected",
-                   phase, s, g, credits_seen[s][g], cells_released[s][g], rsq_injected[s][g]);
+          $display(
+              "TEST FAILED %s credits src %0d prot %0d: %0d returned, %0d cells + %0d injected",
+              phase, s, g, credits_seen[s][g], cells_released[s][g], rsq_injected[s][g]);
           errors++;
         end
       end
@@ -653,12 +654,13 @@ module tb_egress_smoke #(
       errors++;
     end
     if (seen_discards != exp_discards) begin
-      $display("TEST FAILED %s %0d discard events, expected %0d", phase, seen_discards, exp_discards);
+      $display("TEST FAILED %s %0d discard events, expected %0d", phase, seen_discards,
+               exp_discards);
       errors++;
     end
     if (seen_crc_events != exp_crc_events) begin
-      $display("TEST FAILED %s %0d readout error events, expected %0d",
-               phase, seen_crc_events, exp_crc_events);
+      $display("TEST FAILED %s %0d readout error events, expected %0d", phase, seen_crc_events,
+               exp_crc_events);
       errors++;
     end
   endtask
@@ -681,7 +683,7 @@ module tb_egress_smoke #(
     for (int p = 0; p < RANDOM_PKTS; p++) random_packet();
     wait_drained(150000);
     check_totals("random");
-    inject_on = 1'b1;
+    inject_on   = 1'b1;
 
     // Preloaded packets at full tready must leave back to back
     tready_pct  = 0;
@@ -702,7 +704,7 @@ module tb_egress_smoke #(
     end
 
     // Ingress weights 1 and 3 inside one class, both backlogged
-    tready_pct = 0;
+    tready_pct            = 0;
     cfg_in_weight[1*4+:4] = 4'd1;
     cfg_in_weight[2*4+:4] = 4'd3;
     repeat (4) @(posedge clk);
@@ -828,8 +830,9 @@ module tb_egress_smoke #(
         if (!flush_beats[1].last || !flush_beats[1].user[`ATQ_TUSER_ERR]
             || flush_beats[1].keep != 16'hFFFF || flush_beats[1].data != '0
             || flush_beats[1].user[5:0] != held.user[5:0]) begin
-          $display("TEST FAILED cut beat last %0d user %02x keep %04x data %032x", flush_beats[1].last,
-                   flush_beats[1].user, flush_beats[1].keep, flush_beats[1].data);
+          $display("TEST FAILED cut beat last %0d user %02x keep %04x data %032x",
+                   flush_beats[1].last, flush_beats[1].user, flush_beats[1].keep,
+                   flush_beats[1].data);
           errors++;
         end
       end
@@ -859,8 +862,8 @@ module tb_egress_smoke #(
       clear_model();
       seen_flush_events = 0;
     end
-    inject_on = 1'b1;
-    tready_pct = 70;
+    inject_on   = 1'b1;
+    tready_pct  = 70;
     release_pct = 60;
     for (int p = 0; p < 100; p++) random_packet();
     wait_drained(50000);
@@ -921,8 +924,8 @@ module tb_egress_smoke #(
     wait_drained(50000);
     check_totals("after reset");
 
-    $display("delivered %0d packets, discarded %0d, readout errors %0d, cycles %0d",
-             seen_pkts, seen_discards, seen_crc_events, cycle);
+    $display("delivered %0d packets, discarded %0d, readout errors %0d, cycles %0d", seen_pkts,
+             seen_discards, seen_crc_events, cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -15,11 +15,11 @@ module tb_flush_smoke;
   // --------------------------------------------------------------------------
   // Clock, reset and slot bus
   // --------------------------------------------------------------------------
-  logic clk = 1'b0;
-  logic rst = 1'b1;
+  logic                    clk = 1'b0;
+  logic                    rst = 1'b1;
   logic [`ATQ_PHASE_W-1:0] slot_phase;
-  logic slot_start;
-  logic [`ATQ_SLOT_W-1:0] slot_count;
+  logic                    slot_start;
+  logic [ `ATQ_SLOT_W-1:0] slot_count;
 
   always #6.25 clk = ~clk;
 
@@ -34,20 +34,20 @@ module tb_flush_smoke;
   // --------------------------------------------------------------------------
   // Device under test
   // --------------------------------------------------------------------------
-  logic [N-1:0]    flush_req = '0;
-  logic [N-1:0]    flush_active;
-  logic [N-1:0]    flush_restore;
-  logic [N-1:0]    flush_done;
-  logic [N-1:0]    pick_valid = '0;
+  logic [   N-1:0] flush_req = '0;
+  logic [   N-1:0] flush_active;
+  logic [   N-1:0] flush_restore;
+  logic [   N-1:0] flush_done;
+  logic [   N-1:0] pick_valid = '0;
   logic [N*PW-1:0] pick_dest = '0;
-  logic [N-1:0]    void_valid = '0;
+  logic [   N-1:0] void_valid = '0;
   logic [N*PW-1:0] void_dest = '0;
-  logic [N-1:0]    tw_credit_valid = '0;
+  logic [   N-1:0] tw_credit_valid = '0;
   logic [N*PW-1:0] tw_credit_dest = '0;
-  logic [2*N-1:0]  chk_valid = '0;
-  logic [N-1:0]    replica_owed = '0;
-  logic [N-1:0]    ing_flush_busy = '0;
-  logic [N-1:0]    egr_flush_idle = '1;
+  logic [ 2*N-1:0] chk_valid = '0;
+  logic [   N-1:0] replica_owed = '0;
+  logic [   N-1:0] ing_flush_busy = '0;
+  logic [   N-1:0] egr_flush_idle = '1;
 
   atq_flush #(
       .N_PORTS(N)
@@ -77,27 +77,27 @@ module tb_flush_smoke;
   // outstanding holds every event up to and including the last sampled
   // cycle. The count in the design lags it by two cycles for retirements
   // and three for picks.
-  int  errors = 0;
-  int  cycle = 0;
-  int  outstanding[N];
-  int  lag1[N];
-  int  lag2[N];
-  int  picks_prev[N];
-  bit  model_active[N];
-  bit  restore_seen[N];
-  int  rise_cycle[N];
-  int  first_start[N];
-  bit  ready_prev[N];
-  int  ready_run[N];
-  int  restores[N];
-  bit  restore_prev[N];
-  bit  model_events_prev[N];
-  bit  tb_picks_stop[N];
-  bit  tb_retire_stop[N];
-  int  pick_percent = 40;
-  int  retire_percent = 30;
-  int  max_pick_count = 0;
-  int  max_fall_count = 0;
+  int errors = 0;
+  int cycle = 0;
+  int outstanding         [N];
+  int lag1                [N];
+  int lag2                [N];
+  int picks_prev          [N];
+  bit model_active        [N];
+  bit restore_seen        [N];
+  int rise_cycle          [N];
+  int first_start         [N];
+  bit ready_prev          [N];
+  int ready_run           [N];
+  int restores            [N];
+  bit restore_prev        [N];
+  bit model_events_prev   [N];
+  bit tb_picks_stop       [N];
+  bit tb_retire_stop      [N];
+  int pick_percent = 40;
+  int retire_percent = 30;
+  int max_pick_count = 0;
+  int max_fall_count = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -122,7 +122,7 @@ module tb_flush_smoke;
     if (!rst) begin
       foreach (available[e]) available[e] = outstanding[e];
       if (single_pick_egress >= 0) begin
-        pick_valid[0] <= 1'b1;
+        pick_valid[0]    <= 1'b1;
         pick_dest[0+:PW] <= PW'(single_pick_egress);
       end
       for (int i = 0; i < N; i++) begin
@@ -130,7 +130,7 @@ module tb_flush_smoke;
         if (single_pick_egress < 0 &&
             (forced_pick_egress >= 0 || int'($urandom % 100) < pick_percent) &&
             !tb_picks_stop[egress] && outstanding[egress] + N < COUNT_CAP) begin
-          pick_valid[i] <= 1'b1;
+          pick_valid[i]       <= 1'b1;
           pick_dest[i*PW+:PW] <= PW'(egress);
         end
       end
@@ -139,14 +139,14 @@ module tb_flush_smoke;
         if ((forced_retire_egress >= 0 || int'($urandom % 100) < retire_percent) &&
             !tb_retire_stop[egress] && available[egress] > 0) begin
           available[egress]--;
-          void_valid[i] <= 1'b1;
+          void_valid[i]       <= 1'b1;
           void_dest[i*PW+:PW] <= PW'(egress);
         end
         egress = (forced_retire_egress >= 0) ? forced_retire_egress : int'($urandom % N);
         if ((forced_retire_egress >= 0 || int'($urandom % 100) < retire_percent) &&
             !tb_retire_stop[egress] && available[egress] > 0) begin
           available[egress]--;
-          tw_credit_valid[i] <= 1'b1;
+          tw_credit_valid[i]       <= 1'b1;
           tw_credit_dest[i*PW+:PW] <= PW'(egress);
         end
       end
@@ -183,11 +183,11 @@ module tb_flush_smoke;
       end
     end else begin
       for (int e = 0; e < N; e++) begin
-        automatic int  picks = 0;
-        automatic int  falls = 0;
-        automatic int  design_count = int'(u_dut.count_reg[e*u_dut.COUNT_W+:u_dut.COUNT_W]);
-        automatic bit  whole_slot;
-        automatic bit  ready;
+        automatic int picks = 0;
+        automatic int falls = 0;
+        automatic int design_count = int'(u_dut.count_reg[e*u_dut.COUNT_W+:u_dut.COUNT_W]);
+        automatic bit whole_slot;
+        automatic bit ready;
         for (int i = 0; i < N; i++) begin
           if (pick_valid[i] && pick_dest[i*PW+:PW] == PW'(e)) picks++;
           if (void_valid[i] && void_dest[i*PW+:PW] == PW'(e)) falls++;
@@ -200,19 +200,19 @@ module tb_flush_smoke;
         // Count, two cycles behind the retirements and three behind the picks
         if (design_count != lag2[e])
           fail($sformatf("egress %0d count %0d expected %0d", e, design_count, lag2[e]));
-        lag2[e] = lag1[e];
-        lag1[e] = lag1[e] + picks_prev[e] - falls;
-        picks_prev[e] = picks;
+        lag2[e]        = lag1[e];
+        lag1[e]        = lag1[e] + picks_prev[e] - falls;
+        picks_prev[e]  = picks;
         outstanding[e] = outstanding[e] + picks - falls;
         if (outstanding[e] < 0) fail($sformatf("egress %0d stimulus retired an uncounted cell", e));
 
         // Sequence outputs against the model of this cycle
         if (flush_active[e] != model_active[e])
-          fail($sformatf("egress %0d flush_active %0d expected %0d", e, flush_active[e],
-                         model_active[e]));
+          fail($sformatf(
+               "egress %0d flush_active %0d expected %0d", e, flush_active[e], model_active[e]));
         if (flush_done[e] != restore_prev[e])
-          fail($sformatf("egress %0d flush_done %0d expected %0d", e, flush_done[e],
-                         restore_prev[e]));
+          fail($sformatf("egress %0d flush_done %0d expected %0d", e, flush_done[e], restore_prev[e]
+               ));
         if (flush_restore[e] && !ready_prev[e])
           fail($sformatf("egress %0d restored when its conditions did not hold", e));
         if (flush_restore[e] && restore_seen[e])
@@ -228,8 +228,8 @@ module tb_flush_smoke;
                 ing_flush_busy == '0 && egr_flush_idle[e];
         ready_run[e] = ready ? ready_run[e] + 1 : 0;
         if (ready_run[e] > RESTORE_BOUND)
-          fail($sformatf("egress %0d not restored %0d cycles after its conditions held", e,
-                         ready_run[e]));
+          fail($sformatf(
+               "egress %0d not restored %0d cycles after its conditions held", e, ready_run[e]));
         ready_prev[e] = ready;
 
         // Model state for the next cycle
@@ -270,7 +270,8 @@ module tb_flush_smoke;
       @(negedge clk);
       waited++;
     end
-    if (model_active[egress]) fail($sformatf("%s: egress %0d flush did not complete", step, egress));
+    if (model_active[egress])
+      fail($sformatf("%s: egress %0d flush did not complete", step, egress));
   endtask
 
   task automatic expect_active(input int egress, input bit value, input string step);
@@ -294,25 +295,25 @@ module tb_flush_smoke;
     forced_pick_egress = 3;
     cycles(3);
     forced_pick_egress = -1;
-    pick_percent = 0;
+    pick_percent       = 0;
     cycles(3);
     if (outstanding[3] < 2 * N + 2) fail("egress 3 holds too few cells for the burst");
 
     // Every void, twin return and outlet for egress 3 in one cycle
-    retire_percent = 0;
+    retire_percent       = 0;
     forced_retire_egress = 3;
     cycles(1);
     forced_retire_egress = -1;
-    retire_percent = 30;
-    pick_percent = 40;
+    retire_percent       = 30;
+    pick_percent         = 40;
     cycles(300);
     if (max_pick_count != N) fail($sformatf("largest pick burst %0d", max_pick_count));
     if (max_fall_count != 2 * N + 2) fail($sformatf("largest retire burst %0d", max_fall_count));
 
     // One egress flushed with cells in flight, replicas owed, busy ingresses
     // and a busy egress
-    tb_picks_stop[5] = 1'b1;
-    replica_owed[5]  = 1'b1;
+    tb_picks_stop[5]  = 1'b1;
+    replica_owed[5]   = 1'b1;
     egr_flush_idle[5] = 1'b0;
     ing_flush_busy[2] = 1'b1;
     request(N'(1) << 5);
@@ -328,19 +329,19 @@ module tb_flush_smoke;
     if (!model_active[5]) fail("flush 5 completed while its egress was busy");
     egr_flush_idle[5] = 1'b1;
     wait_done(5, 50, "flush 5");
-    tb_picks_stop[5] = 1'b0;
+    tb_picks_stop[5]   = 1'b0;
 
     // Two egresses flushed at once, a third later, a repeated request
     // ignored while running. Both hold cells whatever the seed.
-    tb_retire_stop[2] = 1'b1;
-    tb_retire_stop[9] = 1'b1;
+    tb_retire_stop[2]  = 1'b1;
+    tb_retire_stop[9]  = 1'b1;
     forced_pick_egress = 2;
     cycles(1);
     forced_pick_egress = 9;
     cycles(1);
     forced_pick_egress = -1;
-    tb_picks_stop[2] = 1'b1;
-    tb_picks_stop[9] = 1'b1;
+    tb_picks_stop[2]   = 1'b1;
+    tb_picks_stop[9]   = 1'b1;
     cycles(3);
     request((N'(1) << 2) | (N'(1) << 9));
     cycles(7);
@@ -361,15 +362,15 @@ module tb_flush_smoke;
     tb_picks_stop[11] = 1'b0;
 
     // Each condition alone holds back an idle egress
-    pick_percent   = 0;
+    pick_percent      = 0;
     wait (outstanding[7] == 0);
     retire_percent = 0;
     cycles(4);
     for (int condition = 0; condition < 4; condition++) begin
       case (condition)
-        0: replica_owed[7] = 1'b1;
-        1: ing_flush_busy[12] = 1'b1;
-        2: egr_flush_idle[7] = 1'b0;
+        0:       replica_owed[7] = 1'b1;
+        1:       ing_flush_busy[12] = 1'b1;
+        2:       egr_flush_idle[7] = 1'b0;
         default: ;
       endcase
       request(N'(1) << 7);
@@ -419,8 +420,8 @@ module tb_flush_smoke;
     wait_done(7, 40, "request on done");
 
     // Reset in mid-flush with cells outstanding
-    pick_percent   = 40;
-    retire_percent = 20;
+    pick_percent      = 40;
+    retire_percent    = 20;
     tb_retire_stop[4] = 1'b1;
     cycles(100);
     request(N'(1) << 4);
@@ -430,7 +431,7 @@ module tb_flush_smoke;
     if (flush_active !== '0) fail("flush_active after reset");
     rst <= 1'b0;
     tb_retire_stop[4] = 1'b0;
-    retire_percent = 30;
+    retire_percent    = 30;
     cycles(400);
 
     $display("restores per egress: %p", restores);

@@ -298,7 +298,7 @@ module ing_env #(
       last_change[v] = cycle;
     end
     for (int c = 0; c < 4; c++) class_queued[c] = 0;
-    model_free = CELL_DEPTH;
+    model_free     = CELL_DEPTH;
     in_flush_model = 0;
     foreach (out_flush_seen[e]) out_flush_seen[e] = 0;
     deferred_voq.delete();
@@ -939,10 +939,10 @@ module ing_env #(
       wait_sent();
       while (slot_phase != 0) @(posedge clk);
       discards_before = flush_discards;
-      grant_target  = v;
-      grant_budget  = 1;
-      grant_enable  = 1;
-      grant_percent = 100;
+      grant_target    = v;
+      grant_budget    = 1;
+      grant_enable    = 1;
+      grant_percent   = 100;
       while (grant_budget != 0) @(posedge clk);
       grant_enable = 0;
       grant_target = -1;
@@ -951,11 +951,18 @@ module ing_env #(
       wait_cycles(2);
       while (ing_flush_busy) @(posedge clk);
       if (granted[v] != 1 || ungranted[v] != 0)
-        fail($sformatf("flush %0d cycles after a grant: %0d granted, %0d ungranted", delay,
-                       granted[v], ungranted[v]));
+        fail($sformatf(
+             "flush %0d cycles after a grant: %0d granted, %0d ungranted",
+             delay,
+             granted[v],
+             ungranted[v]
+             ));
       if (flush_discards - discards_before != 3)
-        fail($sformatf("flush %0d cycles after a grant discarded %0d cells", delay,
-                       flush_discards - discards_before));
+        fail($sformatf(
+             "flush %0d cycles after a grant discarded %0d cells",
+             delay,
+             flush_discards - discards_before
+             ));
       fetch_only(v, 1, 0);
       cfg_out_flush[e] <= 1'b0;
       wait_cycles(4);

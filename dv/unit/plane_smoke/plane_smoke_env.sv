@@ -8,7 +8,7 @@ module plane_smoke_env #(
     parameter int          N_PORTS = 16,
     parameter int          CELLS   = 200,
     parameter logic [31:0] SEED    = 32'h1234_5678,
-    parameter logic [7:0]  AGING   = 8'd16
+    parameter logic [ 7:0] AGING   = 8'd16
 ) (
     input  logic                    clk,
     input  logic                    rst,
@@ -20,8 +20,8 @@ module plane_smoke_env #(
 
   localparam int STAGES = $clog2(N_PORTS);
   localparam int BEAT_W = `ATQ_BEAT_W;
-  localparam int SB_W   = `ATQ_SB_CODE_W;
-  localparam int DEPTH  = `ATQ_SE_QUEUE_DEPTH;
+  localparam int SB_W = `ATQ_SB_CODE_W;
+  localparam int DEPTH = `ATQ_SE_QUEUE_DEPTH;
 
   typedef struct {
     logic [BEAT_W-1:0] beat[5];
@@ -32,45 +32,45 @@ module plane_smoke_env #(
   // --------------------------------------------------------------------------
   // Plane under test
   // --------------------------------------------------------------------------
-  logic [N_PORTS-1:0]        s_valid;
+  logic [       N_PORTS-1:0] s_valid;
   logic [N_PORTS*BEAT_W-1:0] s_data;
-  logic [N_PORTS*SB_W-1:0]   s_sb;
-  logic [N_PORTS-1:0]        s_credit;
-  logic [N_PORTS-1:0]        m_valid;
+  logic [  N_PORTS*SB_W-1:0] s_sb;
+  logic [       N_PORTS-1:0] s_credit;
+  logic [       N_PORTS-1:0] m_valid;
   logic [N_PORTS*BEAT_W-1:0] m_data;
-  logic [N_PORTS*SB_W-1:0]   m_sb;
+  logic [  N_PORTS*SB_W-1:0] m_sb;
   logic                      plane_empty;
-  logic [7:0]                sb_cor_count;
-  logic [7:0]                sb_unc_count;
+  logic [               7:0] sb_cor_count;
+  logic [               7:0] sb_unc_count;
 
   atq_plane #(
       .N_PORTS(N_PORTS),
       .PLANE  (0)
   ) u_plane (
-      .clk         (clk),
-      .rst         (rst),
-      .slot_phase  (slot_phase),
-      .slot_start  (slot_start),
-      .s_valid     (s_valid),
-      .s_data      (s_data),
-      .s_sb        (s_sb),
-      .s_credit    (s_credit),
-      .m_valid     (m_valid),
-      .m_data      (m_data),
-      .m_sb        (m_sb),
-      .cfg_aging   (AGING),
-      .plane_empty (plane_empty),
-      .sb_cor_count(sb_cor_count),
-      .sb_unc_count(sb_unc_count),
+      .clk            (clk),
+      .rst            (rst),
+      .slot_phase     (slot_phase),
+      .slot_start     (slot_start),
+      .s_valid        (s_valid),
+      .s_data         (s_data),
+      .s_sb           (s_sb),
+      .s_credit       (s_credit),
+      .m_valid        (m_valid),
+      .m_data         (m_data),
+      .m_sb           (m_sb),
+      .cfg_aging      (AGING),
+      .plane_empty    (plane_empty),
+      .sb_cor_count   (sb_cor_count),
+      .sb_unc_count   (sb_unc_count),
       .tw_offer_paired(),
-      .tw_offer_id(),
-      .tw_offer_role('0),
-      .tw_offer_dist('0),
-      .tw_offer_lag('0),
-      .tw_move_valid(),
-      .tw_move_id(),
-      .tw_drop_valid(),
-      .tw_drop_id()
+      .tw_offer_id    (),
+      .tw_offer_role  ('0),
+      .tw_offer_dist  ('0),
+      .tw_offer_lag   ('0),
+      .tw_move_valid  (),
+      .tw_move_id     (),
+      .tw_drop_valid  (),
+      .tw_drop_id     ()
   );
 
   // --------------------------------------------------------------------------
@@ -88,7 +88,7 @@ module plane_smoke_env #(
   // Extended Hamming over 16 data bits, positions 3, 5, 6, 7, 9, ...
   function automatic logic [SB_W-1:0] sb_encode(logic [15:0] data);
     logic [4:0] check = '0;
-    int position = 2;
+    int         position = 2;
     for (int bit_index = 0; bit_index < 16; bit_index++) begin
       position++;
       while ((position & (position - 1)) == 0) position++;
@@ -102,20 +102,20 @@ module plane_smoke_env #(
   // --------------------------------------------------------------------------
   // Inlet drivers
   // --------------------------------------------------------------------------
-  cell_t       expected[N_PORTS][N_PORTS][$];
-  cell_t       sending[N_PORTS];
-  int          credit[N_PORTS];
-  int          sent[N_PORTS];
-  int          seq[N_PORTS][N_PORTS];
-  int          received;
-  int          discarded;
-  int          cor_expected;
-  int          unc_expected;
-  int          cor_seen;
-  int          unc_seen;
-  int          load_percent;
-  int          hot_outlet;
-  bit          hot_phase;
+  cell_t expected     [N_PORTS] [N_PORTS] [$];
+  cell_t sending      [N_PORTS];
+  int    credit       [N_PORTS];
+  int    sent         [N_PORTS];
+  int    seq          [N_PORTS] [N_PORTS];
+  int    received;
+  int    discarded;
+  int    cor_expected;
+  int    unc_expected;
+  int    cor_seen;
+  int    unc_seen;
+  int    load_percent;
+  int    hot_outlet;
+  bit    hot_phase;
 
   initial begin
     s_valid      = '0;
@@ -140,11 +140,11 @@ module plane_smoke_env #(
   end
 
   function automatic cell_t make_cell(int src, int dest);
-    cell_t       item;
-    logic [15:0] sb_data;
-    logic [31:0] draw;
-    int          flip_a;
-    int          flip_b;
+    cell_t        item;
+    logic  [15:0] sb_data;
+    logic  [31:0] draw;
+    int           flip_a;
+    int           flip_b;
     for (int beat = 0; beat < 5; beat++) begin
       item.beat[beat] = {next_rand(), next_rand(), next_rand(), next_rand()};
     end
@@ -152,12 +152,12 @@ module plane_smoke_env #(
     item.beat[0][`ATQ_HDR_SRC]  = 4'(src);
     item.beat[0][`ATQ_HDR_SEQ]  = 16'(seq[src][dest]);
     seq[src][dest]++;
-    draw    = next_rand();
-    sb_data = {draw[15:8], 4'(src), 4'(dest)};
+    draw           = next_rand();
+    sb_data        = {draw[15:8], 4'(src), 4'(dest)};
     item.sb        = sb_encode(sb_data);
     item.outlet_sb = item.sb;
-    flip_a  = int'(draw[20:16]) % SB_W;
-    flip_b  = (flip_a + 1 + int'(draw[25:21]) % (SB_W - 1)) % SB_W;
+    flip_a         = int'(draw[20:16]) % SB_W;
+    flip_b         = (flip_a + 1 + int'(draw[25:21]) % (SB_W - 1)) % SB_W;
     case (draw[31:28])
       4'd0, 4'd1: begin
         item.sb[flip_a] = !item.sb[flip_a];
@@ -200,7 +200,7 @@ module plane_smoke_env #(
           s_valid[port] <= 1'b0;
           if (credit[port] > 0 && sent[port] < CELLS && int'(next_rand() % 100) < load_percent) begin
             int dest;
-            dest = hot_phase ? hot_outlet : int'(next_rand() % N_PORTS);
+            dest          = hot_phase ? hot_outlet : int'(next_rand() % N_PORTS);
             sending[port] = make_cell(port, dest);
             expected[port][dest].push_back(sending[port]);
             credit[port]--;
@@ -234,7 +234,7 @@ module plane_smoke_env #(
   end
 
   task automatic check_cell(int outlet, cell_t item);
-    int    src  = int'(item.beat[0][`ATQ_HDR_SRC]);
+    int    src = int'(item.beat[0][`ATQ_HDR_SRC]);
     int    dest = int'(item.beat[0][`ATQ_HDR_DEST]);
     cell_t want;
     received++;
@@ -255,8 +255,8 @@ module plane_smoke_env #(
         end
       end
       if (item.sb !== want.outlet_sb) begin
-        $display("N=%0d outlet %0d src %0d: sideband %h, expected %h", N_PORTS, outlet, src, item.sb,
-                 want.outlet_sb);
+        $display("N=%0d outlet %0d src %0d: sideband %h, expected %h", N_PORTS, outlet, src,
+                 item.sb, want.outlet_sb);
         errors++;
       end
     end
@@ -285,12 +285,14 @@ module plane_smoke_env #(
     end
     for (int port = 0; port < N_PORTS; port++) begin
       if (credit[port] != DEPTH) begin
-        $display("N=%0d inlet %0d: %0d credits back, expected %0d", N_PORTS, port, credit[port], DEPTH);
+        $display("N=%0d inlet %0d: %0d credits back, expected %0d", N_PORTS, port, credit[port],
+                 DEPTH);
         errors++;
       end
       for (int dest = 0; dest < N_PORTS; dest++) begin
         if (expected[port][dest].size() != 0) begin
-          $display("N=%0d flow %0d->%0d: %0d cells lost", N_PORTS, port, dest, expected[port][dest].size());
+          $display("N=%0d flow %0d->%0d: %0d cells lost", N_PORTS, port, dest,
+                   expected[port][dest].size());
           errors++;
         end
       end

@@ -7,7 +7,7 @@
 module se_stress_env #(
     parameter int          CELLS = 400,
     parameter logic [31:0] SEED  = 32'h2468_ace1,
-    parameter logic [7:0]  AGING = 8'd3
+    parameter logic [ 7:0] AGING = 8'd3
 ) (
     input  logic                    clk,
     input  logic                    rst,
@@ -18,57 +18,57 @@ module se_stress_env #(
 );
 
   localparam int BEAT_W = `ATQ_BEAT_W;
-  localparam int SB_W   = `ATQ_SB_CODE_W;
-  localparam int DEPTH  = `ATQ_SE_QUEUE_DEPTH;
+  localparam int SB_W = `ATQ_SB_CODE_W;
+  localparam int DEPTH = `ATQ_SE_QUEUE_DEPTH;
 
   typedef struct {logic [BEAT_W-1:0] beat[5];} cell_t;
 
   // --------------------------------------------------------------------------
   // Element under test
   // --------------------------------------------------------------------------
-  logic [1:0]              s_valid;
-  logic [BEAT_W-1:0]       s_data    [2];
-  logic [SB_W-1:0]         s_sb      [2];
-  logic [1:0]              s_credit;
-  logic [1:0]              m_valid;
-  logic [BEAT_W-1:0]       m_data    [2];
-  logic [SB_W-1:0]         m_sb      [2];
-  logic [1:0]              m_credit;
-  logic [3:0]              offer_valid;
-  logic [31:0]             offer_pair;
-  logic [7:0]              offer_role;
-  logic [11:0]             offer_dist;
-  logic [1:0]              sb_cor;
-  logic [1:0]              sb_unc;
-  logic                    empty;
+  logic [       1:0] s_valid;
+  logic [BEAT_W-1:0] s_data      [2];
+  logic [  SB_W-1:0] s_sb        [2];
+  logic [       1:0] s_credit;
+  logic [       1:0] m_valid;
+  logic [BEAT_W-1:0] m_data      [2];
+  logic [  SB_W-1:0] m_sb        [2];
+  logic [       1:0] m_credit;
+  logic [       3:0] offer_valid;
+  logic [      31:0] offer_pair;
+  logic [       7:0] offer_role;
+  logic [      11:0] offer_dist;
+  logic [       1:0] sb_cor;
+  logic [       1:0] sb_unc;
+  logic              empty;
 
   atq_se #(
       .STAGE (0),
       .STAGES(4),
       .LAST  (0)
   ) u_se (
-      .clk        (clk),
-      .rst        (rst),
-      .slot_phase (slot_phase),
-      .slot_start (slot_start),
-      .s0_valid   (s_valid[0]),
-      .s0_data    (s_data[0]),
-      .s0_sb      (s_sb[0]),
-      .s0_credit  (s_credit[0]),
-      .s1_valid   (s_valid[1]),
-      .s1_data    (s_data[1]),
-      .s1_sb      (s_sb[1]),
-      .s1_credit  (s_credit[1]),
-      .m0_valid   (m_valid[0]),
-      .m0_data    (m_data[0]),
-      .m0_sb      (m_sb[0]),
-      .m0_credit  (m_credit[0]),
-      .m1_valid   (m_valid[1]),
-      .m1_data    (m_data[1]),
-      .m1_sb      (m_sb[1]),
-      .m1_credit  (m_credit[1]),
-      .cfg_aging  (AGING),
-      .offer_valid(offer_valid),
+      .clk            (clk),
+      .rst            (rst),
+      .slot_phase     (slot_phase),
+      .slot_start     (slot_start),
+      .s0_valid       (s_valid[0]),
+      .s0_data        (s_data[0]),
+      .s0_sb          (s_sb[0]),
+      .s0_credit      (s_credit[0]),
+      .s1_valid       (s_valid[1]),
+      .s1_data        (s_data[1]),
+      .s1_sb          (s_sb[1]),
+      .s1_credit      (s_credit[1]),
+      .m0_valid       (m_valid[0]),
+      .m0_data        (m_data[0]),
+      .m0_sb          (m_sb[0]),
+      .m0_credit      (m_credit[0]),
+      .m1_valid       (m_valid[1]),
+      .m1_data        (m_data[1]),
+      .m1_sb          (m_sb[1]),
+      .m1_credit      (m_credit[1]),
+      .cfg_aging      (AGING),
+      .offer_valid    (offer_valid),
       .tw_offer_paired(),
       .tw_offer_id    (offer_pair),
       .tw_offer_role  (offer_role),
@@ -78,9 +78,9 @@ module se_stress_env #(
       .tw_move_id     (),
       .tw_drop_valid  (),
       .tw_drop_id     (),
-      .sb_cor     (sb_cor),
-      .sb_unc     (sb_unc),
-      .empty      (empty)
+      .sb_cor         (sb_cor),
+      .sb_unc         (sb_unc),
+      .empty          (empty)
   );
 
   // --------------------------------------------------------------------------
@@ -97,7 +97,7 @@ module se_stress_env #(
 
   function automatic logic [SB_W-1:0] sb_encode(logic [15:0] data);
     logic [4:0] check = '0;
-    int position = 2;
+    int         position = 2;
     for (int bit_index = 0; bit_index < 16; bit_index++) begin
       position++;
       while ((position & (position - 1)) == 0) position++;
@@ -111,15 +111,15 @@ module se_stress_env #(
   // --------------------------------------------------------------------------
   // Senders, roles and receivers
   // --------------------------------------------------------------------------
-  cell_t expected[2][2][$];
-  cell_t sending [2];
-  cell_t arriving[2];
-  int    credit  [2];
-  int    sent    [2];
-  int    held    [2];
-  int    received;
-  int    discarded;
-  logic [31:0] role_draw;
+  cell_t        expected  [2] [2][$];
+  cell_t        sending   [2];
+  cell_t        arriving  [2];
+  int           credit    [2];
+  int           sent      [2];
+  int           held      [2];
+  int           received;
+  int           discarded;
+  logic  [31:0] role_draw;
 
   initial begin
     s_valid    = '0;
@@ -221,7 +221,8 @@ module se_stress_env #(
       want = expected[side][out].pop_front();
       for (int beat = 0; beat < 5; beat++) begin
         if (item.beat[beat] !== want.beat[beat]) begin
-          $display("element: output %0d input %0d beat %0d out of order or corrupt", out, side, beat);
+          $display("element: output %0d input %0d beat %0d out of order or corrupt", out, side,
+                   beat);
           errors++;
           break;
         end

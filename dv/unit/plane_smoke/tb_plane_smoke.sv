@@ -28,7 +28,7 @@ module tb_plane_smoke;
 
   logic [`ATQ_PHASE_W-1:0] slot_phase;
   logic                    slot_start;
-  logic [`ATQ_SLOT_W-1:0]  slot_count;
+  logic [ `ATQ_SLOT_W-1:0] slot_count;
 
   atq_slot u_slot (
       .clk       (clk),

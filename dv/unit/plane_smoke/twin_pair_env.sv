@@ -5,14 +5,14 @@
 `include "atq_defs.vh"
 
 module twin_pair_env #(
-    parameter int          N_PORTS   = 4,
-    parameter int          CELLS     = 300,
-    parameter logic [31:0] SEED      = 32'h7a11_0001,
-    parameter logic [7:0]  AGING     = 8'd4,
-    parameter logic [2:0]  LAG       = 3'd1,
-    parameter int          PAIRED    = 50,
-    parameter int          FAIL      = 3,
-    parameter int          HOT       = 30
+    parameter int          N_PORTS = 4,
+    parameter int          CELLS   = 300,
+    parameter logic [31:0] SEED    = 32'h7a11_0001,
+    parameter logic [ 7:0] AGING   = 8'd4,
+    parameter logic [ 2:0] LAG     = 3'd1,
+    parameter int          PAIRED  = 50,
+    parameter int          FAIL    = 3,
+    parameter int          HOT     = 30
 ) (
     input  logic                    clk,
     input  logic                    rst,
@@ -22,15 +22,15 @@ module twin_pair_env #(
     output int                      errors
 );
 
-  localparam int STAGES   = $clog2(N_PORTS);
+  localparam int STAGES = $clog2(N_PORTS);
   localparam int ELEMENTS = N_PORTS / 2;
   localparam int SE_COUNT = STAGES * ELEMENTS;
-  localparam int BEAT_W   = `ATQ_BEAT_W;
-  localparam int SB_W     = `ATQ_SB_CODE_W;
-  localparam int DEPTH    = `ATQ_SE_QUEUE_DEPTH;
-  localparam int RECORDS  = `ATQ_TWIN_RECORDS;
-  localparam int ID_W     = `ATQ_TW_ID_W;
-  localparam int EV_W     = `ATQ_EV_W;
+  localparam int BEAT_W = `ATQ_BEAT_W;
+  localparam int SB_W = `ATQ_SB_CODE_W;
+  localparam int DEPTH = `ATQ_SE_QUEUE_DEPTH;
+  localparam int RECORDS = `ATQ_TWIN_RECORDS;
+  localparam int ID_W = `ATQ_TW_ID_W;
+  localparam int EV_W = `ATQ_EV_W;
 
   // Copy states of the testbench's own twin model
   typedef enum int {
@@ -58,23 +58,23 @@ module twin_pair_env #(
   // --------------------------------------------------------------------------
   // Planes and twin unit
   // --------------------------------------------------------------------------
-  logic [1:0][N_PORTS-1:0]             in_valid;
-  logic [1:0][N_PORTS*BEAT_W-1:0]      in_data;
-  logic [1:0][N_PORTS*SB_W-1:0]        in_sb;
-  logic [1:0][N_PORTS-1:0]             in_credit;
-  logic [1:0][N_PORTS-1:0]             out_valid;
-  logic [1:0][N_PORTS*BEAT_W-1:0]      out_data;
-  logic [1:0][N_PORTS*SB_W-1:0]        out_sb;
-  logic [1:0]                          plane_empty;
-  logic [1:0][SE_COUNT*4-1:0]          offer_paired;
-  logic [1:0][SE_COUNT*4*ID_W-1:0]     offer_id;
-  logic [1:0][SE_COUNT*4*2-1:0]        offer_role;
-  logic [1:0][SE_COUNT*4*3-1:0]        offer_dist;
-  logic [1:0][SE_COUNT*4-1:0]          offer_lag;
-  logic [1:0][SE_COUNT*2-1:0]          move_valid;
-  logic [1:0][SE_COUNT*2*ID_W-1:0]     move_id;
-  logic [1:0][SE_COUNT*4-1:0]          drop_valid;
-  logic [1:0][SE_COUNT*4*ID_W-1:0]     drop_id;
+  logic [1:0][        N_PORTS-1:0] in_valid;
+  logic [1:0][ N_PORTS*BEAT_W-1:0] in_data;
+  logic [1:0][   N_PORTS*SB_W-1:0] in_sb;
+  logic [1:0][        N_PORTS-1:0] in_credit;
+  logic [1:0][        N_PORTS-1:0] out_valid;
+  logic [1:0][ N_PORTS*BEAT_W-1:0] out_data;
+  logic [1:0][   N_PORTS*SB_W-1:0] out_sb;
+  logic [1:0]                      plane_empty;
+  logic [1:0][     SE_COUNT*4-1:0] offer_paired;
+  logic [1:0][SE_COUNT*4*ID_W-1:0] offer_id;
+  logic [1:0][   SE_COUNT*4*2-1:0] offer_role;
+  logic [1:0][   SE_COUNT*4*3-1:0] offer_dist;
+  logic [1:0][     SE_COUNT*4-1:0] offer_lag;
+  logic [1:0][     SE_COUNT*2-1:0] move_valid;
+  logic [1:0][SE_COUNT*2*ID_W-1:0] move_id;
+  logic [1:0][     SE_COUNT*4-1:0] drop_valid;
+  logic [1:0][SE_COUNT*4*ID_W-1:0] drop_id;
 
   for (genvar plane = 0; plane < 2; plane++) begin : g_plane
     atq_plane #(
@@ -108,32 +108,32 @@ module twin_pair_env #(
     );
   end
 
-  logic [N_PORTS-1:0]          free_valid;
-  logic [N_PORTS*4-1:0]        free_pair;
-  logic [N_PORTS-1:0]          take_valid;
-  logic [N_PORTS*4-1:0]        take_dest;
-  logic [N_PORTS*16-1:0]       take_seq;
-  logic [2*N_PORTS-1:0]        sent_valid;
-  logic [2*N_PORTS*4-1:0]      sent_pair;
-  logic [2*N_PORTS-1:0]        sent_second;
-  logic [N_PORTS-1:0]          cancel_valid;
-  logic [N_PORTS*4-1:0]        cancel_pair;
-  logic [N_PORTS*4-1:0]        query_pair;
-  logic [N_PORTS-1:0]          query_passed;
-  logic [N_PORTS-1:0]          query_failed;
-  logic [2*N_PORTS-1:0]        chk_valid;
-  logic [2*N_PORTS-1:0]        chk_crc_ok;
-  logic [2*N_PORTS-1:0]        chk_sb_ok;
-  logic [2*N_PORTS*16-1:0]     chk_sb_id;
-  logic [2*N_PORTS-1:0]        chk_sb_unc;
-  logic [2*N_PORTS-1:0]        out_tag_valid;
-  logic [2*N_PORTS-1:0]        out_elim;
-  logic [2*N_PORTS-1:0]        out_sole;
-  logic [N_PORTS-1:0]          credit_valid;
-  logic [N_PORTS*4-1:0]        credit_dest;
-  logic [N_PORTS-1:0]          credit_lag;
-  logic [N_PORTS*EV_W-1:0]     ev;
-  logic [N_PORTS*RECORDS-1:0]  busy;
+  logic [        N_PORTS-1:0] free_valid;
+  logic [      N_PORTS*4-1:0] free_pair;
+  logic [        N_PORTS-1:0] take_valid;
+  logic [      N_PORTS*4-1:0] take_dest;
+  logic [     N_PORTS*16-1:0] take_seq;
+  logic [      2*N_PORTS-1:0] sent_valid;
+  logic [    2*N_PORTS*4-1:0] sent_pair;
+  logic [      2*N_PORTS-1:0] sent_second;
+  logic [        N_PORTS-1:0] cancel_valid;
+  logic [      N_PORTS*4-1:0] cancel_pair;
+  logic [      N_PORTS*4-1:0] query_pair;
+  logic [        N_PORTS-1:0] query_passed;
+  logic [        N_PORTS-1:0] query_failed;
+  logic [      2*N_PORTS-1:0] chk_valid;
+  logic [      2*N_PORTS-1:0] chk_crc_ok;
+  logic [      2*N_PORTS-1:0] chk_sb_ok;
+  logic [   2*N_PORTS*16-1:0] chk_sb_id;
+  logic [      2*N_PORTS-1:0] chk_sb_unc;
+  logic [      2*N_PORTS-1:0] out_tag_valid;
+  logic [      2*N_PORTS-1:0] out_elim;
+  logic [      2*N_PORTS-1:0] out_sole;
+  logic [        N_PORTS-1:0] credit_valid;
+  logic [      N_PORTS*4-1:0] credit_dest;
+  logic [        N_PORTS-1:0] credit_lag;
+  logic [   N_PORTS*EV_W-1:0] ev;
+  logic [N_PORTS*RECORDS-1:0] busy;
 
   atq_twin #(
       .N_PORTS(N_PORTS)
@@ -207,7 +207,7 @@ module twin_pair_env #(
 
   function automatic logic [SB_W-1:0] sb_encode(logic [15:0] data);
     logic [4:0] check = '0;
-    int position = 2;
+    int         position = 2;
     for (int bit_index = 0; bit_index < 16; bit_index++) begin
       position++;
       while ((position & (position - 1)) == 0) position++;
@@ -225,7 +225,7 @@ module twin_pair_env #(
   // --------------------------------------------------------------------------
   // Twin model
   // --------------------------------------------------------------------------
-  record_t model[N_PORTS][RECORDS];
+  record_t model       [N_PORTS][RECORDS];
   int      errors_seen;
   int      swaps;
   int      lag_drops;
@@ -254,8 +254,11 @@ module twin_pair_env #(
 
   function automatic void update_roles(int src, int pair);
     int original = model[src][pair].original;
-    if (!lost(model[src][pair].state[0]) && !lost(model[src][pair].state[1]) &&
-        model[src][pair].pos[1-original] > model[src][pair].pos[original]) begin
+    if (!lost(
+            model[src][pair].state[0]
+        ) && !lost(
+            model[src][pair].state[1]
+        ) && model[src][pair].pos[1-original] > model[src][pair].pos[original]) begin
       model[src][pair].original = 1 - original;
       swaps++;
     end
@@ -278,10 +281,10 @@ module twin_pair_env #(
   // --------------------------------------------------------------------------
   // Sends are planned at the end of phase 2 with the credits of that cycle,
   // a record is taken at phase 3, and the cells start at phase 0.
-  int credit[2][N_PORTS];
+  int credit      [      2][N_PORTS];
   int sent_cells;
-  int seq[N_PORTS][N_PORTS];
-  int second_wait[N_PORTS][$];
+  int seq         [N_PORTS][N_PORTS];
+  int second_wait [N_PORTS][      $];
   int singles_out;
   int singles_in;
   int pairs_made;
@@ -293,11 +296,11 @@ module twin_pair_env #(
     SECOND
   } plan_t;
 
-  plan_t plan[2][N_PORTS];
-  int    plan_dest[2][N_PORTS];
-  int    plan_seq[2][N_PORTS];
-  int    plan_pair[2][N_PORTS];
-  bit    plan_cancel[N_PORTS];
+  plan_t plan            [      2] [N_PORTS];
+  int    plan_dest       [      2] [N_PORTS];
+  int    plan_seq        [      2] [N_PORTS];
+  int    plan_pair       [      2] [N_PORTS];
+  bit    plan_cancel     [N_PORTS];
   int    plan_cancel_pair[N_PORTS];
 
   function automatic logic [BEAT_W-1:0] make_header(int src, int dest, int number, bit paired,
@@ -361,22 +364,22 @@ module twin_pair_env #(
   always @(posedge clk) begin
     if (rst) begin
       for (int src = 0; src < N_PORTS; src++) begin
-        credit[0][src] = DEPTH;
-        credit[1][src] = DEPTH;
-        plan[0][src] = NONE;
-        plan[1][src] = NONE;
+        credit[0][src]   = DEPTH;
+        credit[1][src]   = DEPTH;
+        plan[0][src]     = NONE;
+        plan[1][src]     = NONE;
         plan_cancel[src] = 1'b0;
         second_wait[src].delete();
         for (int pair = 0; pair < RECORDS; pair++) model[src][pair].busy = 1'b0;
         for (int dest = 0; dest < N_PORTS; dest++) begin
-          seq[src][dest] = 0;
+          seq[src][dest]          = 0;
           credits_owed[src][dest] = 0;
           credits_back[src][dest] = 0;
         end
       end
     end else begin
       for (int plane = 0; plane < 2; plane++)
-        for (int src = 0; src < N_PORTS; src++) credit[plane][src] += int'(in_credit[plane][src]);
+      for (int src = 0; src < N_PORTS; src++) credit[plane][src] += int'(in_credit[plane][src]);
     end
   end
 
@@ -403,7 +406,7 @@ module twin_pair_env #(
             if (plan[plane][src] == FIRST) begin
               automatic int pair = int'(free_pair[src*4+:4]);
               if (!free_valid[src]) error("record taken with none free");
-              plan_pair[plane][src] = pair;
+              plan_pair[plane][src]      = pair;
               model[src][pair].busy      = 1'b1;
               model[src][pair].dest      = plan_dest[plane][src];
               model[src][pair].seq       = plan_seq[plane][src];
@@ -431,8 +434,8 @@ module twin_pair_env #(
 
   task automatic plan_slot(int src);
     bit reported = 1'b0;
-    plan[0][src] = NONE;
-    plan[1][src] = NONE;
+    plan[0][src]     = NONE;
+    plan[1][src]     = NONE;
     plan_cancel[src] = 1'b0;
 
     // second copies first
@@ -441,19 +444,21 @@ module twin_pair_env #(
       int plane = 1 - model[src][pair].plane[0];
       if (model[src][pair].state[0] == PASSED) begin
         void'(second_wait[src].pop_front());
-        plan_cancel[src] = 1'b1;
+        plan_cancel[src]      = 1'b1;
         plan_cancel_pair[src] = pair;
-        reported = 1'b1;
-      end else if (model[src][pair].state[0] == FAILED && credit[1-plane][src] > 0 && draw(2) == 0) begin
+        reported              = 1'b1;
+      end else if (model[src][pair].state[0] == FAILED && credit[1-plane][src] > 0 && draw(
+              2
+          ) == 0) begin
         // after a failed first copy the second may share its plane
         void'(second_wait[src].pop_front());
-        plan[1-plane][src] = SECOND;
+        plan[1-plane][src]      = SECOND;
         plan_pair[1-plane][src] = pair;
         credit[1-plane][src]--;
         reported = 1'b1;
       end else if (credit[plane][src] > 0 && model[src][pair].state[0] != UNSENT) begin
         void'(second_wait[src].pop_front());
-        plan[plane][src] = SECOND;
+        plan[plane][src]      = SECOND;
         plan_pair[plane][src] = pair;
         credit[plane][src]--;
         reported = 1'b1;
@@ -462,8 +467,9 @@ module twin_pair_env #(
 
     // new cells on the planes still free
     for (int plane = 0; plane < 2; plane++) begin
-      if (plan[plane][src] == NONE && credit[plane][src] > 0 && sent_cells < CELLS &&
-          draw(100) < 60) begin
+      if (plan[plane][src] == NONE && credit[plane][src] > 0 && sent_cells < CELLS && draw(
+              100
+          ) < 60) begin
         int dest = (draw(100) < HOT) ? 0 : draw(N_PORTS);
         credit[plane][src]--;
         sent_cells++;
@@ -486,18 +492,21 @@ module twin_pair_env #(
     in_valid[plane][src] <= plan[plane][src] != NONE;
     case (plan[plane][src])
       SINGLE: begin
-        in_data[plane][src*BEAT_W+:BEAT_W] <=
-            make_header(src, plan_dest[plane][src], plan_seq[plane][src], 1'b0, 0);
+        in_data[plane][src*BEAT_W+:BEAT_W] <= make_header(
+            src, plan_dest[plane][src], plan_seq[plane][src], 1'b0, 0
+        );
         in_sb[plane][src*SB_W+:SB_W] <= sb_encode(sb_data(src, plan_dest[plane][src], 1'b0, 0));
       end
       FIRST, SECOND: begin
         int pair = plan_pair[plane][src];
         int dest = model[src][pair].dest;
-        in_data[plane][src*BEAT_W+:BEAT_W] <= make_header(src, dest, model[src][pair].seq, 1'b1, pair);
+        in_data[plane][src*BEAT_W+:BEAT_W] <= make_header(
+            src, dest, model[src][pair].seq, 1'b1, pair
+        );
         in_sb[plane][src*SB_W+:SB_W] <= sb_encode(sb_data(src, dest, 1'b1, pair));
-        sent_valid[src*2+plane]           <= 1'b1;
-        sent_pair[(src*2+plane)*4+:4]     <= 4'(pair);
-        sent_second[src*2+plane]          <= plan[plane][src] == SECOND;
+        sent_valid[src*2+plane] <= 1'b1;
+        sent_pair[(src*2+plane)*4+:4] <= 4'(pair);
+        sent_second[src*2+plane] <= plan[plane][src] == SECOND;
       end
       default: ;
     endcase
@@ -537,8 +546,9 @@ module twin_pair_env #(
         for (int out = 0; out < 2; out++) begin
           if (move_valid[plane][se*2+out]) begin
             logic [7:0] id = move_id[plane][(se*2+out)*8+:8];
-            int copy = copy_on(int'(id[7:4]), int'(id[3:0]), plane);
-            if (copy < 0) error($sformatf("plane %0d move of %h with no copy in flight", plane, id));
+            int         copy = copy_on(int'(id[7:4]), int'(id[3:0]), plane);
+            if (copy < 0)
+              error($sformatf("plane %0d move of %h with no copy in flight", plane, id));
             else begin
               model[int'(id[7:4])][int'(id[3:0])].pos[copy] = se / ELEMENTS + 1;
             end
@@ -547,10 +557,11 @@ module twin_pair_env #(
         for (int offer = 0; offer < 4; offer++) begin
           if (drop_valid[plane][se*4+offer]) begin
             logic [7:0] id = drop_id[plane][(se*4+offer)*8+:8];
-            int src = int'(id[7:4]);
-            int pair = int'(id[3:0]);
-            int copy = copy_on(src, pair, plane);
-            if (copy < 0) error($sformatf("plane %0d drop of %h with no copy in flight", plane, id));
+            int         src = int'(id[7:4]);
+            int         pair = int'(id[3:0]);
+            int         copy = copy_on(src, pair, plane);
+            if (copy < 0)
+              error($sformatf("plane %0d drop of %h with no copy in flight", plane, id));
             else begin
               if (model[src][pair].state[1-copy] != PASSED)
                 error($sformatf("lag drop of %h while its twin is not through", id));
@@ -580,22 +591,31 @@ module twin_pair_env #(
             automatic bit want_lag = 1'b0;
             if (offer_paired[plane][k]) begin
               automatic logic [7:0] id = offer_id[plane][k*8+:8];
-              automatic int src = int'(id[7:4]);
-              automatic int pair = int'(id[3:0]);
-              automatic int copy = copy_on(src, pair, plane);
+              automatic int         src = int'(id[7:4]);
+              automatic int         pair = int'(id[3:0]);
+              automatic int         copy = copy_on(src, pair, plane);
               lookups++;
               if (copy >= 0 && !lost(model[src][pair].state[1-copy])) begin
                 automatic int twin = model[src][pair].pos[1-copy];
                 want_role = (model[src][pair].original == copy) ? 1 : 2;
                 want_dist = (stage > twin) ? stage - twin : twin - stage;
-                want_lag = model[src][pair].state[1-copy] == PASSED && STAGES - stage >= int'(LAG);
+                want_lag  = model[src][pair].state[1-copy] == PASSED && STAGES - stage >= int'(LAG);
               end
             end
             if (int'(offer_role[plane][k*2+:2]) != want_role ||
                 int'(offer_dist[plane][k*3+:3]) != want_dist || offer_lag[plane][k] != want_lag) begin
-              error($sformatf("plane %0d element %0d offer %0d: role/dist/lag %0d/%0d/%0d, expected %0d/%0d/%0d",
-                              plane, se, offer, offer_role[plane][k*2+:2], offer_dist[plane][k*3+:3],
-                              offer_lag[plane][k], want_role, want_dist, want_lag));
+              error($sformatf(
+                    "plane %0d element %0d offer %0d: role/dist/lag %0d/%0d/%0d, expected %0d/%0d/%0d",
+                    plane,
+                    se,
+                    offer,
+                    offer_role[plane][k*2+:2],
+                    offer_dist[plane][k*3+:3],
+                    offer_lag[plane][k],
+                    want_role,
+                    want_dist,
+                    want_lag
+                    ));
             end
           end
         end
@@ -613,12 +633,12 @@ module twin_pair_env #(
     else if (slot_start) slot_count_seen <= slot_count_seen + 1;
   end
 
-  logic [BEAT_W-1:0] outlet_header[2][N_PORTS];
-  bit                outlet_full[2][N_PORTS];
-  bit                verdict_fail[2][N_PORTS];
-  bit                want_elim[2*N_PORTS];
-  bit                want_sole[2*N_PORTS];
-  bit                want_tag[2*N_PORTS];
+  logic [BEAT_W-1:0] outlet_header[        2] [N_PORTS];
+  bit                outlet_full  [        2] [N_PORTS];
+  bit                verdict_fail [        2] [N_PORTS];
+  bit                want_elim    [2*N_PORTS];
+  bit                want_sole    [2*N_PORTS];
+  bit                want_tag     [2*N_PORTS];
 
   always @(posedge clk) begin
     chk_valid <= '0;
@@ -628,14 +648,18 @@ module twin_pair_env #(
           automatic int link = plane * N_PORTS + port;
           if (outlet_full[plane][port]) begin
             automatic logic [BEAT_W-1:0] header = outlet_header[plane][port];
-            automatic bit fail = draw(100) < FAIL;
+            automatic bit                fail = draw(100) < FAIL;
             verdict_fail[plane][port] = fail;
             chk_valid[link] <= 1'b1;
             chk_crc_ok[link] <= !fail;
             chk_sb_ok[link] <= !fail;
             chk_sb_unc[link] <= 1'b0;
-            chk_sb_id[link*16+:16] <= sb_data(int'(header[`ATQ_HDR_SRC]), port,
-                                              header[`ATQ_HDR_PAIRED], int'(header[`ATQ_HDR_PAIR]));
+            chk_sb_id[link*16+:16] <= sb_data(
+                int'(header[`ATQ_HDR_SRC]),
+                port,
+                header[`ATQ_HDR_PAIRED],
+                int'(header[`ATQ_HDR_PAIR])
+            );
           end
         end
       end
@@ -645,7 +669,7 @@ module twin_pair_env #(
   always @(posedge clk) begin
     if (rst) begin
       for (int plane = 0; plane < 2; plane++)
-        for (int port = 0; port < N_PORTS; port++) outlet_full[plane][port] = 1'b0;
+      for (int port = 0; port < N_PORTS; port++) outlet_full[plane][port] = 1'b0;
     end else if (slot_start) begin
       model_sends();
       model_moves();
@@ -654,7 +678,7 @@ module twin_pair_env #(
       for (int plane = 0; plane < 2; plane++) begin
         for (int port = 0; port < N_PORTS; port++) begin
           automatic int link = plane * N_PORTS + port;
-          want_tag[link] = outlet_full[plane][port];
+          want_tag[link]  = outlet_full[plane][port];
           want_elim[link] = 1'b0;
           want_sole[link] = 1'b0;
           if (outlet_full[plane][port]) verdict(plane, port, link);
@@ -663,10 +687,10 @@ module twin_pair_env #(
 
       // Every event of the slot is in before the roles are compared
       for (int src = 0; src < N_PORTS; src++)
-        for (int pair = 0; pair < RECORDS; pair++) if (model[src][pair].busy) update_roles(src, pair);
+      for (int pair = 0; pair < RECORDS; pair++) if (model[src][pair].busy) update_roles(src, pair);
       for (int plane = 0; plane < 2; plane++) begin
         for (int port = 0; port < N_PORTS; port++) begin
-          outlet_full[plane][port] = out_valid[plane][port];
+          outlet_full[plane][port]   = out_valid[plane][port];
           outlet_header[plane][port] = out_data[plane][port*BEAT_W+:BEAT_W];
         end
       end
@@ -675,11 +699,11 @@ module twin_pair_env #(
 
   task automatic verdict(int plane, int port, int link);
     logic [BEAT_W-1:0] header = outlet_header[plane][port];
-    int src = int'(header[`ATQ_HDR_SRC]);
-    int pair = int'(header[`ATQ_HDR_PAIR]);
-    bit fail = verdict_fail[plane][port];
-    if (int'(header[`ATQ_HDR_DEST]) != port) error($sformatf("cell for %0d on outlet %0d",
-                                                               header[`ATQ_HDR_DEST], port));
+    int                src = int'(header[`ATQ_HDR_SRC]);
+    int                pair = int'(header[`ATQ_HDR_PAIR]);
+    bit                fail = verdict_fail[plane][port];
+    if (int'(header[`ATQ_HDR_DEST]) != port)
+      error($sformatf("cell for %0d on outlet %0d", header[`ATQ_HDR_DEST], port));
     if (!header[`ATQ_HDR_PAIRED]) begin
       singles_in++;
       want_sole[link] = fail;
@@ -687,24 +711,26 @@ module twin_pair_env #(
     end else begin
       int copy = copy_on(src, pair, plane);
       if (copy < 0 || model[src][pair].seq != int'(header[`ATQ_HDR_SEQ])) begin
-        error($sformatf("paired cell %0d/%0d with no copy in flight on plane %0d", src, pair, plane));
+        error($sformatf("paired cell %0d/%0d with no copy in flight on plane %0d", src, pair, plane
+              ));
       end else begin
         copy_state_t twin = model[src][pair].state[1-copy];
         if (fail) begin
           failures++;
-          want_sole[link] = lost(twin);
+          want_sole[link]              = lost(twin);
           model[src][pair].state[copy] = FAILED;
         end else begin
           if (twin == PASSED) begin
             want_elim[link] = 1'b1;
             eliminated++;
             if (plane == 1 && model[src][pair].plane[1-copy] == 0 &&
-                model[src][pair].delivered_slot == slot_count_seen) same_cycle++;
+                model[src][pair].delivered_slot == slot_count_seen)
+              same_cycle++;
           end else begin
             model[src][pair].delivered++;
           end
-          model[src][pair].state[copy] = PASSED;
-          model[src][pair].pos[copy] = STAGES;
+          model[src][pair].state[copy]    = PASSED;
+          model[src][pair].pos[copy]      = STAGES;
           model[src][pair].delivered_slot = slot_count_seen;
         end
         release_check(src, pair);
@@ -718,9 +744,16 @@ module twin_pair_env #(
       for (int link = 0; link < 2 * N_PORTS; link++) begin
         if (out_tag_valid[link] != want_tag[link] ||
             (want_tag[link] && (out_elim[link] != want_elim[link] || out_sole[link] != want_sole[link])))
-          error($sformatf("outlet link %0d: tag %0d elim %0d sole %0d, expected %0d %0d %0d", link,
-                          out_tag_valid[link], out_elim[link], out_sole[link], want_tag[link],
-                          want_elim[link], want_sole[link]));
+          error($sformatf(
+                "outlet link %0d: tag %0d elim %0d sole %0d, expected %0d %0d %0d",
+                link,
+                out_tag_valid[link],
+                out_elim[link],
+                out_sole[link],
+                want_tag[link],
+                want_elim[link],
+                want_sole[link]
+                ));
       end
     end
   end
@@ -750,14 +783,22 @@ module twin_pair_env #(
       end
       for (int dest = 0; dest < N_PORTS; dest++) begin
         if (credits_back[src][dest] != credits_owed[src][dest])
-          error($sformatf("credits %0d->%0d: %0d returned, %0d owed", src, dest,
-                          credits_back[src][dest], credits_owed[src][dest]));
+          error($sformatf(
+                "credits %0d->%0d: %0d returned, %0d owed",
+                src,
+                dest,
+                credits_back[src][dest],
+                credits_owed[src][dest]
+                ));
       end
     end
-    if (lag_events != lag_drops) error($sformatf("%0d lag events for %0d drops", lag_events, lag_drops));
-    if (singles_in != singles_out) error($sformatf("%0d singles out of %0d", singles_in, singles_out));
-    $display("N=%0d twin pairs: %0d pairs, %0d lookups, %0d swaps, %0d lag drops, %0d cancels, %0d eliminated (%0d same cycle), %0d failed",
-             N_PORTS, pairs_made, lookups, swaps, lag_drops, cancels, eliminated, same_cycle, failures);
+    if (lag_events != lag_drops)
+      error($sformatf("%0d lag events for %0d drops", lag_events, lag_drops));
+    if (singles_in != singles_out)
+      error($sformatf("%0d singles out of %0d", singles_in, singles_out));
+    $display(
+        "N=%0d twin pairs: %0d pairs, %0d lookups, %0d swaps, %0d lag drops, %0d cancels, %0d eliminated (%0d same cycle), %0d failed",
+        N_PORTS, pairs_made, lookups, swaps, lag_drops, cancels, eliminated, same_cycle, failures);
     if (swaps == 0 || lag_drops == 0 || eliminated == 0 || same_cycle == 0 || cancels == 0)
       error("a replication case was not reached");
     errors = errors_seen;

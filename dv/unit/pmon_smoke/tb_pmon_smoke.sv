@@ -5,9 +5,9 @@
 
 module tb_pmon_smoke;
 
-  localparam N_PORTS  = 16;
-  localparam EVW      = `ATQ_EV_W;
-  localparam LINKS    = 2 * N_PORTS;
+  localparam N_PORTS = 16;
+  localparam EVW = `ATQ_EV_W;
+  localparam LINKS = 2 * N_PORTS;
   localparam WATCHDOG = 20000;
 
   // --------------------------------------------------------------------------
@@ -15,7 +15,7 @@ module tb_pmon_smoke;
   // --------------------------------------------------------------------------
   logic        clk = 1'b0;
   logic        rst = 1'b1;
-  logic [2:0]  slot_phase;
+  logic [ 2:0] slot_phase;
   logic        slot_start;
   logic [15:0] slot_count;
 
@@ -32,24 +32,24 @@ module tb_pmon_smoke;
   // --------------------------------------------------------------------------
   // Device under test
   // --------------------------------------------------------------------------
-  logic [LINKS-1:0]     outlet_valid = '0;
-  logic [LINKS*128-1:0] outlet_data = '0;
-  logic [LINKS*22-1:0]  outlet_sb = '0;
-  logic [LINKS-1:0]     chk_valid;
-  logic [LINKS-1:0]     chk_crc_ok;
-  logic [LINKS-1:0]     chk_sb_ok;
-  logic [LINKS*16-1:0]  chk_sb_id;
-  logic [LINKS-1:0]     chk_sb_unc;
-  logic [1:0]           plane_empty = 2'b00;
-  logic [1:0]           cfg_plane_enable = 2'b11;
-  logic                 plane_ctrl_write = 1'b0;
-  logic [15:0]          cfg_pmon_window = 16'd20;
-  logic [7:0]           cfg_pmon_thresh = 8'd3;
-  logic [1:0]           planes_in_service;
-  logic [1:0]           plane_quarantined;
-  logic [1:0]           irq_plane_err;
-  logic [1:0]           irq_plane_drained;
-  logic [N_PORTS-1:0]   unid_fail;
+  logic [      LINKS-1:0] outlet_valid = '0;
+  logic [  LINKS*128-1:0] outlet_data = '0;
+  logic [   LINKS*22-1:0] outlet_sb = '0;
+  logic [      LINKS-1:0] chk_valid;
+  logic [      LINKS-1:0] chk_crc_ok;
+  logic [      LINKS-1:0] chk_sb_ok;
+  logic [   LINKS*16-1:0] chk_sb_id;
+  logic [      LINKS-1:0] chk_sb_unc;
+  logic [            1:0] plane_empty = 2'b00;
+  logic [            1:0] cfg_plane_enable = 2'b11;
+  logic                   plane_ctrl_write = 1'b0;
+  logic [           15:0] cfg_pmon_window = 16'd20;
+  logic [            7:0] cfg_pmon_thresh = 8'd3;
+  logic [            1:0] planes_in_service;
+  logic [            1:0] plane_quarantined;
+  logic [            1:0] irq_plane_err;
+  logic [            1:0] irq_plane_drained;
+  logic [    N_PORTS-1:0] unid_fail;
   logic [N_PORTS*EVW-1:0] ev;
 
   atq_pmon #(
@@ -100,7 +100,7 @@ module tb_pmon_smoke;
 
   function automatic logic [21:0] secded16(input logic [15:0] data);
     logic [4:0] check = '0;
-    int position = 2;
+    int         position = 2;
     for (int bit_index = 0; bit_index < 16; bit_index++) begin
       do position++; while ((position & (position - 1)) == 0);
       for (int check_index = 0; check_index < 5; check_index++) begin
@@ -122,19 +122,19 @@ module tb_pmon_smoke;
     logic [15:0] sb_data;
   } expect_t;
 
-  logic [639:0] cell_bits[LINKS];
-  logic [21:0]  cell_sb[LINKS];
-  expect_t      pending[LINKS];
-  expect_t      judged[LINKS];
-  int           load_percent = 50;
-  int           fault_plane[2];
-  int           fault_percent[2];
-  int           errors = 0;
-  int           cycle = 0;
-  int           failures_seen[2];
-  int           irq_err_count[2];
-  int           irq_drained_count[2];
-  int           unid_seen;
+  logic    [639:0] cell_bits         [LINKS];
+  logic    [ 21:0] cell_sb           [LINKS];
+  expect_t         pending           [LINKS];
+  expect_t         judged            [LINKS];
+  int              load_percent = 50;
+  int              fault_plane       [    2];
+  int              fault_percent     [    2];
+  int              errors = 0;
+  int              cycle = 0;
+  int              failures_seen     [    2];
+  int              irq_err_count     [    2];
+  int              irq_drained_count [    2];
+  int              unid_seen;
 
   task automatic fail(input string message);
     errors++;
@@ -143,43 +143,59 @@ module tb_pmon_smoke;
 
   task automatic build_cell(input int link, input int fault);
     automatic logic [127:0] header = '0;
-    automatic logic [15:0]  sb_data = '0;
+    automatic logic [ 15:0] sb_data = '0;
     automatic logic [639:0] bits;
-    automatic logic [21:0]  code;
+    automatic logic [ 21:0] code;
     automatic int           flip;
-    header[`ATQ_HDR_DEST]   = 4'(link % N_PORTS);
-    header[`ATQ_HDR_SRC]    = 4'($urandom);
-    header[`ATQ_HDR_CLASS]  = 2'($urandom);
-    header[`ATQ_HDR_PROT]   = header[`ATQ_HDR_CLASS] == 2'd0;
+    header[`ATQ_HDR_DEST] = 4'(link % N_PORTS);
+    header[`ATQ_HDR_SRC] = 4'($urandom);
+    header[`ATQ_HDR_CLASS] = 2'($urandom);
+    header[`ATQ_HDR_PROT] = header[`ATQ_HDR_CLASS] == 2'd0;
     header[`ATQ_HDR_PAIRED] = 1'($urandom);
-    header[`ATQ_HDR_PAIR]   = 4'($urandom);
-    header[`ATQ_HDR_SEQ]    = 16'($urandom);
-    header[`ATQ_HDR_TS]     = slot_count;
-    sb_data[`ATQ_SB_DEST]   = header[`ATQ_HDR_DEST];
-    sb_data[`ATQ_SB_SRC]    = header[`ATQ_HDR_SRC];
-    sb_data[`ATQ_SB_CLASS]  = header[`ATQ_HDR_CLASS];
+    header[`ATQ_HDR_PAIR] = 4'($urandom);
+    header[`ATQ_HDR_SEQ] = 16'($urandom);
+    header[`ATQ_HDR_TS] = slot_count;
+    sb_data[`ATQ_SB_DEST] = header[`ATQ_HDR_DEST];
+    sb_data[`ATQ_SB_SRC] = header[`ATQ_HDR_SRC];
+    sb_data[`ATQ_SB_CLASS] = header[`ATQ_HDR_CLASS];
     sb_data[`ATQ_SB_PAIRED] = header[`ATQ_HDR_PAIRED];
-    sb_data[`ATQ_SB_PAIR]   = header[`ATQ_HDR_PAIR];
-    sb_data[`ATQ_SB_PROT]   = header[`ATQ_HDR_PROT];
-    bits = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-            header};
+    sb_data[`ATQ_SB_PAIR] = header[`ATQ_HDR_PAIR];
+    sb_data[`ATQ_SB_PROT] = header[`ATQ_HDR_PROT];
+    bits = {
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      header
+    };
     bits[127:96] = crc_cell(bits);
     if (fault == 4) begin
-      flip = int'($urandom % 16);
+      flip          = int'($urandom % 16);
       sb_data[flip] = ~sb_data[flip];
     end
     code = secded16(sb_data);
     if (fault == 1 || fault == 5) begin
-      flip = 128 + int'($urandom % 512);
+      flip       = 128 + int'($urandom % 512);
       bits[flip] = ~bits[flip];
     end
     if (fault == 2 || fault == 3 || fault == 5) begin
-      flip = int'($urandom % 22);
+      flip       = int'($urandom % 22);
       code[flip] = ~code[flip];
     end
     if (fault == 3 || fault == 5) begin
-      flip = (flip + 1 + int'($urandom % 21)) % 22;
+      flip       = (flip + 1 + int'($urandom % 21)) % 22;
       code[flip] = ~code[flip];
     end
     cell_bits[link]       = bits;
@@ -208,9 +224,9 @@ module tb_pmon_smoke;
             else if ($urandom % 8 == 0) fault = 2;
             build_cell(link, fault);
           end
-          outlet_valid[link] <= pending[link].valid;
+          outlet_valid[link]         <= pending[link].valid;
           outlet_data[link*128+:128] <= cell_bits[link][127:0];
-          outlet_sb[link*22+:22] <= cell_sb[link];
+          outlet_sb[link*22+:22]     <= cell_sb[link];
         end
       end else begin
         for (int link = 0; link < LINKS; link++) begin
@@ -235,19 +251,23 @@ module tb_pmon_smoke;
         if (irq_plane_drained[plane]) irq_drained_count[plane]++;
       end
       for (int link = 0; link < LINKS; link++) begin
-        automatic int  plane = link / N_PORTS;
-        automatic int  fault = judged[link].fault;
-        automatic bit  want_crc = fault != 1 && fault != 5;
-        automatic bit  want_unc = fault == 3 || fault == 5;
-        automatic bit  want_sb = fault != 3 && fault != 4 && fault != 5;
-        automatic bit  want_fail = !(want_crc && want_sb);
-        automatic bit  event_bit = ev[(link % N_PORTS)*EVW + `ATQ_EV_OUT_ERR_P0 + plane];
+        automatic int plane = link / N_PORTS;
+        automatic int fault = judged[link].fault;
+        automatic bit want_crc = fault != 1 && fault != 5;
+        automatic bit want_unc = fault == 3 || fault == 5;
+        automatic bit want_sb = fault != 3 && fault != 4 && fault != 5;
+        automatic bit want_fail = !(want_crc && want_sb);
+        automatic bit event_bit = ev[(link%N_PORTS)*EVW+`ATQ_EV_OUT_ERR_P0+plane];
         if (slot_start && judged[link].valid) begin
           if (!chk_valid[link]) fail($sformatf("link %0d no verdict", link));
-          if (chk_crc_ok[link] != want_crc) fail($sformatf("link %0d crc_ok %0d", link, chk_crc_ok[link]));
-          if (chk_sb_ok[link] != want_sb) fail($sformatf("link %0d sb_ok %0d fault %0d", link, chk_sb_ok[link], judged[link].fault));
+          if (chk_crc_ok[link] != want_crc)
+            fail($sformatf("link %0d crc_ok %0d", link, chk_crc_ok[link]));
+          if (chk_sb_ok[link] != want_sb)
+            fail($sformatf("link %0d sb_ok %0d fault %0d", link, chk_sb_ok[link], judged[link].fault
+                 ));
           if (chk_sb_unc[link] != want_unc) fail($sformatf("link %0d sb_unc", link));
-          if (!want_unc && chk_sb_id[link*16+:16] != judged[link].sb_data) fail($sformatf("link %0d sb_id", link));
+          if (!want_unc && chk_sb_id[link*16+:16] != judged[link].sb_data)
+            fail($sformatf("link %0d sb_id", link));
           if (event_bit != want_fail) fail($sformatf("link %0d event", link));
           if (want_fail) failures_seen[plane]++;
         end else begin
@@ -262,7 +282,8 @@ module tb_pmon_smoke;
           if (slot_start && judged[link].valid && judged[link].fault == 5) want_unid = 1'b1;
         end
         if (unid_fail[port] != want_unid)
-          fail($sformatf("egress %0d unid_fail %0d expected %0d", port, unid_fail[port], want_unid));
+          fail($sformatf("egress %0d unid_fail %0d expected %0d", port, unid_fail[port], want_unid
+               ));
         if (want_unid) unid_seen++;
         if ((ev[port*EVW+:EVW] & ~(EVW'(3) << `ATQ_EV_OUT_ERR_P0)) != '0)
           fail("event bit outside 29 and 30");
@@ -277,7 +298,8 @@ module tb_pmon_smoke;
     repeat (slots * 5) @(posedge clk);
   endtask
 
-  task automatic expect_service(input logic [1:0] service, input logic [1:0] quarantined, input string step);
+  task automatic expect_service(input logic [1:0] service, input logic [1:0] quarantined,
+                                input string step);
     if (planes_in_service !== service)
       fail($sformatf("%s: planes_in_service %b expected %b", step, planes_in_service, service));
     if (plane_quarantined !== quarantined)

@@ -167,12 +167,12 @@ endtask
 
 // Random traffic over both planes with rare losses
 task automatic case_random(int slots, int loss_per_mille);
-  int next_seq [FLOWS];
-  int sent     [FLOWS];
+  int next_seq        [FLOWS];
+  int sent            [FLOWS];
   int flows_used = 24;
   for (int f = 0; f < FLOWS; f++) begin
     next_seq[f] = 0;
-    sent[f] = 0;
+    sent[f]     = 0;
   end
   for (int slot = 0; slot < slots; slot++) begin
     for (int p = 0; p < 2; p++) begin
@@ -196,15 +196,15 @@ endtask
 
 // Random traffic with replicated protected cells. The twin answers follow
 // the arrival order and the losses, as the twin records give them.
-int rnd_next_seq [FLOWS];
-int rnd_sent     [FLOWS];
+int rnd_next_seq[FLOWS];
+int rnd_sent[FLOWS];
 
 task automatic random_reset();
   for (int f = 0; f < FLOWS; f++) begin
     rnd_next_seq[f] = 0;
-    rnd_sent[f] = 0;
-    freed[f] = 0;
-    failed[f] = 0;
+    rnd_sent[f]     = 0;
+    freed[f]        = 0;
+    failed[f]       = 0;
   end
   twin_seen.delete();
 endtask
@@ -222,7 +222,7 @@ task automatic random_traffic(int slots, int loss_per_mille);
         if (rnd_sent[flow] - freed[flow] - failed[flow] < 24) begin
           if (($urandom % 1000) < loss_per_mille) v0 = ($urandom % 2) ? V_CRC : V_SB;
           if (($urandom % 1000) < loss_per_mille) v1 = ($urandom % 2) ? V_CRC : V_SB;
-          if (cls == 0 && plane_queue[1 - p].size() < 3) begin
+          if (cls == 0 && plane_queue[1-p].size() < 3) begin
             send_pair(src, rnd_next_seq[flow], v0, v1, 0, 0);
             rnd_sent[flow] += 2;
           end else begin
@@ -424,8 +424,8 @@ task automatic case_forced_beyond();
   send(0, 7, 2, 1);
   send(0, 7, 2, 2);
   wait_slots(6);
-  ref_store_drop[key_of(flow_of(8, 3), 2 * SEQ_WINDOW + 6)] = 1;
-  ref_store_drop[key_of(flow_of(7, 2), SEQ_WINDOW + 5)] = 1;
+  ref_store_drop[key_of(flow_of(8, 3), 2*SEQ_WINDOW+6)] = 1;
+  ref_store_drop[key_of(flow_of(7, 2), SEQ_WINDOW+5)]   = 1;
   send(0, 8, 3, SEQ_WINDOW + 6);
   send(1, 8, 3, 2 * SEQ_WINDOW + 6);
   send(0, 8, 3, SEQ_WINDOW + 8);
@@ -457,8 +457,8 @@ task automatic case_pair_backlog();
     @(posedge clk);
     if (drained < 0 && slot_phase == 3'd0 && probe_held <= 1) drained = now_slot - slot_start;
   end
-  $display("pair_backlog: %0d held cells drained in %0d slots at one cell per slot",
-           backlog, drained);
+  $display("pair_backlog: %0d held cells drained in %0d slots at one cell per slot", backlog,
+           drained);
   if (drained < 0 || drained > 2 * backlog) begin
     $display("ERROR: pair_backlog: the backlog of %0d cells did not drain", backlog);
     errors++;

@@ -7,30 +7,30 @@
 module tb_rsq;
 
 `ifdef ATQ_TB_PORTS
-  localparam int N_PORTS    = `ATQ_TB_PORTS;
+  localparam int N_PORTS = `ATQ_TB_PORTS;
 `else
-  localparam int N_PORTS    = 16;
+  localparam int N_PORTS = 16;
 `endif
   localparam int PORT_INDEX = 5;
   localparam int CELL_DEPTH = 1024;
   localparam int SEQ_WINDOW = CELL_DEPTH / N_PORTS;
-  localparam int FLOWS      = N_PORTS * `ATQ_CLASSES;
-  localparam int GAP_AGE    = 24;
-  localparam int WATCHDOG   = 3000000;
+  localparam int FLOWS = N_PORTS * `ATQ_CLASSES;
+  localparam int GAP_AGE = 24;
+  localparam int WATCHDOG = 3000000;
 
   // A gap is declared within this many slots after its age is reached: the
   // scan visits every flow in FLOWS cycles and the release engine serves a
   // pending flow within FLOWS more.
-  localparam int GAP_SLACK  = (2 * FLOWS + 10) / `ATQ_SLOT_CYCLES + 2;
+  localparam int GAP_SLACK = (2 * FLOWS + 10) / `ATQ_SLOT_CYCLES + 2;
 
   localparam logic [`ATQ_EV_W-1:0] OWN_EVENTS =
       (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_FAILED) | (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_LATE)
       | (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_GAP) | (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_ELIM)
       | (`ATQ_EV_W'(1) << `ATQ_EV_RSQ_FLUSH);
 
-  localparam int V_GOOD  = 0;
-  localparam int V_CRC   = 1;
-  localparam int V_SB    = 2;
+  localparam int V_GOOD = 0;
+  localparam int V_CRC = 1;
+  localparam int V_SB = 2;
   localparam int V_BLIND = 3;
 
   // ==========================================================================
@@ -40,9 +40,9 @@ module tb_rsq;
   always #6.25 clk = ~clk;
 
   logic                    rst;
-  wire [`ATQ_PHASE_W-1:0]  slot_phase;
+  wire  [`ATQ_PHASE_W-1:0] slot_phase;
   wire                     slot_start;
-  wire [`ATQ_SLOT_W-1:0]   slot_count;
+  wire  [ `ATQ_SLOT_W-1:0] slot_count;
   int                      cycle = 0;
   int                      errors = 0;
 
@@ -57,46 +57,46 @@ module tb_rsq;
   // ==========================================================================
   // DUT
   // ==========================================================================
-  logic                      s_valid [2];
-  logic [`ATQ_BEAT_W-1:0]    s_data  [2];
-  logic                      chk_valid [2];
-  logic                      chk_crc_ok [2];
-  logic                      chk_sb_ok [2];
-  logic [`ATQ_SB_DATA_W-1:0] chk_sb_id [2];
-  logic                      chk_sb_unc [2];
+  logic                      s_valid          [2];
+  logic [   `ATQ_BEAT_W-1:0] s_data           [2];
+  logic                      chk_valid        [2];
+  logic                      chk_crc_ok       [2];
+  logic                      chk_sb_ok        [2];
+  logic [`ATQ_SB_DATA_W-1:0] chk_sb_id        [2];
+  logic                      chk_sb_unc       [2];
   logic                      arm_in_extra;
-  logic                      tw_valid [2];
-  logic                      tw_elim [2];
-  logic                      tw_sole [2];
+  logic                      tw_valid         [2];
+  logic                      tw_elim          [2];
+  logic                      tw_sole          [2];
   logic                      flush_active;
   logic                      flush_restore;
   wire                       rsq_idle;
   wire                       gap_arm_all_out;
   wire                       rel_valid;
-  wire [`ATQ_ADDR_W-1:0]     rel_addr;
-  wire [`ATQ_PORT_W-1:0]     rel_src;
-  wire [`ATQ_CLASS_W-1:0]    rel_class;
+  wire  [   `ATQ_ADDR_W-1:0] rel_addr;
+  wire  [   `ATQ_PORT_W-1:0] rel_src;
+  wire  [  `ATQ_CLASS_W-1:0] rel_class;
   wire                       rel_first;
   wire                       rel_last;
-  wire [`ATQ_INDEX_W-1:0]    rel_index;
-  wire [`ATQ_BYTES_W-1:0]    rel_bytes;
-  wire [`ATQ_LEN_W-1:0]      rel_pkt_len;
+  wire  [  `ATQ_INDEX_W-1:0] rel_index;
+  wire  [  `ATQ_BYTES_W-1:0] rel_bytes;
+  wire  [    `ATQ_LEN_W-1:0] rel_pkt_len;
   wire                       gap_valid;
-  wire [`ATQ_PORT_W-1:0]     gap_src;
-  wire [`ATQ_CLASS_W-1:0]    gap_class;
+  wire  [   `ATQ_PORT_W-1:0] gap_src;
+  wire  [  `ATQ_CLASS_W-1:0] gap_class;
   logic                      rd_req;
-  logic [`ATQ_ADDR_W-1:0]    rd_addr;
+  logic [   `ATQ_ADDR_W-1:0] rd_addr;
   wire                       rd_valid;
-  wire [`ATQ_CELL_W-1:0]     rd_cell;
+  wire  [   `ATQ_CELL_W-1:0] rd_cell;
   wire                       rd_unc;
   logic                      free_valid;
-  logic [`ATQ_ADDR_W-1:0]    free_addr;
+  logic [   `ATQ_ADDR_W-1:0] free_addr;
   wire                       rsq_credit_valid;
   logic                      rsq_credit_ready;
-  wire [`ATQ_PORT_W-1:0]     rsq_credit_src;
+  wire  [   `ATQ_PORT_W-1:0] rsq_credit_src;
   wire                       rsq_credit_prot;
-  wire [`ATQ_CREDIT_W-1:0]   rsq_credit_count;
-  wire [`ATQ_EV_W-1:0]       ev;
+  wire  [ `ATQ_CREDIT_W-1:0] rsq_credit_count;
+  wire  [     `ATQ_EV_W-1:0] ev;
 
   atq_rsq #(
       .N_PORTS   (N_PORTS),
@@ -168,12 +168,12 @@ module tb_rsq;
   // Cells
   // ==========================================================================
   typedef struct {
-    int                   src;
-    int                   cls;
-    int                   seq;
-    int                   verdict;
-    bit                   elim;
-    bit                   sole;
+    int                     src;
+    int                     cls;
+    int                     seq;
+    int                     verdict;
+    bit                     elim;
+    bit                     sole;
     logic [`ATQ_CELL_W-1:0] bits;
   } cell_t;
 
@@ -188,29 +188,29 @@ module tb_rsq;
   endfunction
 
   function automatic cell_t make_cell(int src, int cls, int seq, int verdict);
-    cell_t c;
-    logic [`ATQ_BEAT_W-1:0] hdr;
-    int index;
-    c.src = src % N_PORTS;
-    c.cls = cls;
-    c.seq = seq & 16'hFFFF;
-    c.verdict = verdict;
-    c.elim = 0;
-    c.sole = 1;
-    index = c.seq % 24;
-    hdr = '0;
-    hdr[`ATQ_HDR_DEST]  = PORT_INDEX[3:0];
-    hdr[`ATQ_HDR_SRC]   = c.src[3:0];
-    hdr[`ATQ_HDR_CLASS] = cls[1:0];
-    hdr[`ATQ_HDR_FIRST] = (index == 0);
-    hdr[`ATQ_HDR_LAST]  = (index == 23);
-    hdr[`ATQ_HDR_PROT]  = (cls == 0);
-    hdr[`ATQ_HDR_INDEX] = index[4:0];
-    hdr[`ATQ_HDR_BYTES] = 7'd64;
-    hdr[`ATQ_HDR_LEN]   = 11'd1536;
-    hdr[`ATQ_HDR_SEQ]   = c.seq[15:0];
-    hdr[`ATQ_HDR_TS]    = 16'(seq * 7);
-    hdr[`ATQ_HDR_CRC]   = $urandom;
+    cell_t                   c;
+    logic  [`ATQ_BEAT_W-1:0] hdr;
+    int                      index;
+    c.src                   = src % N_PORTS;
+    c.cls                   = cls;
+    c.seq                   = seq & 16'hFFFF;
+    c.verdict               = verdict;
+    c.elim                  = 0;
+    c.sole                  = 1;
+    index                   = c.seq % 24;
+    hdr                     = '0;
+    hdr[`ATQ_HDR_DEST]      = PORT_INDEX[3:0];
+    hdr[`ATQ_HDR_SRC]       = c.src[3:0];
+    hdr[`ATQ_HDR_CLASS]     = cls[1:0];
+    hdr[`ATQ_HDR_FIRST]     = (index == 0);
+    hdr[`ATQ_HDR_LAST]      = (index == 23);
+    hdr[`ATQ_HDR_PROT]      = (cls == 0);
+    hdr[`ATQ_HDR_INDEX]     = index[4:0];
+    hdr[`ATQ_HDR_BYTES]     = 7'd64;
+    hdr[`ATQ_HDR_LEN]       = 11'd1536;
+    hdr[`ATQ_HDR_SEQ]       = c.seq[15:0];
+    hdr[`ATQ_HDR_TS]        = 16'(seq * 7);
+    hdr[`ATQ_HDR_CRC]       = $urandom;
     c.bits[`ATQ_BEAT_W-1:0] = hdr;
     for (int word = 4; word < 20; word++) c.bits[word*32+:32] = $urandom;
     return c;
@@ -219,47 +219,50 @@ module tb_rsq;
   // ==========================================================================
   // Reference model of the resequencing rules
   // ==========================================================================
-  typedef enum int {T_IDLE, T_RUN} timer_e;
+  typedef enum int {
+    T_IDLE,
+    T_RUN
+  } timer_e;
 
   typedef struct {
     int seq;
     bit gap;
   } rel_t;
 
-  int      ref_exp       [FLOWS];
-  int      ref_lost      [FLOWS];
-  timer_e  ref_timer     [FLOWS];
-  int      ref_start_min [FLOWS];
-  int      ref_start_max [FLOWS];
-  bit      ref_gap_next  [FLOWS];
-  bit      ref_held      [FLOWS][int];
-  rel_t    ref_queue     [FLOWS][$];
-  cell_t   sent_cells    [int];
+  int     ref_exp               [  FLOWS];
+  int     ref_lost              [  FLOWS];
+  timer_e ref_timer             [  FLOWS];
+  int     ref_start_min         [  FLOWS];
+  int     ref_start_max         [  FLOWS];
+  bit     ref_gap_next          [  FLOWS];
+  bit     ref_held              [  FLOWS] [int];
+  rel_t   ref_queue             [  FLOWS] [$];
+  cell_t  sent_cells            [int];
 
   // Cells that a case sends beyond the window while the park store is taken
-  bit      ref_store_drop [int];
+  bit     ref_store_drop        [int];
 
-  int      exp_failed;
-  int      exp_late;
-  int      exp_gaps;
-  int      exp_elim;
-  int      exp_flush;
-  int      got_elim;
-  int      got_flush;
-  bit      ref_flushing = 0;
-  bit      ref_flush_moved = 0;
-  bit      credit_flush_seen = 0;
-  int      exp_credit    [N_PORTS][2];
-  int      got_failed;
-  int      got_late;
-  int      got_gaps;
-  int      got_credit    [N_PORTS][2];
-  int      got_released;
-  int      released      [FLOWS];
-  int      freed         [FLOWS];
-  int      failed        [FLOWS];
-  int      got_read;
-  int      now_slot;
+  int     exp_failed;
+  int     exp_late;
+  int     exp_gaps;
+  int     exp_elim;
+  int     exp_flush;
+  int     got_elim;
+  int     got_flush;
+  bit     ref_flushing = 0;
+  bit     ref_flush_moved = 0;
+  bit     credit_flush_seen = 0;
+  int     exp_credit            [N_PORTS] [2];
+  int     got_failed;
+  int     got_late;
+  int     got_gaps;
+  int     got_credit            [N_PORTS] [2];
+  int     got_released;
+  int     released              [  FLOWS];
+  int     freed                 [  FLOWS];
+  int     failed                [  FLOWS];
+  int     got_read;
+  int     now_slot;
 
   function automatic int seq_dist(int a, int b);
     return (a - b) & 16'hFFFF;
@@ -284,15 +287,17 @@ module tb_rsq;
 
   function automatic void drain(int flow);
     bit moved = 0;
-    while (ref_held[flow].exists(ref_exp[flow])) begin
+    while (ref_held[flow].exists(
+        ref_exp[flow]
+    )) begin
       rel_t r;
       r.seq = ref_exp[flow];
       r.gap = ref_gap_next[flow];
       ref_queue[flow].push_back(r);
       ref_held[flow].delete(ref_exp[flow]);
       ref_gap_next[flow] = 0;
-      ref_exp[flow] = (ref_exp[flow] + 1) & 16'hFFFF;
-      moved = 1;
+      ref_exp[flow]      = (ref_exp[flow] + 1) & 16'hFFFF;
+      moved              = 1;
     end
     if (moved && ref_lost[flow] != 0) begin
       ref_timer[flow] = T_RUN;
@@ -312,7 +317,7 @@ module tb_rsq;
   endfunction
 
   function automatic void credit(int src, int cls);
-    exp_credit[src][cls == 0]++;
+    exp_credit[src][cls==0]++;
   endfunction
 
   // Every held cell and every release not yet seen is discarded by a flush
@@ -326,9 +331,9 @@ module tb_rsq;
 
   function automatic void ref_restore();
     for (int f = 0; f < FLOWS; f++) begin
-      ref_exp[f] = 0;
-      ref_lost[f] = 0;
-      ref_timer[f] = T_IDLE;
+      ref_exp[f]      = 0;
+      ref_lost[f]     = 0;
+      ref_timer[f]    = T_IDLE;
       ref_gap_next[f] = 0;
       ref_held[f].delete();
       ref_queue[f].delete();
@@ -390,8 +395,8 @@ module tb_rsq;
       end
       drain(flow);
     end else if (!any_held(flow)) begin
-      ref_exp[flow] = (c.seq - SEQ_WINDOW + 1) & 16'hFFFF;
-      ref_gap_next[flow] = 1;
+      ref_exp[flow]         = (c.seq - SEQ_WINDOW + 1) & 16'hFFFF;
+      ref_gap_next[flow]    = 1;
       ref_held[flow][c.seq] = 1;
       if (ref_lost[flow] != 0) begin
         ref_timer[flow] = T_RUN;
@@ -400,14 +405,16 @@ module tb_rsq;
     end else begin
       // every held cell goes in order, then this one, with a gap only where
       // numbers are skipped
-      while (any_held(flow)) begin
+      while (any_held(
+          flow
+      )) begin
         int o = lowest_offset(flow);
         if (o != 0) ref_gap_next[flow] = 1;
         ref_exp[flow] = (ref_exp[flow] + o) & 16'hFFFF;
         drain(flow);
       end
       if (ref_exp[flow] != c.seq) ref_gap_next[flow] = 1;
-      ref_exp[flow] = c.seq;
+      ref_exp[flow]         = c.seq;
       ref_held[flow][c.seq] = 1;
       drain(flow);
     end
@@ -426,9 +433,9 @@ module tb_rsq;
                now_slot - ref_start_min[flow], GAP_AGE);
       errors++;
     end
-    o = lowest_offset(flow);
-    ref_lost[flow] = (ref_lost[flow] > o) ? ref_lost[flow] - o : 0;
-    ref_exp[flow] = (ref_exp[flow] + o) & 16'hFFFF;
+    o                  = lowest_offset(flow);
+    ref_lost[flow]     = (ref_lost[flow] > o) ? ref_lost[flow] - o : 0;
+    ref_exp[flow]      = (ref_exp[flow] + o) & 16'hFFFF;
     ref_gap_next[flow] = 1;
     drain(flow);
     if (ref_lost[flow] == 0) ref_timer[flow] = T_IDLE;
@@ -442,10 +449,12 @@ module tb_rsq;
   always @(posedge clk) begin
     if (!rst && slot_phase == 3'd0) begin
       for (int f = 0; f < FLOWS; f++) begin
-        if (ref_lost[f] != 0 && any_held(f) && ref_queue[f].size() == 0
-            && now_slot - ref_start_max[f] > GAP_AGE + GAP_SLACK) begin
-          $display("ERROR: flow %0d holds cells %0d slots after its timer started",
-                   f, now_slot - ref_start_max[f]);
+        if (ref_lost[f] != 0 && any_held(
+                f
+            ) && ref_queue[f].size() == 0 &&
+                now_slot - ref_start_max[f] > GAP_AGE + GAP_SLACK) begin
+          $display("ERROR: flow %0d holds cells %0d slots after its timer started", f,
+                   now_slot - ref_start_max[f]);
           errors++;
           restart(f);
         end
@@ -456,17 +465,17 @@ module tb_rsq;
   // ==========================================================================
   // Outlet drivers
   // ==========================================================================
-  cell_t plane_queue [2][$];
-  cell_t on_link     [2];
-  bit    on_link_valid [2];
-  bit    idle_slot   [2];
+  cell_t plane_queue     [2]   [$];
+  cell_t on_link         [2];
+  bit    on_link_valid   [2];
+  bit    idle_slot       [2];
   bit    preload = 0;
-  cell_t answer_cell [2];
-  bit    answer_due  [2];
+  cell_t answer_cell     [2];
+  bit    answer_due      [2];
   bit    flush_req = 0;
   bit    restore_req = 0;
   bit    auto_tags = 0;
-  int    twin_seen [int];
+  int    twin_seen       [int];
 
   // Twin answers as the twin records give them: the later good copy is
   // eliminated, plane 1 after plane 0 in one cycle, and a failed copy is the
@@ -476,10 +485,10 @@ module tb_rsq;
     int seen = twin_seen.exists(key) ? twin_seen[key] : 0;
     if (!auto_tags || !c.bits[`ATQ_HDR_PAIRED]) return;
     if (c.verdict == V_GOOD) begin
-      c.elim = seen[0];
+      c.elim  = seen[0];
       seen[0] = 1'b1;
     end else begin
-      c.sole = seen[1];
+      c.sole  = seen[1];
       seen[1] = 1'b1;
     end
     seen = seen + 4;
@@ -494,9 +503,9 @@ module tb_rsq;
       flush_active  <= 1'b0;
       flush_restore <= 1'b0;
       for (int p = 0; p < 2; p++) begin
-        s_valid[p]       <= 1'b0;
-        chk_valid[p]     <= 1'b0;
-        tw_valid[p]      <= 1'b0;
+        s_valid[p]   <= 1'b0;
+        chk_valid[p] <= 1'b0;
+        tw_valid[p]  <= 1'b0;
         answer_due[p]    = 0;
         on_link_valid[p] = 0;
         // a cell whose header meets the first cycle after reset
@@ -523,15 +532,15 @@ module tb_rsq;
             chk_sb_id[p]  <= {1'b0, 5'd0, c.cls[1:0], c.src[3:0], PORT_INDEX[3:0]};
             ref_arrival(c);
           end
-          answer_due[p] = on_link_valid[p];
-          answer_cell[p] = on_link[p];
+          answer_due[p]    = on_link_valid[p];
+          answer_cell[p]   = on_link[p];
           on_link_valid[p] = 0;
           if (plane_queue[p].size() != 0 && !idle_slot[p]) begin
-            on_link[p] = plane_queue[p].pop_front();
+            on_link[p]       = plane_queue[p].pop_front();
             on_link_valid[p] = 1;
             if (on_link[p].verdict == V_GOOD && !on_link[p].elim && !ref_flushing) begin
-              sent_cells[key_of(flow_of(on_link[p].src, on_link[p].cls), on_link[p].seq)]
-                  = on_link[p];
+              sent_cells[key_of(flow_of(on_link[p].src, on_link[p].cls), on_link[p].seq)] =
+                  on_link[p];
             end
           end
         end
@@ -552,15 +561,15 @@ module tb_rsq;
       flush_restore <= 1'b0;
       if (next_phase == 3'd3 && flush_req && !flush_active) begin
         flush_active <= 1'b1;
-        ref_flushing = 1;
+        ref_flushing    = 1;
         ref_flush_moved = 0;
-        flush_req = 0;
+        flush_req       = 0;
       end
       if (next_phase == 3'd3 && restore_req && flush_active && !flush_restore) begin
         flush_restore <= 1'b1;
         ref_restore();
         ref_flushing = 0;
-        restore_req = 0;
+        restore_req  = 0;
       end
       if (flush_restore) flush_active <= 1'b0;
       for (int p = 0; p < 2; p++) begin
@@ -574,11 +583,11 @@ module tb_rsq;
   // ==========================================================================
   // Release, read and free
   // ==========================================================================
-  int  read_queue [$];
-  int  read_key   [int];
-  int  read_wait  = 0;
-  int  read_issue_key [$];
-  bit  backpressure = 0;
+  int read_queue       [$];
+  int read_key         [int];
+  int read_wait = 0;
+  int read_issue_key   [$];
+  bit backpressure = 0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -606,12 +615,12 @@ module tb_rsq;
           errors++;
         end else begin
           automatic rel_t r = ref_queue[flow].pop_front();
-          automatic int key = key_of(flow, r.seq);
+          automatic int   key = key_of(flow, r.seq);
           if (r.gap) exp_gaps++;
           released[flow]++;
           if (r.gap != gap_valid) begin
-            $display("ERROR: cycle %0d flow %0d seq %0d gap flag %0d, expected %0d", cycle,
-                     flow, r.seq, gap_valid, r.gap);
+            $display("ERROR: cycle %0d flow %0d seq %0d gap flag %0d, expected %0d", cycle, flow,
+                     r.seq, gap_valid, r.gap);
             errors++;
           end
           if (!sent_cells.exists(key)) begin
@@ -669,7 +678,7 @@ module tb_rsq;
         end
         sent_cells.delete(key);
         read_key.delete(addr);
-        freed[key / 65536]++;
+        freed[key/65536]++;
         free_valid <= 1'b1;
         free_addr  <= addr[`ATQ_ADDR_W-1:0];
       end
@@ -702,10 +711,10 @@ module tb_rsq;
         end
       end
       got_failed += ev[`ATQ_EV_RSQ_FAILED];
-      got_late   += ev[`ATQ_EV_RSQ_LATE];
-      got_gaps   += ev[`ATQ_EV_RSQ_GAP];
-      got_elim   += ev[`ATQ_EV_RSQ_ELIM];
-      got_flush  += ev[`ATQ_EV_RSQ_FLUSH];
+      got_late += ev[`ATQ_EV_RSQ_LATE];
+      got_gaps += ev[`ATQ_EV_RSQ_GAP];
+      got_elim += ev[`ATQ_EV_RSQ_ELIM];
+      got_flush += ev[`ATQ_EV_RSQ_FLUSH];
       if (ev[`ATQ_EV_EGR_ECC_UNC] || ev[`ATQ_EV_EGR_ECC_COR]) begin
         $display("ERROR: unexpected event %h", ev);
         errors++;
@@ -732,7 +741,7 @@ module tb_rsq;
   // and give the figures of the release rate. Expected values come from the
   // reference above.
   int parked_count = 0;
-  int probe_flow   = 0;
+  int probe_flow = 0;
   int probe_held;
 
   int voided_count = 0;
@@ -749,12 +758,12 @@ module tb_rsq;
   // ==========================================================================
   task automatic clear_reference();
     for (int f = 0; f < FLOWS; f++) begin
-      ref_exp[f] = 0;
-      ref_lost[f] = 0;
-      ref_timer[f] = T_IDLE;
+      ref_exp[f]       = 0;
+      ref_lost[f]      = 0;
+      ref_timer[f]     = T_IDLE;
       ref_start_min[f] = 0;
       ref_start_max[f] = 0;
-      ref_gap_next[f] = 0;
+      ref_gap_next[f]  = 0;
       ref_held[f].delete();
       ref_queue[f].delete();
     end
@@ -763,8 +772,8 @@ module tb_rsq;
     read_key.delete();
     for (int f = 0; f < FLOWS; f++) begin
       released[f] = 0;
-      freed[f] = 0;
-      failed[f] = 0;
+      freed[f]    = 0;
+      failed[f]   = 0;
     end
     for (int p = 0; p < 2; p++) begin
       plane_queue[p].delete();
@@ -774,7 +783,7 @@ module tb_rsq;
 
   // Credits and events still queued in the DUT are lost with a reset
   task automatic do_reset(int cycles, bit with_cell = 0);
-    rst = 1'b1;
+    rst          = 1'b1;
     arm_in_extra = 1'b0;
     repeat (cycles - 1) @(posedge clk);
     clear_reference();
@@ -789,18 +798,18 @@ module tb_rsq;
       exp_credit[s][0] = got_credit[s][0];
       exp_credit[s][1] = got_credit[s][1];
     end
-    exp_failed = got_failed;
-    exp_late = got_late;
-    exp_gaps = got_gaps;
-    exp_elim = got_elim;
-    exp_flush = got_flush;
+    exp_failed   = got_failed;
+    exp_late     = got_late;
+    exp_gaps     = got_gaps;
+    exp_elim     = got_elim;
+    exp_flush    = got_flush;
     ref_flushing = 0;
-    flush_req = 0;
-    restore_req = 0;
+    flush_req    = 0;
+    restore_req  = 0;
   endtask
 
-  task automatic send(int plane, int src, int cls, int seq, int verdict = V_GOOD,
-                      bit elim = 0, bit sole = 1);
+  task automatic send(int plane, int src, int cls, int seq, int verdict = V_GOOD, bit elim = 0,
+                      bit sole = 1);
     cell_t c = make_cell(src, cls, seq, verdict);
     c.elim = elim;
     c.sole = sole;
@@ -812,13 +821,13 @@ module tb_rsq;
                            bit sole0 = 1, bit sole1 = 1);
     cell_t c = make_cell(src, 0, seq, V_GOOD);
     c.bits[`ATQ_HDR_PAIRED] = 1'b1;
-    c.verdict = verdict0;
-    c.elim = elim0;
-    c.sole = sole0;
+    c.verdict               = verdict0;
+    c.elim                  = elim0;
+    c.sole                  = sole0;
     plane_queue[0].push_back(c);
     c.verdict = verdict1;
-    c.elim = elim1;
-    c.sole = sole1;
+    c.elim    = elim1;
+    c.sole    = sole1;
     plane_queue[1].push_back(c);
   endtask
 
@@ -926,21 +935,21 @@ module tb_rsq;
       got_credit[s][0] = 0;
       got_credit[s][1] = 0;
     end
-    exp_failed = 0;
-    exp_late = 0;
-    exp_gaps = 0;
-    got_failed = 0;
-    got_late = 0;
-    got_gaps = 0;
-    exp_elim = 0;
-    exp_flush = 0;
-    got_elim = 0;
-    got_flush = 0;
+    exp_failed   = 0;
+    exp_late     = 0;
+    exp_gaps     = 0;
+    got_failed   = 0;
+    got_late     = 0;
+    got_gaps     = 0;
+    exp_elim     = 0;
+    exp_flush    = 0;
+    got_elim     = 0;
+    got_flush    = 0;
     got_released = 0;
-    got_read = 0;
-    now_slot = 0;
-    s_valid[0] = 0;
-    s_valid[1] = 0;
+    got_read     = 0;
+    now_slot     = 0;
+    s_valid[0]   = 0;
+    s_valid[1]   = 0;
     do_reset(8);
 
     run_cases();

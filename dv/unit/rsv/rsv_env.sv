@@ -8,71 +8,71 @@ module rsv_env #(
 ) (
     input  logic        clk,
     input  int unsigned seed,
-    input  logic start,
-    output logic done,
-    output int   errors
+    input  logic        start,
+    output logic        done,
+    output int          errors
 );
 
   import atq_ref_pkg::*;
 
-  localparam int VOQS     = `ATQ_VOQS;
-  localparam int VOQ_W    = `ATQ_VOQ_W;
-  localparam int PORT_W   = `ATQ_PORT_W;
+  localparam int VOQS = `ATQ_VOQS;
+  localparam int VOQ_W = `ATQ_VOQ_W;
+  localparam int PORT_W = `ATQ_PORT_W;
   localparam int CREDIT_W = `ATQ_CREDIT_W;
-  localparam int QUOTA_W  = 2 * CREDIT_W;
-  localparam int RING     = 64;
+  localparam int QUOTA_W = 2 * CREDIT_W;
+  localparam int RING = 64;
   localparam int PROT_DEF = (N_PORTS == 16) ? 28 : 48;
   localparam int OTHR_DEF = (N_PORTS == 16) ? 36 : 80;
   localparam int PROT_MIN = 25;
   localparam int OTHR_MIN = 24;
-  localparam int SUM_MAX  = `ATQ_QUOTA_MAX / N_PORTS;
-  localparam int MAX_ERR  = 12;
+  localparam int SUM_MAX = `ATQ_QUOTA_MAX / N_PORTS;
+  localparam int MAX_ERR = 12;
 
   // Episode kinds
-  localparam int EP_RANDOM   = 0;
-  localparam int EP_RING     = 1;
+  localparam int EP_RANDOM = 0;
+  localparam int EP_RING = 1;
   localparam int EP_DECREASE = 2;
-  localparam int EP_MOVE     = 3;
-  localparam int EP_HOT_ONE  = 4;
+  localparam int EP_MOVE = 3;
+  localparam int EP_HOT_ONE = 4;
 
   // --------------------------------------------------------------------------
   // Design under test
   // --------------------------------------------------------------------------
-  logic                                 rst;
-  logic [          `ATQ_PHASE_W-1:0]    slot_phase;
-  logic                                 slot_start;
-  logic [           `ATQ_SLOT_W-1:0]    slot_count;
-  logic [          N_PORTS*VOQS-1:0]    voq_pending;
-  logic [          N_PORTS*VOQS-1:0]    voq_head_last;
-  wire  [               N_PORTS-1:0]    grant_valid;
-  wire  [         N_PORTS*VOQ_W-1:0]    grant_voq;
-  wire  [               N_PORTS-1:0]    sched_valid;
-  wire  [               N_PORTS-1:0]    sched_two;
-  wire  [         N_PORTS*VOQ_W-1:0]    sched_voq_a;
-  wire  [         N_PORTS*VOQ_W-1:0]    sched_voq_b;
-  wire  [               N_PORTS-1:0]    sched_pop;
-  logic [               N_PORTS-1:0]    pop_enable;
-  logic [               N_PORTS-1:0]    credit_valid;
-  logic [        N_PORTS*PORT_W-1:0]    credit_src;
-  logic [               N_PORTS-1:0]    credit_prot;
-  logic [      N_PORTS*CREDIT_W-1:0]    credit_count;
-  logic [          `ATQ_PLANES-1:0]     planes_in_service;
-  logic                                 cfg_sched_en;
-  logic [                       3:0]    cfg_tau;
-  logic [                       4:0]    cfg_depth;
-  logic [                      15:0]    cfg_class_wt;
-  logic [       N_PORTS*N_PORTS*4-1:0]  cfg_in_weight;
-  logic [ N_PORTS*N_PORTS*QUOTA_W-1:0]  cfg_quota;
-  wire  [               N_PORTS-1:0]    quota_full;
-  wire  [               N_PORTS-1:0]    grant_pair;
-  wire  [               N_PORTS-1:0]    pick_valid;
-  wire  [        N_PORTS*PORT_W-1:0]    pick_dest;
-  wire  [               N_PORTS-1:0]    replica_owed;
-  logic [               N_PORTS-1:0]    tw_credit_valid;
-  logic [        N_PORTS*PORT_W-1:0]    tw_credit_dest;
-  logic [               N_PORTS-1:0]    tw_credit_lag;
-  logic [               N_PORTS-1:0]    flush_active;
-  logic [               N_PORTS-1:0]    flush_restore;
+  logic                               rst;
+  logic [           `ATQ_PHASE_W-1:0] slot_phase;
+  logic                               slot_start;
+  logic [            `ATQ_SLOT_W-1:0] slot_count;
+  logic [           N_PORTS*VOQS-1:0] voq_pending;
+  logic [           N_PORTS*VOQS-1:0] voq_head_last;
+  wire  [                N_PORTS-1:0] grant_valid;
+  wire  [          N_PORTS*VOQ_W-1:0] grant_voq;
+  wire  [                N_PORTS-1:0] sched_valid;
+  wire  [                N_PORTS-1:0] sched_two;
+  wire  [          N_PORTS*VOQ_W-1:0] sched_voq_a;
+  wire  [          N_PORTS*VOQ_W-1:0] sched_voq_b;
+  wire  [                N_PORTS-1:0] sched_pop;
+  logic [                N_PORTS-1:0] pop_enable;
+  logic [                N_PORTS-1:0] credit_valid;
+  logic [         N_PORTS*PORT_W-1:0] credit_src;
+  logic [                N_PORTS-1:0] credit_prot;
+  logic [       N_PORTS*CREDIT_W-1:0] credit_count;
+  logic [            `ATQ_PLANES-1:0] planes_in_service;
+  logic                               cfg_sched_en;
+  logic [                        3:0] cfg_tau;
+  logic [                        4:0] cfg_depth;
+  logic [                       15:0] cfg_class_wt;
+  logic [      N_PORTS*N_PORTS*4-1:0] cfg_in_weight;
+  logic [N_PORTS*N_PORTS*QUOTA_W-1:0] cfg_quota;
+  wire  [                N_PORTS-1:0] quota_full;
+  wire  [                N_PORTS-1:0] grant_pair;
+  wire  [                N_PORTS-1:0] pick_valid;
+  wire  [         N_PORTS*PORT_W-1:0] pick_dest;
+  wire  [                N_PORTS-1:0] replica_owed;
+  logic [                N_PORTS-1:0] tw_credit_valid;
+  logic [         N_PORTS*PORT_W-1:0] tw_credit_dest;
+  logic [                N_PORTS-1:0] tw_credit_lag;
+  logic [                N_PORTS-1:0] flush_active;
+  logic [                N_PORTS-1:0] flush_restore;
 
   // The data path takes an offered entry in the cycle it is offered
   assign sched_pop = sched_valid & pop_enable;
@@ -139,100 +139,99 @@ module rsv_env #(
   } return_t;
 
   // Ingress VOQs as packets of remaining ungranted cells
-  int      pkt_q       [N_PORTS][VOQS][$];
-  int      voq_cells   [N_PORTS][VOQS];
+  int pkt_q[N_PORTS][VOQS][$];
+  int voq_cells[N_PORTS][VOQS];
 
   // Send schedule, one ring place per target slot
-  int      entry_slot  [N_PORTS][RING];
-  int      entry_fill  [N_PORTS][RING];
-  int      entry_voq   [N_PORTS][RING][2];
-  bit      entry_pair  [N_PORTS][RING][2];
+  int entry_slot[N_PORTS][RING];
+  int entry_fill[N_PORTS][RING];
+  int entry_voq[N_PORTS][RING][2];
+  bit entry_pair[N_PORTS][RING][2];
 
   // Credit returns of atq_twin, per ingress, for pair and replica cells
-  return_t tw_q        [N_PORTS][$];
+  return_t tw_q[N_PORTS][$];
 
   // Credit returns waiting at each egress
-  return_t ret_q       [N_PORTS][$];
-  int      outstanding [N_PORTS][N_PORTS][2];
+  return_t ret_q[N_PORTS][$];
+  int outstanding[N_PORTS][N_PORTS][2];
 
   // Independent ring and table tracker
-  int      table_of    [N_PORTS];
-  int      table_cnt   [N_PORTS][N_PORTS];
-  int      table_cap   [N_PORTS];
-  int      send_stamp  [RING];
-  int      send_cnt    [RING][N_PORTS];
+  int table_of[N_PORTS];
+  int table_cnt[N_PORTS][N_PORTS];
+  int table_cap[N_PORTS];
+  int send_stamp[RING];
+  int send_cnt[RING][N_PORTS];
 
   // Quotas as written, and history for mismatch reports
-  int      quota       [N_PORTS][N_PORTS][2];
-  int      quota_cycle [N_PORTS][N_PORTS];
-  int      return_cycle[N_PORTS][N_PORTS][2];
-  int      voq_ptr     [N_PORTS][4];
+  int quota[N_PORTS][N_PORTS][2];
+  int quota_cycle[N_PORTS][N_PORTS];
+  int return_cycle[N_PORTS][N_PORTS][2];
+  int voq_ptr[N_PORTS][4];
 
   // Grant delayed by one cycle before the VOQ state changes
-  bit      held_valid  [N_PORTS];
-  int      held_voq    [N_PORTS];
+  bit held_valid[N_PORTS];
+  int held_voq[N_PORTS];
 
   // Expected grants of the cycle in flight
-  bit      exp_valid   [N_PORTS];
-  int      exp_voq     [N_PORTS];
-  bit      exp_pair    [N_PORTS];
-  bit      exp_replica [N_PORTS];
-  bit      popped_last [N_PORTS];
+  bit exp_valid[N_PORTS];
+  int exp_voq[N_PORTS];
+  bit exp_pair[N_PORTS];
+  bit exp_replica[N_PORTS];
+  bit popped_last[N_PORTS];
 
   // Loop bounds kept in variables so that the loops are not unrolled
-  int      np = N_PORTS;
-  int      nv = VOQS;
-  int      nr = RING;
+  int np = N_PORTS;
+  int nv = VOQS;
+  int nr = RING;
 
   // Configuration vectors, built here and written whole, because this
   // simulator lost nonblocking writes to parts of a vector made in a loop
-  logic [N_PORTS*N_PORTS*4-1:0]       weight_vec;
+  logic [N_PORTS*N_PORTS*4-1:0] weight_vec;
   logic [N_PORTS*N_PORTS*QUOTA_W-1:0] quota_vec;
 
   // Current cycle
-  int      cycle;
-  int      abs_slot;
-  int      phase;
-  int      tau;
-  int      planes;
-  int      episode;
-  int      kind;
-  bit      failed_episode;
-  bit      arrivals_on;
-  int      hot_egress;
-  int      return_min;
-  int      return_span;
+  int cycle;
+  int abs_slot;
+  int phase;
+  int tau;
+  int planes;
+  int episode;
+  int kind;
+  bit failed_episode;
+  bit arrivals_on;
+  int hot_egress;
+  int return_min;
+  int return_span;
 
   // Directed case evidence
-  int      kind_list   [7] = '{EP_RING, EP_DECREASE, EP_MOVE, EP_HOT_ONE, EP_RANDOM, EP_RANDOM,
-                               EP_RANDOM};
-  int      hot_grants  [N_PORTS];
-  int      last_grant  [N_PORTS];
-  int      first_cnt;
-  int      last_cnt;
-  int      last_prev;
-  int      ring_hits;
-  int      ring_slot;
-  int      ring_first;
-  int      ring_last;
-  int      ring_table;
-  int      negative_seen;
-  int      held_seen;
-  int      neg_blocked;
+  int kind_list[7] = '{EP_RING, EP_DECREASE, EP_MOVE, EP_HOT_ONE, EP_RANDOM, EP_RANDOM, EP_RANDOM};
+  int hot_grants[N_PORTS];
+  int last_grant[N_PORTS];
+  int first_cnt;
+  int last_cnt;
+  int last_prev;
+  int ring_hits;
+  int ring_slot;
+  int ring_first;
+  int ring_last;
+  int ring_table;
+  int negative_seen;
+  int held_seen;
+  int neg_blocked;
 
   // Replication and flush evidence
-  int      pair_grants;
-  int      replica_picks;
-  int      replica_one_plane;
-  int      twin_returns;
-  int      ring_replica_hits;
-  int      flush_egress;
-  int      flush_start;
-  int      flushes_done;
-  int      flush_replicas;
-  int      flush_ignored;
-  int      pair_limit;
-  bit      flush_restore_on;
+  int pair_grants;
+  int replica_picks;
+  int replica_one_plane;
+  int twin_returns;
+  int ring_replica_hits;
+  int flush_egress;
+  int flush_start;
+  int flushes_done;
+  int flush_replicas;
+  int flush_ignored;
+  int pair_limit;
+  bit flush_restore_on;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -255,9 +254,9 @@ module rsv_env #(
   endtask
 
   task automatic write_quota(int ingress, int egress, int prot, int other);
-    quota_cycle[ingress][egress] = cycle;
-    quota[ingress][egress][1] = prot;
-    quota[ingress][egress][0] = other;
+    quota_cycle[ingress][egress]                         = cycle;
+    quota[ingress][egress][1]                            = prot;
+    quota[ingress][egress][0]                            = other;
     quota_vec[(egress*N_PORTS+ingress)*QUOTA_W+:QUOTA_W] = {CREDIT_W'(other), CREDIT_W'(prot)};
     cfg_quota <= quota_vec;
     ref_rsv_set_quota(ingress, egress, prot, other);
@@ -288,23 +287,39 @@ module rsv_env #(
   // Model state after the pick, for a mismatch report
   task automatic show_state(int ingress, int voq);
     automatic int e = voq % 16;
-    $display("  model: cri %0d table %0d cap %0d count %0d credits p%0d o%0d allowance %0d lock %0d class_ptr %0d pending 0x%016h last 0x%016h",
-             cri(ingress, abs_slot), ref_rsv_table_id(ingress), ref_rsv_cap(ingress),
-             ref_rsv_count(ingress, e), ref_rsv_credits(ingress, e, 1),
-             ref_rsv_credits(ingress, e, 0), ref_rsv_allowance(ingress, e),
-             ref_rsv_lock(ingress, e), ref_rsv_class_ptr(ingress),
-             voq_pending[ingress*VOQS+:VOQS], voq_head_last[ingress*VOQS+:VOQS]);
+    $display(
+        "  model: cri %0d table %0d cap %0d count %0d credits p%0d o%0d allowance %0d lock %0d class_ptr %0d pending 0x%016h last 0x%016h",
+        cri(ingress, abs_slot), ref_rsv_table_id(ingress), ref_rsv_cap(ingress), ref_rsv_count(
+        ingress, e), ref_rsv_credits(ingress, e, 1), ref_rsv_credits(ingress, e, 0),
+        ref_rsv_allowance(ingress, e), ref_rsv_lock(ingress, e), ref_rsv_class_ptr(ingress),
+        voq_pending[ingress*VOQS+:VOQS], voq_head_last[ingress*VOQS+:VOQS]);
     // Search window of every class from the pointers of the observed grants
     for (int c = 0; c < 4; c++) begin
       automatic string text = "";
-      automatic int seen = 0;
+      automatic int    seen = 0;
       for (int k = 0; k < np && seen < int'(cfg_depth); k++) begin
         automatic int w = (voq_ptr[ingress][c] + k) % N_PORTS;
         if (voq_pending[ingress*VOQS+c*16+w]) begin
           seen++;
-          text = {text, $sformatf(" e%0d(n%0d c%0d a%0d l%0d)", w, ref_rsv_count(ingress, w),
-                                  ref_rsv_credits(ingress, w, c == 0), ref_rsv_allowance(ingress, w),
-                                  ref_rsv_lock(ingress, w))};
+          text = {
+            text,
+            $sformatf(
+                " e%0d(n%0d c%0d a%0d l%0d)",
+                w,
+                ref_rsv_count(
+                    ingress, w
+                ),
+                ref_rsv_credits(
+                    ingress, w, c == 0
+                ),
+                ref_rsv_allowance(
+                    ingress, w
+                ),
+                ref_rsv_lock(
+                    ingress, w
+                )
+            )
+          };
         end
       end
       $display("  class %0d pointer %0d window:%s", c, voq_ptr[ingress][c], text);
@@ -312,10 +327,11 @@ module rsv_env #(
     $display("  testbench: last return p%0d o%0d cycles ago, last quota write %0d cycles ago",
              cycle - return_cycle[ingress][e][1], cycle - return_cycle[ingress][e][0],
              cycle - quota_cycle[ingress][e]);
-    $display("  testbench: table %0d count %0d cap %0d quota p%0d o%0d outstanding p%0d o%0d planes %0d",
-             table_of[ingress], table_cnt[table_of[ingress]][e], table_cap[table_of[ingress]],
-             quota[ingress][e][1], quota[ingress][e][0], outstanding[ingress][e][1],
-             outstanding[ingress][e][0], planes);
+    $display(
+        "  testbench: table %0d count %0d cap %0d quota p%0d o%0d outstanding p%0d o%0d planes %0d",
+        table_of[ingress], table_cnt[table_of[ingress]][e], table_cap[table_of[ingress]],
+        quota[ingress][e][1], quota[ingress][e][0], outstanding[ingress][e][1],
+        outstanding[ingress][e][0], planes);
   endtask
 
   // --------------------------------------------------------------------------
@@ -332,22 +348,43 @@ module rsv_env #(
       held_valid[i] = 1'b0;
       if (grant_valid[i] !== exp_valid[i] || (exp_valid[i] && v != exp_voq[i]) ||
           (exp_valid[i] && grant_pair[i] !== exp_pair[i])) begin
-        fail($sformatf("ingress %0d grant expected %0s seen %0s", i,
-                       exp_valid[i] ? $sformatf("voq %0d (class %0d egress %0d) pair %0b", exp_voq[i],
-                                                exp_voq[i] / 16, exp_voq[i] % 16, exp_pair[i]) : "none",
-                       grant_valid[i] ? $sformatf("voq %0d (class %0d egress %0d) pair %b", v, v / 16,
-                                                  v % 16, grant_pair[i]) : "none"));
+        fail($sformatf(
+             "ingress %0d grant expected %0s seen %0s",
+             i,
+             exp_valid[i] ? $sformatf(
+                 "voq %0d (class %0d egress %0d) pair %0b",
+                 exp_voq[i],
+                 exp_voq[i] / 16,
+                 exp_voq[i] % 16,
+                 exp_pair[i]
+             ) : "none",
+             grant_valid[i] ? $sformatf(
+                 "voq %0d (class %0d egress %0d) pair %b", v, v / 16, v % 16, grant_pair[i]
+             ) : "none"
+             ));
         if (errors <= MAX_ERR) show_state(i, exp_valid[i] ? exp_voq[i] : v);
       end
       if (replica !== exp_replica[i] || (exp_replica[i] && d != exp_voq[i])) begin
-        fail($sformatf("ingress %0d replica pick expected %0s seen %0s", i,
-                       exp_replica[i] ? $sformatf("egress %0d", exp_voq[i]) : "none",
-                       replica ? $sformatf("egress %0d", d) : "none"));
+        fail($sformatf(
+             "ingress %0d replica pick expected %0s seen %0s",
+             i,
+             exp_replica[i] ? $sformatf(
+                 "egress %0d", exp_voq[i]
+             ) : "none",
+             replica ? $sformatf(
+                 "egress %0d", d
+             ) : "none"
+             ));
         if (errors <= MAX_ERR) show_state(i, exp_replica[i] ? exp_voq[i] : d);
       end
       if (grant_valid[i] === 1'b1 && (pick_valid[i] !== 1'b1 || d != e)) begin
-        fail($sformatf("ingress %0d grant of egress %0d shown as pick valid %b egress %0d", i, e,
-                       pick_valid[i], d));
+        fail($sformatf(
+             "ingress %0d grant of egress %0d shown as pick valid %b egress %0d",
+             i,
+             e,
+             pick_valid[i],
+             d
+             ));
       end
       if (pick_valid[i] !== 1'b1) continue;
 
@@ -365,10 +402,10 @@ module rsv_env #(
         end
         pair = grant_pair[i] === 1'b1;
         if (pair) pair_grants++;
-        held_valid[i] = 1'b1;
-        held_voq[i]   = v;
+        held_valid[i]    = 1'b1;
+        held_voq[i]      = v;
         voq_ptr[i][v/16] = (e + 1) % N_PORTS;
-        outstanding[i][e][v < 16] += pair ? 2 : 1;
+        outstanding[i][e][v<16] += pair ? 2 : 1;
       end
       last_grant[i] = abs_slot;
       add_entry(i, v, pair);
@@ -400,16 +437,16 @@ module rsv_env #(
     end else if (entry_fill[i][r] == 2) begin
       fail($sformatf("ingress %0d third grant for send slot %0d", i, target + 2));
     end else begin
-      entry_slot[i][r] = target;
-      entry_voq[i][r][entry_fill[i][r]] = v;
+      entry_slot[i][r]                   = target;
+      entry_voq[i][r][entry_fill[i][r]]  = v;
       entry_pair[i][r][entry_fill[i][r]] = pair;
       entry_fill[i][r]++;
     end
 
     table_cnt[t][e]++;
     if (table_cnt[t][e] > table_cap[t]) begin
-      fail($sformatf("table %0d egress %0d count %0d above cap %0d", t, e, table_cnt[t][e],
-                     table_cap[t]));
+      fail($sformatf(
+           "table %0d egress %0d count %0d above cap %0d", t, e, table_cnt[t][e], table_cap[t]));
     end
     if (send_stamp[r] != target) begin
       send_stamp[r] = target;
@@ -417,8 +454,8 @@ module rsv_env #(
     end
     send_cnt[r][e]++;
     if (send_cnt[r][e] > `ATQ_PLANES) begin
-      fail($sformatf("egress %0d granted %0d cells for send slot %0d", e, send_cnt[r][e],
-                     target + 2));
+      fail($sformatf("egress %0d granted %0d cells for send slot %0d", e, send_cnt[r][e], target + 2
+           ));
     end
   endtask
 
@@ -441,15 +478,23 @@ module rsv_env #(
           fail($sformatf("ingress %0d offers an entry, none due", i));
         end else if (sched_two[i] !== (entry_fill[i][best] == 2) || a != entry_voq[i][best][0] ||
                      (entry_fill[i][best] == 2 && b != entry_voq[i][best][1])) begin
-          fail($sformatf("ingress %0d offer for slot %0d expected two=%0d a=%0d b=%0d seen two=%0b a=%0d b=%0d",
-                         i, best_slot, entry_fill[i][best] == 2, entry_voq[i][best][0],
-                         entry_voq[i][best][1], sched_two[i], a, b));
+          fail($sformatf(
+               "ingress %0d offer for slot %0d expected two=%0d a=%0d b=%0d seen two=%0b a=%0d b=%0d",
+               i,
+               best_slot,
+               entry_fill[i][best] == 2,
+               entry_voq[i][best][0],
+               entry_voq[i][best][1],
+               sched_two[i],
+               a,
+               b
+               ));
         end
         if (sched_pop[i] && best >= 0) begin
           automatic int pair_cells = 0;
           for (int k = 0; k < entry_fill[i][best]; k++) begin
             automatic return_t ret;
-            automatic int e = entry_voq[i][best][k] % 16;
+            automatic int      e = entry_voq[i][best][k] % 16;
             ret.due  = cycle + return_min + draw(return_span);
             ret.src  = i;
             ret.prot = entry_voq[i][best][k] < 16;
@@ -504,8 +549,13 @@ module rsv_env #(
       add_packet(ring_first, hot_egress, 1);
       ring_table = table_of[ring_last];
     end else if (abs_slot == ring_slot && table_of[ring_first] != ring_table) begin
-      fail($sformatf("first reserver %0d holds table %0d, last reserver %0d used table %0d",
-                     ring_first, table_of[ring_first], ring_last, ring_table));
+      fail($sformatf(
+           "first reserver %0d holds table %0d, last reserver %0d used table %0d",
+           ring_first,
+           table_of[ring_first],
+           ring_last,
+           ring_table
+           ));
     end
   endtask
 
@@ -521,7 +571,7 @@ module rsv_env #(
           rate = 40;
         end
         EP_HOT_ONE: begin
-          e = hot_egress;
+          e    = hot_egress;
           rate = 40;
         end
         EP_DECREASE, EP_MOVE: begin
@@ -612,8 +662,8 @@ module rsv_env #(
   endtask
 
   task automatic drive_credits(output logic [N_PORTS-1:0] valid);
-    automatic logic [N_PORTS*PORT_W-1:0] src_vec = '0;
-    automatic logic [N_PORTS-1:0] prot_vec = '0;
+    automatic logic [  N_PORTS*PORT_W-1:0] src_vec = '0;
+    automatic logic [         N_PORTS-1:0] prot_vec = '0;
     automatic logic [N_PORTS*CREDIT_W-1:0] count_vec = '0;
     valid = '0;
     for (int e = 0; e < np; e++) begin
@@ -634,10 +684,10 @@ module rsv_env #(
         end
       end
       if (src >= 0) begin
-        valid[e] = 1'b1;
-        src_vec[e*PORT_W+:PORT_W] = PORT_W'(src);
-        return_cycle[src][e][prot] = cycle;
-        prot_vec[e] = prot;
+        valid[e]                        = 1'b1;
+        src_vec[e*PORT_W+:PORT_W]       = PORT_W'(src);
+        return_cycle[src][e][prot]      = cycle;
+        prot_vec[e]                     = prot;
         count_vec[e*CREDIT_W+:CREDIT_W] = CREDIT_W'(count);
         outstanding[src][e][prot] -= count;
         if (outstanding[src][e][prot] < 0) fail("testbench returned more credits than granted");
@@ -655,17 +705,17 @@ module rsv_env #(
 
   // One return of atq_twin per ingress and cycle, lag drop or cancel
   task automatic drive_twin_credits();
-    automatic logic [N_PORTS-1:0] tw_valid = '0;
+    automatic logic [       N_PORTS-1:0] tw_valid = '0;
     automatic logic [N_PORTS*PORT_W-1:0] tw_dest = '0;
-    automatic logic [N_PORTS-1:0] tw_lag = '0;
+    automatic logic [       N_PORTS-1:0] tw_lag = '0;
     for (int i = 0; i < np; i++) begin
       if (tw_q[i].size() == 0 || tw_q[i][0].due > cycle || draw(3) == 0) continue;
       begin
         automatic int e = tw_q[i][0].src;
         void'(tw_q[i].pop_front());
-        tw_valid[i] = 1'b1;
+        tw_valid[i]               = 1'b1;
         tw_dest[i*PORT_W+:PORT_W] = PORT_W'(e);
-        tw_lag[i] = draw(2) == 0;
+        tw_lag[i]                 = draw(2) == 0;
         outstanding[i][e][1]--;
         return_cycle[i][e][1] = cycle;
         twin_returns++;
@@ -686,7 +736,7 @@ module rsv_env #(
     if (flush_egress < 0) return;
     if (flush_restore_on) begin
       flush_active <= '0;
-      flush_egress = -1;
+      flush_egress     = -1;
       flush_restore_on = 1'b0;
       return;
     end
@@ -720,7 +770,7 @@ module rsv_env #(
     if (abs_slot == 0) begin
       for (int i = 0; i < np; i++) table_of[i] = i;
     end else begin
-      for (int i = 0; i < np; i++) moved[i] = table_of[(i + 1 + tau) % N_PORTS];
+      for (int i = 0; i < np; i++) moved[i] = table_of[(i+1+tau)%N_PORTS];
       for (int i = 0; i < np; i++) table_of[i] = moved[i];
     end
     for (int i = 0; i < np; i++) begin
@@ -789,9 +839,10 @@ module rsv_env #(
             for (int j = 0; j < np; j++) begin
               if (ref_rsv_allowance(j, e) > 0) holders++;
             end
-            $display("  voq %0d: %0d cells, credits p%0d o%0d, allowance %0d, lock %0d, ingresses with allowance for egress %0d: %0d",
-                     v, voq_cells[i][v], ref_rsv_credits(i, e, 1), ref_rsv_credits(i, e, 0),
-                     ref_rsv_allowance(i, e), ref_rsv_lock(i, e), e, holders);
+            $display(
+                "  voq %0d: %0d cells, credits p%0d o%0d, allowance %0d, lock %0d, ingresses with allowance for egress %0d: %0d",
+                v, voq_cells[i][v], ref_rsv_credits(i, e, 1), ref_rsv_credits(i, e, 0),
+                ref_rsv_allowance(i, e), ref_rsv_lock(i, e), e, holders);
           end
         end
       end
@@ -804,8 +855,8 @@ module rsv_env #(
   task automatic cycle_step();
     automatic logic [N_PORTS*VOQS-1:0] pending;
     automatic logic [N_PORTS*VOQS-1:0] last;
-    automatic logic [N_PORTS-1:0] valid;
-    automatic logic [N_PORTS-1:0] pop_next;
+    automatic logic [     N_PORTS-1:0] valid;
+    automatic logic [     N_PORTS-1:0] pop_next;
 
     apply_held();
     check_grants();
@@ -885,15 +936,15 @@ module rsv_env #(
       ret_q[e].delete();
       tw_q[e].delete();
       for (int i = 0; i < np; i++) begin
-        weight_vec[(e*N_PORTS+i)*4+:4] = 4'd1;
+        weight_vec[(e*N_PORTS+i)*4+:4]            = 4'd1;
         quota_vec[(e*N_PORTS+i)*QUOTA_W+:QUOTA_W] = {CREDIT_W'(OTHR_DEF), CREDIT_W'(PROT_DEF)};
-        quota[i][e][1] = PROT_DEF;
-        quota[i][e][0] = OTHR_DEF;
-        outstanding[i][e][0] = 0;
-        outstanding[i][e][1] = 0;
-        quota_cycle[i][e] = -100000;
-        return_cycle[i][e][0] = -100000;
-        return_cycle[i][e][1] = -100000;
+        quota[i][e][1]                            = PROT_DEF;
+        quota[i][e][0]                            = OTHR_DEF;
+        outstanding[i][e][0]                      = 0;
+        outstanding[i][e][1]                      = 0;
+        quota_cycle[i][e]                         = -100000;
+        return_cycle[i][e][0]                     = -100000;
+        return_cycle[i][e][1]                     = -100000;
       end
     end
     cfg_in_weight <= weight_vec;
@@ -904,8 +955,8 @@ module rsv_env #(
       popped_last[i] = 1'b0;
       hot_grants[i]  = 0;
       for (int c = 0; c < 4; c++) voq_ptr[i][c] = 0;
-      last_grant[i]  = 0;
-      table_cap[i]   = 2;
+      last_grant[i] = 0;
+      table_cap[i]  = 2;
       for (int e = 0; e < np; e++) table_cnt[i][e] = 0;
       for (int v = 0; v < nv; v++) begin
         pkt_q[i][v].delete();
@@ -931,10 +982,10 @@ module rsv_env #(
     repeat (4) @(posedge clk);
 
     // First cycle after reset is phase 0 of slot 0
-    rst        <= 1'b0;
-    cycle      = 0;
-    abs_slot   = 0;
-    phase      = 0;
+    rst <= 1'b0;
+    cycle    = 0;
+    abs_slot = 0;
+    phase    = 0;
     advance_ring();
     for (int i = 0; i < np; i++) begin
       ref_rsv_voq(i, 0, 0);
@@ -945,13 +996,24 @@ module rsv_env #(
 
   task automatic run_episode(int slots);
     automatic int depth = 1 + draw(N_PORTS);
-    automatic int class_wt = (draw(3) == 0) ? int'(`ATQ_RST_CLASS_WT) :
-        ((1 + draw(15)) | ((1 + draw(15)) << 4) | ((1 + draw(15)) << 8) | ((1 + draw(15)) << 12));
+    automatic
+    int
+    class_wt = (draw(
+        3
+    ) == 0) ? int'(`ATQ_RST_CLASS_WT) : ((1 + draw(
+        15
+    )) | ((1 + draw(
+        15
+    )) << 4) | ((1 + draw(
+        15
+    )) << 8) | ((1 + draw(
+        15
+    )) << 12));
     automatic int drain = 0;
 
-    tau = 2 * (1 + draw(N_PORTS / 2 - 1));
-    hot_egress = draw(N_PORTS);
-    return_min = (kind == EP_RANDOM) ? 5 : (kind == EP_RING || kind == EP_HOT_ONE) ? 100 : 300;
+    tau         = 2 * (1 + draw(N_PORTS / 2 - 1));
+    hot_egress  = draw(N_PORTS);
+    return_min  = (kind == EP_RANDOM) ? 5 : (kind == EP_RING || kind == EP_HOT_ONE) ? 100 : 300;
     return_span = (kind == EP_RANDOM) ? 100 : (kind == EP_RING || kind == EP_HOT_ONE) ? 300 : 600;
     reset_episode(depth, class_wt);
     $display("N=%0d episode %0d kind %0d tau %0d depth %0d class_wt 0x%04h hot egress %0d",
@@ -963,8 +1025,11 @@ module rsv_env #(
     if (quota_full !== '1) fail($sformatf("quota_full 0x%0h after reset", quota_full));
     for (int e = 0; e < np; e++) begin
       for (int i = 0; i < np; i++) begin
-        automatic int w = (kind == EP_RING) ? 4 : (kind == EP_HOT_ONE || episode % 2 == 0) ? 1 :
-            1 + draw(4);
+        automatic
+        int
+        w = (kind == EP_RING) ? 4 : (kind == EP_HOT_ONE || episode % 2 == 0) ? 1 : 1 + draw(
+            4
+        );
         weight_vec[(e*N_PORTS+i)*4+:4] = 4'(w);
         ref_rsv_set_weight(e, i, w);
         if (draw(4) == 0) begin
@@ -1002,8 +1067,9 @@ module rsv_env #(
         @(posedge clk);
         cycle_step();
       end
-      $display("N=%0d directed ring case: last reserver %0d in slot %0d, first reserver %0d in slot %0d, %0d replica picks in the cleared table",
-               N_PORTS, ring_last, ring_slot - 1, ring_first, ring_slot, ring_replica_hits);
+      $display(
+          "N=%0d directed ring case: last reserver %0d in slot %0d, first reserver %0d in slot %0d, %0d replica picks in the cleared table",
+          N_PORTS, ring_last, ring_slot - 1, ring_first, ring_slot, ring_replica_hits);
       if (ring_replica_hits == 0) fail("directed ring case not reached");
     end
     arrivals_on = 1'b1;
@@ -1037,9 +1103,10 @@ module rsv_env #(
         for (int v = 0; v < nv; v++) cells += voq_cells[i][v];
         for (int r = 0; r < nr; r++) entries += entry_fill[i][r] != 0;
         if (cells + entries + ret_q[i].size() + tw_q[i].size() != 0) begin
-          $display("  port %0d: %0d ungranted cells, %0d schedule entries, %0d returns waiting, %0d twin returns waiting, pair sends %0d, flush egress %0d",
-                   i, cells, entries, ret_q[i].size(), tw_q[i].size(), ref_rsv_pair_sends(i),
-                   flush_egress);
+          $display(
+              "  port %0d: %0d ungranted cells, %0d schedule entries, %0d returns waiting, %0d twin returns waiting, pair sends %0d, flush egress %0d",
+              i, cells, entries, ret_q[i].size(), tw_q[i].size(), ref_rsv_pair_sends(i),
+              flush_egress);
         end
         for (int e = 0; e < np; e++) begin
           if (ref_rsv_replica(i, e) != 0) begin
@@ -1055,18 +1122,21 @@ module rsv_env #(
   endtask
 
   task automatic check_evidence();
-    $display("N=%0d pairs: %0d pair grants, %0d replica picks (%0d with one plane, %0d under flush), %0d twin returns, %0d flushes, %0d returns ignored",
-             N_PORTS, pair_grants, replica_picks, replica_one_plane, flush_replicas, twin_returns,
-             flushes_done, flush_ignored);
+    $display(
+        "N=%0d pairs: %0d pair grants, %0d replica picks (%0d with one plane, %0d under flush), %0d twin returns, %0d flushes, %0d returns ignored",
+        N_PORTS, pair_grants, replica_picks, replica_one_plane, flush_replicas, twin_returns,
+        flushes_done, flush_ignored);
     case (kind)
       EP_RING: begin
-        $display("N=%0d ring: %0d slots with the first reserver granting in a table the last reserver filled, %0d of them a replica pick",
-                 N_PORTS, ring_hits, ring_replica_hits);
+        $display(
+            "N=%0d ring: %0d slots with the first reserver granting in a table the last reserver filled, %0d of them a replica pick",
+            N_PORTS, ring_hits, ring_replica_hits);
         if (ring_hits == 0 || ring_replica_hits == 0) fail("ring case not reached");
       end
       EP_DECREASE, EP_MOVE: begin
-        $display("N=%0d quota: %0d negative counter cycles, %0d with protected backlog, %0d held increase cycles",
-                 N_PORTS, negative_seen, neg_blocked, held_seen);
+        $display(
+            "N=%0d quota: %0d negative counter cycles, %0d with protected backlog, %0d held increase cycles",
+            N_PORTS, negative_seen, neg_blocked, held_seen);
         if (negative_seen == 0) fail("no counter went negative");
         if (kind == EP_MOVE && held_seen == 0) fail("no quota increase was held");
       end
@@ -1075,7 +1145,8 @@ module rsv_env #(
         for (int i = 0; i < np; i++) total += hot_grants[i];
         for (int i = 0; i < np; i++) begin
           if (hot_grants[i] * N_PORTS * 2 < total) begin
-            fail($sformatf("hot egress: ingress %0d got %0d of %0d grants", i, hot_grants[i], total));
+            fail($sformatf("hot egress: ingress %0d got %0d of %0d grants", i, hot_grants[i], total
+                 ));
           end
         end
         $display("N=%0d hot egress with one plane: %0d grants, ingress 0 %0d, ingress 1 %0d",
@@ -1093,8 +1164,8 @@ module rsv_env #(
     errors = 0;
     rng    = 32'(seed) ^ 32'h9e37_79b9;
     if (rng == 0) rng = 32'h1;
-    rst = 1'b1;
-    tau = 2;
+    rst        = 1'b1;
+    tau        = 2;
     pair_limit = -1;
     if ($value$plusargs("pair_limit=%d", pair_limit))
       $display("N=%0d pair-send limit of the model set to %0d", N_PORTS, pair_limit);
@@ -1108,7 +1179,7 @@ module rsv_env #(
       run_episode(kind == EP_RANDOM ? 1500 : 600);
       episode++;
     end
-    rst  <= 1'b1;
+    rst <= 1'b1;
     done = 1'b1;
   end
 

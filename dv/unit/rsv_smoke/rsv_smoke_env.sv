@@ -17,52 +17,52 @@ module rsv_smoke_env #(
     output int   errors
 );
 
-  localparam int VOQS     = `ATQ_VOQS;
-  localparam int VOQ_W    = `ATQ_VOQ_W;
-  localparam int PORT_W   = `ATQ_PORT_W;
+  localparam int VOQS = `ATQ_VOQS;
+  localparam int VOQ_W = `ATQ_VOQ_W;
+  localparam int PORT_W = `ATQ_PORT_W;
   localparam int CREDIT_W = `ATQ_CREDIT_W;
-  localparam int QUOTA_W  = 2 * CREDIT_W;
-  localparam int RECORD   = 64;
-  localparam int BACKLOG  = 1000;
+  localparam int QUOTA_W = 2 * CREDIT_W;
+  localparam int RECORD = 64;
+  localparam int BACKLOG = 1000;
 
   // --------------------------------------------------------------------------
   // Slot bus and device under test
   // --------------------------------------------------------------------------
-  logic                                 rst = 1'b1;
-  logic [`ATQ_PHASE_W-1:0]              slot_phase;
-  logic                                 slot_start;
-  logic [`ATQ_SLOT_W-1:0]               slot_count;
+  logic                               rst = 1'b1;
+  logic [           `ATQ_PHASE_W-1:0] slot_phase;
+  logic                               slot_start;
+  logic [            `ATQ_SLOT_W-1:0] slot_count;
 
-  logic [N_PORTS*VOQS-1:0]              voq_pending;
-  logic [N_PORTS*VOQS-1:0]              voq_head_last;
-  logic [N_PORTS-1:0]                   grant_valid;
-  logic [N_PORTS*VOQ_W-1:0]             grant_voq;
-  logic [N_PORTS-1:0]                   grant_pair;
-  logic [N_PORTS-1:0]                   sched_valid;
-  logic [N_PORTS-1:0]                   sched_two;
-  logic [N_PORTS*VOQ_W-1:0]             sched_voq_a;
-  logic [N_PORTS*VOQ_W-1:0]             sched_voq_b;
-  logic [N_PORTS-1:0]                   sched_pop;
-  logic [N_PORTS-1:0]                   credit_valid;
-  logic [N_PORTS*PORT_W-1:0]            credit_src;
-  logic [N_PORTS-1:0]                   credit_prot;
-  logic [N_PORTS*CREDIT_W-1:0]          credit_count;
-  logic [N_PORTS-1:0]                   tw_credit_valid;
-  logic [N_PORTS*PORT_W-1:0]            tw_credit_dest;
-  logic [N_PORTS-1:0]                   tw_credit_lag;
-  logic [N_PORTS-1:0]                   flush_active;
-  logic [N_PORTS-1:0]                   flush_restore;
-  logic [N_PORTS-1:0]                   pick_valid;
-  logic [N_PORTS*PORT_W-1:0]            pick_dest;
-  logic [N_PORTS-1:0]                   replica_owed;
-  logic [1:0]                           planes_in_service;
-  logic                                 cfg_sched_en;
-  logic [3:0]                           cfg_tau;
-  logic [4:0]                           cfg_depth;
-  logic [15:0]                          cfg_class_wt;
-  logic [N_PORTS*N_PORTS*4-1:0]         cfg_in_weight;
-  logic [N_PORTS*N_PORTS*QUOTA_W-1:0]   cfg_quota;
-  logic [N_PORTS-1:0]                   quota_full;
+  logic [           N_PORTS*VOQS-1:0] voq_pending;
+  logic [           N_PORTS*VOQS-1:0] voq_head_last;
+  logic [                N_PORTS-1:0] grant_valid;
+  logic [          N_PORTS*VOQ_W-1:0] grant_voq;
+  logic [                N_PORTS-1:0] grant_pair;
+  logic [                N_PORTS-1:0] sched_valid;
+  logic [                N_PORTS-1:0] sched_two;
+  logic [          N_PORTS*VOQ_W-1:0] sched_voq_a;
+  logic [          N_PORTS*VOQ_W-1:0] sched_voq_b;
+  logic [                N_PORTS-1:0] sched_pop;
+  logic [                N_PORTS-1:0] credit_valid;
+  logic [         N_PORTS*PORT_W-1:0] credit_src;
+  logic [                N_PORTS-1:0] credit_prot;
+  logic [       N_PORTS*CREDIT_W-1:0] credit_count;
+  logic [                N_PORTS-1:0] tw_credit_valid;
+  logic [         N_PORTS*PORT_W-1:0] tw_credit_dest;
+  logic [                N_PORTS-1:0] tw_credit_lag;
+  logic [                N_PORTS-1:0] flush_active;
+  logic [                N_PORTS-1:0] flush_restore;
+  logic [                N_PORTS-1:0] pick_valid;
+  logic [         N_PORTS*PORT_W-1:0] pick_dest;
+  logic [                N_PORTS-1:0] replica_owed;
+  logic [                        1:0] planes_in_service;
+  logic                               cfg_sched_en;
+  logic [                        3:0] cfg_tau;
+  logic [                        4:0] cfg_depth;
+  logic [                       15:0] cfg_class_wt;
+  logic [      N_PORTS*N_PORTS*4-1:0] cfg_in_weight;
+  logic [N_PORTS*N_PORTS*QUOTA_W-1:0] cfg_quota;
+  logic [                N_PORTS-1:0] quota_full;
 
   atq_slot u_slot (
       .clk       (clk),
@@ -127,23 +127,23 @@ module rsv_smoke_env #(
   // --------------------------------------------------------------------------
   // Ingress stub: packets per VOQ, status two cycles after a grant
   // --------------------------------------------------------------------------
-  int          pkt_q   [N_PORTS][VOQS][$];
-  int          admitted[N_PORTS][VOQS];
-  int          granted [N_PORTS][VOQS];
-  int          copies  [N_PORTS][VOQS];
-  int          owed    [N_PORTS][N_PORTS];
-  bit          pair_late[N_PORTS];
-  int          pairs_rec   [N_PORTS][RECORD];
-  int          replica_rec [N_PORTS][RECORD];
-  int          pair_total;
-  int          replica_total;
-  int          popped  [N_PORTS][VOQS];
-  int          queued  [N_PORTS];
-  int          grants_rec[N_PORTS][RECORD];
-  int          grant_log [$];
-  int          pops_rec  [N_PORTS];
-  int          cycle = 0;
-  bit          arrivals_on = 1'b0;
+  int pkt_q              [N_PORTS] [   VOQS] [$];
+  int admitted           [N_PORTS] [   VOQS];
+  int granted            [N_PORTS] [   VOQS];
+  int copies             [N_PORTS] [   VOQS];
+  int owed               [N_PORTS] [N_PORTS];
+  bit pair_late          [N_PORTS];
+  int pairs_rec          [N_PORTS] [ RECORD];
+  int replica_rec        [N_PORTS] [ RECORD];
+  int pair_total;
+  int replica_total;
+  int popped             [N_PORTS] [   VOQS];
+  int queued             [N_PORTS];
+  int grants_rec         [N_PORTS] [ RECORD];
+  int grant_log          [      $];
+  int pops_rec           [N_PORTS];
+  int cycle = 0;
+  bit arrivals_on = 1'b0;
 
   task automatic add_packet(int ingress, int voq, int cells);
     pkt_q[ingress][voq].push_back(cells);
@@ -166,7 +166,8 @@ module rsv_smoke_env #(
         if (grant_valid[i]) begin
           automatic int v = int'(grant_voq[i*VOQ_W+:VOQ_W]);
           if (pkt_q[i][v].size() == 0) begin
-            $display("ERROR N=%0d cycle %0d: ingress %0d granted empty VOQ %0d", N_PORTS, cycle, i, v);
+            $display("ERROR N=%0d cycle %0d: ingress %0d granted empty VOQ %0d", N_PORTS, cycle, i,
+                     v);
             errors++;
           end else begin
             pkt_q[i][v][0] = pkt_q[i][v][0] - 1;
@@ -176,8 +177,9 @@ module rsv_smoke_env #(
             queued[i]--;
             if (int'(slot_count) < RECORD) grants_rec[i][int'(slot_count)]++;
             if (flush_active[v%16]) begin
-              $display("ERROR N=%0d cycle %0d: ingress %0d granted VOQ %0d of an egress under flush",
-                       N_PORTS, cycle, i, v);
+              $display(
+                  "ERROR N=%0d cycle %0d: ingress %0d granted VOQ %0d of an egress under flush",
+                  N_PORTS, cycle, i, v);
               errors++;
             end
             if (i == 0) grant_log.push_back(v);
@@ -208,15 +210,17 @@ module rsv_smoke_env #(
           replica_total++;
           if (int'(slot_count) < RECORD) replica_rec[i][int'(slot_count)]++;
           if (slot_phase != 3'd1 || e >= N_PORTS || owed[i][e] == 0) begin
-            $display("ERROR N=%0d cycle %0d: ingress %0d replica pick for egress %0d at phase %0d with %0d owed",
-                     N_PORTS, cycle, i, e, slot_phase, e < N_PORTS ? owed[i][e] : -1);
+            $display(
+                "ERROR N=%0d cycle %0d: ingress %0d replica pick for egress %0d at phase %0d with %0d owed",
+                N_PORTS, cycle, i, e, slot_phase, e < N_PORTS ? owed[i][e] : -1);
             errors++;
           end else begin
             owed[i][e]--;
           end
         end
         if (grant_valid[i] && (!pick_valid[i] || e != v % 16)) begin
-          $display("ERROR N=%0d cycle %0d: ingress %0d grant not shown on pick_valid", N_PORTS, cycle, i);
+          $display("ERROR N=%0d cycle %0d: ingress %0d grant not shown on pick_valid", N_PORTS,
+                   cycle, i);
           errors++;
         end
       end
@@ -240,30 +244,30 @@ module rsv_smoke_env #(
     int due;
   } ret_t;
 
-  ret_t             ret_q[N_PORTS][$];
-  ret_t             twin_q[N_PORTS][$];
-  bit               pop_on = 1'b1;
-  int unsigned      pop_percent = 100;
-  bit               auto_return = 1'b0;
-  logic [N_PORTS-1:0] pop_mask = '1;
-  logic [N_PORTS-1:0] auto_valid = '0;
-  logic [N_PORTS*PORT_W-1:0]   auto_src = '0;
-  logic [N_PORTS-1:0]          auto_prot = '0;
-  logic [N_PORTS*CREDIT_W-1:0] auto_count = '0;
-  logic [N_PORTS-1:0]          manual_valid = '0;
-  logic [N_PORTS*PORT_W-1:0]   manual_src = '0;
-  logic [N_PORTS-1:0]          manual_prot = '0;
-  logic [N_PORTS*CREDIT_W-1:0] manual_count = '0;
-  logic [N_PORTS-1:0]          auto_tw_valid = '0;
-  logic [N_PORTS*PORT_W-1:0]   auto_tw_dest = '0;
-  logic [N_PORTS-1:0]          manual_tw_valid = '0;
-  logic [N_PORTS*PORT_W-1:0]   manual_tw_dest = '0;
+  ret_t                               ret_q                [N_PORTS][$];
+  ret_t                               twin_q               [N_PORTS][$];
+  bit                                 pop_on = 1'b1;
+  int unsigned                        pop_percent = 100;
+  bit                                 auto_return = 1'b0;
+  logic        [         N_PORTS-1:0] pop_mask = '1;
+  logic        [         N_PORTS-1:0] auto_valid = '0;
+  logic        [  N_PORTS*PORT_W-1:0] auto_src = '0;
+  logic        [         N_PORTS-1:0] auto_prot = '0;
+  logic        [N_PORTS*CREDIT_W-1:0] auto_count = '0;
+  logic        [         N_PORTS-1:0] manual_valid = '0;
+  logic        [  N_PORTS*PORT_W-1:0] manual_src = '0;
+  logic        [         N_PORTS-1:0] manual_prot = '0;
+  logic        [N_PORTS*CREDIT_W-1:0] manual_count = '0;
+  logic        [         N_PORTS-1:0] auto_tw_valid = '0;
+  logic        [  N_PORTS*PORT_W-1:0] auto_tw_dest = '0;
+  logic        [         N_PORTS-1:0] manual_tw_valid = '0;
+  logic        [  N_PORTS*PORT_W-1:0] manual_tw_dest = '0;
 
-  assign sched_pop    = sched_valid & pop_mask & {N_PORTS{pop_on}};
-  assign credit_valid = auto_valid | manual_valid;
-  assign credit_src   = auto_src | manual_src;
-  assign credit_prot  = auto_prot | manual_prot;
-  assign credit_count = auto_count | manual_count;
+  assign sched_pop       = sched_valid & pop_mask & {N_PORTS{pop_on}};
+  assign credit_valid    = auto_valid | manual_valid;
+  assign credit_src      = auto_src | manual_src;
+  assign credit_prot     = auto_prot | manual_prot;
+  assign credit_count    = auto_count | manual_count;
   assign tw_credit_valid = auto_tw_valid | manual_tw_valid;
   assign tw_credit_dest  = auto_tw_dest | manual_tw_dest;
   assign tw_credit_lag   = auto_tw_valid;
@@ -281,7 +285,7 @@ module rsv_smoke_env #(
       twin_q[ingress].push_back('{src: voq % 16, prot: 1'b1, due: cycle + 5 + int'(draw(60))});
     end else if (auto_return) begin
       ret_q[voq%16].push_back('{src: ingress, prot: (voq / 16) == 0,
-                                due: cycle + 5 + int'(draw(60))});
+                              due: cycle + 5 + int'(draw(60))});
     end
   endtask
 
@@ -296,20 +300,20 @@ module rsv_smoke_env #(
 
     // One twin return per ingress and cycle
     for (int i = 0; i < N_PORTS; i++) begin
-      auto_tw_valid[i] <= 1'b0;
+      auto_tw_valid[i]               <= 1'b0;
       auto_tw_dest[i*PORT_W+:PORT_W] <= '0;
       if (twin_q[i].size() > 0 && twin_q[i][0].due <= cycle) begin
         automatic ret_t head = twin_q[i].pop_front();
-        auto_tw_valid[i] <= 1'b1;
+        auto_tw_valid[i]               <= 1'b1;
         auto_tw_dest[i*PORT_W+:PORT_W] <= PORT_W'(head.src);
       end
     end
 
     // One return per egress and cycle, merging a run of the same counter
     for (int e = 0; e < N_PORTS; e++) begin
-      auto_valid[e] <= 1'b0;
-      auto_src[e*PORT_W+:PORT_W] <= '0;
-      auto_prot[e] <= 1'b0;
+      auto_valid[e]                    <= 1'b0;
+      auto_src[e*PORT_W+:PORT_W]       <= '0;
+      auto_prot[e]                     <= 1'b0;
       auto_count[e*CREDIT_W+:CREDIT_W] <= '0;
       if (ret_q[e].size() > 0 && ret_q[e][0].due <= cycle) begin
         automatic ret_t head = ret_q[e].pop_front();
@@ -319,9 +323,9 @@ module rsv_smoke_env #(
           void'(ret_q[e].pop_front());
           count++;
         end
-        auto_valid[e] <= 1'b1;
-        auto_src[e*PORT_W+:PORT_W] <= PORT_W'(head.src);
-        auto_prot[e] <= head.prot;
+        auto_valid[e]                    <= 1'b1;
+        auto_src[e*PORT_W+:PORT_W]       <= PORT_W'(head.src);
+        auto_prot[e]                     <= head.prot;
         auto_count[e*CREDIT_W+:CREDIT_W] <= CREDIT_W'(count);
       end
     end
@@ -437,9 +441,9 @@ module rsv_smoke_env #(
   endtask
 
   task automatic manual_return(int egress, int ingress, bit prot, int count);
-    manual_valid[egress] = 1'b1;
-    manual_src[egress*PORT_W+:PORT_W] = PORT_W'(ingress);
-    manual_prot[egress] = prot;
+    manual_valid[egress]                    = 1'b1;
+    manual_src[egress*PORT_W+:PORT_W]       = PORT_W'(ingress);
+    manual_prot[egress]                     = prot;
     manual_count[egress*CREDIT_W+:CREDIT_W] = CREDIT_W'(count);
     @(posedge clk);
     #1;
@@ -450,7 +454,7 @@ module rsv_smoke_env #(
   endtask
 
   task automatic manual_twin(int ingress, int egress);
-    manual_tw_valid[ingress] = 1'b1;
+    manual_tw_valid[ingress]               = 1'b1;
     manual_tw_dest[ingress*PORT_W+:PORT_W] = PORT_W'(egress);
     @(posedge clk);
     #1;
@@ -478,7 +482,7 @@ module rsv_smoke_env #(
 
   function automatic int credit_of(int egress, int ingress, bit prot);
     logic signed [CREDIT_W:0] value;
-    value = dut_credit[egress][(ingress*2+(prot ? 0 : 1))*(CREDIT_W+1)+:CREDIT_W+1];
+    value = dut_credit[egress][(ingress*2+(prot?0 : 1))*(CREDIT_W+1)+:CREDIT_W+1];
     return int'(value);
   endfunction
 
@@ -653,9 +657,10 @@ module rsv_smoke_env #(
     reset_dut();
     wait_cycle(200, 0);
     if (queued[0] + queued[1] != 0) begin
-      $display("ERROR N=%0d window allowance: %0d and %0d cells never granted, ingress 0 VOQ 0x11 holds %0d, ingress 1 VOQ 0x12 holds %0d",
-               N_PORTS, queued[0], queued[1], admitted[0]['h11] - granted[0]['h11],
-               admitted[1]['h12] - granted[1]['h12]);
+      $display(
+          "ERROR N=%0d window allowance: %0d and %0d cells never granted, ingress 0 VOQ 0x11 holds %0d, ingress 1 VOQ 0x12 holds %0d",
+          N_PORTS, queued[0], queued[1], admitted[0]['h11] - granted[0]['h11],
+          admitted[1]['h12] - granted[1]['h12]);
       errors++;
     end
   endtask
@@ -665,7 +670,7 @@ module rsv_smoke_env #(
   // at slot 4. Each pair gets its replica pick at pick A of the next slot, in
   // the table cleared by ingress 3 in the slot before (slots 1 and 5).
   task automatic case_pair();
-    int expected_pairs[]    = '{1, 0, 0, 0, 1, 0, 0, 0};
+    int expected_pairs   [] = '{1, 0, 0, 0, 1, 0, 0, 0};
     int expected_replicas[] = '{0, 1, 0, 0, 0, 1, 0, 0};
     defaults();
     set_quota(2, 0, 3, 30);
@@ -692,12 +697,12 @@ module rsv_smoke_env #(
     end
 
     // An egress return and a twin return on one counter in one cycle
-    manual_valid[2] = 1'b1;
-    manual_src[2*PORT_W+:PORT_W] = PORT_W'(0);
-    manual_prot[2] = 1'b1;
+    manual_valid[2]                    = 1'b1;
+    manual_src[2*PORT_W+:PORT_W]       = PORT_W'(0);
+    manual_prot[2]                     = 1'b1;
     manual_count[2*CREDIT_W+:CREDIT_W] = CREDIT_W'(2);
-    manual_tw_valid[0] = 1'b1;
-    manual_tw_dest[0+:PORT_W] = PORT_W'(2);
+    manual_tw_valid[0]                 = 1'b1;
+    manual_tw_dest[0+:PORT_W]          = PORT_W'(2);
     @(posedge clk);
     #1;
     manual_valid    = '0;
@@ -716,7 +721,7 @@ module rsv_smoke_env #(
   // pick A and the third pair pick B. The two replicas still owed wait for
   // the clears of slots 5 and 9.
   task automatic case_first_last();
-    int expected_pairs[]    = '{2, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    int expected_pairs   [] = '{2, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0};
     int expected_replicas[] = '{0, 1, 0, 0, 0, 1, 0, 0, 0, 1, 0};
     defaults();
     cfg_tau = 4'd3;
@@ -755,12 +760,12 @@ module rsv_smoke_env #(
     pairs_before = 0;
     for (int s = 0; s < RECORD; s++) pairs_before += pairs_rec[0][s];
     credit_before = 10 - 2 * pairs_before;
-    owed_before = owed[0][1];
+    owed_before   = owed[0][1];
     expect_credit("flush start", 1, 0, 1'b1, credit_before + (pair_late[0] ? 2 : 0));
     expect_bit("flush start owes a replica", owed_before > 0, 1'b1);
     flush_active[1] = 1'b1;
     replicas_before = replica_total;
-    grants_before = granted[0]['h01];
+    grants_before   = granted[0]['h01];
 
     // Cut ingress 0 below its held credits, raise ingress 1
     set_quota(1, 0, 1, 30);
@@ -830,10 +835,10 @@ module rsv_smoke_env #(
       end
     end
 
-    arrivals_on = 1'b0;
-    cfg_sched_en = 1'b1;
+    arrivals_on       = 1'b0;
+    cfg_sched_en      = 1'b1;
     planes_in_service = 2'b11;
-    pop_percent = 100;
+    pop_percent       = 100;
     for (int c = 0; c < 40000; c++) begin
       automatic int left = 0;
       @(posedge clk);
@@ -869,7 +874,7 @@ module rsv_smoke_env #(
     end
     begin
       automatic int total = 0;
-      automatic int left  = 0;
+      automatic int left = 0;
       for (int i = 0; i < N_PORTS; i++) begin
         left += queued[i];
         for (int v = 0; v < VOQS; v++) total += granted[i][v];
@@ -877,8 +882,9 @@ module rsv_smoke_env #(
       for (int i = 0; i < N_PORTS; i++) begin
         for (int e = 0; e < N_PORTS; e++) left += owed[i][e];
       end
-      $display("N=%0d random: %0d cells granted and sent, %0d pairs, %0d replica picks, %0d never granted or owed",
-               N_PORTS, total, pair_total, replica_total, left);
+      $display(
+          "N=%0d random: %0d cells granted and sent, %0d pairs, %0d replica picks, %0d never granted or owed",
+          N_PORTS, total, pair_total, replica_total, left);
       if (pair_total != replica_total || pair_total == 0) begin
         $display("ERROR N=%0d random: %0d pair grants and %0d replica picks", N_PORTS, pair_total,
                  replica_total);

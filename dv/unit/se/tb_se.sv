@@ -95,8 +95,8 @@ module tb_se;
   // --------------------------------------------------------------------------
   // Random numbers
   // --------------------------------------------------------------------------
-  int unsigned seed = 1;
-  logic [31:0] rng;
+  int unsigned        seed = 1;
+  logic        [31:0] rng;
 
   function automatic int draw(int range);
     rng = rng ^ (rng << 13);
@@ -188,8 +188,8 @@ module tb_se;
     for (int b = 1; b < 5; b++) begin
       item.beat[b] = {32'(id), 32'(b), 32'(draw(1 << 30)), 32'(draw(1 << 30))};
     end
-    sb_data = {cls == 0, 4'(item.pair), item.paired, 2'(cls), 4'(src), 4'(dest)};
-    item.sb_in = encode(sb_data);
+    sb_data     = {cls == 0, 4'(item.pair), item.paired, 2'(cls), 4'(src), 4'(dest)};
+    item.sb_in  = encode(sb_data);
     item.sb_out = item.sb_in;
     return item;
   endfunction
@@ -408,8 +408,8 @@ module tb_se;
           if (down_credits[o] == 0) drop_no_space++;
         end
       end
-      v0 = v0 && !lag_of[k0];
-      v1 = v1 && !lag_of[k1];
+      v0         = v0 && !lag_of[k0];
+      v1         = v1 && !lag_of[k1];
 
       next_on[o] = 1'b0;
       if ((v0 || v1) && down_credits[o] == 0) held_back++;
@@ -495,11 +495,11 @@ module tb_se;
   // Packed inputs are built whole and written once per cycle, because this
   // simulator lost nonblocking writes to single bits made inside a loop.
   task automatic drive_inputs();
-    automatic logic [1:0] valid_next = '0;
-    automatic logic [1:0] credit_next = '0;
-    automatic logic [4*2-1:0] role_next = '0;
+    automatic logic [             1:0] valid_next = '0;
+    automatic logic [             1:0] credit_next = '0;
+    automatic logic [         4*2-1:0] role_next = '0;
     automatic logic [4*`ATQ_LAG_W-1:0] dist_next = '0;
-    automatic logic [3:0] lag_next = '0;
+    automatic logic [             3:0] lag_next = '0;
     for (int j = 0; j < 2; j++) begin
       if (phase == 0) begin
         sending_on[j] = 1'b0;
@@ -558,7 +558,7 @@ module tb_se;
           if (queue_q[j][n].twin_pos < STAGES && draw(4) == 0) queue_q[j][n].twin_pos++;
           if (draw(300) == 0) begin
             queue_q[j][n].twin_lost = 1'b1;
-            queue_q[j][n].role = REF_ROLE_SINGLE;
+            queue_q[j][n].role      = REF_ROLE_SINGLE;
             continue;
           end
           role = ref_se_role_next(queue_q[j][n].role, STAGE, queue_q[j][n].twin_pos);
@@ -592,9 +592,9 @@ module tb_se;
       end
     end
     for (int k = 0; k < 4; k++) begin
-      role_next[k*2+:2] = 2'(role_of[k]);
+      role_next[k*2+:2]                   = 2'(role_of[k]);
       dist_next[k*`ATQ_LAG_W+:`ATQ_LAG_W] = `ATQ_LAG_W'(dist_of[k]);
-      lag_next[k] = lag_of[k];
+      lag_next[k]                         = lag_of[k];
     end
     offer_role <= role_next;
     offer_dist <= dist_next;
@@ -608,7 +608,7 @@ module tb_se;
     if (phase == 4) begin
       decide();
       expected_on = next_on;
-      expected = next_out;
+      expected    = next_out;
     end
 
     cycle++;
@@ -619,8 +619,8 @@ module tb_se;
     if (phase == 1 && slot % SEGMENT == 0 && slot < SLOTS) begin
       if (queue_q[0].size() + queue_q[1].size() != 0) fail("element not drained");
       cfg_aging <= `ATQ_AGE_W'(2 + draw(4));
-      load = 50 + draw(50);
-      lag_dist = 1 + draw(4);
+      load       = 50 + draw(50);
+      lag_dist   = 1 + draw(4);
       paired_pct = (draw(2) == 0) ? 33 : 70;
       traffic_on = 1'b1;
     end

@@ -6,19 +6,19 @@
 
 module tb_twin_smoke;
 
-  localparam int N_PORTS  = 4;
-  localparam int STAGES   = 2;
+  localparam int N_PORTS = 4;
+  localparam int STAGES = 2;
   localparam int ELEMENTS = N_PORTS / 2;
   localparam int SE_COUNT = STAGES * ELEMENTS;
-  localparam int RECORDS  = `ATQ_TWIN_RECORDS;
-  localparam int BEAT_W   = `ATQ_BEAT_W;
-  localparam int EV_W     = `ATQ_EV_W;
-  localparam int GAP_AGE  = 8;
-  localparam int LAG      = 2;
+  localparam int RECORDS = `ATQ_TWIN_RECORDS;
+  localparam int BEAT_W = `ATQ_BEAT_W;
+  localparam int EV_W = `ATQ_EV_W;
+  localparam int GAP_AGE = 8;
+  localparam int LAG = 2;
 
-  localparam int SINGLE   = 0;
+  localparam int SINGLE = 0;
   localparam int ORIGINAL = 1;
-  localparam int REPLICA  = 2;
+  localparam int REPLICA = 2;
 
   // --------------------------------------------------------------------------
   // Clock, reset and slot
@@ -43,43 +43,43 @@ module tb_twin_smoke;
   // --------------------------------------------------------------------------
   // Unit under test
   // --------------------------------------------------------------------------
-  logic [N_PORTS-1:0]          free_valid;
-  logic [N_PORTS*4-1:0]        free_pair;
-  logic [N_PORTS-1:0]          take_valid;
-  logic [N_PORTS*4-1:0]        take_dest;
-  logic [N_PORTS*16-1:0]       take_seq;
-  logic [2*N_PORTS-1:0]        sent_valid;
-  logic [2*N_PORTS*4-1:0]      sent_pair;
-  logic [2*N_PORTS-1:0]        sent_second;
-  logic [N_PORTS-1:0]          cancel_valid;
-  logic [N_PORTS*4-1:0]        cancel_pair;
-  logic [N_PORTS*4-1:0]        query_pair;
-  logic [N_PORTS-1:0]          query_passed;
-  logic [N_PORTS-1:0]          query_failed;
-  logic [1:0][SE_COUNT*4-1:0]  offer_paired;
-  logic [1:0][SE_COUNT*32-1:0] offer_id;
-  logic [1:0][SE_COUNT*8-1:0]  offer_role;
-  logic [1:0][SE_COUNT*12-1:0] offer_dist;
-  logic [1:0][SE_COUNT*4-1:0]  offer_lag;
-  logic [1:0][SE_COUNT*2-1:0]  move_valid;
-  logic [1:0][SE_COUNT*16-1:0] move_id;
-  logic [1:0][SE_COUNT*4-1:0]  drop_valid;
-  logic [1:0][SE_COUNT*32-1:0] drop_id;
-  logic [1:0][N_PORTS-1:0]     outlet_valid;
-  logic [1:0][N_PORTS*BEAT_W-1:0] outlet_data;
-  logic [2*N_PORTS-1:0]        chk_valid;
-  logic [2*N_PORTS-1:0]        chk_crc_ok;
-  logic [2*N_PORTS-1:0]        chk_sb_ok;
-  logic [2*N_PORTS*16-1:0]     chk_sb_id;
-  logic [2*N_PORTS-1:0]        chk_sb_unc;
-  logic [2*N_PORTS-1:0]        out_valid;
-  logic [2*N_PORTS-1:0]        out_elim;
-  logic [2*N_PORTS-1:0]        out_sole;
-  logic [N_PORTS-1:0]          credit_valid;
-  logic [N_PORTS*4-1:0]        credit_dest;
-  logic [N_PORTS-1:0]          credit_lag;
-  logic [N_PORTS*EV_W-1:0]     ev;
-  logic [N_PORTS*RECORDS-1:0]  busy;
+  logic [        N_PORTS-1:0]                     free_valid;
+  logic [      N_PORTS*4-1:0]                     free_pair;
+  logic [        N_PORTS-1:0]                     take_valid;
+  logic [      N_PORTS*4-1:0]                     take_dest;
+  logic [     N_PORTS*16-1:0]                     take_seq;
+  logic [      2*N_PORTS-1:0]                     sent_valid;
+  logic [    2*N_PORTS*4-1:0]                     sent_pair;
+  logic [      2*N_PORTS-1:0]                     sent_second;
+  logic [        N_PORTS-1:0]                     cancel_valid;
+  logic [      N_PORTS*4-1:0]                     cancel_pair;
+  logic [      N_PORTS*4-1:0]                     query_pair;
+  logic [        N_PORTS-1:0]                     query_passed;
+  logic [        N_PORTS-1:0]                     query_failed;
+  logic [                1:0][    SE_COUNT*4-1:0] offer_paired;
+  logic [                1:0][   SE_COUNT*32-1:0] offer_id;
+  logic [                1:0][    SE_COUNT*8-1:0] offer_role;
+  logic [                1:0][   SE_COUNT*12-1:0] offer_dist;
+  logic [                1:0][    SE_COUNT*4-1:0] offer_lag;
+  logic [                1:0][    SE_COUNT*2-1:0] move_valid;
+  logic [                1:0][   SE_COUNT*16-1:0] move_id;
+  logic [                1:0][    SE_COUNT*4-1:0] drop_valid;
+  logic [                1:0][   SE_COUNT*32-1:0] drop_id;
+  logic [                1:0][       N_PORTS-1:0] outlet_valid;
+  logic [                1:0][N_PORTS*BEAT_W-1:0] outlet_data;
+  logic [      2*N_PORTS-1:0]                     chk_valid;
+  logic [      2*N_PORTS-1:0]                     chk_crc_ok;
+  logic [      2*N_PORTS-1:0]                     chk_sb_ok;
+  logic [   2*N_PORTS*16-1:0]                     chk_sb_id;
+  logic [      2*N_PORTS-1:0]                     chk_sb_unc;
+  logic [      2*N_PORTS-1:0]                     out_valid;
+  logic [      2*N_PORTS-1:0]                     out_elim;
+  logic [      2*N_PORTS-1:0]                     out_sole;
+  logic [        N_PORTS-1:0]                     credit_valid;
+  logic [      N_PORTS*4-1:0]                     credit_dest;
+  logic [        N_PORTS-1:0]                     credit_lag;
+  logic [   N_PORTS*EV_W-1:0]                     ev;
+  logic [N_PORTS*RECORDS-1:0]                     busy;
 
   atq_twin #(
       .N_PORTS    (N_PORTS),
@@ -155,14 +155,15 @@ module tb_twin_smoke;
   endfunction
 
   // Credit returns seen, as {ingress, dest, lag}
-  int credits[$];
+  int credits    [$];
   int lag_events;
 
   always @(posedge clk) begin
     if (!rst) begin
       for (int ingress = 0; ingress < N_PORTS; ingress++) begin
         if (credit_valid[ingress])
-          credits.push_back(ingress * 100 + int'(credit_dest[ingress*4+:4]) * 10 + int'(credit_lag[ingress]));
+          credits.push_back(
+              ingress * 100 + int'(credit_dest[ingress*4+:4]) * 10 + int'(credit_lag[ingress]));
         if (ev[ingress*EV_W+`ATQ_EV_LAG_DROP]) lag_events++;
       end
     end
@@ -190,33 +191,33 @@ module tb_twin_smoke;
     int sole;
   } tag_t;
 
-  lookup_t lookups[$];
-  tag_t    tags[$];
+  lookup_t                                        lookups             [$];
+  tag_t                                           tags                [$];
 
   // The tasks below fill these copies with blocking writes, and run_slot
   // drives them all at once, because nonblocking writes indexed by task
   // arguments are not reliable when a task runs twice at one edge.
-  logic [2*N_PORTS-1:0]           n_sent_valid = '0;
-  logic [2*N_PORTS*4-1:0]         n_sent_pair = '0;
-  logic [2*N_PORTS-1:0]           n_sent_second = '0;
-  logic [N_PORTS-1:0]             n_cancel_valid = '0;
-  logic [N_PORTS*4-1:0]           n_cancel_pair = '0;
-  logic [1:0][SE_COUNT*2-1:0]     n_move_valid = '0;
-  logic [1:0][SE_COUNT*16-1:0]    n_move_id = '0;
-  logic [1:0][SE_COUNT*4-1:0]     n_drop_valid = '0;
-  logic [1:0][SE_COUNT*32-1:0]    n_drop_id = '0;
-  logic [1:0][N_PORTS-1:0]        n_outlet_valid = '0;
-  logic [1:0][N_PORTS*BEAT_W-1:0] n_outlet_data = '0;
-  logic [2*N_PORTS-1:0]           n_chk_valid = '0;
-  logic [2*N_PORTS-1:0]           n_chk_crc_ok = '0;
-  logic [2*N_PORTS-1:0]           n_chk_sb_ok = '0;
-  logic [2*N_PORTS-1:0]           n_chk_sb_unc = '0;
-  logic [2*N_PORTS*16-1:0]        n_chk_sb_id = '0;
-  logic [1:0][SE_COUNT*4-1:0]     n_offer_paired = '0;
-  logic [1:0][SE_COUNT*32-1:0]    n_offer_id = '0;
+  logic    [   2*N_PORTS-1:0]                     n_sent_valid = '0;
+  logic    [ 2*N_PORTS*4-1:0]                     n_sent_pair = '0;
+  logic    [   2*N_PORTS-1:0]                     n_sent_second = '0;
+  logic    [     N_PORTS-1:0]                     n_cancel_valid = '0;
+  logic    [   N_PORTS*4-1:0]                     n_cancel_pair = '0;
+  logic    [             1:0][    SE_COUNT*2-1:0] n_move_valid = '0;
+  logic    [             1:0][   SE_COUNT*16-1:0] n_move_id = '0;
+  logic    [             1:0][    SE_COUNT*4-1:0] n_drop_valid = '0;
+  logic    [             1:0][   SE_COUNT*32-1:0] n_drop_id = '0;
+  logic    [             1:0][       N_PORTS-1:0] n_outlet_valid = '0;
+  logic    [             1:0][N_PORTS*BEAT_W-1:0] n_outlet_data = '0;
+  logic    [   2*N_PORTS-1:0]                     n_chk_valid = '0;
+  logic    [   2*N_PORTS-1:0]                     n_chk_crc_ok = '0;
+  logic    [   2*N_PORTS-1:0]                     n_chk_sb_ok = '0;
+  logic    [   2*N_PORTS-1:0]                     n_chk_sb_unc = '0;
+  logic    [2*N_PORTS*16-1:0]                     n_chk_sb_id = '0;
+  logic    [             1:0][    SE_COUNT*4-1:0] n_offer_paired = '0;
+  logic    [             1:0][   SE_COUNT*32-1:0] n_offer_id = '0;
 
   // Wait for the clock edge that ends the given phase
-  bit at_slot_end = 1'b0;
+  bit                                             at_slot_end = 1'b0;
 
   task automatic end_of(int phase);
     do @(posedge clk); while (int'(slot_phase) != phase);
@@ -241,22 +242,22 @@ module tb_twin_smoke;
   // Run one slot: phase-0 events must already be set up by the caller
   // through the queue_* tasks, which assign at the end of phase 4.
   task automatic run_slot();
-    sent_valid     <= n_sent_valid;
-    sent_pair      <= n_sent_pair;
-    sent_second    <= n_sent_second;
-    cancel_valid   <= n_cancel_valid;
-    cancel_pair    <= n_cancel_pair;
-    move_valid     <= n_move_valid;
-    move_id        <= n_move_id;
-    drop_valid     <= n_drop_valid;
-    drop_id        <= n_drop_id;
-    outlet_valid   <= n_outlet_valid;
-    outlet_data    <= n_outlet_data;
-    chk_valid      <= n_chk_valid;
-    chk_crc_ok     <= n_chk_crc_ok;
-    chk_sb_ok      <= n_chk_sb_ok;
-    chk_sb_unc     <= n_chk_sb_unc;
-    chk_sb_id      <= n_chk_sb_id;
+    sent_valid   <= n_sent_valid;
+    sent_pair    <= n_sent_pair;
+    sent_second  <= n_sent_second;
+    cancel_valid <= n_cancel_valid;
+    cancel_pair  <= n_cancel_pair;
+    move_valid   <= n_move_valid;
+    move_id      <= n_move_id;
+    drop_valid   <= n_drop_valid;
+    drop_id      <= n_drop_id;
+    outlet_valid <= n_outlet_valid;
+    outlet_data  <= n_outlet_data;
+    chk_valid    <= n_chk_valid;
+    chk_crc_ok   <= n_chk_crc_ok;
+    chk_sb_ok    <= n_chk_sb_ok;
+    chk_sb_unc   <= n_chk_sb_unc;
+    chk_sb_id    <= n_chk_sb_id;
     n_sent_valid   = '0;
     n_cancel_valid = '0;
     n_move_valid   = '0;
@@ -266,8 +267,9 @@ module tb_twin_smoke;
     n_offer_paired = '0;
     foreach (lookups[index]) begin
       n_offer_paired[lookups[index].plane][lookups[index].se*4+lookups[index].offer] = 1'b1;
-      n_offer_id[lookups[index].plane][(lookups[index].se*4+lookups[index].offer)*8+:8] =
-          {4'(lookups[index].src), 4'(lookups[index].pair)};
+      n_offer_id[lookups[index].plane][(lookups[index].se*4+lookups[index].offer)*8+:8] = {
+        4'(lookups[index].src), 4'(lookups[index].pair)
+      };
     end
     end_of(0);
     clear_pulses();
@@ -287,8 +289,8 @@ module tb_twin_smoke;
     end_of(4);
     foreach (lookups[index]) begin
       lookup_t item;
-      int k;
-      string where;
+      int      k;
+      string   where;
       item  = lookups[index];
       k     = item.se * 4 + item.offer;
       where = $sformatf("plane %0d element %0d offer %0d", item.plane, item.se, item.offer);
@@ -303,9 +305,9 @@ module tb_twin_smoke;
   // Take a record at phase 3 of the current slot; returns its index
   task automatic take(input int ingress, input int dest, input int seq, output int pair);
     end_of(2);
-    take_valid[ingress]          <= 1'b1;
-    take_dest[ingress*4+:4]      <= 4'(dest);
-    take_seq[ingress*16+:16]     <= 16'(seq);
+    take_valid[ingress]      <= 1'b1;
+    take_dest[ingress*4+:4]  <= 4'(dest);
+    take_seq[ingress*16+:16] <= 16'(seq);
     end_of(3);
     pair = int'(free_pair[ingress*4+:4]);
     expect_eq("free record", int'(free_valid[ingress]), 1);
@@ -338,11 +340,11 @@ module tb_twin_smoke;
 
   task automatic header(int plane, int port, int src, int pair, int seq, bit paired);
     logic [BEAT_W-1:0] beat = '0;
-    beat[`ATQ_HDR_DEST]   = 4'(port);
-    beat[`ATQ_HDR_SRC]    = 4'(src);
-    beat[`ATQ_HDR_PAIRED] = paired;
-    beat[`ATQ_HDR_PAIR]   = 4'(pair);
-    beat[`ATQ_HDR_SEQ]    = 16'(seq);
+    beat[`ATQ_HDR_DEST]                       = 4'(port);
+    beat[`ATQ_HDR_SRC]                        = 4'(src);
+    beat[`ATQ_HDR_PAIRED]                     = paired;
+    beat[`ATQ_HDR_PAIR]                       = 4'(pair);
+    beat[`ATQ_HDR_SEQ]                        = 16'(seq);
     n_outlet_valid[plane][port]               = 1'b1;
     n_outlet_data[plane][port*BEAT_W+:BEAT_W] = beat;
   endtask
@@ -350,30 +352,30 @@ module tb_twin_smoke;
   // Verdict of the header given in the slot before; kind 0 good, 1 failed
   // with a decoded sideband, 2 failed with no identity
   task automatic verdict(int plane, int port, int src, int pair, int kind, int elim, int sole);
-    int link = plane * N_PORTS + port;
+    int   link = plane * N_PORTS + port;
     tag_t item;
     n_chk_valid[link]        = 1'b1;
     n_chk_crc_ok[link]       = kind == 0;
     n_chk_sb_ok[link]        = kind == 0;
     n_chk_sb_unc[link]       = kind == 2;
     n_chk_sb_id[link*16+:16] = {1'b1, 4'(pair), 1'b1, 2'd0, 4'(src), 4'(port)};
-    item.link = link;
-    item.elim = elim;
-    item.sole = sole;
+    item.link                = link;
+    item.elim                = elim;
+    item.sole                = sole;
     tags.push_back(item);
   endtask
 
   task automatic lookup(int plane, int stage, int element, int offer, int src, int pair, int role,
                         int distance, int lag);
     lookup_t item;
-    item.plane = plane;
-    item.se    = stage * ELEMENTS + element;
-    item.offer = offer;
-    item.src   = src;
-    item.pair  = pair;
-    item.role  = role;
+    item.plane    = plane;
+    item.se       = stage * ELEMENTS + element;
+    item.offer    = offer;
+    item.src      = src;
+    item.pair     = pair;
+    item.role     = role;
     item.distance = distance;
-    item.lag   = lag;
+    item.lag      = lag;
     lookups.push_back(item);
   endtask
 
@@ -384,7 +386,8 @@ module tb_twin_smoke;
   task automatic expect_credit(int ingress, int dest, int lag);
     repeat (3) @(posedge clk);
     expect_eq($sformatf("credit returns of ingress %0d", ingress), credits.size(), 1);
-    if (credits.size() != 0) expect_eq("credit return", credits.pop_front(), ingress * 100 + dest * 10 + lag);
+    if (credits.size() != 0)
+      expect_eq("credit return", credits.pop_front(), ingress * 100 + dest * 10 + lag);
   endtask
 
   // --------------------------------------------------------------------------
