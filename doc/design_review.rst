@@ -13,7 +13,9 @@ added cases DR-14 to DR-19. Cases DR-20 and DR-21 were found by working
 the replication and egress flush rules through step by step while they were
 specified, and have not had an independent review. Cases DR-22 to DR-24
 were found from measurements and a failing top-level test after the design
-was built, and their fixes change the architecture. Each fault, its fix and the test or run that
+was built. Their fixes change the architecture, and cases DR-25 to DR-27
+were found by an independent review of those fixes, made from the
+requirements and the specification alone. Each fault, its fix and the test or run that
 covers it are listed below. The status column says whether that test runs
 today.
 
@@ -233,12 +235,13 @@ The findings are listed in the following table.
        own allowance, about 120 cells, so protected latency has no bound of
        a few tens of slots.
      - high
-     - The protected class is not metered by the allowance. It is bounded
-       by its own credit counter, which the egress returns at the rate of
-       its strict priority under PROT_BUCKET (interface 6.3).
+     - Not fixed. Taking class 0 out of the allowance was built and
+       withdrawn, because it lets the ingresses of the first reserver's
+       parity starve the others at a hot egress (architecture 4.4). A
+       separate class 0 allowance is the open candidate.
      - atq_rsv unit test against the model; protected latency measured
        at 80 percent load (make measure, m_latency)
-     - see README
+     - open, listed in the README
    * - DR-23
      - With the reset thresholds (VOQ_THRESH 256) the four class VOQs of a
        hot egress hold 1,024 cells, the whole ingress buffer, and packets
@@ -250,18 +253,52 @@ The findings are listed in the following table.
      - Top-level test that bursts one ingress to one egress up to its
        thresholds while its other destinations run; hot spot measured at
        full length (make measure, m_hotspot)
-     - see README
+     - voq_burst passes on the 8-port build; see README for m_hotspot
    * - DR-24
      - A busy flow loses one cell, and 64 more of its cells arrive before
        GAP_AGE. The cell one window ahead forces a gap, and every good cell
        of the flow that arrives while the held cells are released is
        dropped as late, so several packets more are lost.
      - high
-     - A good cell ahead of the expected number is never dropped during a
-       forced release. It is held and delivered in order (interface 8.1).
-     - Top-level late_window and the forced-release test at full rate on
-       both builds; atq_rsq unit case; Murphi pipeline model
-     - see README
+     - The forcing cell and every good cell of the flow up to one window
+       beyond it are parked during the release and delivered in order
+       (interface 8.1).
+     - Top-level late_window and forced_stream on both builds; atq_rsq unit
+       case forced_stream; Murphi pipeline model
+     - pass
+   * - DR-25
+     - A trial pick rule put class 0 ahead of the class round robin with no
+       allowance. Class 0 spread over two egresses at 45 percent each takes
+       every pick of its ingress, and that ingress's class 1 VOQ, never
+       picked, keeps the allowance of its egress from reloading, which
+       stops classes 1 to 3 of every other ingress there.
+     - high
+     - The trial rule was withdrawn before release. Any later rule that
+       lets class 0 go first must bound its share of the picks.
+     - atq_rsv unit test against the model
+     - rule withdrawn
+   * - DR-26
+     - A flow loses cell 800 and holds 801 to 862. Cells 863 and 864 leave
+       in one slot on different planes, 864 arrives first and forces a gap
+       with the expected number set to 864, and 863, a good cell still in
+       its plane, is dropped as late with its packet.
+     - high
+     - Not fixed. Setting the expected number to s - SEQ_WINDOW + 1 instead
+       of s, and releasing only the held cells below it, would skip only
+       the lost cell.
+     - None yet; the Murphi pipeline model counts such a cell as late
+       rather than as an error
+     - open, listed in the README
+   * - DR-27
+     - The egress has one park store. A second loss in the parked range
+       keeps it taken until that flow's gap timer expires (GAP_AGE slots),
+       and meanwhile every cell that would force a gap on any flow of the
+       egress is dropped.
+     - medium
+     - Not fixed. Freeing the store once the parked cells are placed, or
+       the fix of DR-26, shortens the time it is taken.
+     - atq_rsq unit case forced_beyond covers the drop rule itself
+     - open, listed in the README
 
 3 Status
 ========
