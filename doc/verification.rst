@@ -312,10 +312,21 @@ with seed 1.
    * - failover, dr14
      - top level, failover of second copies
      - pass on both builds
-   * - late_window
-     - top level, forced gap and late cell
-     - fails on the 8-port build (known issue: RSQ_LATE 11 where 1 is
-       expected, section 8), passes on the 16-port build
+   * - late_window, forced_stream
+     - top level, forced gap with cells parked and arrivals during the
+       release, against the model's resequencer
+     - pass on both builds
+   * - prot_twin_rate
+     - top level, one protected flow at its largest quota with both copies
+       of every cell, release rate of a flow on both planes
+     - pass on both builds
+   * - voq_burst
+     - top level, one ingress fills every class VOQ of one egress to its
+       threshold while its other destinations run
+     - passes on the 8-port build
+   * - share_weights
+     - top level, IN_WEIGHT 1 to 4 at a hot egress, shares of classes 1 to 3
+     - fails on the 8-port build (known issue, section 8)
    * - twin_unid
      - top level, every twin record held, then a send waits
      - pass on both builds
@@ -681,14 +692,24 @@ delivered 78,746 cycles after it was queued, TWIN_WAIT of the ingress read
 
 The late_window test loses cell 0 of a flow whose OTHER quota equals
 ``SEQ_WINDOW``, so that cell ``SEQ_WINDOW`` arrives while cells 1 to
-``SEQ_WINDOW`` - 1 are held and forces a gap. On 8 ports (``make cov-run-late_window``,
-seed 1) the two expected packets were lost, but RSQ_LATE counted 11 where 1
-is expected, because the interface specification has the flow expect cell
-129 once cell 128 is dropped. Which cells the ten others were was not
-recorded. Cells after 128 arrive while the 127 held cells are released, and
-the specification does not state the outcome for a cell of the flow that
-arrives during that release, so either it or the design must be settled. The
-same test passes on the 16-port build in ``make ci`` (seed 1).
+``SEQ_WINDOW`` - 1 are held and forces a gap. Under the forced release rule
+of the interface specification (8.1) that cell is parked and delivered
+after the held cells, so only the packet of cell 0 is lost and RSQ_LATE
+stays 0. The forced_stream test keeps cells of the flow arriving through
+the release and checks every delivered packet against the model. With the
+default PMON_THRESH the losses quarantine one plane, so the flow arrives at
+one cell per slot in that test. Neither test produces a late cell, so the
+cover point of a late cell is no longer hit by them.
+
+The share_weights test gives four ingresses IN_WEIGHT 1, 2, 3 and 4 at one
+hot egress with classes 1 to 3. On 8 ports (seed 1) the shares of the hot
+egress over a 28,800-cycle window are 0.1322, 0.2200, 0.2800 and 0.3678
+against 0.1 to 0.4, so the weight-1 ingress is 32 percent above its weight
+against the 5 percent allowed. Inside class 1 the shares follow the weights,
+while classes 2 and 3 are pressed towards equal shares. Equal reservation
+class weights leave a 23 percent error, so the class weights are not the
+whole cause. The shared OTHER credit counter and the one-packet lock of an
+(ingress, egress) are the next suspects and were not tried.
 
 Coverage was measured on this release with the builds and run commands of
 ``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and
