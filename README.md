@@ -25,14 +25,14 @@ and an interrupt control it.
 
 | Feature | Status |
 |---|---|
-| Segmentation, 1,024-cell SECDED ingress buffer, 64 linked-list VOQs, admission with every drop reason counted | built |
+| Segmentation, 1,024-cell SECDED ingress buffer, 64 linked-list VOQs, admission with every drop reason counted, reset thresholds that keep one egress to a quarter of the buffer | built |
 | Cyclic-reservation-interval scheduler with class WRR, search depth, split credits, held quota increases and weighted allowances | built |
 | Pair grants and replica picks for protected cells, two credits per pair, outstanding pair-send limit | built |
 | Cell header, CRC-32, SECDED sideband, plane choice by inlet queue length, error injector | built |
 | Original and replica on the two planes, twin records (16 per ingress), second-copy cancel rule after a quarantine | built |
 | Two baseline planes of 2x2 elements with per-output offers, RCES contention with roles and distances, aging, lag drop | built |
 | Outlet CRC and sideband checks, windowed error counts, quarantine, failover and re-admission | built |
-| Resequencing over a 1,024-cell SECDED egress buffer, twin elimination, late-cell drop, gap recovery after a loss | built |
+| Resequencing over a 1,024-cell SECDED egress buffer, twin elimination, late-cell drop, gap recovery after a loss, forced gaps that park the cells beyond the window | built |
 | Reassembly with 64 contexts, readout CRC check, class and ingress DRR, token buckets, port shaper | built |
 | APB4 registers, 40 64-bit counters per port, interrupts, port disable | built |
 | Egress flush with credit restore (recovers a credit lost with a cell of no identity) | built |
@@ -60,6 +60,8 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | yes |
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
+| `make pnr` | OpenROAD layout of `PNR_RUNS` to routed sign-off timing at the slow and fast corners, one row per run from `make pnr-report` | no |
+| `make gate-test`, `make gate-reset` | the synthesized atq_egs netlist in the egress smoke test (Verilator), and the atq_egs and atq_flush netlists leaving reset from unknown state (Icarus) | no |
 
 One run of `.ci/run` on a clean clone of this release with an empty HOME
 took 975 s (16 min 15 s) on 8 cores, with 62 passed and 0 failed, while two
@@ -72,8 +74,13 @@ C++ times, and each test its wall and processor time.
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
 does not fail `make test`. A surviving mutant listed there as `mutant_<id>`
 does not fail `make mutants`, and an equivalent one is waived in
-`dv/mutants/waived.tsv`. `make pnr` is not provided yet. The 8-port build is
-to be laid out whole and the 16-port build unit by unit.
+`dv/mutants/waived.tsv`. The mutant rows are deliberate test bugs, each
+applied to a copy of the RTL, never to the product.
+
+`make pnr` lays out the 16-port build unit by unit. The units of about
+11,000 cells (atq_egs, atq_flush) are laid out whole at 16 ports, and the
+larger units at 4 ports, the smallest size that elaborates. The requirement
+that the 8-port build is laid out whole is not met (see Known issues).
 
 ## Measured results
 
@@ -93,15 +100,15 @@ again.
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) |
 | Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order, one gap declared across the wrap | `make measure` (`seq_wrap`) |
 
-`make formal` passes every proof at 4 ports. The proofs were run in parts:
-the scheduler proofs on this release's scheduler RTL, the others on RTL
-that this release did not change. The element proofs, the plane
-route and cell-count proofs, the scheduler table proof and the four
-scheduler credit proofs close by induction. The resequencer proof
-that no sequence number is released twice per flow is bounded at 20 cycles.
-`make model` finds no error in either Murphi model, and the pipeline model
-follows the pipelined resequencer. The proofs, depths and
-times are listed in section 6 of the verification plan.
+`make formal` runs in CI and passes every proof at 4 ports. The element
+proofs, the plane route and cell-count proofs, the scheduler table proof,
+the four scheduler credit proofs and the resequencer place proof close by
+induction. The resequencer proof that no sequence number is released twice
+per flow is bounded at 20 cycles. In the last run the proofs took about
+2,000 s of processor time in all, of which the four credit proofs took
+about 1,650 s. `make model` finds no error in either Murphi model, and the
+pipeline model covers an arrival during a forced release. The proofs,
+depths and times are listed in section 6 of the verification plan.
 
 ## Synthesis
 
@@ -111,69 +118,98 @@ V), with the cell RAMs and the counter RAM mapped to the PDK's SRAM macros
 through the RAM wrappers. `syn/report.sh` prints one row per run. The
 estimated slack is after the flow's buffering estimate, because the
 floorplan slack before buffering is dominated by unbuffered high-fanout
-nets. The rows below were measured by `make synth`.
+nets. The rows below were measured by `make synth`, each on the RTL named in
+the last column.
 
-| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path |
+| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path | RTL |
+|---|---|---|---|---|---|---|---|
+| atq_csr, 16 ports | 194,245 | 16,925 | 2 | 2,878,255 | 1.57 | APB address to the registered old quota pair | unchanged since measured |
+| atq_dc, 16 ports | 71,399 | 6,832 | 0 | 1,016,667 | 2.32 | plane in service to a twin sequence register | this release |
+| atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration to the shaper token register | this release |
+| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register | this release |
+| atq_ing, 16 ports | 145,401 | 11,208 | 12 | 4,949,909 | 0.71 | grant link RAM read through the cell count to the VOQ cells-left register | before the position decode copies |
+| atq_pmon, 16 ports | 129,629 | 2,775 | 0 | 1,381,972 | 1.92 | slot phase to the CRC check flag of link 16 | before the slot phase copies |
+| atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | unchanged since measured |
+| atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 | release pick to the held-cell bitmap, 18 levels | before the park store |
+| atq_rsv, 8 ports | 237,251 | 7,294 | 0 | 2,367,621 | -0.22 | QUOTA input to the applied quota register of the credit block, 25 levels | before the quota path change |
+| atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | this release |
+| atq_plane, 16 ports | | | | | not reached | | |
+| atq_twin, 16 ports | | | | | not reached | | |
+| atq_top, 8 ports | | | | | not reached | | |
+
+The switch element was restructured in this release. Its storage is
+written with an enable per place and beat and read through a beat select
+per place, shared by both outputs, and then a place select per output.
+Every unit that decodes the slot phase keeps registered copies of it, one
+per element queue, plane stage, outlet checker or link, marked so that
+synthesis keeps them apart, so that no slot-timing net drives more than
+about a hundred loads. The element alone went from about 49,000 cells in the
+previous plane run to 22,360. The 16-port plane holds 32 elements, about
+715,000 cells by that count, but its run did not end synthesis in this
+release on a machine loaded with other runs, and atq_twin and the whole
+8-port build did not complete either. The 8-port build is now synthesized
+hierarchically (`SYNTH_HIERARCHICAL`), because the flat run outgrew the
+memory of the shared machine. Its run read the design in 5 minutes at a peak
+of 1.09 GB and was stopped after 35 minutes in Yosys's coarse passes.
+
+The credit block of atq_rsv now forms the counter with and without the
+quota change side by side, so that the QUOTA input reaches the raise test
+through one adder. Its unit testbench gives the same grants, bit-exact
+against the C model, but the change has no synthesis figure yet. In the
+8-port atq_rsv run before it, Yosys took about 17 minutes and ABC's mapping
+of the flattened unit more than 30.
+
+The cells, flops, SRAM macros and cell area of every unit at 16 ports are
+listed in the following table, with the number of instances of each unit
+in each build, from the rows above.
+
+| Unit | Instances, 16-port build | Instances, 8-port build | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|---|---|
-| atq_csr, 16 ports | 194,245 | 16,925 | 2 | 2,878,255 | 1.57 | APB address to the registered old quota pair |
-| atq_dc, 16 ports | 72,011 | 6,817 | 0 | 1,011,870 | 1.20 | fetch VOQ input through the fetch decision to the twin phantom register |
-| atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | |
-| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register |
-| atq_ing, 16 ports | 145,401 | 11,208 | 12 | 4,949,909 | 0.71 | grant link RAM read through the cell count to the VOQ cells-left register |
-| atq_pmon, 16 ports | 129,629 | 2,775 | 0 | 1,381,972 | 1.92 | |
-| atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts |
-| atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 | release pick to the held-cell bitmap, 18 levels |
-| atq_rsv, 8 ports | 237,251 | 7,294 | 0 | 2,367,621 | -0.22 | QUOTA input to the applied quota register of the credit block, 25 levels |
-| atq_plane, 16 ports | 1,562,630 | 175,568 | 0 | 23,045,864 | not reached | |
+| atq_ing | 16 | 8 | 145,401 | 11,208 | 12 | 4,949,909 |
+| atq_rsv | 1 | 1 | not measured at 16 ports | | | |
+| atq_dc | 16 | 8 | 71,399 | 6,832 | 0 | 1,016,667 |
+| atq_se | 64 | 24 | 22,360 | 5,559 | 0 | 476,613 |
+| atq_pmon | 1 | 1 | 129,629 | 2,775 | 0 | 1,381,972 |
+| atq_twin | 1 | 1 | not measured | | | |
+| atq_flush | 1 | 1 | 11,727 | 624 | 0 | 138,462 |
+| atq_rsq | 16 | 8 | 141,933 | 10,233 | 18 | 5,920,443 |
+| atq_rasm | 16 | 8 | 94,511 | 9,287 | 2 | 1,751,407 |
+| atq_egs | 16 | 8 | 11,212 | 1,462 | 0 | 189,050 |
+| atq_csr | 1 | 1 | 194,245 | 16,925 | 2 | 2,878,255 |
+| 16-port build without atq_rsv, atq_twin and the plane wiring | | | 9,197,937 | 1,000,452 | 514 | 256,141,537 |
 
-The atq_egs, atq_pmon, atq_rasm, atq_rsq and atq_plane rows are from the
-previous release's RTL, whose units did not change since. The atq_rsq and
-atq_plane runs used Yosys's SAT-based share pass, which `syn/config.mk` now
-skips because it did not end on atq_twin. The atq_rsv row
-is at 8 ports, where the run takes about 70 minutes. Before this release's
-pick pipelining the same run gave -1.40 ns (217,209 cells) with the worst
-paths from the flush state and TAU through the pick to the grant outputs.
-Pick depth grows with log2 N in the pointer rotation, the window prefix
-count and the first-eligible search, so the 16-port pick is expected to be
-about four gate levels deeper. The quota raise of the credit block is an OR
-of 2N sign bits.
-
-The 16-port atq_rsv run on the previous release's RTL (-1.92 ns) took over
-two hours, and its run on this release's RTL did not end in time for it.
-The atq_plane run ended synthesis, but the flow's floorplan step did not end
-within an hour, so `make synth` now times atq_plane, atq_twin and the whole
-8-port build from the synthesized netlist in a bare core area. On the
-atq_plane netlist of the previous release (its RTL is unchanged) the slack
-before buffering is -84.24 ns, and all of the 20 worst paths start at the
-slot phase input, through a net with a fanout of 2,327 and 9 cells. OpenROAD
-then crashed with a segmentation fault twice, right after buffering the
-ports, so atq_plane has no buffered estimate. The atq_twin run and the whole
-8-port run were stopped when the shared machine ran short of memory, so
-neither has a timing figure.
-The whole 8-port build has not completed synthesis, so there is no figure
-yet on whether it fits one machine of 24 GB.
+The units shrink with the port count, so the 8-port total cannot be formed
+from these rows. Where a unit's logic is far above its state, a word-level
+Yosys `stat` at 16 ports names the cause. In atq_rsq, `atq_rsq_flow` holds
+9,911 of 15,818 word-level cells, mostly the per-flow bitmaps kept in
+flops with their 1,024-bit and 4,096-bit selects and 64 parallel sequence
+adders. In atq_ing, `atq_ing_voq` holds 9,719 of 13,996, because the
+pointers and counts of the 64 VOQs are updated in parallel in flops. In
+atq_csr, `atq_csr_cnt` holds 640 ten-bit pre-counters, each with its adder,
+and a 352-by-40-bit event select. None of these was shrunk in this release.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1, this release's RTL), with a median of 299 over 7,720 cells. The latency probe of `m_latency` puts the slowest 0.1 percent in one packet (ingress 13 to egress 4), whose cells waited 439 to 966 cycles between admission and the original grant of their VOQ, and whose early cells then waited up to 569 cycles for the packet's last cell. Separate allowances for protected and other cells were tried and withdrawn: the full run gave 1,350 cycles, and the `atq_rsv` unit test found an ingress with backlog and no grant for 256 slots. The pair-send limit and the protected quota per (ingress, egress) are the next suspects and were not tried |
+| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299, measured on the scheduler rules that this release keeps. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
-| `late_window` fails on the 8-port build | RSQ_LATE counts 11 where 1 is expected (seed 1) after a forced gap of a full window; the interface specification does not state the outcome for a cell of the flow that arrives while the held cells are released, so the specification or the design must be settled. It passes on the 16-port build |
-| The hot spot misses its cold-egress target | 91.55 % of the packets offered to cold egresses are delivered against 99 % (`make measure`, `m_hotspot`, 16 ports, seed 1, 314,549 cycles); the fraction fell from 100 % in 10,000 cycles and 98.86 % in 48,000 as the run grew, and no packet was lost in the fabric, so the shortfall is admission drops at ingresses whose buffer fills with cells for the hot egress. Which drop reasons were counted was not read. The shares of the hot egress are met (worst 0.52 % from its weight) |
-| Not yet at 80 MHz | atq_rsv at 8 ports (-0.22 ns by `make synth`, the QUOTA input to the applied quota register); atq_rsv at 16 ports and atq_twin have no timing figure, and atq_plane has only one before buffering (-84.24 ns, set by a slot phase net with a fanout of 2,327), because OpenROAD crashed in its buffered estimate; the whole 8-port build has not completed synthesis |
-| CI takes longer than ten minutes | 975 s for `.ci/run` on 8 cores shared with other runs (859 s for the previous release on the CI machine); the two tb_top builds dominate, with 318 MB of C++ at 16 ports, of which atq_ing_voq is about 36 MB, atq_rsq_flow 25 MB and the two twin record classes 19 MB each |
-| A copy left in a plane for more than 8,192 slots can disturb a reused record | its record is released by the record timer, and its moves and lag drops then reach the next pair with the same identifier; its outlet verdict is stale and it is eliminated |
+| A forced gap can drop a good cell still in a plane | the expected number moves to the forcing cell s at once, so a good cell numbered between the held cells and s that arrives after s is late, with its packet (design review DR-26). Moving the expected number to s - SEQ_WINDOW + 1 instead would skip only the lost cell |
+| One park store per egress can be held for GAP_AGE | a second loss inside the parked range keeps the store until that flow's gap timer expires, and meanwhile every cell that would force a gap on any flow of that egress is dropped (design review DR-27) |
+| `share_weights` fails on the 8-port build | with IN_WEIGHT 1 to 4 at a hot egress the weight-1 ingress takes 0.1322 of the egress against 0.1, 32 percent above its weight against the 5 percent allowed (seed 1, 28,800-cycle window). Class 1 alone follows the weights, and classes 2 and 3 are pressed towards equal shares. The shared OTHER credit counter and the one-packet lock per (ingress, egress) are suspected and were not tried. Not yet run on the 16-port build |
+| Not yet at 80 MHz | atq_rsv at 8 ports gave -0.22 ns before this release's quota path change, which has no figure yet; atq_plane, atq_twin and the whole 8-port build have no timing figure, because their runs did not end in this release on a loaded machine |
+| No layout has passed | `make pnr` of atq_egs and atq_flush at 16 ports reached detailed routing (setup slack 0.60 and 5.04 ns and hold slack 0.21 and 0.20 ns after global routing, worst over both corners) and had not finished when this release was made. The 4-port layouts of the larger units were not started |
+| The 8-port build is not laid out whole | its synthesis did not complete, so there is no cell count to decide whether it can be placed and routed in 24 GB, and it is laid out unit by unit instead |
+| The gate-level checks run on units only | `make gate-test` and `make gate-reset` pass on the atq_egs and atq_flush netlists; no netlist of a whole build was simulated |
+| A copy left in a plane past the record timer can be lost | the plane residence bound of the interface specification (7.1) stays below the 8,192-slot twin record timer only for AGING up to 4 at 16 ports and up to 10 at 8 ports, and the reset value is 16. A copy still in its plane when its record is released is eliminated at its outlet, and if both copies outlive the timer the cell is lost without arming a gap timer. The bound is an upper bound, and the element wait bound is proved only for AGING up to 3 |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
-| A flow that receives cells on both planes in one slot gets one release step in that slot | the resequencer skips release steps on a flow in its lookup cycle as well as in its handling cycle |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
-| A cover point of the test plan is never hit | the runs of `make coverage` (8 ports, seed 1) reach every unit at or above 90 % of lines and branches (lowest: atq_rsv, 92.9 % of lines), and hit 31 of the 32 cover points; `cover_reset_mid_packet` cannot fire, because its flag is raised only while `rst_n` is low, where the cover points are disabled |
-| The resequencer no-repeat proof is bounded at 20 cycles | its induction step fails from unreachable states of the free list, and the invariants that tie the free list, the held-address table and the flow tables together are not written |
+| The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants that tie the watched cell to the verdict, lookup and arrival registers, the park table and the forced-gap target, and a held cell can outlive a full turn of the 16-bit sequence numbers in the proof's free environment. The place proof (no place of the cell RAM written while in use) now closes by induction |
+| Mutant M36 survives `unit_twin_smoke` | no stimulus of that test brings an outlet verdict, move or lag drop on a plane that holds no copy of the record; it needs a new case in that test |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
-| The files are not all in Verible's format | `make lint` fails its format check until the tree is formatted with `make format` in one commit |
 
 ## Documents
 
