@@ -48,7 +48,7 @@ if [ "${1:-}" = "--one" ]; then
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv Makefile "$copy"/
+  cp -r rtl dv syn Makefile "$copy"/
   if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
     echo -e "$id\tline gone\t$test"
     rm -rf "$copy"
@@ -68,7 +68,7 @@ if [ "${1:-}" = "--one" ]; then
   status=$?
   if [ $status -eq 124 ]; then
     verdict="timeout"
-  elif grep -q "%Error" "$copy.log" && ! grep -q "TEST PASSED\|TEST FAILED\|Assertion failed\|\$fatal\|Verilog \$stop\|watchdog" "$copy.log"; then
+  elif grep -q "%Error\|No rule to make target" "$copy.log" && ! grep -q "TEST PASSED\|TEST FAILED\|Assertion failed\|\$fatal\|Verilog \$stop\|watchdog" "$copy.log"; then
     verdict="build error"
   elif [ $status -ne 0 ] || grep -q "TEST FAILED\|^FAIL top8" "$copy.log"; then
     verdict="killed"
