@@ -800,8 +800,8 @@ table.
    * - M36
      - atq_twin_record
      - unit_twin_smoke
-     - survived, listed as a known failure until a twin_smoke case drives an
-       event on a plane that holds no copy of a busy record
+     - killed by the twin_smoke case in which an old copy moves and fails on
+       plane 1 while the record holds only its first copy on plane 0
    * - M37, M38
      - atq_flush
      - unit_flush_smoke

@@ -644,6 +644,49 @@ module tb_twin_smoke;
     if (credits.size() != 0) expect_eq("cancel credit", credits.pop_front(), 200);
     expect_eq("record released after cancel", record_busy(2, pair_d), 0);
 
+    // An old copy with the identifier of a record taken again moves and
+    // fails on plane 1 while the record holds only a first copy on plane 0.
+    // Neither event may touch the record, and the failed copy is answered
+    // as a sole copy because it names no copy in flight on its plane.
+    take(3, 1, 400, pair_d);
+    prepare();
+    sent(3, pair_d, 0, 0);
+    run_slot();
+    prepare();
+    move(1, 1, 0, 3, pair_d);
+    lookup(0, 0, 1, 0, 3, pair_d, ORIGINAL, 1, 0);
+    run_slot();
+    prepare();
+    header(1, 1, 3, pair_d, 400, 1'b1);
+    lookup(0, 0, 1, 0, 3, pair_d, ORIGINAL, 1, 0);
+    run_slot();
+    prepare();
+    verdict(1, 1, 3, pair_d, 1, 0, 1);
+    lookup(0, 0, 1, 0, 3, pair_d, ORIGINAL, 1, 0);
+    run_slot();
+    expect_eq("no credit from old copies", credits.size(), 0);
+    expect_eq("record kept after old copies", record_busy(3, pair_d), 1);
+
+    // first copy delivered, second copy cancelled
+    prepare();
+    move(0, 1, 0, 3, pair_d);
+    run_slot();
+    prepare();
+    header(0, 1, 3, pair_d, 400, 1'b1);
+    run_slot();
+    prepare();
+    verdict(0, 1, 3, pair_d, 0, 0, 0);
+    run_slot();
+    query_pair[12+:4] = 4'(pair_d);
+    #1;
+    expect_eq("first copy passed", int'(query_passed[3]), 1);
+    prepare();
+    cancel(3, pair_d);
+    run_slot();
+    expect_eq("cancel credit returns", credits.size(), 1);
+    if (credits.size() != 0) expect_eq("cancel credit", credits.pop_front(), 300 + 10 + 0);
+    expect_eq("record released after cancel", record_busy(3, pair_d), 0);
+
     expect_eq("lag events", lag_events, 3);
     expect_eq("records free at the end", int'(busy != '0), 0);
 

@@ -208,7 +208,6 @@ and a 352-by-40-bit event select. None of these was shrunk in this release.
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants that tie the watched cell to the verdict, lookup and arrival registers, the park table and the forced-gap target, and a held cell can outlive a full turn of the 16-bit sequence numbers in the proof's free environment. The place proof (no place of the cell RAM written while in use) now closes by induction |
-| Mutant M36 survives `unit_twin_smoke` | no stimulus of that test brings an outlet verdict, move or lag drop on a plane that holds no copy of the record; it needs a new case in that test |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
 
 ## Documents
