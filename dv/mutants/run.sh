@@ -66,14 +66,23 @@ if [ "${1:-}" = "--one" ]; then
   target+=(BUILD=build JOBS=2 CCACHE_DIR="$ccache_dir")
   ( cd "$copy" && timeout 1800 make --no-print-directory "${target[@]}" ) > "$copy.log" 2>&1
   status=$?
+
+  # Only a verdict of the test is a kill: a failed check, an assertion or the
+  # cycle watchdog. A build error, a crash or a wall-clock time-out is none.
+  simlog="$copy.log"
+  case "$test" in
+    top8_*) simlog="$copy/build/top8/${test#top8_}.1.log" ;;
+  esac
   if [ $status -eq 124 ]; then
     verdict="timeout"
-  elif grep -q "%Error\|No rule to make target" "$copy.log" && ! grep -q "TEST PASSED\|TEST FAILED\|Assertion failed\|\$fatal\|Verilog \$stop\|watchdog" "$copy.log"; then
-    verdict="build error"
-  elif [ $status -ne 0 ] || grep -q "TEST FAILED\|^FAIL top8" "$copy.log"; then
+  elif [ -f "$simlog" ] && grep -q "TEST FAILED\|Assertion failed\|Verilog \$stop\|\$fatal" "$simlog"; then
     verdict="killed"
-  else
+  elif [ -f "$simlog" ] && grep -q "^TEST PASSED" "$simlog"; then
     verdict="survived"
+  elif grep -q "%Error\|No rule to make target\|(build" "$copy.log"; then
+    verdict="build error"
+  else
+    verdict="no verdict"
   fi
   echo -e "$id\t$verdict\t$test"
   rm -rf "$copy"
@@ -108,4 +117,4 @@ while IFS=$'\t' read -r id verdict test; do
 done < "$results"
 other=$(grep -vc $'\tkilled\|\tsurvived' "$results")
 echo "mutants: killed $killed, survived $survived, waived $waived_count, known survivors $known_count, other $other"
-[ "$survived" -eq 0 ] && ! grep -q $'\ttimeout\|\tmissing\|\tunknown' "$results"
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
