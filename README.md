@@ -86,19 +86,21 @@ that the 8-port build is laid out whole is not met (see Known issues).
 
 The figures below were measured with replication on, on the 16-port build
 with seed 1, by the runs that `make measure` makes (16 ports, the test's own
-full length). The load, latency and hot-spot rows were measured on this
-release's RTL. The other rows were measured on earlier RTL, before the
-resequencer pipelining and the per-plane copy report, and were not run
-again.
+full length). The last column says on which RTL each was measured.
 
-| Target | Requirement | Measured | Test |
-|---|---|---|---|
-| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop | `make measure` (`m_load85`) |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,170 cycles (median 299) over 7,720 protected cells: missed | `make measure` (`m_latency`) |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 91.55 %: missed; worst share 0.52 % from its weight: met, over 314,549 cycles | `make measure` (`m_hotspot`) |
-| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 16 of 13,937 unprotected packets lost with 19 corrupted cells | `make measure` (`m_failover`) |
-| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) |
-| Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order, one gap declared across the wrap | `make measure` (`seq_wrap`) |
+| Target | Requirement | Measured | Test | RTL |
+|---|---|---|---|---|
+| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop: met | `make measure` (`m_load85`) | this release |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,170 cycles (median 299) over 7,720 protected cells: missed | `make measure` (`m_latency`) | this release |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.45 % from its weight: met, over 265,014 cycles. All 28,267 drops were VOQ threshold drops of packets for the hot egress | `make measure` (`m_hotspot`) | this release |
+| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 15 of 13,937 unprotected packets lost with 15 corrupted cells | `make measure` (`m_failover`) | this release |
+| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | this release |
+| Sequence number wrap during a gap timeout | later packets in order | @@WRAP@@ | `make measure` (`seq_wrap`) | @@WRAP_RTL@@ |
+
+With the earlier reset thresholds (VOQ_THRESH 256) the hot spot gave 91.55
+% to the cold egresses, because the VOQs of the hot egress filled the whole
+ingress buffer. The new reset values keep the four VOQs of one egress to a
+quarter of the buffer (interface specification 5.1).
 
 `make formal` runs in CI and passes every proof at 4 ports. The element
 proofs, the plane route and cell-count proofs, the scheduler table proof,
