@@ -761,14 +761,13 @@ is given in the following table.
 Every unit is at or above 90 percent of lines and of branches. The 20 lines
 that atq_rsv missed are the bodies of the constant function ``log2`` in four
 of its files, which are not excluded while those files are being rewritten.
-Of the 32 cover points of the test plan, 31 were hit.
-``cover_reset_mid_packet`` was never hit, although the reset test resets the
-switch in mid-packet. Its flag in ``atq_tb_cover`` is a pulse raised only
-while ``rst_n`` is low, and the point is disabled in reset, so the point
-cannot fire after a reset of two or more cycles. It is listed as a known
-failure until the flag is held to the first cycle after reset. The line and
-branch points that were not reached are written by the report to
-``build/coverage/uncovered.txt``.
+Of the 32 cover points of the test plan, 31 were hit in that run.
+``cover_reset_mid_packet`` was not, because its flag in ``atq_tb_cover`` was
+a pulse raised only while ``rst_n`` was low, where the point is disabled.
+The flag is now held to the first cycle after reset. The merged figures
+were not measured again after that change and the merge of this release's
+branches. The line and branch points that were not reached are written by
+the report to ``build/coverage/uncovered.txt``.
 
 The added mutant rows M33 to M39 were drawn with
 ``dv/mutants/draw.py --count 2 --unit atq_dc --unit atq_twin --unit
@@ -811,6 +810,47 @@ table.
      - top8_smoke
      - killed
 
-M28 and M34 are the two rows waived without a proof. No row was drawn in
-atq_rsv, atq_se_queue or atq_plane, whose sources are being rewritten. The
-draw script takes such a unit by name once its sources are settled.
+M28 and M34 are the two rows waived without a proof. The rows M40 to M44
+were drawn with ``dv/mutants/draw.py --count 2 --unit atq_rsv --unit
+atq_se_queue --unit atq_plane`` once those sources were settled, and
+committed before their first run. atq_plane holds no data line with an
+operator of the list, so it has one row. Their results in one run of
+``.ci/run`` are listed in the following table.
+
+.. list-table:: Mutant rows M40 to M44
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Test
+     - Result
+   * - M40, M41
+     - atq_rsv, atq_rsv_pick
+     - unit_rsv_smoke
+     - killed
+   * - M42
+     - atq_se_queue
+     - unit_plane_smoke
+     - survived, listed as a known failure. It differs only when an arrival
+       meets a full queue, which the upstream credit never allows.
+   * - M43
+     - atq_se_queue
+     - unit_plane_smoke
+     - killed
+   * - M44
+     - atq_plane
+     - unit_plane_smoke
+     - killed
+
+Rows M11, M18 and M33 left the table, because their lines are gone: the
+beat position decode of ``atq_ing_seg`` and the slot phase of
+``atq_dc_link`` are now registered copies, and the arrival settle case of
+``atq_rsq_flow`` was removed with the forced release rework.
+
+Until this release a copy of the RTL whose make failed without a test
+verdict was counted as a kill. That happened to every row once the
+Makefile included ``syn/pnr.mk``, which the copies did not take. The
+runner now copies ``syn/`` and counts a row as killed only on a failed
+check, an assertion or the cycle watchdog of its test. A build error, a
+crash, a wall-clock time-out or a run without a verdict fails the mutant
+run.

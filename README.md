@@ -63,13 +63,21 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make pnr` | OpenROAD layout of `PNR_RUNS` to routed sign-off timing at the slow and fast corners, one row per run from `make pnr-report` | no |
 | `make gate-test`, `make gate-reset` | the synthesized atq_egs netlist in the egress smoke test (Verilator), and the atq_egs and atq_flush netlists leaving reset from unknown state (Icarus) | no |
 
-One run of `.ci/run` on a clean clone of this release with an empty HOME
-took 975 s (16 min 15 s) on 8 cores, with 62 passed and 0 failed, while two
-synthesis runs and a 16-port measurement shared the machine. The previous
-release's CI run took 859 s on the CI machine. The two tb_top builds set
-the length: in an earlier run of the same tests at 16 ports, Verilator took
-256 s and the C++ compile 627 s of wall time. Each model build prints its Verilator and
-C++ times, and each test its wall and processor time.
+One run of `.ci/run` on a clean clone with an empty HOME, on 8 cores
+shared with a 16-port measurement and two layouts, gave these results:
+lint and elaboration passed, the 12 proofs passed in 848 s of wall time,
+every unit testbench passed, both top-level sets gave 27 passed and 0
+failed with the listed failures run, and the mutant rows gave 31 killed
+among the unit rows and every top-level row killed but one equivalent row
+that is waived. Its verdict was a failure, because rows M11 and M33, whose
+lines are gone, and the survivor M42 were still in the table; the rows left
+the table and M42 was listed after that run. The coverage report of that
+run had not finished after 50 minutes when this release was made. The
+processor times that the builds print add up to about 12,000 s for the
+whole of `make ci`, which is about 100 minutes on 2 cores. The 8-port
+build with coverage and the copies of the top-level mutants dominate,
+because a top-level mutant changes most of the generated C++ and so gains
+little from the compiler cache.
 
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
 does not fail `make test`. A surviving mutant listed there as `mutant_<id>`
@@ -95,7 +103,7 @@ full length). The last column says on which RTL each was measured.
 | Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.45 % from its weight: met, over 265,014 cycles. All 28,267 drops were VOQ threshold drops of packets for the hot egress | `make measure` (`m_hotspot`) | this release |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 15 of 13,937 unprotected packets lost with 15 corrupted cells | `make measure` (`m_failover`) | this release |
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | this release |
-| Sequence number wrap during a gap timeout | later packets in order | @@WRAP@@ | `make measure` (`seq_wrap`) | @@WRAP_RTL@@ |
+| Sequence number wrap during a gap timeout | later packets in order | not exercised on this release: the test's flow stops short of the wrap under the new reset VOQ_THRESH (see Known issues). On earlier RTL 2,760 of 2,761 packets were delivered in order, with one gap declared across the wrap | `make measure` (`seq_wrap`) | this release; earlier RTL for the figure |
 
 With the earlier reset thresholds (VOQ_THRESH 256) the hot spot gave 91.55
 % to the cold egresses, because the VOQs of the hot egress filled the whole
@@ -195,6 +203,7 @@ and a 352-by-40-bit event select. None of these was shrunk in this release.
 | Item | Reason |
 |---|---|
 | Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299, measured on the scheduler rules that this release keeps. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
+| `seq_wrap` does not reach the wrap | its stimulus was written for the earlier reset VOQ_THRESH of 256, and under 64 most of its packets are uncertain at admission, so the flow stops at 2,761 packets (all but one delivered in order) and the test fails its own check. It must set its own thresholds |
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
 | A forced gap can drop a good cell still in a plane | the expected number moves to the forcing cell s at once, so a good cell numbered between the held cells and s that arrives after s is late, with its packet (design review DR-26). Moving the expected number to s - SEQ_WINDOW + 1 instead would skip only the lost cell |
 | One park store per egress can be held for GAP_AGE | a second loss inside the parked range keeps the store until that flow's gap timer expires, and meanwhile every cell that would force a gap on any flow of that egress is dropped (design review DR-27) |
