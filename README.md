@@ -198,6 +198,34 @@ pointers and counts of the 64 VOQs are updated in parallel in flops. In
 atq_csr, `atq_csr_cnt` holds 640 ten-bit pre-counters, each with its adder,
 and a 352-by-40-bit event select. None of these was shrunk in this release.
 
+## Layout
+
+`make pnr` runs the OpenROAD flow for IHP SG13G2 from `syn/config.mk` and
+`syn/atq.sdc` through placement, clock tree, routing, fill and the final
+report, in its own folder under `build/pnr`. `syn/signoff.tcl` then reads the
+routed design with its extracted parasitics and reports the worst setup and
+hold slack at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners, and
+`syn/pnr_report.sh` prints one row per run. A run passes when every net is
+routed, the detailed router reports no DRC violation and no slack is negative
+at either corner. A run that stops before its final report fails and is listed
+with the last stage that it reached.
+
+The port budgets of `syn/atq.sdc` are listed in the following table. Each
+side of a unit boundary gets a fifth of the 12.5 ns period.
+
+| Constraint | Inputs | Outputs |
+|---|---|---|
+| Maximum delay | 2.50 ns | 2.50 ns |
+| Minimum delay | 0.30 ns | 0.10 ns |
+| Drive or load | `sg13g2_buf_4` | 10 fF |
+
+The 8-port build is not laid out whole, because it is far past 40,000 cells.
+`make pnr` lays out the 16-port build unit by unit. The units of about 11,000
+cells (`atq_egs`, `atq_flush`) are laid out whole at 16 ports, and every other
+unit at 4 ports, the smallest size that elaborates.
+
+No layout has passed yet (see Known issues).
+
 ## Known issues
 
 | Item | Reason |
