@@ -764,9 +764,10 @@ of its files, which are not excluded while those files are being rewritten.
 Of the 32 cover points of the test plan, 31 were hit in that run.
 ``cover_reset_mid_packet`` was not, because its flag in ``atq_tb_cover`` was
 a pulse raised only while ``rst_n`` was low, where the point is disabled.
-The flag is now held to the first cycle after reset. The merged figures
-were not measured again after that change and the merge of this release's
-branches. The line and branch points that were not reached are written by
+The flag is now held to the first cycle after reset, and the CI run of
+this release hits that point. It misses ``cover_late_cell`` instead,
+because under the forced release rule late_window drops no cell late. Every
+unit stays at or above 90 percent of lines and branches in that run. The line and branch points that were not reached are written by
 the report to ``build/coverage/uncovered.txt``.
 
 The added mutant rows M33 to M39 were drawn with

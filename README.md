@@ -71,8 +71,9 @@ failed with the listed failures run, and the mutant rows gave 31 killed
 among the unit rows and every top-level row killed but one equivalent row
 that is waived. Its verdict was a failure, because rows M11 and M33, whose
 lines are gone, and the survivor M42 were still in the table; the rows left
-the table and M42 was listed after that run. The coverage report of that
-run had not finished after 50 minutes when this release was made. The
+the table and M42 was listed after that run. Its coverage report gave at least 92.7 % of lines and 94.0 % of
+branches in every unit and 31 of the 32 cover points, with the late-cell
+point missed and listed. The
 processor times that the builds print add up to about 12,000 s for the
 whole of `make ci`, which is about 100 minutes on 2 cores. The 8-port
 build with coverage and the copies of the top-level mutants dominate,
@@ -247,6 +248,7 @@ No layout has passed yet (see Known issues).
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants that tie the watched cell to the verdict, lookup and arrival registers, the park table and the forced-gap target, and a held cell can outlive a full turn of the 16-bit sequence numbers in the proof's free environment. The place proof (no place of the cell RAM written while in use) now closes by induction |
+| The late-cell cover point is not hit | under the forced release rule `late_window` drops no cell late, and no other test of the CI set delivers a good cell behind the expected number, so `cover_late_cell` is missed (31 of 32 cover points hit, `make coverage`, 8 ports, seed 1). Every unit is at or above 90 % of lines and branches in that run (lowest atq_rsv, 92.7 % of lines and 94.0 % of branches) |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
 
 ## Documents
