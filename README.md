@@ -236,7 +236,7 @@ No layout has passed yet (see Known issues).
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
 | A forced gap can drop a good cell still in a plane | the expected number moves to the forcing cell s at once, so a good cell numbered between the held cells and s that arrives after s is late, with its packet (design review DR-26). Moving the expected number to s - SEQ_WINDOW + 1 instead would skip only the lost cell |
 | One park store per egress can be held for GAP_AGE | a second loss inside the parked range keeps the store until that flow's gap timer expires, and meanwhile every cell that would force a gap on any flow of that egress is dropped (design review DR-27) |
-| `share_weights` fails on the 8-port build | with IN_WEIGHT 1 to 4 at a hot egress the weight-1 ingress takes 0.1322 of the egress against 0.1, 32 percent above its weight against the 5 percent allowed (seed 1, 28,800-cycle window). Class 1 alone follows the weights, and classes 2 and 3 are pressed towards equal shares. The shared OTHER credit counter and the one-packet lock per (ingress, egress) are suspected and were not tried. Not yet run on the 16-port build |
+| `share_weights` fails on the 8-port build | with IN_WEIGHT 1 to 4 at a hot egress the weight-1 ingress takes 0.1322 of the egress against 0.1, 32 percent above its weight against the 5 percent allowed (seed 1, 28,800-cycle window). Class 1 alone follows the weights, and classes 2 and 3 are pressed towards equal shares. The shared OTHER credit counter and the one-packet lock per (ingress, egress) are suspected and were not tried. On the 16-port build the weight-1 ingress is 27.8 percent above its weight |
 | Not yet at 80 MHz | atq_rsv at 8 ports gave -0.22 ns before this release's quota path change, which has no figure yet; atq_plane, atq_twin and the whole 8-port build have no timing figure, because their runs did not end in this release on a loaded machine |
 | No layout has passed | `make pnr` of atq_egs and atq_flush at 16 ports reached detailed routing (setup slack 0.60 and 5.04 ns and hold slack 0.21 and 0.20 ns after global routing, worst over both corners) and had not finished when this release was made. The 4-port layouts of the larger units were not started |
 | The 8-port build is not laid out whole | its synthesis did not complete, so there is no cell count to decide whether it can be placed and routed in 24 GB, and it is laid out unit by unit instead |
