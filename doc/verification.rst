@@ -323,10 +323,10 @@ with seed 1.
    * - voq_burst
      - top level, one ingress fills every class VOQ of one egress to its
        threshold while its other destinations run
-     - passes on the 8-port build
+     - pass on both builds
    * - share_weights
      - top level, IN_WEIGHT 1 to 4 at a hot egress, shares of classes 1 to 3
-     - fails on the 8-port build (known issue, section 8)
+     - fails on both builds (known issue, section 8)
    * - twin_unid
      - top level, every twin record held, then a send waits
      - pass on both builds
