@@ -63,19 +63,19 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make pnr` | OpenROAD layout of `PNR_RUNS` to routed sign-off timing at the slow and fast corners, one row per run from `make pnr-report` | no |
 | `make gate-test`, `make gate-reset` | the synthesized atq_egs netlist in the egress smoke test (Verilator), and the atq_egs and atq_flush netlists leaving reset from unknown state (Icarus) | no |
 
-One run of `.ci/run` on a clean clone with an empty HOME, on 8 cores
-shared with a 16-port measurement and two layouts, gave these results:
+One run of `.ci/run` on a clean clone with an empty HOME took 3,100 s
+(12,127 s of processor time) on 8 cores shared with a 16-port measurement
+and two layouts, with 90 passed and 2 failed. In detail:
 lint and elaboration passed, the 12 proofs passed in 848 s of wall time,
 every unit testbench passed, both top-level sets gave 27 passed and 0
 failed with the listed failures run, and the mutant rows gave 31 killed
-among the unit rows and every top-level row killed but one equivalent row
-that is waived. Its verdict was a failure, because rows M11 and M33, whose
+among the unit rows and every top-level row killed but M02, which is waived with
+its eqy proof. Its verdict was a failure, because rows M11 and M33, whose
 lines are gone, and the survivor M42 were still in the table; the rows left
 the table and M42 was listed after that run. Its coverage report gave at least 92.7 % of lines and 94.0 % of
 branches in every unit and 31 of the 32 cover points, with the late-cell
 point missed and listed. The
-processor times that the builds print add up to about 12,000 s for the
-whole of `make ci`, which is about 100 minutes on 2 cores. The 8-port
+12,127 s of processor time are about 100 minutes on 2 cores. The 8-port
 build with coverage and the copies of the top-level mutants dominate,
 because a top-level mutant changes most of the generated C++ and so gains
 little from the compiler cache.
