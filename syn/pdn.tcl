@@ -7,11 +7,14 @@ source $::env(PLATFORM_DIR)/pdn.tcl
 # SRAM macros
 # ----------------------------------------------------------------------------
 # The macros bring VDD!, VDDARRAY! and VSS! out on Metal4, so Metal5 stripes
-# across each macro join them to the TopMetal1 grid above.
+# across each macro join them to the TopMetal1 grid above. The grid names
+# the macro masters, because define_pdn_grid escapes the brackets of
+# generate-block instance names and then finds no such instance.
 set macros {}
 foreach inst [[ord::get_db_block] getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    lappend macros [$inst getName]
+  set master [$inst getMaster]
+  if {[$master isBlock] && [lsearch -exact $macros [$master getName]] < 0} {
+    lappend macros [$master getName]
   }
 }
 
@@ -22,7 +25,7 @@ if {[llength $macros] > 0} {
   global_connect
 
   define_pdn_grid -macro -name {sram} -voltage_domains {CORE} \
-    -instances $macros -halo {2.0 2.0} -grid_over_boundary
+    -cells $macros -halo {2.0 2.0} -grid_over_boundary
   add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.810} -pitch {11.240} \
     -offset {5.620}
   add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
