@@ -23,7 +23,6 @@ module atq_se_props #(
   localparam DEPTH = `ATQ_SE_QUEUE_DEPTH;
   localparam SB_W = `ATQ_SB_CODE_W;
   localparam AGE_W = `ATQ_AGE_W;
-  localparam AGING_MAX = 3;
   localparam [`ATQ_PHASE_W-1:0] LAST_PHASE = `ATQ_SLOT_CYCLES - 1;
 
   // --------------------------------------------------------------------------
@@ -150,9 +149,9 @@ module atq_se_props #(
 
   always @(posedge clk) aging_reg <= aging;
 
+  // Any aging limit, held from the first cycle after reset
   always @* begin
     assume (rst == !started_reg);
-    assume (aging <= AGING_MAX);
     if (started_reg) assume (aging == aging_reg);
   end
 
