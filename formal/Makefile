@@ -5,14 +5,17 @@
 SBY    ?= sby
 OUT    ?= ../build/formal
 
-# proof name = <sby file>_<task>, or the file alone when it has no tasks
+# proof name = <sby file>_<task>, or the file alone when it has no tasks.
+# equiv_M42 and equiv_M42_strength run the protocol miter of the switch
+# element from dv/mutants.
 PROOFS := se_inner se_last plane_count plane_route rsv_tables \
           rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3 \
-          rsq_order rsq_place rsq_reach
+          rsq_order rsq_place rsq_reach equiv_M42 equiv_M42_strength
 
 # Longest first, so that a parallel run ends with the short ones
 ORDER  := rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3 rsq_order rsq_place \
-          rsq_reach plane_count plane_route rsv_tables se_inner se_last
+          rsq_reach equiv_M42 equiv_M42_strength plane_count plane_route rsv_tables \
+          se_inner se_last
 
 VERDICTS := $(addprefix $(OUT)/,$(addsuffix .verdict,$(ORDER)))
 
@@ -45,3 +48,32 @@ $(OUT)/%.verdict: FORCE
 	test -n "$$mode" && test -n "$$depth" && test -n "$$time" || verdict=FAIL; \
 	echo "$$verdict $$proof $${mode:-unknown} depth $${depth:-unknown}" \
 	  "processor $${time:-unknown} s ($(OUT)/$$proof.log)" | tee $@
+
+# ----------------------------------------------------------------------------
+# Mutant M42 under the link rules
+# ----------------------------------------------------------------------------
+# equiv_M42 passes when the miter proves the mutant equivalent. The strength
+# check passes when the same miter finds the inverted place search not
+# equivalent from reset.
+EQUIV_WORK := $(abspath $(OUT))/equiv
+FAULT      := search_inverted rtl/fabric/atq_se_queue.v 151 \
+              'if (!valid_reg[place]) begin' 'if (valid_reg[place]) begin'
+
+$(OUT)/equiv_M42.verdict: FORCE
+	@mkdir -p $(OUT)
+	@rm -f $@; log=$(abspath $(OUT))/equiv_M42.log; \
+	if (cd .. && MUTANT_WORK=$(EQUIV_WORK) dv/mutants/equiv_protocol.sh M42) > $$log 2>&1; \
+	then verdict=PASS; else verdict=FAIL; fi; \
+	time=$$(sed -n 's/.*processor \([0-9][0-9]*\) s .*/\1/p' $$log); \
+	test -n "$$time" || verdict=FAIL; \
+	echo "$$verdict equiv_M42 prove depth 2 processor $${time:-unknown} s ($$log)" | tee $@
+
+$(OUT)/equiv_M42_strength.verdict: FORCE
+	@mkdir -p $(OUT)
+	@rm -f $@; log=$(abspath $(OUT))/equiv_M42_strength.log; \
+	(cd .. && MUTANT_WORK=$(EQUIV_WORK) dv/mutants/equiv_protocol.sh --fault $(FAULT)) > $$log 2>&1; \
+	if [ $$? -eq 1 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	time=$$(sed -n 's/.*processor \([0-9][0-9]*\) s .*/\1/p' $$log); \
+	test -n "$$time" || verdict=FAIL; \
+	echo "$$verdict equiv_M42_strength bmc depth 25 processor $${time:-unknown} s ($$log)" | tee $@
+
