@@ -385,9 +385,12 @@ made on 8 cores shared with other jobs at a load average near 40. The
 scheduler credit proofs ran under ``make JOBS=2 formal`` on commit 02c4abc.
 The other proofs were run one at a time from the same sby files on commit
 8b0325b, which adds the registered one-hot release pick of atq_rsq and the
-slot-position copies of atq_se and leaves the scheduler RTL unchanged. The times are processor seconds as SymbiYosys reports them,
+slot-position copies of atq_se and leaves the scheduler RTL unchanged. The
+element proofs and the two mutant proofs were run later from
+``formal/Makefile``, two at a time, on the RTL of commit 134f10a at a load
+average near 20. The times are processor seconds as SymbiYosys reports them,
 because at that load a proof took about three times as long in wall-clock
-time. The proofs need about 2,000 processor seconds in all, of which the
+time. The proofs need about 2,200 processor seconds in all, of which the
 four scheduler credit proofs take about 1,650.
 
 .. list-table:: Formal proofs at 4 ports
@@ -401,7 +404,7 @@ four scheduler credit proofs take about 1,650.
      - Result
      - Processor time, s
    * - se_inner, se_last
-     - One switch element, inner and last stage, aging limit 0 to 3. No
+     - One switch element, inner and last stage, any aging limit. No
        cell is lost, a lag drop being the only other exit, and each drop
        frees exactly its own place. A queue holds at most four cells, a
        header enters and leaves only with a place, valid is held for the
@@ -410,7 +413,7 @@ four scheduler credit proofs take about 1,650.
      - prove, 8
      - smtbmc yices
      - pass
-     - 9, 5
+     - 7, 15
    * - plane_count
      - One plane with free routes, contention counters, pair flags, payload
        and sidebands. The cells counted in at the inlets, less those counted
@@ -468,12 +471,30 @@ four scheduler credit proofs take about 1,650.
      - smtbmc bitwuzla
      - pass
      - 71
+   * - equiv_M42
+     - Mutant M42 against the original switch element, inner and last
+       stage, under the upstream credit rule. Every port of the element and
+       of its two queues is equal.
+     - prove, 2
+     - smtbmc bitwuzla
+     - pass
+     - 80, 77
+   * - equiv_M42_strength
+     - The same miter with the place search of the queue inverted. The
+       proof fails, and the search from reset finds outputs that differ.
+     - prove, 2, then bmc, 25
+     - smtbmc bitwuzla
+     - pass (not equivalent, cycle 2)
+     - 83
 
 An offered cell whose output has space at a slot end loses at most
 max(AGING, 1) such decisions and wins the next one. With space at every slot
 end it therefore leaves the element within max(AGING, 1) + 1 slots. This is
-the wait bound of the switch element, and the element proofs hold it for
-aging limits up to 3.
+the wait bound of the switch element. The element proofs hold it for every
+aging limit from 0 to 255, held from the first cycle after reset, by
+k-induction at depth 8. Their invariants tie the wait count of every offer
+to the contention counter of its cell, so the induction does not depend on
+the value of the limit.
 
 The switch element, each of its queues and each place of a queue keep their
 own one-hot copy of the slot phase, and a plane keeps one registered copy per
@@ -557,11 +578,50 @@ grant exactly while both planes are in service. The
 ``atq_formal_rsv_chk`` checker counts held credits from the take, so the
 pending terms have no simulation form.
 
+Mutant M42 holds ``free_found`` of ``atq_se_queue`` at 1, so an arrival
+always takes a place. It differs from the original only when a header meets
+a queue whose four places are all in use, which the upstream credit rule
+never allows. eqy cannot take an input rule, so
+``dv/mutants/equiv_protocol.sh M42`` proves the equivalence with
+SymbiYosys instead. The script applies the row to copies of the element
+sources in the build folder, renames the copied modules, and reads the
+original and the mutated element into the miter
+``dv/mutants/atq_se_miter.sv``, which drives both with the same inputs.
+Reset is asserted in the first cycle only. The one input rule is the
+credit rule of each input link. Its sender holds four credits after reset,
+spends one per header, regains one per credit pulse of its queue, and sends
+a header only while it holds a credit. The element checker asserts this
+rule at every element input (``a_input_queue_not_over``), and se_inner
+proves that an inner element keeps it as a sender (``a_send_with_space``).
+At the plane inlets the sender is atq_dc, whose checker asserts the same
+rule in simulation only. Data, sidebands, downstream credits, roles,
+distances, lag marks and the aging limit are free in every cycle. The cell
+storage has no reset, so both copies are assumed to leave reset with equal
+contents. The miter asserts that every port of the two elements and of
+their four queues is equal from the first cycle after reset.
+
+k-induction with bitwuzla closes the proof at depth 2 for an inner and a
+last-stage element. Its invariants hold the control state and the storage
+of the two copies equal, the phase copies of the original equal to the slot
+phase, and, for each queue of the original, the credit count of the
+element proofs with its phase and send terms. With yices the induction step
+had not finished after 10 minutes. When the proof does not close, the script searches 25 cycles from
+reset with the invariants left out, so that it reports a difference only
+where an output differs. Two faulty copies check the strength of the miter
+under the same rule. With the place search inverted, the outputs differ at
+cycle 2, where the first header finds no place (equiv_M42_strength). With
+the search limited to places 0 to 2, which differs only when those three
+places are in use and place 3 is free, the outputs differ at cycle 17 for
+both stage kinds, in 244 processor seconds. The second check is run by hand
+with ``dv/mutants/equiv_protocol.sh --fault``.
+
 Of the invariants of the requirements, the scheduler proofs cover the table
 cap and the plane proofs the loss inside a plane, both without bound.
 Delivery exactly once and in order for each flow is shown by the top-level
 tests against the reference model. The resequencer proofs cover its
-no-repeat part to depth 20 and the use of its cell RAM without bound.
+no-repeat part to depth 20 and the use of its cell RAM without bound. The
+element proofs cover the wait bound of a cell in a switch element for every
+aging limit, without bound.
 
 7 Murphi models
 ===============
