@@ -613,7 +613,10 @@ cycle 2, where the first header finds no place (equiv_M42_strength). With
 the search limited to places 0 to 2, which differs only when those three
 places are in use and place 3 is free, the outputs differ at cycle 17 for
 both stage kinds, in 244 processor seconds. The second check is run by hand
-with ``dv/mutants/equiv_protocol.sh --fault``.
+with ``dv/mutants/equiv_protocol.sh --fault``. In a copy of the miter
+without the credit rule, the search finds M42 not equivalent at cycle 22 of
+an inner element, so the proof rests on that rule and the miter reaches a
+full queue.
 
 Of the invariants of the requirements, the scheduler proofs cover the table
 cap and the plane proofs the loss inside a plane, both without bound.
