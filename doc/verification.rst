@@ -598,7 +598,8 @@ rule in simulation only. Data, sidebands, downstream credits, roles,
 distances, lag marks and the aging limit are free in every cycle. The cell
 storage has no reset, so both copies are assumed to leave reset with equal
 contents. The miter asserts that every port of the two elements and of
-their four queues is equal from the first cycle after reset.
+their four queues is equal from the first cycle after reset. It compares
+two copies of the design, so it has no simulation form.
 
 k-induction with bitwuzla closes the proof at depth 2 for an inner and a
 last-stage element. Its invariants hold the control state and the storage
