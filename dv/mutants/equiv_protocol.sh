@@ -7,9 +7,9 @@
 # The mutated copy of atq_se, atq_se_queue or atq_se_arb is set against the
 # original in dv/mutants/atq_se_miter.sv, for an inner and a last-stage
 # element. The only input rule is the upstream credit rule, and the miter
-# asserts that every port of the element and of its queues stays equal. PDR
-# must close both tasks. --fault plants a fault that is not in the table,
-# to show that the miter finds a real difference.
+# asserts that every port of the element and of its queues stays equal.
+# k-induction must close both proofs. --fault plants a fault that is not in
+# the table, to show that the miter finds a real difference.
 # Exit status: 0 equivalent, 1 not equivalent, 2 not decided or not built.
 set -u
 table=dv/mutants/mutants.tsv
