@@ -51,13 +51,15 @@ $(PNR_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/pdn.tcl syn/signoff.tcl
 # The atq_egs and atq_flush netlists of their layout runs are simulated with
 # the cell models of the PDK. gate-test runs the egress smoke test with atq_egs
 # as a netlist, and gate-reset starts both netlists from unknown state in
-# Icarus and checks their control outputs after reset.
+# Icarus and checks their control outputs after reset. gate-top and
+# gate-top-reset do the same for the synthesized netlist of the whole switch
+# at 4 ports.
 GATE_BUILD   := $(abspath $(BUILD))/gate
 GATE_RUNS    := atq_egs_16 atq_flush_16
 GATE_NETLIST  = $(PNR_BUILD)/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v
 CELL_MODELS  ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 
-.PHONY: gate-test gate-reset
+.PHONY: gate-test gate-reset gate-top gate-top-reset gate-top-netlist gate-top-build
 
 # Icarus 13 rejects the ifnone edge paths in the specify blocks of the cell
 # models, and the flops see clock and data only through the delayed nets of
@@ -83,3 +85,56 @@ gate-reset: $(GATE_BUILD)/sg13g2_stdcell.v
 	  $(CELL_MODELS)/sg13g2_udp.v $(GATE_BUILD)/sg13g2_stdcell.v
 	@dv/scripts/run_test.sh $(GATE_BUILD)/results.txt gate_reset $(GATE_BUILD)/reset.log \
 	  vvp -n $(GATE_BUILD)/reset.vvp
+
+# ----------------------------------------------------------------------------
+# Gate-level checks of the whole switch (outside CI)
+# ----------------------------------------------------------------------------
+# The netlist is the 1_synth result of make synth, which must have run first:
+#   make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4
+# SYNTH_BARE skips the floorplan step, which did not end on the 8-port build.
+GATE_TOP_RUN     ?= atq_top_4
+GATE_TOP_PORTS   := $(lastword $(subst _, ,$(GATE_TOP_RUN)))
+GATE_TOP_NETLIST  = $(SYNTH_BUILD)/$(GATE_TOP_RUN)/results/ihp-sg13g2/$(GATE_TOP_RUN)/base/1_2_yosys.v
+GATE_TOP_TESTS   ?= smoke repl
+GATE_TOP_SEED    ?= 1
+GATE_TOP_DIR     := $(GATE_BUILD)/top$(GATE_TOP_PORTS)
+SRAM_MODELS      ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+
+# The macro models are read with FUNCTIONAL, which leaves out their specify
+# blocks and the delayed copies of their pins, as for the cell models.
+GATE_SRAM_MODELS := $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+                    $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+                    $(wildcard $(SRAM_MODELS)/RM_IHPSG13_[12]P_*_c2_bm_bist.v)
+GATE_TOP_MODELS   = $(GATE_TOP_NETLIST) $(CELL_MODELS)/sg13g2_udp.v $(GATE_BUILD)/sg13g2_stdcell.v \
+                    $(GATE_SRAM_MODELS)
+
+gate-top-netlist:
+	@test -f $(GATE_TOP_NETLIST) || { echo "FAIL gate: no netlist $(GATE_TOP_NETLIST)"; \
+	  echo "run make synth SYNTH_RUNS=$(GATE_TOP_RUN) SYNTH_BARE=$(GATE_TOP_RUN) first"; exit 1; }
+
+# The bound checkers and fabric probes of dv/top look at RTL nets that the
+# netlist does not keep, so the build leaves them out and takes a latency
+# probe without steps. The netlist keeps no parameters (PINNOTFOUND), and the
+# two ports of the two-port macro model write one array (MULTIDRIVEN).
+gate-top-build: gate-top-netlist $(GATE_BUILD)/sg13g2_stdcell.v
+	$(call model_build,$(GATE_TOP_DIR),tb_top,$(VFLAGS) -Wno-lint -Wno-style -Wno-PINNOTFOUND \
+	  -Wno-MULTIDRIVEN -DFUNCTIONAL -DATQ_TB_PORTS=$(GATE_TOP_PORTS) -f dv/gate/tb_top.f $(GATE_TOP_MODELS))
+	@test -x $(GATE_TOP_DIR)/sim || { echo "FAIL gate_top$(GATE_TOP_PORTS) (build)"; exit 1; }
+
+gate-top: export TEST_TIMEOUT ?= 3600
+gate-top: gate-top-build
+	@status=0; for test in $(GATE_TOP_TESTS); do \
+	  dv/scripts/run_test.sh $(GATE_BUILD)/results.txt gate_top$(GATE_TOP_PORTS)/$$test \
+	    $(GATE_TOP_DIR)/$$test.$(GATE_TOP_SEED).log $(GATE_TOP_DIR)/sim +verilator+rand+reset+2 \
+	    +verilator+seed+$(GATE_TOP_SEED) +test=$$test +seed=$(GATE_TOP_SEED) || status=1; \
+	done; exit $$status
+
+# Every cell, flop and macro word starts unknown, as Icarus leaves them.
+gate-top-reset: export TEST_TIMEOUT ?= 3600
+gate-top-reset: gate-top-netlist $(GATE_BUILD)/sg13g2_stdcell.v
+	/usr/bin/time -f '%e s %M KB' -o $(GATE_BUILD)/top_reset.time \
+	  iverilog -g2012 -gno-specify -DFUNCTIONAL -DATQ_GATE_PORTS=$(GATE_TOP_PORTS) -I rtl/include \
+	  -s tb_gate_top_reset -o $(GATE_BUILD)/top_reset.vvp dv/gate/tb_gate_top_reset.v $(GATE_TOP_MODELS)
+	@echo "gate-top-reset: compiled in $$(cat $(GATE_BUILD)/top_reset.time)"
+	@dv/scripts/run_test.sh $(GATE_BUILD)/results.txt gate_top_reset $(GATE_BUILD)/top_reset.log \
+	  /usr/bin/time -f '%e s %M KB' vvp -n $(GATE_BUILD)/top_reset.vvp
