@@ -108,18 +108,25 @@ GATE_SRAM_MODELS := $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 GATE_TOP_MODELS   = $(GATE_TOP_NETLIST) $(CELL_MODELS)/sg13g2_udp.v $(GATE_BUILD)/sg13g2_stdcell.v \
                     $(GATE_SRAM_MODELS)
 
+# The 4-port netlist holds about 1.44 million cells. Icarus was past 7 GB
+# while still elaborating it and Verilator past 5.5 GB while still parsing it,
+# so the two targets must not run side by side.
 gate-top-netlist:
 	@test -f $(GATE_TOP_NETLIST) || { echo "FAIL gate: no netlist $(GATE_TOP_NETLIST)"; \
 	  echo "run make synth SYNTH_RUNS=$(GATE_TOP_RUN) SYNTH_BARE=$(GATE_TOP_RUN) first"; exit 1; }
 
 # The bound checkers and fabric probes of dv/top look at RTL nets that the
 # netlist does not keep, so the build leaves them out and takes a latency
-# probe without steps. The netlist keeps no parameters (PINNOTFOUND), and the
-# two ports of the two-port macro model write one array (MULTIDRIVEN).
+# probe without steps. The netlist keeps the units as modules, but each is
+# renamed after its instance (atq_ing$atq_top.g_ingress[0].u_ing) and its
+# buses are split into bits, so no bind statement would match. The netlist
+# keeps no parameters (PINNOTFOUND), and the two ports of the two-port macro
+# model write one array (MULTIDRIVEN).
 gate-top-build: gate-top-netlist $(GATE_BUILD)/sg13g2_stdcell.v
 	$(call model_build,$(GATE_TOP_DIR),tb_top,$(VFLAGS) -Wno-lint -Wno-style -Wno-PINNOTFOUND \
 	  -Wno-MULTIDRIVEN -DFUNCTIONAL -DATQ_TB_PORTS=$(GATE_TOP_PORTS) -f dv/gate/tb_top.f $(GATE_TOP_MODELS))
-	@test -x $(GATE_TOP_DIR)/sim || { echo "FAIL gate_top$(GATE_TOP_PORTS) (build)"; exit 1; }
+	@test -x $(GATE_TOP_DIR)/sim || { echo "FAIL gate_top$(GATE_TOP_PORTS) (build)"; \
+	  echo "FAIL gate_top$(GATE_TOP_PORTS)" >> $(GATE_BUILD)/results.txt; exit 1; }
 
 gate-top: export TEST_TIMEOUT ?= 3600
 gate-top: gate-top-build
@@ -134,7 +141,8 @@ gate-top-reset: export TEST_TIMEOUT ?= 3600
 gate-top-reset: gate-top-netlist $(GATE_BUILD)/sg13g2_stdcell.v
 	/usr/bin/time -f '%e s %M KB' -o $(GATE_BUILD)/top_reset.time \
 	  iverilog -g2012 -gno-specify -DFUNCTIONAL -DATQ_GATE_PORTS=$(GATE_TOP_PORTS) -I rtl/include \
-	  -s tb_gate_top_reset -o $(GATE_BUILD)/top_reset.vvp dv/gate/tb_gate_top_reset.v $(GATE_TOP_MODELS)
+	  -s tb_gate_top_reset -o $(GATE_BUILD)/top_reset.vvp dv/gate/tb_gate_top_reset.v $(GATE_TOP_MODELS) \
+	  || { echo "FAIL gate_top_reset (build)"; echo "FAIL gate_top_reset" >> $(GATE_BUILD)/results.txt; exit 1; }
 	@echo "gate-top-reset: compiled in $$(cat $(GATE_BUILD)/top_reset.time)"
 	@dv/scripts/run_test.sh $(GATE_BUILD)/results.txt gate_top_reset $(GATE_BUILD)/top_reset.log \
 	  /usr/bin/time -f '%e s %M KB' vvp -n $(GATE_BUILD)/top_reset.vvp
