@@ -27,10 +27,20 @@ export SYNTH_HDL_FRONTEND = slang
 # so it is skipped.
 export SYNTH_ARGS         = -noabc -noshare
 
-# The whole switch is synthesized with its units kept as modules, because
-# the flat run outgrew the memory of the shared machine.
-ifeq ($(ATQ_TOP),atq_top)
-export SYNTH_HIERARCHICAL = 1
+# The plane, the twin unit and the whole switch keep their repeated
+# modules, because read_slang elaborates every instance apart and a flat run
+# would map all 32 elements of a plane one by one. syn/merge.tcl points the
+# instances of equal parameters at one module and keeps it. The flow's
+# SYNTH_HIERARCHICAL mode is not used, because its first coarse pass ignores
+# SYNTH_ARGS and so runs the share pass, where the 8-port build stalled.
+ATQ_KEEP_atq_plane := atq_se
+ATQ_KEEP_atq_twin  := atq_twin_ingress atq_twin_lookup
+ATQ_KEEP_atq_top   := atq_ing atq_rsv atq_dc atq_plane atq_se atq_pmon \
+                      atq_twin atq_twin_ingress atq_twin_lookup atq_flush \
+                      atq_rsq atq_rasm atq_egs atq_csr
+ifneq ($(ATQ_KEEP_$(ATQ_TOP)),)
+export ATQ_KEEP_MODULES       = $(ATQ_KEEP_$(ATQ_TOP))
+export SYNTH_CANONICALIZE_TCL = $(ATQ_ROOT)/syn/merge.tcl
 endif
 
 # The SECDED position function is unrolled once per call, which exceeds the

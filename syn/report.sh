@@ -47,10 +47,16 @@ for run in "$@"; do
     continue
   fi
 
-  cells=$(awk '$NF == "cells" { print $1; exit }' "$stat")
-  flops=$(awk '$NF ~ /^sg13g2_s?df/ { sum += $1 } END { print sum + 0 }' "$stat")
-  macros=$(awk '$NF ~ /^RM_IHPSG13/ { sum += $1 } END { print sum + 0 }' "$stat")
-  area=$(awk -F': ' '/Chip area for module/ { printf "%.0f", $2; exit }' "$stat")
+  # A run with kept modules ends its report with the totals of the design
+  # hierarchy, which are read instead of the first module's own counts.
+  totals=$(awk '/^=== design hierarchy ===/ { found = 1 } found' "$stat")
+  if [ -z "$totals" ]; then
+    totals=$(cat "$stat")
+  fi
+  cells=$(awk '$NF == "cells" { print $1; exit }' <<<"$totals")
+  flops=$(awk '$NF ~ /^sg13g2_s?df/ { sum += $1 } END { print sum + 0 }' <<<"$totals")
+  macros=$(awk '$NF ~ /^RM_IHPSG13/ { sum += $1 } END { print sum + 0 }' <<<"$totals")
+  area=$(awk -F': ' '/Chip area for (top )?module/ { printf "%.0f", $2; exit }' <<<"$totals")
   wns_fp=$(slack "$timing" floorplan)
   wns_est=$(slack "$timing" buffered)
   read -r seconds kilobytes cpu < <(awk '{ print $1, $3, ($5 == "" ? "n/a" : $5 + $6) }' \
