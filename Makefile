@@ -305,7 +305,11 @@ SYNTH_JOBS  ?= 3
 SYNTH_CORES ?= 2
 # These runs skip the flow's floorplan step, which did not end on them in an
 # hour, and time the synthesized netlist in a bare core area instead.
-SYNTH_BARE  ?= atq_plane_16 atq_twin_16 atq_top_8
+SYNTH_BARE  ?= atq_plane_16 atq_twin_16
+# These runs stop at the Yosys netlist and its statistics. The timing step
+# links the netlist flat, and the 16-port plane took 3.9 GB there for
+# 717,000 cells, so the whole 8-port build would not fit the shared machine.
+SYNTH_NETLIST ?= atq_top_8
 SYNTH_BUILD := $(abspath $(BUILD))/synth
 FLOW_HOME   ?= /opt/orfs/flow
 
@@ -334,9 +338,10 @@ $(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl syn/merge.tcl
 	    DESIGN_CONFIG=$(abspath syn/config.mk) \
 	    ATQ_RUN=$* ATQ_TOP=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*) \
 	    ATQ_PORTS=$(lastword $(subst _, ,$*)) NUM_CORES=$(SYNTH_CORES) \
-	    $(if $(filter $*,$(SYNTH_BARE)),1_synth ATQ_FROM_SYNTH=1,2_1_floorplan) \
-	    run RUN_SCRIPT=$(abspath syn/timing.tcl) \
-	    RUN_LOG_NAME_STEM=atq_timing > flow.log 2>&1 \
+	    $(if $(filter $*,$(SYNTH_NETLIST)),do-yosys-canonicalize do-yosys,\
+	      $(if $(filter $*,$(SYNTH_BARE)),1_synth ATQ_FROM_SYNTH=1,2_1_floorplan) \
+	      run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=atq_timing) \
+	    > flow.log 2>&1 \
 	  || { echo "synth: $* failed, $(SYNTH_BUILD)/$*/flow.log"; tail -5 flow.log; exit 1; }
 	@echo "synth: $* done in $$(cat $(SYNTH_BUILD)/$*/time.txt)"
 	@touch $@

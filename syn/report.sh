@@ -41,7 +41,7 @@ for run in "$@"; do
   reports=$build/$run/reports/ihp-sg13g2/$run/base
   stat=$reports/synth_stat.txt
   timing=$reports/atq_timing.rpt
-  if [ ! -s "$stat" ] || [ ! -s "$timing" ]; then
+  if [ ! -s "$stat" ]; then
     echo "$run: report missing in $reports"
     status=1
     continue
@@ -57,13 +57,24 @@ for run in "$@"; do
   flops=$(awk '$NF ~ /^sg13g2_s?df/ { sum += $1 } END { print sum + 0 }' <<<"$totals")
   macros=$(awk '$NF ~ /^RM_IHPSG13/ { sum += $1 } END { print sum + 0 }' <<<"$totals")
   area=$(awk -F': ' '/Chip area for (top )?module/ { printf "%.0f", $2; exit }' <<<"$totals")
-  wns_fp=$(slack "$timing" floorplan)
-  wns_est=$(slack "$timing" buffered)
+  # A run without a timing report has no slack, which fails the report
+  wns_fp=missing
+  wns_est=missing
+  if [ -s "$timing" ]; then
+    wns_fp=$(slack "$timing" floorplan)
+    wns_est=$(slack "$timing" buffered)
+  else
+    status=1
+  fi
   read -r seconds kilobytes cpu < <(awk '{ print $1, $3, ($5 == "" ? "n/a" : $5 + $6) }' \
     "$build/$run/time.txt" 2>/dev/null)
 
   number='^-?[0-9]+(\.[0-9]+)?$'
-  for value in "$cells" "$area" "$wns_fp" "$wns_est" "$seconds" "$kilobytes"; do
+  values=("$cells" "$area" "$seconds" "$kilobytes")
+  if [ -s "$timing" ]; then
+    values+=("$wns_fp" "$wns_est")
+  fi
+  for value in "${values[@]}"; do
     if ! [[ $value =~ $number ]]; then
       echo "$run: unparsed report in $build/$run"
       status=1
@@ -71,9 +82,13 @@ for run in "$@"; do
     fi
   done
 
-  printf "%-14s %8d %8d %7d %12d %9.2f %9.2f %7.0f %7s %7.1f\n" "$run" "$cells" "$flops" \
+  if [ -s "$timing" ]; then
+    wns_fp=$(printf "%.2f" "$wns_fp")
+    wns_est=$(printf "%.2f" "$wns_est")
+  fi
+  printf "%-14s %8d %8d %7d %12d %9s %9s %7.0f %7s %7.1f\n" "$run" "$cells" "$flops" \
     "$macros" "$area" "$wns_fp" "$wns_est" "$seconds" "$cpu" "$(echo "$kilobytes / 1048576" | bc -l)"
-  if [ $paths = 1 ]; then
+  if [ $paths = 1 ] && [ -s "$timing" ]; then
     failing_paths "$timing"
   fi
 done

@@ -90,6 +90,7 @@ module atq_ing #(
 
   wire                             pkt_valid;
   wire [           `ATQ_VOQ_W-1:0] pkt_voq;
+  wire [            `ATQ_VOQS-1:0] pkt_select;
   wire [           `ATQ_INDEX_W:0] pkt_cells;
   wire [           `ATQ_LEN_W-1:0] pkt_len;
   wire [               ADDR_W-1:0] pkt_head;
@@ -186,6 +187,7 @@ module atq_ing #(
       .link_next       (seg_link_next),
       .pkt_valid       (pkt_valid),
       .pkt_voq         (pkt_voq),
+      .pkt_select      (pkt_select),
       .pkt_cells       (pkt_cells),
       .pkt_len         (pkt_len),
       .pkt_head        (pkt_head),
@@ -239,6 +241,7 @@ module atq_ing #(
       .rst             (rst),
       .pkt_valid       (pkt_valid),
       .pkt_voq         (pkt_voq),
+      .pkt_select      (pkt_select),
       .pkt_cells       (pkt_cells),
       .pkt_len         (pkt_len),
       .pkt_head        (pkt_head),

@@ -46,6 +46,7 @@ module atq_ing_seg #(
     // Packet descriptor, one cycle after tlast
     output wire                   pkt_valid,
     output wire [ `ATQ_VOQ_W-1:0] pkt_voq,
+    output wire [  `ATQ_VOQS-1:0] pkt_select,
     output wire [ `ATQ_INDEX_W:0] pkt_cells,
     output wire [ `ATQ_LEN_W-1:0] pkt_len,
     output wire [     ADDR_W-1:0] pkt_head,
@@ -66,6 +67,7 @@ module atq_ing_seg #(
   localparam BEATS_W = 7;
   localparam LANES = `ATQ_PAYLOAD_BEATS;
   localparam [LANES-1:0] POSITION_FIRST = 1;
+  localparam [`ATQ_VOQS-1:0] VOQ_FIRST = 1;
   localparam [BEATS_W-1:0] MAX_BEATS = 7'd96;
   localparam integer PORTS_INT = N_PORTS;
   localparam [PORT_W:0] PORTS = PORTS_INT[PORT_W:0];
@@ -110,6 +112,8 @@ module atq_ing_seg #(
   reg pkt_valid_next;
   reg [`ATQ_VOQ_W-1:0] pkt_voq_reg;
   reg [`ATQ_VOQ_W-1:0] pkt_voq_next;
+  reg [`ATQ_VOQS-1:0] pkt_select_reg;
+  reg [`ATQ_VOQS-1:0] pkt_select_next;
   reg [CELLS_W-1:0] pkt_cells_reg;
   reg [CELLS_W-1:0] pkt_cells_next;
   reg [LEN_W-1:0] pkt_len_reg;
@@ -265,6 +269,7 @@ module atq_ing_seg #(
     stage_next      = stage_reg;
     pkt_valid_next  = 1'b0;
     pkt_voq_next    = pkt_voq_reg;
+    pkt_select_next = pkt_select_reg;
     pkt_cells_next  = pkt_cells_reg;
     pkt_len_next    = pkt_len_reg;
     pkt_head_next   = pkt_head_reg;
@@ -305,6 +310,7 @@ module atq_ing_seg #(
         cells_next      = {CELLS_W{1'b0}};
         pkt_valid_next  = 1'b1;
         pkt_voq_next    = {class_now, dest_now};
+        pkt_select_next = VOQ_FIRST << {class_now, dest_now};
         pkt_cells_next  = cells_reg + {{(CELLS_W - 1) {1'b0}}, alloc_take};
         pkt_len_next    = len_now;
         pkt_head_next   = (cells_reg == {CELLS_W{1'b0}}) ? alloc_addr : head_reg;
@@ -335,6 +341,7 @@ module atq_ing_seg #(
       cells_reg      <= {CELLS_W{1'b0}};
       cur_valid_reg  <= 1'b0;
       pkt_valid_reg  <= 1'b0;
+      pkt_select_reg <= {`ATQ_VOQS{1'b0}};
       pkt_cells_reg  <= {CELLS_W{1'b0}};
       pkt_drop_reg   <= 1'b0;
       pkt_reason_reg <= {`ATQ_DROP_W{1'b0}};
@@ -351,6 +358,7 @@ module atq_ing_seg #(
       cells_reg      <= cells_next;
       cur_valid_reg  <= cur_valid_next;
       pkt_valid_reg  <= pkt_valid_next;
+      pkt_select_reg <= pkt_select_next;
       pkt_cells_reg  <= pkt_cells_next;
       pkt_drop_reg   <= pkt_drop_next;
       pkt_reason_reg <= pkt_reason_next;
@@ -380,6 +388,7 @@ module atq_ing_seg #(
   // --------------------------------------------------------------------------
   assign pkt_valid  = pkt_valid_reg;
   assign pkt_voq    = pkt_voq_reg;
+  assign pkt_select = pkt_select_reg;
   assign pkt_cells  = pkt_cells_reg;
   assign pkt_len    = pkt_len_reg;
   assign pkt_head   = pkt_head_reg;

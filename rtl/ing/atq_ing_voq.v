@@ -15,6 +15,7 @@ module atq_ing_voq #(
     // Packet descriptor from segmentation
     input wire                   pkt_valid,
     input wire [ `ATQ_VOQ_W-1:0] pkt_voq,
+    input wire [  `ATQ_VOQS-1:0] pkt_select,
     input wire [ `ATQ_INDEX_W:0] pkt_cells,
     input wire [ `ATQ_LEN_W-1:0] pkt_len,
     input wire [     ADDR_W-1:0] pkt_head,
@@ -125,7 +126,9 @@ module atq_ing_voq #(
     end
   endfunction
 
-  wire [           VOQS-1:0] pkt_onehot = onehot_of(pkt_voq);
+  // The packet VOQ comes decoded from a register in segmentation, because
+  // the admission decision behind it steers the next state of every VOQ.
+  wire [           VOQS-1:0] pkt_onehot = pkt_select;
   wire [           VOQS-1:0] grant_onehot = onehot_of(grant_voq);
   wire [           VOQS-1:0] fetch_onehot = onehot_of(fetch_voq);
 
