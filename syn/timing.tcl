@@ -5,8 +5,22 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 # The largest units start from the synthesized netlist with a bare core
 # area, because the flow's floorplan step did not end on them in an hour.
-if {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)} {
+# ATQ_MODULE times one kept module of the netlist alone, with the port
+# budgets of the SDC on its own ports.
+set bare [expr {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)}]
+set report $::env(REPORTS_DIR)/atq_timing.rpt
+if {[info exists ::env(ATQ_MODULE)] && $::env(ATQ_MODULE) ne ""} {
+  set ::env(DESIGN_NAME) $::env(ATQ_MODULE)
+  set report $::env(REPORTS_DIR)/$::env(ATQ_REPORT)
+  load_design 1_2_yosys.v 1_2_yosys.sdc
+  set bare 1
+} elseif {$bare} {
   load_design 1_synth.odb 1_synth.sdc
+} else {
+  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+}
+
+if {$bare} {
   initialize_floorplan -utilization $::env(CORE_UTILIZATION) \
     -aspect_ratio 1 -core_space 10 -site $::env(PLACE_SITE)
   if {[file exists $::env(PLATFORM_DIR)/make_tracks.tcl]} {
@@ -15,11 +29,7 @@ if {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)} {
     make_tracks
   }
   set_routing_layers -signal $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER)
-} else {
-  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
 }
-
-set report $::env(REPORTS_DIR)/atq_timing.rpt
 
 proc report_slow { report title } {
   set file [open $report a]
