@@ -29,6 +29,17 @@ if {$bare} {
     make_tracks
   }
   set_routing_layers -signal $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER)
+
+  # Tie cells and ABC buffers as the floorplan step leaves them. Yosys maps
+  # every constant to one tie cell, and repair_design did not end on a
+  # plane in 35 minutes with such nets left in.
+  foreach tie [list $::env(TIELO_CELL_AND_PORT) $::env(TIEHI_CELL_AND_PORT)] {
+    set tie_cell [lindex [get_lib_cell [lindex $tie 0]] 0]
+    set tie_library [get_name [get_property $tie_cell library]]
+    repair_tie_fanout -separation $::env(TIE_SEPARATION) \
+      $tie_library/[lindex $tie 0]/[lindex $tie 1]
+  }
+  remove_buffers
 }
 
 proc report_slow { report title } {
