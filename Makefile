@@ -307,8 +307,8 @@ SYNTH_CORES ?= 2
 # hour, and time the synthesized netlist in a bare core area instead.
 SYNTH_BARE  ?= atq_plane_16 atq_twin_16
 # These runs stop at the Yosys netlist and its statistics. The timing step
-# links the netlist flat, and the 16-port plane took 3.9 GB there for
-# 717,000 cells, so the whole 8-port build would not fit the shared machine.
+# links the netlist flat, where the 16-port plane of 717,000 cells reached
+# 4.9 GB, and the whole 8-port build is several times larger.
 SYNTH_NETLIST ?= atq_top_8
 SYNTH_BUILD := $(abspath $(BUILD))/synth
 FLOW_HOME   ?= /opt/orfs/flow
