@@ -5,8 +5,22 @@ source $::env(SCRIPTS_DIR)/load.tcl
 
 # The largest units start from the synthesized netlist with a bare core
 # area, because the flow's floorplan step did not end on them in an hour.
-if {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)} {
+# ATQ_MODULE times one kept module of the netlist alone, with the port
+# budgets of the SDC on its own ports.
+set bare [expr {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)}]
+set report $::env(REPORTS_DIR)/atq_timing.rpt
+if {[info exists ::env(ATQ_MODULE)] && $::env(ATQ_MODULE) ne ""} {
+  set ::env(DESIGN_NAME) $::env(ATQ_MODULE)
+  set report $::env(REPORTS_DIR)/$::env(ATQ_REPORT)
+  load_design 1_2_yosys.v 1_2_yosys.sdc
+  set bare 1
+} elseif {$bare} {
   load_design 1_synth.odb 1_synth.sdc
+} else {
+  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+}
+
+if {$bare} {
   initialize_floorplan -utilization $::env(CORE_UTILIZATION) \
     -aspect_ratio 1 -core_space 10 -site $::env(PLACE_SITE)
   if {[file exists $::env(PLATFORM_DIR)/make_tracks.tcl]} {
@@ -15,11 +29,18 @@ if {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)} {
     make_tracks
   }
   set_routing_layers -signal $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER)
-} else {
-  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
-}
 
-set report $::env(REPORTS_DIR)/atq_timing.rpt
+  # Tie cells and ABC buffers as the floorplan step leaves them. Yosys maps
+  # every constant to one tie cell, and repair_design did not end on a
+  # plane in 35 minutes with such nets left in.
+  foreach tie [list $::env(TIELO_CELL_AND_PORT) $::env(TIEHI_CELL_AND_PORT)] {
+    set tie_cell [lindex [get_lib_cell [lindex $tie 0]] 0]
+    set tie_library [get_name [get_property $tie_cell library]]
+    repair_tie_fanout -separation $::env(TIE_SEPARATION) \
+      $tie_library/[lindex $tie 0]/[lindex $tie 1]
+  }
+  remove_buffers
+}
 
 proc report_slow { report title } {
   set file [open $report a]
