@@ -343,7 +343,8 @@ A VOQ (e, c) of ingress i is a candidate when:
 - it holds an ungranted cell;
 - the credit counter of (i, e) for its class group is at least 1 (protected
   for class 0, other for classes 1 to 3);
-- for c not 0, no packet of another class from i to e is in progress;
+- for c not 0, no packet of another class from i to e is in progress, and
+  when no packet is in progress, c is the turn class of (i, e) defined below;
 - the allowance of (i, e) is above zero.
 
 A candidate is eligible when, in addition, the table's count for e is below
@@ -354,6 +355,17 @@ ingresses that have them never reach the table entry.
 
 A packet of classes 1 to 3 is in progress from its first granted cell until
 its last cell is granted. Class 0 has one VOQ per egress and needs no lock.
+
+Every (i, e) has a turn pointer, reset to class 1. The turn class of (i, e)
+is the first class in the order pointer, pointer+1, ... over classes 1 to 3
+(3 is followed by 1) whose VOQ (e, c) holds an ungranted cell. A grant of
+class c in 1 to 3 to egress e moves the pointer of (i, e) to the class after
+c. New packets to one egress therefore take the classes with cells in turn.
+Without the turn, the class of each new packet at an egress short of credit
+would be the class that the ingress WRR picks first. That favours the
+class of highest weight and leaves the other classes of the ingress with no
+packet queued at the egress, so the class DRR of section 8.3 serves other
+ingresses in their place and the shares of IN_WEIGHT are not kept.
 
 The class is chosen by weighted round robin. Each ingress has a class pointer
 p (reset 0) and a count per class (reset to its weight). Let E be the classes
@@ -382,8 +394,10 @@ The following details are part of the rule:
 - Credits, demand and eligibility use the counter values at the start of the
   cycle. A return or a quota change in the same cycle counts from the next
   cycle.
-- A class 0 grant leaves the in-progress lock unchanged. A search depth of 0
-  grants nothing.
+- A class 0 grant leaves the in-progress lock and the turn pointer
+  unchanged. A search depth of 0 grants nothing. The turn class uses the VOQ
+  state of the pick cycle, and a flush restore leaves the turn pointers
+  unchanged.
 - Tau and the search depth must only change while SCHED_EN has been clear for
   at least N slots, because counts already in the tables would otherwise move
   to other target slots.

@@ -1543,6 +1543,7 @@ typedef struct {
   int       allowance[REF_MAX_PORTS][REF_MAX_PORTS];
   int       weight[REF_MAX_PORTS][REF_MAX_PORTS];
   int       lock[REF_MAX_PORTS][REF_MAX_PORTS];
+  int       turn[REF_MAX_PORTS][REF_MAX_PORTS];
   int       cls_ptr[REF_MAX_PORTS];
   int       cls_cnt[REF_MAX_PORTS][REF_CLASSES];
   int       voq_ptr[REF_MAX_PORTS][REF_CLASSES];
@@ -1595,6 +1596,7 @@ void ref_rsv_init(int ports, int tau, int depth, int class_wt, int planes) {
       }
       rsv.weight[e][i]    = 1;
       rsv.allowance[i][e] = 8;
+      rsv.turn[i][e]      = 1;
     }
   }
 }
@@ -1640,8 +1642,24 @@ int ref_rsv_target(int ingress, int slot) {
   return slot + ref_rsv_cri(ingress, slot) + 3;
 }
 
+/* With no packet in progress, only the first class with a cell in the order
+ * turn, turn+1, ... over classes 1 to 3 may start one */
+static int rsv_turn_first(int i, int e, int c) {
+  int k;
+  for (k = 0; k < 3; k++) {
+    int t = (rsv.turn[i][e] - 1 + k) % 3 + 1;
+    if (rsv_voq_bit(rsv.pending[i], e, t)) {
+      return t == c;
+    }
+  }
+  return 0;
+}
+
 static int rsv_lock_free(int i, int e, int c) {
-  return c == 0 || rsv.lock[i][e] == 0 || rsv.lock[i][e] == c;
+  if (c == 0) {
+    return 1;
+  }
+  return rsv.lock[i][e] != 0 ? rsv.lock[i][e] == c : rsv_turn_first(i, e, c);
 }
 
 /* A pair grant needs two protected credits, and a flushing egress has no
@@ -1799,6 +1817,7 @@ int ref_rsv_pick(int ingress, int entry_blocked, int pick_a) {
     rsv.allowance[i][e]--;
     if (chosen != 0) {
       rsv.lock[i][e] = rsv_voq_bit(rsv.head_last[i], e, chosen) ? 0 : chosen;
+      rsv.turn[i][e] = chosen % 3 + 1;
     }
     if (pair) {
       rsv.replica[i][e]++;

@@ -41,6 +41,10 @@ module atq_rsv_egress #(
   localparam GROUP_PROT = 0;
   localparam GROUP_OTHER = 1;
 
+  localparam [CLASS_W-1:0] CLASS_ONE = 2'd1;
+  localparam [CLASS_W-1:0] CLASS_TWO = 2'd2;
+  localparam [CLASS_W-1:0] CLASS_THREE = 2'd3;
+
   localparam [CREDIT_W-1:0] TAKE_SINGLE = 1;
   localparam [CREDIT_W-1:0] TAKE_PAIR = 2;
 
@@ -57,6 +61,8 @@ module atq_rsv_egress #(
   reg  [          N_PORTS-1:0] lock_active_next;
   reg  [  N_PORTS*CLASS_W-1:0] lock_class_reg;
   reg  [  N_PORTS*CLASS_W-1:0] lock_class_next;
+  reg  [  N_PORTS*CLASS_W-1:0] turn_class_reg;
+  reg  [  N_PORTS*CLASS_W-1:0] turn_class_next;
 
   // --------------------------------------------------------------------------
   // Reload values
@@ -84,8 +90,40 @@ module atq_rsv_egress #(
   wire [       COUNTERS-1:0] credit_ok;
   reg  [        N_PORTS-1:0] allowance_ok;
   reg  [N_PORTS*CLASSES-1:0] lock_free;
+  reg  [N_PORTS*CLASSES-1:0] turn_first;
   reg  [        N_PORTS-1:0] demand;
   reg                        group_of_class;
+  reg  [        CLASSES-1:1] pending;
+
+  // A new packet of classes 1 to 3 starts only in the first class with a cell
+  // from the turn pointer on. Without the turn, an egress short of credit
+  // would receive mostly the class of highest WRR weight, and the egress DRR
+  // would find the other classes of the ingress empty.
+  always @* begin : turn_order
+    integer ingress;
+
+    for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
+      pending                              = voq_pending[ingress*CLASSES+1+:CLASSES-1];
+      turn_first[ingress*CLASSES+:CLASSES] = {CLASSES{1'b0}};
+      case (turn_class_reg[ingress*CLASS_W+:CLASS_W])
+        CLASS_TWO: begin
+          turn_first[ingress*CLASSES+2] = pending[2];
+          turn_first[ingress*CLASSES+3] = pending[3] && !pending[2];
+          turn_first[ingress*CLASSES+1] = pending[1] && !pending[2] && !pending[3];
+        end
+        CLASS_THREE: begin
+          turn_first[ingress*CLASSES+3] = pending[3];
+          turn_first[ingress*CLASSES+1] = pending[1] && !pending[3];
+          turn_first[ingress*CLASSES+2] = pending[2] && !pending[3] && !pending[1];
+        end
+        default: begin
+          turn_first[ingress*CLASSES+1] = pending[1];
+          turn_first[ingress*CLASSES+2] = pending[2] && !pending[1];
+          turn_first[ingress*CLASSES+3] = pending[3] && !pending[1] && !pending[2];
+        end
+      endcase
+    end
+  end
 
   always @* begin : eligibility_terms
     integer ingress;
@@ -97,8 +135,9 @@ module atq_rsv_egress #(
       for (class_idx = 0; class_idx < CLASSES; class_idx = class_idx + 1) begin
         group_of_class = (class_idx != 0);
         lock_free[ingress*CLASSES+class_idx] = (class_idx == 0) ||
-            !lock_active_reg[ingress] ||
-            (lock_class_reg[ingress*CLASS_W+:CLASS_W] == class_idx[CLASS_W-1:0]);
+            (lock_active_reg[ingress] ?
+             (lock_class_reg[ingress*CLASS_W+:CLASS_W] == class_idx[CLASS_W-1:0]) :
+             turn_first[ingress*CLASSES+class_idx]);
         voq_ok[ingress*CLASSES+class_idx] = credit_ok[ingress*GROUPS+group_of_class] &&
             lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress] && !flush_active;
         demand[ingress] = demand[ingress] ||
@@ -186,13 +225,17 @@ module atq_rsv_egress #(
     allowance_next   = allowance_reg;
     lock_active_next = lock_active_reg;
     lock_class_next  = lock_class_reg;
+    turn_class_next  = turn_class_reg;
 
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
       if (take_hit[ingress]) begin
         allowance_next[ingress*ALLOW_W+:ALLOW_W] = allowance_reg[ingress*ALLOW_W+:ALLOW_W] - 1'b1;
         if (take_class[ingress*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) begin
-          lock_active_next[ingress]                 = !take_last[ingress];
+          lock_active_next[ingress] = !take_last[ingress];
           lock_class_next[ingress*CLASS_W+:CLASS_W] = take_class[ingress*CLASS_W+:CLASS_W];
+          turn_class_next[ingress*CLASS_W+:CLASS_W] =
+              (take_class[ingress*CLASS_W+:CLASS_W] == CLASS_THREE) ? CLASS_ONE :
+              take_class[ingress*CLASS_W+:CLASS_W] + 1'b1;
         end
       end
     end
@@ -217,12 +260,14 @@ module atq_rsv_egress #(
       allowance_reg   <= allowance_full;
       lock_active_reg <= {N_PORTS{1'b0}};
       lock_class_reg  <= {N_PORTS * CLASS_W{1'b0}};
+      turn_class_reg  <= {N_PORTS{CLASS_ONE}};
     end else begin
       credit_reg      <= credit_next;
       applied_reg     <= applied_next;
       allowance_reg   <= allowance_next;
       lock_active_reg <= lock_active_next;
       lock_class_reg  <= lock_class_next;
+      turn_class_reg  <= turn_class_next;
     end
   end
 
