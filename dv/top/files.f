@@ -11,5 +11,6 @@ dv/top/atq_tb_pkg.sv
 dv/top/atq_tb_probes.sv
 dv/top/atq_tb_cover.sv
 dv/top/atq_tb_latency.sv
+dv/top/atq_tb_share_probe.sv
 dv/top/tb_top.sv
 dv/model/atq_ref.c
