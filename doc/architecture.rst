@@ -1120,3 +1120,44 @@ A protected class needs an allowance of its own, reloaded among the
 ingresses with class 0 demand, to keep the parity fairness that the shared
 allowance gives, and a bound on the picks it takes ahead of the other
 classes. Neither is built.
+
+5 Sharing of a congested egress
+===============================
+
+The shares of a congested egress follow IN_WEIGHT only while every sending
+ingress keeps a complete packet of each class queued at that egress, because
+the class and ingress DRR of ``atq_egs`` can give a weight only to a queue
+that holds a packet. Every sender to such an egress is short of credit most
+of the time, so the class of its next packet there is decided by the first
+pick that lands on the egress once the in-progress lock is free. Before the
+turn class of the Interface Specification (6.2), that pick followed the
+ingress class WRR, which grants the class of highest weight most often.
+
+A probe of the top-level testbench (``+share_probe``) counts, for egress 0
+and the four senders of ``share_weights``, the grants per class and the
+cycles in which an egress class queue of each sender holds no packet. Its
+results on the 8-port build (seed 1, 28,800-cycle window) are given in the
+following table for the weight-1 and weight-4 ingresses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Grants of classes 1, 2, 3 (weight 1, weight 4)
+     - Class 2 queue empty (weight 1, weight 4)
+     - Shares (weight 1, weight 4)
+   * - Class WRR alone
+     - 320, 328, 312 and 1,075, 704, 867
+     - 71 and 55 percent of cycles
+     - 0.1322 and 0.3678
+   * - With the turn class
+     - 248, 245, 241 and 960, 960, 960
+     - 0 and 5 percent of cycles
+     - 0.1000 and 0.4000
+
+With the turn class, new packets to one egress rotate over the classes that
+hold cells, so each sender offers the egress the class mix that its class
+DRR serves, and ``share_weights`` gives every share equal to its weight to
+four decimal places on the 8-port build. The lock itself is kept, because a packet in
+progress per class would let partial packets hold up to 3(M - 1) credits,
+more than the OTHER quota.
