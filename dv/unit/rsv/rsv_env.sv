@@ -981,8 +981,14 @@ module rsv_env #(
     if (pair_limit >= 0) ref_rsv_set_pair_limit(pair_limit);
     repeat (4) @(posedge clk);
 
-    // First cycle after reset is phase 0 of slot 0
-    rst <= 1'b0;
+    // First cycle after reset is phase 0 of slot 0, as with the slot counter of
+    // the switch. The slot terms are driven again at the release, because the
+    // phase of the previous episode's last cycle was seen to outlast the
+    // assignments at the start of the reset.
+    slot_phase <= '0;
+    slot_start <= 1'b1;
+    slot_count <= '0;
+    rst        <= 1'b0;
     cycle    = 0;
     abs_slot = 0;
     phase    = 0;
