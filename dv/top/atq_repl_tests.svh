@@ -765,10 +765,12 @@ endtask
 // that follows is declared across the wrap to 0.
 //
 // A packet dropped at admission takes no sequence numbers, so the source
-// is paced by the packets the flow still owes, which keeps the VOQ far
-// below VOQ_THRESH and every admission certain. The flow's OTHER quota is
-// raised to the largest allowed, 1024/N, so that credits do not hold it
-// below line rate.
+// is paced by the packets the flow still owes and every admission must be
+// certain. At most seven packets of 24 cells are then queued or in the
+// switch, so VOQ_THRESH of the ingress is raised to 184 and the other
+// classes are lowered to the 24 cells of one packet, which keeps the sum of
+// the admission rule at 256. The flow's OTHER quota is raised to the
+// largest allowed, 1024/N, so that credits do not hold it below line rate.
 task automatic test_seq_wrap();
   int     a = 1;
   int     e = 2;
@@ -778,6 +780,8 @@ task automatic test_seq_wrap();
 
   max_cycles = 3000000;
   reg_write(`ATQ_REG_GAP_AGE, 32'd32);
+  for (int c = 0; c < 4; c++) set_class_thresh(a, c, c == 1 ? 184 : 24);
+  set_voq_thresh(a, 184);
   raise_quotas(16'(1 << a), e, 1024 / N);
   while (cells < 65535) begin
     int take = (65535 - cells > 24) ? 24 : 65535 - cells;
