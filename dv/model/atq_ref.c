@@ -623,6 +623,8 @@ const char *ref_last_msg(void) {
 
 #define RSQ_NONE       (-1)
 
+#define RSQ_SLOT_CYCLES 5
+
 typedef struct {
   long long first;
   int       cells;
@@ -654,13 +656,23 @@ typedef struct {
   long long      open_next;
   int            discarding;
 
-  /* Forced release: the forcing cell, its arrival cycle, the cells held
-   * at that moment, and whether placement of the forcing cell is not yet
-   * proven by a later delivery */
+  /* Last forced window move: the forcing cell s, the new expected number
+   * s - SEQ_WINDOW + 1 (base), the outlet cycle and plane of s, the held
+   * cells below the base, and whether its forced release may still run */
   int            releasing;
   long long      force_seq;
+  long long      force_base;
   long long      force_cycle;
   int            force_held;
+  int            force_plane;
+
+  /* Release steps counted before slot step_slot of the release, as a
+   * range, and the last slot with a plane 1 cell of the flow */
+  long long      step_slot;
+  long long      steps_lo;
+  long long      steps_hi;
+  long long      p1_slot;
+  int            p1_good;
   long long      delivered_end;
   int            out_pkt;
   int            out_cells;
@@ -675,12 +687,12 @@ typedef struct {
   long long      released;
   long long      gaps;
   long long      parked;
+  long long      behind;
 } rsq_flow_t;
 
-/* One park store per egress, with the highest cell parked in it */
+/* One park store per egress, taken by the flow whose forced release runs */
 typedef struct {
   rsq_flow_t *owner;
-  long long   parked_max;
 } rsq_store_t;
 
 static rsq_flow_t  *rsq_flows[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
@@ -858,37 +870,87 @@ static void rsq_hold(rsq_flow_t *flow, long long seq, int parked) {
   *state |= RSQ_HELD | (parked ? RSQ_PARKED : 0);
 }
 
-/* The placement of a forcing cell is proven once the egress has sent it or
- * a later cell. Before that, an arrival up to force_held - 2 cycles after
- * the forcing one is still inside the release, because the held cells leave
- * one per cycle at most. */
+/* Steps of a forced release up to the start of slot j after the forcing
+ * slot. Steps fall at phases 2 to 4, from two cycles after the forcing
+ * cell is handled (phase 1 on plane 0, phase 2 on plane 1), and phase 2 is
+ * skipped in a slot in which plane 1 delivers a cell of the flow. Whether a
+ * failed cell counts as delivered is not stated, so it gives a range. */
+static void rsq_count_steps(rsq_flow_t *flow, long long slot) {
+  for (; flow->step_slot < slot; flow->step_slot++) {
+    int skip_lo = 0;
+    int skip_hi = 0;
+    if (flow->step_slot == 0) {
+      flow->steps_lo += flow->force_plane == 0 ? 2 : 1;
+      flow->steps_hi += flow->force_plane == 0 ? 2 : 1;
+      continue;
+    }
+    if (flow->p1_slot == flow->step_slot) {
+      skip_hi = 1;
+      skip_lo = flow->p1_good;
+    }
+    flow->steps_lo += 3 - skip_hi;
+    flow->steps_hi += 3 - skip_lo;
+  }
+}
+
+/* Whether a forced release of the flow still runs when a cell handled in
+ * the slot of an outlet cycle arrives. It needs one step per held cell
+ * below the new expected number and one more that ends it, and an arrival
+ * in the slot of the forcing cell is always inside it. A delivered cell at
+ * or above the new expected number also proves its end, because normal
+ * releases follow the forced release. */
 static int rsq_in_release(rsq_flow_t *flow, long long cycle) {
+  long long slot;
+  long long steps;
   if (!flow->releasing) {
     return REF_NO;
   }
-  if (cycle - flow->force_cycle + 1 < flow->force_held) {
+  slot  = (cycle - flow->force_cycle) / RSQ_SLOT_CYCLES;
+  steps = flow->force_held + 1;
+  rsq_count_steps(flow, slot);
+  if (slot > 0 && (flow->steps_lo >= steps || flow->delivered_end >= flow->force_base)) {
+    flow->releasing = 0;
+    return REF_NO;
+  }
+  if (slot == 0 || flow->steps_hi < steps) {
     return REF_YES;
   }
   return REF_UNKNOWN;
 }
 
-/* State of the park store of an egress for a cell that would force a gap.
- * The store is known to be free once its highest parked cell has left the
- * egress, because the cycle of its release is left to the design. */
+/* A cell of a releasing flow on plane 1 takes phase 2 of its slot */
+static void rsq_note_plane1(rsq_flow_t *flow, long long cycle, int good) {
+  long long slot = (cycle - flow->force_cycle) / RSQ_SLOT_CYCLES;
+  if (!flow->releasing || slot == 0) {
+    return;
+  }
+  rsq_count_steps(flow, slot);
+  if (flow->p1_slot != slot) {
+    flow->p1_slot = slot;
+    flow->p1_good = 0;
+  }
+  flow->p1_good |= good;
+}
+
+/* State of the park store of an egress for a move of another flow */
 static int rsq_store_taken(int egress, long long cycle) {
   rsq_store_t *store = &rsq_stores[egress];
-  rsq_flow_t  *owner = store->owner;
-  if (!owner) {
+  int          during;
+  if (!store->owner) {
     return REF_NO;
   }
-  if (owner->delivered_end >= store->parked_max) {
+  during = rsq_in_release(store->owner, cycle);
+  if (during == REF_NO) {
     store->owner = NULL;
-    return REF_NO;
   }
-  if (rsq_in_release(owner, cycle) == REF_YES) {
-    return REF_YES;
-  }
-  return REF_UNKNOWN;
+  return during;
+}
+
+/* A late cell is dropped, and its packet can no longer be completed */
+static int rsq_late(rsq_flow_t *flow, long long seq) {
+  flow->late++;
+  rsq_lose(flow, rsq_find(flow, seq));
+  return REF_RSQ_LATE;
 }
 
 /* A cell dropped beyond the window counts as late and as a lost cell */
@@ -907,93 +969,111 @@ static int rsq_unsure_case(rsq_flow_t *flow, long long seq, const char *what) {
   return REF_RSQ_UNSURE;
 }
 
-static int rsq_force(rsq_flow_t *flow, long long seq, long long cycle) {
+/* A good cell inside the window is placed, and released when expected */
+static int rsq_place(rsq_flow_t *flow, long long seq, int parked) {
+  if (flow->forced && seq < flow->force_seq) {
+    flow->behind++;
+  }
+  if (seq == flow->expected) {
+    rsq_release_chain(flow, seq);
+    return parked ? REF_RSQ_PARKED : REF_RSQ_RELEASED;
+  }
+  rsq_hold(flow, seq, parked);
+  return parked ? REF_RSQ_PARKED : REF_RSQ_HELD;
+}
+
+/* Held cells below a new expected number */
+static int rsq_owed(rsq_flow_t *flow, long long base) {
   long long v;
-  long long from = flow->expected;
+  int       owed = 0;
+  for (v = flow->expected; v < base && owed < flow->held; v++) {
+    owed += (*rsq_state(flow, v) & RSQ_HELD) != 0;
+  }
+  return owed;
+}
 
-  rsq_stores[flow->egress].owner      = flow;
-  rsq_stores[flow->egress].parked_max = seq;
-  flow->forced++;
-  flow->releasing   = 1;
-  flow->force_seq   = seq;
-  flow->force_cycle = cycle;
-  flow->force_held  = flow->held;
+/* Forced window move to a good cell s with s - E >= SEQ_WINDOW. The
+ * expected number becomes s - SEQ_WINDOW + 1, and only the numbers below it
+ * are skipped. With cells held, a forced release releases the held cells
+ * below it in order and takes the park store, s is placed, and the flow
+ * goes on with normal releases. The model takes the whole release at once,
+ * so the timing is kept only to decide arrivals during it. */
+static int rsq_move(rsq_flow_t *flow, long long seq, int plane, long long cycle) {
+  long long base = seq - rsq_window() + 1;
+  int       owed = rsq_owed(flow, base);
+  long long v;
 
-  /* Held cells lowest first, then the forcing cell */
-  for (v = from; v < seq && flow->held > 0; v++) {
-    if (*rsq_state(flow, v) & RSQ_HELD) {
-      rsq_release(flow, v);
+  for (v = flow->expected; v < base; v++) {
+    if (!(*rsq_state(flow, v) & RSQ_HELD)) {
+      rsq_lose(flow, rsq_find(flow, v));
     }
   }
-  rsq_release_chain(flow, seq);
+  flow->forced++;
+  flow->force_seq   = seq;
+  flow->force_base  = base;
+  flow->force_cycle = cycle;
+  flow->force_held  = owed;
+  flow->force_plane = plane;
+  flow->step_slot   = 0;
+  flow->steps_lo    = 0;
+  flow->steps_hi    = 0;
+  flow->p1_slot     = -1;
+  flow->p1_good     = 0;
+  flow->releasing   = flow->held > 0;
+  if (flow->releasing) {
+    rsq_stores[flow->egress].owner = flow;
+  }
+
+  for (v = flow->expected; v < base && owed > 0; v++) {
+    if (*rsq_state(flow, v) & RSQ_HELD) {
+      rsq_release(flow, v);
+      owed--;
+    }
+  }
+  flow->expected = base;
+  if (*rsq_state(flow, base) & RSQ_HELD) {
+    rsq_release_chain(flow, base);
+  }
+  rsq_place(flow, seq, flow->releasing);
   return REF_RSQ_FORCED;
 }
 
 /* A good cell that is not eliminated */
-static int rsq_good(rsq_flow_t *flow, long long seq, long long cycle) {
-  long long window  = rsq_window();
-  int       during  = rsq_in_release(flow, cycle);
-  long long ahead;
+static int rsq_good(rsq_flow_t *flow, long long seq, int plane, long long cycle) {
+  long long window = rsq_window();
+  int       during = rsq_in_release(flow, cycle);
   int       taken;
 
-  /* Arrivals while a forced release of this flow may be running */
+  if (seq < flow->expected) {
+    return rsq_late(flow, seq);
+  }
+
+  /* Arrivals during a forced release of this flow. A second forcing cell
+   * is dropped. */
   if (during != REF_NO) {
-    long long from_s = seq - flow->force_seq;
-    if (from_s <= 0) {
-      flow->late++;
-      return REF_RSQ_LATE;
-    }
-    if (from_s < window) {
+    if (seq <= flow->force_seq) {
       flow->parked += during == REF_YES;
-      if (seq > rsq_stores[flow->egress].parked_max &&
-          rsq_stores[flow->egress].owner == flow) {
-        rsq_stores[flow->egress].parked_max = seq;
-      }
-      if (seq < flow->expected) {
-        flow->late++;
-        return REF_RSQ_LATE;
-      }
-      if (seq == flow->expected) {
-        rsq_release_chain(flow, seq);
-      } else {
-        rsq_hold(flow, seq, 1);
-      }
-      return REF_RSQ_PARKED;
+      return rsq_place(flow, seq, 1);
     }
     if (during == REF_YES) {
       return rsq_drop(flow, seq);
     }
-    return rsq_unsure_case(flow, seq, "beyond the window of the forcing cell");
+    return rsq_unsure_case(flow, seq, "beyond the forcing cell");
   }
 
-  ahead = seq - flow->expected;
-  if (ahead < 0) {
-    flow->late++;
-    return REF_RSQ_LATE;
-  }
-  if (ahead == 0) {
-    rsq_release_chain(flow, seq);
-    return REF_RSQ_RELEASED;
-  }
-  if (ahead < window) {
-    rsq_hold(flow, seq, 0);
-    return REF_RSQ_HELD;
+  if (seq - flow->expected < window) {
+    return rsq_place(flow, seq, 0);
   }
 
-  /* Beyond the window */
-  if (flow->held == 0) {
-    flow->expected = seq - window + 1;
-    rsq_hold(flow, seq, 0);
-    return REF_RSQ_HELD;
-  }
-  taken = rsq_store_taken(flow->egress, cycle);
+  /* A move with cells held needs the park store */
+  taken = flow->held > 0 ? rsq_store_taken(flow->egress, cycle) : REF_NO;
   if (taken == REF_YES) {
     return rsq_drop(flow, seq);
   }
   if (taken == REF_UNKNOWN) {
-    return rsq_unsure_case(flow, seq, "forces a gap while the park store may be taken");
+    return rsq_unsure_case(flow, seq, "moves its window while the park store may be taken");
   }
-  return rsq_force(flow, seq, cycle);
+  return rsq_move(flow, seq, plane, cycle);
 }
 
 void ref_rsq_track(int ingress, int egress, int cls) {
@@ -1052,9 +1132,6 @@ static int rsq_delivered(int i, int e, int c, ref_pkt_t *pkt) {
       if (end > flow->delivered_end) {
         flow->delivered_end = end;
       }
-      if (flow->releasing && end >= flow->force_seq) {
-        flow->releasing = 0;
-      }
       return flow->pkts[k].fate == RSQ_FATE_SENT;
     }
   }
@@ -1086,26 +1163,14 @@ static void rsq_cell_out(int i, int e, int c) {
   if (seq > flow->delivered_end) {
     flow->delivered_end = seq;
   }
-  if (flow->releasing && seq >= flow->force_seq) {
-    flow->releasing = 0;
-  }
 }
 
-int ref_rsq_arrive(int egress, int src, int cls, int seq, int good, int paired,
-                   long long cycle) {
-  rsq_flow_t    *flow;
-  long long      value;
-  unsigned char *state;
+/* One outlet cell of a tracked flow: failed cells, the copy that a passed
+ * twin eliminates, then the rules for good cells */
+static int rsq_arrive(rsq_flow_t *flow, long long value, int good, int paired, int plane,
+                      long long cycle) {
+  unsigned char *state = rsq_state(flow, value);
 
-  if (!valid_port(egress) || !valid_port(src) || cls < 0 || cls >= REF_CLASSES ||
-      !rsq_flows[src][egress][cls]) {
-    return REF_RSQ_UNTRACKED;
-  }
-  flow  = rsq_flows[src][egress][cls];
-  value = rsq_unwrap(flow, seq);
-  state = rsq_state(flow, value);
-
-  /* Failed cells, and the copy that a passed twin eliminates */
   if (!good) {
     flow->failed++;
     if (paired && !(*state & (RSQ_COPY_GOOD | RSQ_COPY_BAD))) {
@@ -1127,7 +1192,24 @@ int ref_rsq_arrive(int egress, int src, int cls, int seq, int good, int paired,
     *state = (unsigned char)((*state & ~RSQ_COPY_BAD) |
                              ((*state & RSQ_COPY_BAD) ? 0 : RSQ_COPY_GOOD));
   }
-  return rsq_good(flow, value, cycle);
+  return rsq_good(flow, value, plane, cycle);
+}
+
+int ref_rsq_arrive(int egress, int src, int cls, int seq, int good, int paired, int plane,
+                   long long cycle) {
+  rsq_flow_t *flow;
+  int         outcome;
+
+  if (!valid_port(egress) || !valid_port(src) || cls < 0 || cls >= REF_CLASSES ||
+      !rsq_flows[src][egress][cls]) {
+    return REF_RSQ_UNTRACKED;
+  }
+  flow    = rsq_flows[src][egress][cls];
+  outcome = rsq_arrive(flow, rsq_unwrap(flow, seq), good, paired, plane, cycle);
+  if (plane == 1) {
+    rsq_note_plane1(flow, cycle, outcome != REF_RSQ_FAILED && outcome != REF_RSQ_ELIM);
+  }
+  return outcome;
 }
 
 static long long rsq_sum(int egress, int what) {
@@ -1151,6 +1233,7 @@ static long long rsq_sum(int egress, int what) {
         case 4:  n += flow->dropped; break;
         case 5:  n += flow->parked; break;
         case 6:  n += flow->force_held; break;
+        case 8:  n += flow->behind; break;
         default: n += flow->held; break;
       }
     }
@@ -1166,6 +1249,7 @@ long long ref_rsq_dropped(int egress) { return rsq_sum(egress, 4); }
 long long ref_rsq_parked(int egress)  { return rsq_sum(egress, 5); }
 long long ref_rsq_force_held(int egress) { return rsq_sum(egress, 6); }
 long long ref_rsq_held(int egress)    { return rsq_sum(egress, 7); }
+long long ref_rsq_behind(int egress)  { return rsq_sum(egress, 8); }
 
 int ref_rsq_unsure(void) {
   return rsq_unsure;

@@ -116,7 +116,7 @@ void        ref_counter_allow(int port, int index, long long lo,
  * sequence numbers from 0 in admission order, so every packet must be
  * admitted for certain. The testbench reports every cell of the flow that
  * leaves a plane outlet, plane 0 first within a cycle, with its outlet
- * verdict and the outlet cycle. The model holds, releases, parks and drops
+ * verdict, its plane and the outlet cycle. The model holds, releases, parks and drops
  * cells by the resequencing rules, reassembles the released cells, and
  * takes a packet that can no longer be completed out of the scoreboard at
  * once, so that its arrival is an error and a completed packet that goes
@@ -124,9 +124,10 @@ void        ref_counter_allow(int port, int index, long long lo,
  * the model completed it is reported as unexpected.
  *
  * The gap timer is not modelled, so GAP_AGE must be long enough that no
- * timed gap is declared. The time at which a forced release ends is left
- * to the design, so an outcome that depends on it is counted in
- * ref_rsq_unsure instead of being guessed.
+ * timed gap is declared. A forced release ends within bounds set by its
+ * release steps (two to three a slot), and an outcome that depends on its
+ * end inside those bounds is counted in ref_rsq_unsure instead of being
+ * guessed.
  * -------------------------------------------------------------------------- */
 #define REF_RSQ_RELEASED  0
 #define REF_RSQ_HELD      1
@@ -141,12 +142,13 @@ void        ref_counter_allow(int port, int index, long long lo,
 
 void        ref_rsq_track(int ingress, int egress, int cls);
 int         ref_rsq_arrive(int egress, int src, int cls, int seq, int good,
-                           int paired, long long cycle);
+                           int paired, int plane, long long cycle);
 
 /* Sums over the tracked flows of one egress: late cells (RSQ_LATE, dropped
- * ones included), failed cells, eliminated copies, forced gaps, cells
- * dropped beyond the window, arrivals certainly inside a forced release,
- * cells held when the last gap was forced, and cells held now */
+ * ones included), failed cells, eliminated copies, forced window moves,
+ * cells dropped beyond the window, arrivals certainly inside a forced
+ * release, held cells that the last move released, cells held now, and
+ * good cells kept that arrived after a forcing cell numbered above them */
 long long   ref_rsq_late(int egress);
 long long   ref_rsq_failed(int egress);
 long long   ref_rsq_elim(int egress);
@@ -155,6 +157,7 @@ long long   ref_rsq_dropped(int egress);
 long long   ref_rsq_parked(int egress);
 long long   ref_rsq_force_held(int egress);
 long long   ref_rsq_held(int egress);
+long long   ref_rsq_behind(int egress);
 int         ref_rsq_unsure(void);
 const char *ref_rsq_msg(void);
 

@@ -148,6 +148,7 @@ package atq_ref_pkg;
     input int     seq,
     input int     good,
     input int     paired,
+    input int     plane,
     input longint cycle
   );
   import "DPI-C" function longint ref_rsq_late(input int egress);
@@ -158,6 +159,7 @@ package atq_ref_pkg;
   import "DPI-C" function longint ref_rsq_parked(input int egress);
   import "DPI-C" function longint ref_rsq_force_held(input int egress);
   import "DPI-C" function longint ref_rsq_held(input int egress);
+  import "DPI-C" function longint ref_rsq_behind(input int egress);
   import "DPI-C" function int ref_rsq_unsure();
   import "DPI-C" function string ref_rsq_msg();
 
