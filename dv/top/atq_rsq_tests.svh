@@ -42,6 +42,7 @@ task automatic rsq_follow();
               src_port, outlet.egress, outlet.seq
           )),
           int'(outlet.sb[`ATQ_SB_PAIRED]),
+          outlet.plane,
           outlet.cycle
       );
       if (outcome == REF_RSQ_UNSURE) fail($sformatf("resequencing model: %s", ref_rsq_msg()));
@@ -95,14 +96,14 @@ endtask
 
 task automatic rsq_report(string tag, int egress);
   $display(
-      "%s: forced %0d, held at the force %0d, arrivals inside the release %0d, late %0d (beyond the window %0d), failed %0d, eliminated %0d, packets lost %0d",
+      "%s: moves %0d, held below the last new expected number %0d, arrivals inside a forced release %0d, kept behind a forcing cell %0d, late %0d (beyond a forcing cell %0d), failed %0d, eliminated %0d, packets lost %0d",
       tag, ref_rsq_forced(egress), ref_rsq_force_held(egress), ref_rsq_parked(egress),
-      ref_rsq_late(egress), ref_rsq_dropped(egress), ref_rsq_failed(egress), ref_rsq_elim(egress),
-      ref_lost_count());
+      ref_rsq_behind(egress), ref_rsq_late(egress), ref_rsq_dropped(egress), ref_rsq_failed(egress
+      ), ref_rsq_elim(egress), ref_lost_count());
 endtask
 
 // --------------------------------------------------------------------------
-// forced_stream: the flow keeps arriving through a forced release
+// forced_stream: the flow keeps arriving through its window moves
 // --------------------------------------------------------------------------
 // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW. Its cell 0 fails, and
 // so does one cell in every slot after it until the flow reaches half a
@@ -110,10 +111,11 @@ endtask
 // at full rate while its expected number waits at 0. PMON_THRESH keeps its
 // default, so the first plane to count four failures is quarantined and
 // the flow goes on over the other plane at one cell per slot. Cell
-// SEQ_WINDOW then forces a gap with fewer cells held, and the cells granted
-// on the returned credits arrive throughout the release. The model follows
-// every outlet cell of the flow and gives the delivered packets and
-// RSQ_LATE.
+// SEQ_WINDOW then moves the window past cell 0, and every later cell that
+// reaches a missing number one window back moves it again, so the window
+// slides over the failed cells while the flow keeps arriving. The model
+// follows every outlet cell of the flow and gives the delivered packets
+// and RSQ_LATE.
 task automatic test_forced_stream();
   int a = 3;
   int e = 5;
@@ -154,17 +156,8 @@ task automatic test_forced_stream();
   check_counters();
   rsq_report("forced_stream", e);
 
-  if (ref_rsq_forced(e) != 1)
-    fail($sformatf("forced_stream: %0d forced gaps, the stimulus needs one", ref_rsq_forced(e)));
-  if (2 * `ATQ_SLOT_CYCLES * ref_rsq_parked(e) < ref_rsq_force_held(e) - 1)
-    fail($sformatf(
-         "forced_stream: %0d arrivals inside a release of %0d held cells, fewer than one per two slots",
-         ref_rsq_parked(
-             e
-         ),
-         ref_rsq_force_held(
-             e
-         )
+  if (ref_rsq_forced(e) < 2)
+    fail($sformatf("forced_stream: %0d window moves, the stimulus needs several", ref_rsq_forced(e)
          ));
 
   reg_write(`ATQ_REG_GAP_AGE, 32'd256);
@@ -269,4 +262,177 @@ task automatic test_prot_twin_rate();
   reg_write(port_reg(e, `ATQ_P_PROT_BUCKET), 32'h0C000280);
   set_quota(a, e, quota_prot_default(), quota_other_default());
   restore_quotas(16'h0, e);
+endtask
+
+// --------------------------------------------------------------------------
+// Background load for the resequencer cases
+// --------------------------------------------------------------------------
+// Every ingress but a sends for a span of cycles, with a share of its
+// packets to egress e, so that cells of the flow meet contention on both
+// planes.
+task automatic rsq_background(int a, int e, longint span, real load, int hot_pct);
+  logic [15:0] mask = all_ports() & ~16'(1 << a);
+  traffic(mask, span, load, 0, 0, e, hot_pct);
+endtask
+
+// A short error window with the largest threshold keeps both planes in
+// service through many failed cells
+task automatic rsq_keep_planes(bit keep);
+  reg_write(`ATQ_REG_PMON_WINDOW, keep ? 32'd256 : 32'd4096);
+  reg_write(`ATQ_REG_PMON_THRESH, keep ? 32'd255 : 32'd4);
+endtask
+
+// Cells of the tracked flow that fail, one armed flip at a time
+task automatic rsq_arm_loss(int a, int e);
+  arm_flip(a, e, 1'b0, 22'h0, 128'h100);
+endtask
+
+// --------------------------------------------------------------------------
+// forced_dr26: a forcing cell overtakes the cell below it
+// --------------------------------------------------------------------------
+// Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW and a backlog of
+// full-size packets. Each round fails one cell x of the flow, so that the
+// window fills with x + 1 to x + SEQ_WINDOW - 1 and cell x + SEQ_WINDOW
+// moves it. Loaded planes let that cell overtake x + SEQ_WINDOW - 1, which
+// arrives behind the forcing cell and must be placed, not dropped. Rounds
+// go on until the model has seen such a cell. The model follows every outlet
+// cell of the flow and gives the delivered packets and RSQ_LATE.
+task automatic test_forced_dr26();
+  int     a = 6 % N;
+  int     e = 1;
+  int     window = 1024 / N;
+  int     rounds = 0;
+  int     round_limit = 60;
+  longint chunk = 4000;
+  longint next_chunk;
+  longint late;
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
+  rsq_keep_planes(1'b1);
+  raise_quotas(16'(1 << a), e, window);
+  for (int c = 0; c < 4; c++) set_class_thresh(a, c, c == 1 ? 184 : 24);
+  set_voq_thresh(a, 184);
+  allow_fault_counters(e);
+  ref_rsq_track(a, e, 1);
+  rsq_fail_src  = a;
+  rsq_fail_dest = e;
+  rsq_start();
+
+  // Rounds of one loss each, under background load
+  next_chunk = cycle;
+  rsq_arm_loss(a, e);
+  while (ref_rsq_behind(
+      e
+  ) == 0 && rounds < round_limit && total_errors() == 0) begin
+    if (cycle >= next_chunk) begin
+      rsq_background(a, e, chunk, 0.5, 20);
+      next_chunk = cycle + chunk;
+    end
+    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 6) send(a, e, 1, 1536, 0);
+    if (!flip_armed && ref_rsq_forced(e) >= flip_done) begin
+      rounds++;
+      if (ref_rsq_behind(e) == 0 && rounds < round_limit) rsq_arm_loss(a, e);
+    end
+    cycles(1);
+  end
+  flip_armed = 1'b0;
+
+  drain();
+  rsq_stop();
+  rsq_expect_counters(e);
+  check_counters();
+  rsq_report("forced_dr26", e);
+
+  read_count(e, `ATQ_EV_RSQ_LATE, late);
+  $display(
+      "forced_dr26: %0d rounds, %0d moves, %0d cells placed behind their forcing cell, RSQ_LATE %0d",
+      rounds, ref_rsq_forced(e), ref_rsq_behind(e), late);
+  if (ref_rsq_behind(e) == 0)
+    fail($sformatf("forced_dr26: no forcing cell overtook the cell below it in %0d rounds", rounds
+         ));
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+  rsq_keep_planes(1'b0);
+  for (int c = 0; c < 4; c++) set_class_thresh(a, c, 256);
+  set_voq_thresh(a, 64);
+  restore_quotas(16'(1 << a), e);
+endtask
+
+// --------------------------------------------------------------------------
+// late_cell: a timed gap skips a slow cell
+// --------------------------------------------------------------------------
+// Flow (a, e, 1) sends one-cell packets back to back through loaded planes
+// at AGING 255, so its cells are often reordered by many slots. GAP_AGE is
+// one slot, and one cell of the flow fails at a time, which arms the flow.
+// When the cell after a failed one is slower than a later cell by more than
+// the gap age, the timed gap skips it and it arrives late. Rounds go on
+// until RSQ_LATE counts. The gap timer is not modelled, so the flow is not
+// tracked. Every packet of the flow must either arrive in order and intact
+// or be a failed or late cell, because a packet is one cell and no packet
+// is open when a gap is declared.
+task automatic test_late_cell();
+  int     a = 3 % N;
+  int     e = N - 2;
+  int     rounds = 0;
+  int     round_limit = 120;
+  longint chunk = 4000;
+  longint next_chunk;
+  longint round_start;
+  longint late = 0;
+  longint failed;
+  longint gaps;
+  longint disc;
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd1);
+  reg_write(`ATQ_REG_AGING, 32'd255);
+  rsq_keep_planes(1'b1);
+  allow_fault_counters(e);
+  ref_allow_flow_loss(a, e, 1, 2 * round_limit);
+
+  next_chunk  = cycle;
+  round_start = cycle;
+  rsq_arm_loss(a, e);
+  while (late == 0 && rounds < round_limit && total_errors() == 0) begin
+    if (cycle >= next_chunk) begin
+      rsq_background(a, e, chunk, 0.8, 30);
+      next_chunk = cycle + chunk;
+    end
+    if (src[a].backlog() < 4) send(a, e, 1, 64, 0);
+    if (!flip_armed && cycle - round_start > 40 * `ATQ_SLOT_CYCLES) begin
+      rounds++;
+      read_count(e, `ATQ_EV_RSQ_LATE, late);
+      round_start = cycle;
+      if (late == 0 && rounds < round_limit) rsq_arm_loss(a, e);
+    end
+    cycles(1);
+  end
+  flip_armed = 1'b0;
+
+  drain();
+  read_count(e, `ATQ_EV_RSQ_LATE, late);
+  read_count(e, `ATQ_EV_RSQ_FAILED, failed);
+  read_count(e, `ATQ_EV_RSQ_GAP, gaps);
+  read_count(e, `ATQ_EV_RASM_DISC, disc);
+  $display("late_cell: %0d rounds, %0d cells failed, %0d gaps, %0d late, %0d packets lost", rounds,
+           failed, gaps, late, ref_lost_count());
+  if (late == 0) fail($sformatf("late_cell: no cell arrived late in %0d rounds", rounds));
+  if (failed != flip_done)
+    fail($sformatf("late_cell: RSQ_FAILED %0d after %0d failed cells", failed, flip_done));
+  if (longint'(ref_lost_count()) != failed + late)
+    fail($sformatf(
+         "late_cell: %0d packets lost, RSQ_FAILED plus RSQ_LATE is %0d",
+         ref_lost_count(),
+         failed + late
+         ));
+  if (disc != 0) fail($sformatf("late_cell: RASM_DISC %0d with one-cell packets", disc));
+  if (gaps == 0) fail("late_cell: no gap declared");
+  ref_counter_allow(e, `ATQ_EV_RSQ_FAILED, failed, failed);
+  ref_counter_allow(e, `ATQ_EV_RSQ_LATE, late, late);
+  ref_counter_allow(e, `ATQ_EV_OUT_ERR_P0, 0, failed);
+  ref_counter_allow(e, `ATQ_EV_OUT_ERR_P1, 0, failed);
+  check_counters();
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+  reg_write(`ATQ_REG_AGING, 32'd16);
+  rsq_keep_planes(1'b0);
 endtask

@@ -610,17 +610,17 @@ task automatic test_crc();
 endtask
 
 // --------------------------------------------------------------------------
-// late_window: a cell one window ahead forces the gap
+// late_window: a cell one window ahead moves the window
 // --------------------------------------------------------------------------
 // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW, and its first cell, a
 // packet of its own, fails its outlet check. The returned credit lets
 // cell SEQ_WINDOW enter while cells 1 to SEQ_WINDOW - 1 are held, so that
-// cell forces a gap. It is parked, the held cells are released, and it
-// follows them. Cells of the flow granted on the credits of the released
-// cells arrive during the release and are parked too. GAP_AGE is raised so
-// that the timer cannot declare the gap first. The model follows every
-// outlet cell of the flow. With the cells leaving the planes in order, the
-// packet of cell 0 is the only loss and no cell is late.
+// cell moves the window. The expected number becomes 1, no held cell lies
+// below it, and the held cells leave in order with the forcing cell after
+// them. GAP_AGE is raised so that the timer cannot declare the gap first.
+// The model follows every outlet cell of the flow. With the cells leaving
+// the planes in order, the packet of cell 0 is the only loss and no cell
+// is late.
 task automatic test_late_window();
   int     a = 1;
   int     e = 2;
@@ -652,7 +652,7 @@ task automatic test_late_window();
   $display("late_window: window %0d, RSQ_LATE %0d, packets lost %0d", window, late,
            ref_lost_count());
   if (ref_rsq_forced(e) != 1)
-    fail($sformatf("late_window: %0d forced gaps, the stimulus needs one", ref_rsq_forced(e)));
+    fail($sformatf("late_window: %0d window moves, the stimulus needs one", ref_rsq_forced(e)));
   if (ref_rsq_failed(e) != 1)
     fail($sformatf("late_window: %0d failed cells, the stimulus needs one", ref_rsq_failed(e)));
   reg_write(`ATQ_REG_GAP_AGE, 32'd256);
@@ -1030,6 +1030,8 @@ task automatic run_test(string name);
     "share_weights":    test_share_weights();
     "voq_burst":        test_voq_burst();
     "forced_stream":    test_forced_stream();
+    "forced_dr26":      test_forced_dr26();
+    "late_cell":        test_late_cell();
     "prot_twin_rate":   test_prot_twin_rate();
     default:            fail($sformatf("unknown test %s", name));
   endcase
