@@ -768,78 +768,123 @@ because the timers are visited one flow per cycle. GAP_AGE must exceed the
 largest difference in fabric delay between two cells of one flow, or a gap
 can skip a slow cell that later arrives late.
 
-A cell ahead of the expected number by SEQ_WINDOW or more does not fit the
-held window. With nothing held the window moves up to the cell (the expected
-number becomes the cell's number minus SEQ_WINDOW plus 1) and the next
-release carries a gap.
+A good cell s ahead of the expected number by SEQ_WINDOW or more (and by
+less than 2^15) does not fit the held window and moves the window up to it.
+The expected number becomes s - SEQ_WINDOW + 1, whether cells are held or
+not, so only the numbers below the new expected number are skipped. A
+skipped number counts as a lost cell, so the lost count is reduced by the
+numbers that the move skips, saturating at zero, when the move takes
+effect. With nothing held the move takes effect at once, s is held, and the
+next release of the flow carries a gap.
 
-With cells held, such a cell s forces a gap. The cell is parked and the
-expected number of the flow becomes s at once. The held cells are then
-released in order, lowest first. Once none is left, the parked cells are
-placed in the window and s is released next. Each of these releases, s
-included, carries a gap when the numbers just before it were skipped, so s
-carries none when the last held cell was s-1. The flow then goes on from s
-as after any other release. A forced gap drops no cell and leaves the lost
-count unchanged.
+With cells held, the move starts a forced release. The held cells below the
+new expected number are released in order, lowest first. Each carries a gap
+when the number just before it was skipped. Held cells at or above the new
+expected number stay held. When no held cell below the new expected number
+is left, the forced release ends and the move takes effect. The expected
+number then takes its new value, and the flow goes on with normal releases. The cell at the new
+expected number is released when it is present, with a gap when the number
+before it was skipped. If it is missing, the flow waits for it under the
+gap timer rules above.
 
-The table below gives the outcome of an arrival on the flow while its held
-cells are being released, that is from the forcing arrival until s is
-placed.
+A held cell below the new expected number occupies the window position of
+the number SEQ_WINDOW above it. The cell s, and every arrival during the
+forced release whose position is occupied in this way, waits in the park
+store of the egress. It is placed into the window as a held cell in the
+release step that frees its position, and is later released from the window
+like any other held cell, never from the store. An arrival whose position is
+free is placed at once. For example, a flow that lost cell 800 and holds 801
+to 862 receives 864 before 863. The expected number becomes 801, and 864
+and then 863 are placed. Cells 801 to 864 are released in order, 801 with a
+gap, and no cell is late.
+
+Credits allow a flow at most SEQ_WINDOW cells in the planes and the egress
+together, counting s. A good cell x below s - SEQ_WINDOW + 1 can therefore
+still be in a plane when s arrives only if a cell numbered between x and s
+was lost and its credit returned before s was sent. Such a cell x is late
+when it arrives, and every other good cell of the flow is kept. In the same
+way, every held cell below the new expected number needs its own lost cell
+between the new expected number and s, so a forced release that follows a
+single loss releases no cell and ends at its first step.
+
+The table below gives the outcome of an arrival on the flow during its
+forced release, that is from the forcing arrival until the forced release
+ends.
 
 .. list-table:: Arrivals during a forced release
    :header-rows: 1
 
    * - Arrival
      - Outcome
-   * - Good cell behind s
+   * - Good cell behind the new expected number
      - Late. Dropped, counted in RSQ_LATE and its credit returned.
-   * - Good cell from s+1 to s+SEQ_WINDOW-1
-     - Parked, and released in order after s.
-   * - Good cell at s+SEQ_WINDOW or beyond
-     - Dropped, counted in RSQ_LATE and its credit returned. It also
-       counts as a lost cell of the flow, so the gap timer will skip it.
+   * - Good cell from the new expected number to s - 1
+     - Placed at once if its position is free. Otherwise parked, and placed
+       in the release step that frees its position.
+   * - Good cell beyond s (a second forcing cell)
+     - Dropped, counted in RSQ_LATE and its credit returned. It also counts
+       as a lost cell of the flow. The forced release goes on unchanged.
    * - Failed cell
      - Counted, and arms the flow, as in any other state. The release goes
        on unchanged.
    * - Eliminated copy
      - Discarded by the rule of section 7.5 and not seen here.
 
-The egress has one park store. It is taken by the forcing arrival and is
-free again once every parked cell of that flow has been released. While it
-is taken, a good cell that would force a gap on any flow, the owner
-included, is dropped, counted in RSQ_LATE with its credit returned, and
-counted as a lost cell of its flow. Credits allow a flow at most
-SEQ_WINDOW cells in the planes and the egress together, so a cell can force
-a gap only after a loss in its flow, and this case needs a second loss while
-the store is taken. An egress flush discards held and parked cells alike
-and frees the store.
+A second forcing cell is dropped rather than moving the window again,
+because it needs a further loss in the flow and the park store is free
+again soon after.
+
+The egress has one park store, taken by a forcing arrival on a flow with
+cells held and free again in the cycle after the last step of that forced
+release. It is never held waiting for a missing cell. The forced release
+takes one release step per held cell below the new expected number, at most
+SEQ_WINDOW, and one more step that ends it. Its steps are taken only at
+phases 2 to 4 of a slot and ahead of every other flow, at least two in every
+slot. Outside an egress flush the park store is therefore free again at most
+5 * SEQ_WINDOW / 2 + 3 cycles after the forcing cell is handled, that is
+163 cycles at N = 16 and 323 cycles at N = 8. While the store is taken, a
+good cell of another flow with cells held that would move its window is
+dropped, counted in RSQ_LATE with its credit returned, and counted as a lost
+cell of its flow. A cell of another flow with nothing held moves that
+flow's window as above, because no store is needed for it.
 
 When requests meet on one flow or resource, the outcome is as follows:
 
-* Two cells that would force a gap arrive in one slot. Plane 0's cell is
-  handled first and takes a free store. Plane 1's cell is then an arrival
-  during that release, or the cell of another flow that finds the store
-  taken.
+* Two cells that would move the window arrive in one slot. Plane 0's cell
+  is handled first and, with cells held, takes a free store. Plane 1's cell
+  is then an arrival during that forced release, or a cell of another flow
+  that finds the store taken.
 * A release step and an arrival of the same flow fall in one cycle. The
   step is taken first, and the arrival is compared with the expected number
   that the step leaves. A cell whose number a timed gap skips in that cycle
   is therefore late.
-* A timer expiry and a forced gap on the same flow. The forced gap takes
-  over and its release is the same.
-* The last parked cell is released in the cycle in which a cell of another
-  flow would force a gap. The store is still taken in that cycle, so that
-  cell is dropped as above.
+* A timer expiry and a forced release on the same flow. The forced release
+  takes over, and an expiry during it has no effect of its own. The timer
+  restarts at every step of the forced release and, once it ends, runs on
+  while the lost count is above zero.
+* The last step of a forced release falls in the cycle in which a cell of
+  another flow would take the store. The store is still taken in that
+  cycle, so that cell is dropped as above. A cell handled in the next cycle
+  finds the store free.
+* An arrival for the position of a parked cell cannot occur during the
+  forced release, because the two would carry the same number.
+* An egress flush during a forced release. Arrivals are discarded (8.4).
+  The forced release goes on without releasing. The held cells below the
+  new expected number are discarded, and the parked cells are placed and
+  then discarded with the other held cells. Each counts once in FLUSH_RSQ.
+  The store is free once the forced release ends, at the latest when the
+  flush completes.
 
 The egress takes at most one release step per cycle, and a step releases at
 most one cell. A flow is not stepped in the cycle in which one of its cells
-is handled, nor in the cycle before it, unless it owns a forced gap. Plane
-0's cell is handled at phase 1 and plane 1's at phase 2, so a flow with a
-cell on both outlets in every slot can still be stepped at phases 3 and 4.
-A flow receives at most two cells per slot and, at the ingress port rate,
-at most 1.25 cells per slot on average. A protected flow, whose two copies
-carry one cell, receives at most one cell per slot. Two steps per slot
-therefore drain any backlog of held cells, and the flow does not fall
-behind.
+is handled, nor in the cycle before it. Plane 0's cell is handled at phase 1
+and plane 1's at phase 2, so a flow with a cell on both outlets in every
+slot can still be stepped at phases 3 and 4. A forced release never takes
+phases 0 and 1, which are left to the other flows. A flow receives at most
+two cells per slot and, at the ingress port rate, at most 1.25 cells per
+slot on average. A protected flow, whose two copies carry one cell, receives
+at most one cell per slot. Two steps per slot therefore drain any backlog of
+held cells, and the flow does not fall behind.
 
 A failed cell whose identity names another egress, or a source of N or
 above, is treated as of unknown flow.
