@@ -782,10 +782,10 @@ new expected number are released in order, lowest first. Each carries a gap
 when the number just before it was skipped. Held cells at or above the new
 expected number stay held. When no held cell below the new expected number
 is left, the forced release ends and the move takes effect. The expected
-number then takes its new value, and the flow goes on with normal releases. The cell at the new
-expected number is released when it is present, with a gap when the number
-before it was skipped. If it is missing, the flow waits for it under the
-gap timer rules above.
+number then takes its new value, and the flow goes on with normal releases.
+The cell at the new expected number is released when it is present, with a
+gap when the number before it was skipped. If it is missing, the flow waits
+for it under the gap timer rules above.
 
 A held cell below the new expected number occupies the window position of
 the number SEQ_WINDOW above it. The cell s, and every arrival during the
@@ -837,10 +837,12 @@ again soon after.
 The egress has one park store, taken by a forcing arrival on a flow with
 cells held and free again in the cycle after the last step of that forced
 release. It is never held waiting for a missing cell. The forced release
-takes one release step per held cell below the new expected number, at most
-SEQ_WINDOW, and one more step that ends it. Its steps are taken only at
-phases 2 to 4 of a slot and ahead of every other flow, at least two in every
-slot. Outside an egress flush the park store is therefore free again at most
+goes ahead of every other flow. It takes a step at each of phases 2, 3 and
+4, starting two cycles after the forcing cell is handled, and skips phase 2
+of a slot in which plane 1 delivers a cell of its flow. Each step releases
+one held cell below the new expected number, at most SEQ_WINDOW of them,
+and the step after the last of them ends the forced release. Outside an
+egress flush the park store is therefore free again at most
 5 * SEQ_WINDOW / 2 + 3 cycles after the forcing cell is handled, that is
 163 cycles at N = 16 and 323 cycles at N = 8. While the store is taken, a
 good cell of another flow with cells held that would move its window is
