@@ -59,11 +59,14 @@ module atq_rsq_chk #(
     input logic [        `ATQ_SEQ_W-1:0] rel_seq,
     input logic                          rel_gap,
     input logic                          rel_settle,
-    input logic                          rel_parked,
+    input logic                          place,
+    input logic [$clog2(SEQ_WINDOW)-1:0] place_pos,
+    input logic                          force_start,
     input logic                          case_slide,
     input logic                          force_on,
     input logic [            FLOW_W-1:0] force_flow,
     input logic [        SEQ_WINDOW-1:0] parked,
+    input logic [        SEQ_WINDOW-1:0] force_mask,
     input logic                          credit_push,
     input logic [                   2:0] credit_count,
     input logic [             FLOWS-1:0] ready,
@@ -190,10 +193,10 @@ module atq_rsq_chk #(
   a_release_not_arrival :
   assert property (@(posedge clk) disable iff (rst) pick_valid && arr_valid |-> rel_flow != arr_flow);
 
-  // A release in a lookup cycle leaves the base of the looked-up flow alone
+  // No step or end of a forced release touches a flow in its lookup cycle
   a_release_not_lookup :
   assert property (@(posedge clk) disable iff (rst)
-      rel_go && lookup && rel_flow == lookup_flow |-> rel_forced);
+      (rel_go || rel_settle) && lookup |-> rel_flow != lookup_flow);
 
   // The distance formed at the lookup still holds when the cell is handled
   a_lookup_current :
@@ -202,13 +205,14 @@ module atq_rsq_chk #(
       |-> arr_dist == arr_seq - (arr_forced ? force_target : expected_view[arr_flow]));
 
   a_settle_empty :
-  assert property (@(posedge clk) disable iff (rst) rel_settle |-> held[rel_flow] == '0);
+  assert property (@(posedge clk) disable iff (rst) rel_settle |-> force_mask == '0);
 
   // --------------------------------------------------------------------------
   // Park store
   // --------------------------------------------------------------------------
-  // A cell is parked only by the owner of the forced gap or by the cell that
-  // takes the store, and never on a parked place.
+  // A cell is parked only by the flow of the forced release or by the cell
+  // that starts it, on a position taken by a cell below the target and never
+  // on a parked position.
   a_park_owner :
   assert property (@(posedge clk) disable iff (rst)
       park |-> (force_on && force_flow == arr_flow) || (!force_on && parked == '0));
@@ -216,26 +220,67 @@ module atq_rsq_chk #(
   a_park_new_place :
   assert property (@(posedge clk) disable iff (rst) park |-> !parked[store_pos]);
 
+  a_park_taken :
+  assert property (@(posedge clk) disable iff (rst) park |-> held[arr_flow][store_pos]);
+
   a_park_not_store :
   assert property (@(posedge clk) disable iff (rst) !(park && store));
 
-  // The forcing cell is parked at the target, so the store is never empty
-  // while the gap is open, and the placed cell is the expected one.
-  a_park_target :
-  assert property (@(posedge clk) disable iff (rst) force_on |-> parked[force_target[WIN_W-1:0]]);
+  // Cells still to release are held cells of the flow, and every parked
+  // cell waits for one of them or for its placement in this cycle
+  logic [SEQ_WINDOW-1:0] placing;
 
-  // Once placed, every parked place is a held place of the owner
-  a_park_placed_held :
-  assert property (@(posedge clk) disable iff (rst)
-      !force_on |-> (parked & ~held[force_flow]) == '0);
+  assign placing = place ? SEQ_WINDOW'(1) << place_pos : '0;
 
-  a_park_release :
+  a_mask_held :
   assert property (@(posedge clk) disable iff (rst)
-      rel_go && rel_parked |-> !force_on && rel_flow == force_flow);
+      force_on |-> (force_mask & ~held[force_flow]) == '0);
+
+  a_park_waits :
+  assert property (@(posedge clk) disable iff (rst) (parked & ~(force_mask | placing)) == '0);
+
+  // The store is empty once the forced release has ended
+  a_park_free_after :
+  assert property (@(posedge clk) disable iff (rst) !force_on |-> parked == '0 && force_mask == '0);
+
+  a_place_after_step :
+  assert property (@(posedge clk) disable iff (rst) place |-> $past(rel_go && rel_forced));
+
+  a_place_parked :
+  assert property (@(posedge clk) disable iff (rst)
+      place |-> parked[place_pos] && !held[force_flow][place_pos]);
+
+  a_place_not_arrival :
+  assert property (@(posedge clk) disable iff (rst) place |-> !arr_valid && !store);
+
+  a_force_phase :
+  assert property (@(posedge clk) disable iff (rst)
+      (rel_go && rel_forced) || rel_settle |-> slot_phase >= 3'd2);
 
   a_park_settle_owner :
   assert property (@(posedge clk) disable iff (rst)
       rel_settle |-> force_on && rel_flow == force_flow);
+
+  // The park store is taken for at most 5 * SEQ_WINDOW / 2 + 2 cycles after
+  // the forcing cell, outside an egress flush
+  localparam int FORCE_LIMIT = 5 * SEQ_WINDOW / 2 + 2;
+
+  int unsigned force_age;
+  logic        force_flushed;
+
+  always_ff @(posedge clk) begin
+    if (rst || !force_on) begin
+      force_age     <= 0;
+      force_flushed <= flush_active;
+    end else begin
+      force_age     <= force_age + 1;
+      force_flushed <= force_flushed || flush_active;
+    end
+  end
+
+  a_park_time :
+  assert property (@(posedge clk) disable iff (rst)
+      force_on && !force_flushed && !flush_active |-> force_age < FORCE_LIMIT);
 
   a_gap_with_release :
   assert property (@(posedge clk) disable iff (rst) gap_valid |-> rel_valid);
@@ -243,7 +288,7 @@ module atq_rsq_chk #(
   // A held cell always lies inside the window above the expected number
   a_store_in_window :
   assert property (@(posedge clk) disable iff (rst)
-      store && !case_slide |-> arr_dist < `ATQ_SEQ_W'(SEQ_WINDOW));
+      store && !case_slide && !force_start |-> arr_dist < `ATQ_SEQ_W'(SEQ_WINDOW));
 
   // --------------------------------------------------------------------------
   // Elimination and flush
@@ -283,9 +328,10 @@ module atq_rsq_chk #(
   genvar flow;
   generate
     for (flow = 0; flow < FLOWS; flow ++) begin : g_flow
+      // The flow of a forced release keeps no ready flag until it ends
       a_ready_matches :
       assert property (@(posedge clk) disable iff (rst)
-          ready[flow] == held[flow][expected_view[flow][WIN_W-1:0]]);
+          !(force_on && force_flow == flow) |-> ready[flow] == held[flow][expected_view[flow][WIN_W-1:0]]);
 
       a_lost_room :
       assert property (@(posedge clk) disable iff (rst) lost[flow] != '1);
@@ -303,11 +349,12 @@ module atq_rsq_chk #(
     end
   endgenerate
 
-  // Mirror of the held sequence numbers: after each store or release of a
-  // flow, every cell it holds is less than the window above its expected
-  // number, so no two held cells share a place of the bitmap.
+  // Mirror of the held sequence numbers: after each store, placement or end
+  // of a forced release, every cell a flow holds is less than the window
+  // above its expected number, so no two held cells share a place of the
+  // bitmap. A flow in a forced release also holds cells above its target.
   bit          held_seq     [FLOWS][int];
-  bit          park_seq     [int];
+  int          park_at      [int];
   logic        window_error;
   int unsigned touched_flow;
   logic        touched;
@@ -315,23 +362,24 @@ module atq_rsq_chk #(
   always_ff @(posedge clk) begin
     if (rst) begin
       foreach (held_seq[index]) held_seq[index].delete();
-      park_seq.delete();
+      park_at.delete();
       window_error <= 1'b0;
       touched      <= 1'b0;
     end else begin
       window_error <= 1'b0;
       if (flush_restore) begin
         foreach (held_seq[index]) held_seq[index].delete();
-        park_seq.delete();
+        park_at.delete();
       end
       if (rel_go) held_seq[rel_flow].delete(int'(rel_seq));
-      if (store) held_seq[arr_flow][int'(arr_seq)] = 1'b1;
-      if (park) park_seq[int'(arr_seq)] = 1'b1;
-      if (rel_settle) begin
-        foreach (park_seq[seq]) held_seq[rel_flow][seq] = 1'b1;
-        park_seq.delete();
+      if (place) begin
+        if (!park_at.exists(int'(place_pos))) window_error <= 1'b1;
+        else held_seq[force_flow][park_at[int'(place_pos)]] = 1'b1;
+        park_at.delete(int'(place_pos));
       end
-      touched      <= store || rel_settle;
+      if (store) held_seq[arr_flow][int'(arr_seq)] = 1'b1;
+      if (park) park_at[int'(store_pos)] = int'(arr_seq);
+      touched <= (store && !(force_on && force_flow == arr_flow) && !force_start) || rel_settle;
       touched_flow <= rel_settle ? int'(rel_flow) : int'(arr_flow);
       if (touched) begin
         if (held_seq[touched_flow].size() > SEQ_WINDOW) window_error <= 1'b1;
@@ -438,11 +486,14 @@ bind atq_rsq atq_rsq_chk #(
     .rel_seq         (u_flow.rel_seq),
     .rel_gap         (rel_gap),
     .rel_settle      (u_flow.rel_settle),
-    .rel_parked      (rel_parked),
+    .place           (place_valid),
+    .place_pos       (place_pos),
+    .force_start     (u_flow.force_start),
     .case_slide      (u_flow.case_slide),
     .force_on        (u_flow.force_reg),
     .force_flow      (u_flow.force_flow_reg),
     .parked          (u_flow.park_reg),
+    .force_mask      (u_flow.force_mask_reg),
     .credit_push     (credit_push),
     .credit_count    (u_credit.count),
     .ready           (u_flow.ready_view),

@@ -202,13 +202,15 @@ module atq_rsq #(
   wire pick_valid;
   wire [FLOW_W-1:0] pick_flow;
   wire [FLOWS-1:0] pick_sel;
-  wire pick_spared;
+  wire pick_forced;
   wire flush_step;
   wire rel_go;
   wire [FLOW_W-1:0] rel_flow;
   wire [WIN_W-1:0] rel_pos;
   wire rel_gap;
-  wire rel_parked;
+  wire place_valid;
+  wire [FLOW_W-1:0] place_flow;
+  wire [WIN_W-1:0] place_pos;
   wire [FLOWS-1:0] flow_ready;
   wire [FLOWS-1:0] flow_pend;
   wire [FLOWS-1:0] flow_held;
@@ -234,7 +236,7 @@ module atq_rsq #(
       .pick_valid    (pick_valid),
       .pick_flow     (pick_flow),
       .pick_sel      (pick_sel),
-      .pick_spared   (pick_spared),
+      .pick_forced   (pick_forced),
       .flush_step    (flush_step),
       .arr_flow      (arr_flow),
       .store         (store),
@@ -245,7 +247,9 @@ module atq_rsq #(
       .rel_flow      (rel_flow),
       .rel_pos       (rel_pos),
       .rel_gap       (rel_gap),
-      .rel_parked    (rel_parked),
+      .place_valid   (place_valid),
+      .place_flow    (place_flow),
+      .place_pos     (place_pos),
       .flow_ready    (flow_ready),
       .flow_pend     (flow_pend),
       .flow_held     (flow_held),
@@ -258,6 +262,7 @@ module atq_rsq #(
   ) u_pick (
       .clk         (clk),
       .rst         (rst),
+      .slot_phase  (slot_phase),
       .flush_active(flush_active),
       .flow_ready  (flow_ready),
       .flow_pend   (flow_pend),
@@ -271,7 +276,7 @@ module atq_rsq #(
       .pick_valid  (pick_valid),
       .pick_flow   (pick_flow),
       .pick_sel    (pick_sel),
-      .pick_spared (pick_spared)
+      .pick_forced (pick_forced)
   );
 
   // ==========================================================================
@@ -372,7 +377,9 @@ module atq_rsq #(
       .rel_flow    (rel_flow),
       .rel_pos     (rel_pos),
       .rel_gap     (rel_gap),
-      .rel_parked  (rel_parked),
+      .place_valid (place_valid),
+      .place_flow  (place_flow),
+      .place_pos   (place_pos),
       .busy        (out_busy),
       .in_flight   (out_in_flight),
       .rel_valid   (rel_valid),

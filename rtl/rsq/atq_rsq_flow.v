@@ -25,7 +25,7 @@ module atq_rsq_flow #(
     input  wire                   pick_valid,
     input  wire [     FLOW_W-1:0] pick_flow,
     input  wire [      FLOWS-1:0] pick_sel,
-    input  wire                   pick_spared,
+    input  wire                   pick_forced,
     input  wire                   flush_step,
     output wire [     FLOW_W-1:0] arr_flow,
     output wire                   store,
@@ -36,7 +36,9 @@ module atq_rsq_flow #(
     output wire [     FLOW_W-1:0] rel_flow,
     output wire [      WIN_W-1:0] rel_pos,
     output wire                   rel_gap,
-    output wire                   rel_parked,
+    output wire                   place_valid,
+    output wire [     FLOW_W-1:0] place_flow,
+    output wire [      WIN_W-1:0] place_pos,
     output wire [      FLOWS-1:0] flow_ready,
     output wire [      FLOWS-1:0] flow_pend,
     output wire [      FLOWS-1:0] flow_held,
@@ -71,18 +73,24 @@ module atq_rsq_flow #(
   reg     [     FLOWS-1:0] gap_next_reg;
   reg     [     FLOWS-1:0] gap_next_next;
 
-  // One forced gap at a time, for a cell that lands beyond the held window.
-  // The park bits mark the cells of the owner whose addresses sit in the park
-  // table: the cells that arrive while the held cells are released, and the
-  // same cells after they are placed, until each has been released.
+  // One forced release at a time. The target is the new expected number,
+  // the mask holds the cells below it still to be released, and the skip
+  // count the numbers that the move skips. A park bit marks an arrival whose
+  // position is still taken by a cell below the target.
   reg                      force_reg;
   reg                      force_next;
   reg     [    FLOW_W-1:0] force_flow_reg;
   reg     [    FLOW_W-1:0] force_flow_next;
   reg     [     SEQ_W-1:0] force_target_reg;
   reg     [     SEQ_W-1:0] force_target_next;
+  reg     [SEQ_WINDOW-1:0] force_mask_reg;
+  reg     [SEQ_WINDOW-1:0] force_mask_next;
+  reg     [     SEQ_W-1:0] force_skip_reg;
+  reg     [     SEQ_W-1:0] force_skip_next;
   reg     [SEQ_WINDOW-1:0] park_reg;
   reg     [SEQ_WINDOW-1:0] park_next;
+  reg                      place_reg;
+  reg     [     WIN_W-1:0] place_pos_reg;
 
   reg     [    FLOW_W-1:0] scan_reg;
   reg     [    FLOW_W-1:0] scan_next;
@@ -122,37 +130,42 @@ module atq_rsq_flow #(
   assign force_valid = force_reg;
   assign force_flow  = force_flow_reg;
 
-  wire              park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
+  wire                  park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
+  wire                  force_left = |force_mask_reg;
 
   // ==========================================================================
   // Arrival classification
   // ==========================================================================
-  // A flow that owns the forced gap measures from its target, the number of
-  // the parked cell that forced it.
-  reg  [FLOW_W-1:0] arr_flow_reg;
-  reg  [ WIN_W-1:0] arr_pos_reg;
-  reg  [ SEQ_W-1:0] arr_dist_reg;
-  reg  [ SEQ_W-1:0] arr_slide_reg;
-  reg  [ SEQ_W-1:0] arr_seq_reg;
-  reg               arr_forced_reg;
+  // The flow of a forced release measures from its target. A position is
+  // taken when the flow holds a cell there, which for an arrival inside the
+  // window can only be a cell below the target.
+  reg  [    FLOW_W-1:0] arr_flow_reg;
+  reg  [     WIN_W-1:0] arr_pos_reg;
+  reg  [     SEQ_W-1:0] arr_dist_reg;
+  reg  [     SEQ_W-1:0] arr_slide_reg;
+  reg                   arr_forced_reg;
+  reg  [SEQ_WINDOW-1:0] arr_below_reg;
 
-  wire              arr_any = held_any[arr_flow_reg];
-  wire              arr_behind = arr_dist_reg[SEQ_W-1];
-  wire              arr_in_win = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
-  wire              arr_beyond = !arr_behind && !arr_in_win;
-  wire              arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
+  wire [SEQ_WINDOW-1:0] arr_held = held_reg[arr_flow_reg];
+  wire                  arr_any = held_any[arr_flow_reg];
+  wire                  arr_taken = arr_held[arr_pos_reg];
+  wire                  arr_behind = arr_dist_reg[SEQ_W-1];
+  wire                  arr_in_win = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
+  wire                  arr_beyond = !arr_behind && !arr_in_win;
+  wire                  arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
+  wire [     SEQ_W-1:0] arr_skip = arr_dist_reg - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
 
   // Cases of a good cell
-  wire              case_late = arr_good && arr_behind;
-  wire              case_park = arr_good && arr_forced_reg && arr_in_win;
-  wire              case_hold = arr_good && !arr_forced_reg && arr_in_win;
-  wire              case_slide = arr_good && !arr_forced_reg && !arr_any && arr_beyond;
-  wire              case_force = arr_good && (arr_forced_reg || arr_any) && arr_beyond;
-  wire              force_start = case_force && !arr_forced_reg && park_free;
-  wire              force_lost = case_force && !force_start;
+  wire                  case_late = arr_good && arr_behind;
+  wire                  case_park = arr_good && arr_forced_reg && arr_in_win && arr_taken;
+  wire                  case_hold = arr_good && arr_in_win && !(arr_forced_reg && arr_taken);
+  wire                  case_slide = arr_good && !arr_forced_reg && !arr_any && arr_beyond;
+  wire                  case_force = arr_good && (arr_forced_reg || arr_any) && arr_beyond;
+  wire                  force_start = case_force && !arr_forced_reg && park_free;
+  wire                  force_lost = case_force && !force_start;
 
-  assign store     = case_hold || case_slide;
-  assign park      = case_park || force_start;
+  assign store     = case_hold || case_slide || (force_start && !arr_taken);
+  assign park      = case_park || (force_start && arr_taken);
   assign store_pos = arr_pos_reg;
   assign dropped   = case_late || force_lost;
 
@@ -160,34 +173,46 @@ module atq_rsq_flow #(
   // Arrival lookup
   // ==========================================================================
   // The distance to the base of a flow is formed in the cycle before its
-  // cell is handled. A release step touches the flow in that cycle only if
-  // it owns the forced gap, whose base the step leaves alone, and a step
-  // that places the parked cells ends the gap on the same base. An arrival
-  // handled in the lookup cycle on the same flow is forwarded, and so is a
-  // restore.
-  wire             rel_settle;
-  wire             lookup_settle = rel_settle && (rel_flow == lookup_flow);
-  wire             lookup_forced = force_reg && (force_flow_reg == lookup_flow);
-  wire             lookup_step = step_valid_reg && (step_flow_reg == lookup_flow);
-  wire [SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
-  wire [SEQ_W-1:0] lookup_base = lookup_forced ? force_target_reg : lookup_exp;
-  wire             lookup_same = arr_flow_reg == lookup_flow;
-  reg  [SEQ_W-1:0] dist_next;
-  reg              forced_next;
+  // cell is handled, when no step of that flow is taken. A move of the same
+  // flow handled in the lookup cycle is forwarded, and so is a restore. The
+  // cells below the target of a move are marked by their distance from the
+  // expected number.
+  wire                     lookup_forced = force_reg && (force_flow_reg == lookup_flow);
+  wire                     lookup_step = step_valid_reg && (step_flow_reg == lookup_flow);
+  wire    [     SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
+  wire                     lookup_same = arr_flow_reg == lookup_flow;
+  wire    [     SEQ_W-1:0] lookup_target = lookup_seq - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
+  reg     [     SEQ_W-1:0] base_next;
+  reg     [     SEQ_W-1:0] below_exp;
+  reg     [     SEQ_W-1:0] below_span;
+  reg                      forced_next;
+  reg     [SEQ_WINDOW-1:0] below_next;
+  reg     [     WIN_W-1:0] below_offset;
+  integer                  below_index;
 
   always @* begin
-    dist_next   = lookup_seq - lookup_base;
-    forced_next = lookup_forced && !lookup_settle;
+    base_next   = lookup_forced ? force_target_reg : lookup_exp;
+    below_exp   = lookup_exp;
+    forced_next = lookup_forced;
     if (lookup_same && case_slide) begin
-      dist_next   = lookup_seq - arr_slide_reg;
+      base_next   = arr_slide_reg;
+      below_exp   = arr_slide_reg;
       forced_next = 1'b0;
     end else if (lookup_same && force_start) begin
-      dist_next   = lookup_seq - arr_seq_reg;
+      base_next   = arr_slide_reg;
       forced_next = 1'b1;
     end
     if (flush_restore) begin
-      dist_next   = lookup_seq;
+      base_next   = {SEQ_W{1'b0}};
+      below_exp   = {SEQ_W{1'b0}};
       forced_next = 1'b0;
+    end
+
+    below_span = lookup_target - below_exp;
+    for (below_index = 0; below_index < SEQ_WINDOW; below_index = below_index + 1) begin
+      below_offset = below_index[WIN_W-1:0] - below_exp[WIN_W-1:0];
+      below_next[below_index] = (below_span >= SEQ_WINDOW[SEQ_W-1:0])
+                             || ({{(SEQ_W - WIN_W) {1'b0}}, below_offset} < below_span);
     end
   end
 
@@ -197,15 +222,15 @@ module atq_rsq_flow #(
       arr_pos_reg    <= {WIN_W{1'b0}};
       arr_dist_reg   <= {SEQ_W{1'b0}};
       arr_slide_reg  <= {SEQ_W{1'b0}};
-      arr_seq_reg    <= {SEQ_W{1'b0}};
       arr_forced_reg <= 1'b0;
+      arr_below_reg  <= {SEQ_WINDOW{1'b0}};
     end else begin
       arr_flow_reg   <= lookup_flow;
       arr_pos_reg    <= lookup_seq[WIN_W-1:0];
-      arr_dist_reg   <= dist_next;
-      arr_slide_reg  <= lookup_seq - SEQ_WINDOW[SEQ_W-1:0] + 1'b1;
-      arr_seq_reg    <= lookup_seq;
+      arr_dist_reg   <= lookup_seq - base_next;
+      arr_slide_reg  <= lookup_target;
       arr_forced_reg <= forced_next;
+      arr_below_reg  <= below_next;
     end
   end
 
@@ -216,16 +241,19 @@ module atq_rsq_flow #(
   // ==========================================================================
   // The picked flow releases its lowest held cell from the expected number
   // on, searched as the first set bit at or above the expected place, else
-  // the first set bit below it.
-  wire                     rel_pick = pick_valid;
-  wire    [SEQ_WINDOW-1:0] rel_held = held_reg[rel_flow];
+  // the first set bit below it. The flow of a forced release searches only
+  // the cells below its target. A plain pick of a flow whose forced release
+  // started after the pick is void, so that the release keeps its phases.
+  wire                     rel_forced = force_reg && (force_flow_reg == rel_flow);
+  wire                     rel_pick = pick_valid && (pick_forced || !rel_forced);
+  wire    [SEQ_WINDOW-1:0] rel_row = held_reg[rel_flow];
+  wire    [SEQ_WINDOW-1:0] rel_held = rel_forced ? force_mask_reg : rel_row;
   wire                     rel_step = step_valid_reg && (step_flow_reg == rel_flow);
   wire    [     SEQ_W-1:0] rel_exp = rel_step ? step_exp_reg : exp_reg[rel_flow];
   wire    [     WIN_W-1:0] rel_base = rel_exp[WIN_W-1:0];
   wire    [    HIGH_W-1:0] rel_high = rel_exp[SEQ_W-1:WIN_W];
-  wire                     rel_any = held_any[rel_flow];
+  wire                     rel_any = rel_forced ? force_left : held_any[rel_flow];
   wire                     rel_ready = ready_view[rel_flow];
-  wire                     rel_forced = force_reg && (force_flow_reg == rel_flow);
   wire                     rel_pend = timer_reg[rel_flow] == T_PEND;
 
   reg     [SEQ_WINDOW-1:0] rel_upper;
@@ -268,30 +296,33 @@ module atq_rsq_flow #(
   wire [SEQ_W-1:0]      rel_next_seq = rel_last ? {next_high, {WIN_W{1'b0}}}
                                                 : {rel_seq[SEQ_W-1:WIN_W], rel_seq[WIN_W-1:0] + 1'b1};
 
-  wire [SEQ_WINDOW-1:0] rel_later = {rel_held[0], rel_held[SEQ_WINDOW-1:1]};
+  wire [SEQ_WINDOW-1:0] rel_later = {rel_row[0], rel_row[SEQ_WINDOW-1:1]};
   wire rel_more = rel_later[rel_pos];
   wire rel_skip = rel_pos != rel_base;
   wire [WIN_W-1:0] rel_offset = rel_pos - rel_base;
 
-  assign rel_flow   = pick_flow;
-  assign rel_pos    = upper_found ? upper_pos : lower_pos;
-  assign rel_gap    = gap_next_reg[rel_flow] || rel_skip;
-  assign rel_parked = !force_reg && (force_flow_reg == rel_flow) && park_reg[rel_pos];
-
-  // A pick that passed the lookup block as the owner of the forced gap is
-  // void once the gap has ended, because the placed cells would then be
-  // released under the lookup of the same flow and move its base.
-  wire rel_void = pick_spared && !rel_forced;
+  assign rel_flow = pick_flow;
+  assign rel_pos = upper_found ? upper_pos : lower_pos;
+  assign rel_gap = gap_next_reg[rel_flow] || rel_skip;
 
   // A flush discards held cells only in the steps that flush_step allows
-  assign rel_go   = rel_pick && !rel_void && rel_any
-                 && (flush_active ? flush_step : (rel_ready || rel_pend || rel_forced));
+  assign rel_go  = rel_pick && rel_any
+                && (flush_active ? flush_step : (rel_ready || rel_pend || rel_forced));
 
-  // The parked cells are placed once the held cells are gone, during a
-  // flush too, so that the flush can discard them.
-  assign rel_settle = rel_pick && !rel_any && rel_forced;
+  // The step that releases a cell below the target places the parked cell
+  // of the same position in the next cycle, when no arrival writes the held
+  // table. The forced release ends at a pick with no cell below the target
+  // left, during a flush too, so that the flush can discard the placed cells.
+  wire rel_place = rel_go && rel_forced && park_reg[rel_pos];
+  wire rel_settle = rel_pick && rel_forced && !force_left;
   wire settle_skip = rel_exp != force_target_reg;
+  wire settle_ready = rel_row[force_target_reg[WIN_W-1:0]]
+                   || (place_reg && (place_pos_reg == force_target_reg[WIN_W-1:0]));
   wire rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced && !flush_active;
+
+  assign place_valid = place_reg;
+  assign place_flow  = force_flow_reg;
+  assign place_pos   = place_pos_reg;
 
   // ==========================================================================
   // Gap cover
@@ -299,9 +330,9 @@ module atq_rsq_flow #(
   // Numbers skipped by a timed-out gap are taken off the lost count in the
   // next cycle, off the path of the search. In between the timer of the
   // flow may read as running, which no decision depends on.
-  reg cover_valid_reg;
+  reg              cover_valid_reg;
   reg [FLOW_W-1:0] cover_flow_reg;
-  reg [WIN_W-1:0] cover_count_reg;
+  reg [ WIN_W-1:0] cover_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -314,6 +345,41 @@ module atq_rsq_flow #(
       cover_count_reg <= rel_offset;
     end
   end
+
+  // The numbers skipped by a window move are taken off in the same way, at
+  // the end of a forced release or at a move with nothing held. The two can
+  // fall in one cycle on different flows, so each has its own register.
+  reg              settle_valid_reg;
+  reg [FLOW_W-1:0] settle_flow_reg;
+  reg [ SEQ_W-1:0] settle_count_reg;
+  reg              slide_valid_reg;
+  reg [FLOW_W-1:0] slide_flow_reg;
+  reg [ SEQ_W-1:0] slide_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      settle_valid_reg <= 1'b0;
+      settle_flow_reg  <= {FLOW_W{1'b0}};
+      settle_count_reg <= {SEQ_W{1'b0}};
+      slide_valid_reg  <= 1'b0;
+      slide_flow_reg   <= {FLOW_W{1'b0}};
+      slide_count_reg  <= {SEQ_W{1'b0}};
+    end else begin
+      settle_valid_reg <= rel_settle && !flush_restore;
+      settle_flow_reg  <= rel_flow;
+      settle_count_reg <= force_skip_reg;
+      slide_valid_reg  <= case_slide && !flush_restore;
+      slide_flow_reg   <= arr_flow_reg;
+      slide_count_reg  <= arr_skip;
+    end
+  end
+
+  wire [SEQ_W-1:0] settle_lost = lost_reg[settle_flow_reg];
+  wire [SEQ_W-1:0] slide_lost = lost_reg[slide_flow_reg];
+  wire             settle_clear = settle_lost <= settle_count_reg;
+  wire             slide_clear = slide_lost <= slide_count_reg;
+  wire [SEQ_W-1:0] settle_left = settle_clear ? {SEQ_W{1'b0}} : settle_lost - settle_count_reg;
+  wire [SEQ_W-1:0] slide_left = slide_clear ? {SEQ_W{1'b0}} : slide_lost - slide_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -345,6 +411,8 @@ module atq_rsq_flow #(
   reg     [       1:0] lost_count;
   reg                  lost_add;
   reg                  cover_hit;
+  reg                  settle_hit;
+  reg                  slide_hit;
   reg     [ FLOWS-1:0] lost_none;
   integer              flow;
 
@@ -361,6 +429,8 @@ module atq_rsq_flow #(
     force_next        = force_reg;
     force_flow_next   = force_flow_reg;
     force_target_next = force_target_reg;
+    force_mask_next   = force_mask_reg;
+    force_skip_next   = force_skip_reg;
     park_next         = park_reg;
     scan_next         = scan_reg + 1'b1;
     lost_base         = {LOST_W{1'b0}};
@@ -368,6 +438,8 @@ module atq_rsq_flow #(
     lost_count        = 2'd0;
     lost_add          = 1'b0;
     cover_hit         = 1'b0;
+    settle_hit        = 1'b0;
+    slide_hit         = 1'b0;
     lost_none         = {FLOWS{1'b0}};
 
     // Write of the last release step
@@ -381,16 +453,23 @@ module atq_rsq_flow #(
       timer_next[scan_reg] = held_any[scan_reg] ? T_PEND : T_WAIT;
     end
 
-    // Lost cells: the cover of the last step, a sole-copy failure of known
-    // flow, every flow on a blind failure, and a cell beyond the window
-    // while the forced gap is taken
+    // Lost cells: the covers of the last step and the last moves, a
+    // sole-copy failure of known flow, every flow on a blind failure, and a
+    // cell beyond the window while the park store is taken. A flow meets at
+    // most one cover in a cycle.
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-      cover_hit = cover_valid_reg && (cover_flow_reg == flow[FLOW_W-1:0]);
-      lost_base = lost_reg[flow];
+      cover_hit  = cover_valid_reg && (cover_flow_reg == flow[FLOW_W-1:0]);
+      settle_hit = settle_valid_reg && (settle_flow_reg == flow[FLOW_W-1:0]);
+      slide_hit  = slide_valid_reg && (slide_flow_reg == flow[FLOW_W-1:0]);
+      lost_base  = lost_reg[flow];
       if (cover_hit) begin
         lost_base = (lost_reg[flow] > {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})
                   ? lost_reg[flow] - {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg}
                   : {LOST_W{1'b0}};
+      end else if (settle_hit) begin
+        lost_base = settle_left;
+      end else if (slide_hit) begin
+        lost_base = slide_left;
       end
       lost_count = {1'b0, gap_arm_all_in}
                  + {1'b0, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
@@ -407,7 +486,8 @@ module atq_rsq_flow #(
       lost_none[flow] = !lost_add
                      && ((lost_reg[flow] == {LOST_W{1'b0}})
                          || (cover_hit
-                             && (lost_reg[flow] <= {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})));
+                             && (lost_reg[flow] <= {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg}))
+                         || (settle_hit && settle_clear) || (slide_hit && slide_clear));
     end
 
     // Arrival
@@ -434,7 +514,9 @@ module atq_rsq_flow #(
     if (force_start) begin
       force_next        = 1'b1;
       force_flow_next   = arr_flow;
-      force_target_next = arr_seq_reg;
+      force_target_next = arr_slide_reg;
+      force_mask_next   = arr_held & arr_below_reg;
+      force_skip_next   = arr_skip;
     end
 
     // Release, written through the one-hot pick
@@ -447,9 +529,8 @@ module atq_rsq_flow #(
       end
       if (rel_settle && pick_sel[flow]) begin
         exp_next[flow]      = force_target_reg;
-        held_next[flow]     = park_reg;
-        gap_next_next[flow] = settle_skip;
-        ready_next[flow]    = 1'b1;
+        gap_next_next[flow] = gap_next_reg[flow] || settle_skip;
+        ready_next[flow]    = settle_ready;
         if (lost_reg[flow] != {LOST_W{1'b0}}) begin
           timer_next[flow] = T_RUN;
           start_next[flow] = slot_count;
@@ -459,8 +540,13 @@ module atq_rsq_flow #(
         timer_next[flow] = T_WAIT;
       end
     end
-    if (rel_go && rel_parked) begin
-      park_next[rel_pos] = 1'b0;
+    if (rel_go && rel_forced) begin
+      force_mask_next[rel_pos] = 1'b0;
+      force_skip_next          = force_skip_reg - 1'b1;
+    end
+    if (place_reg) begin
+      held_next[force_flow_reg][place_pos_reg] = 1'b1;
+      park_next[place_pos_reg]                 = 1'b0;
     end
     if (rel_settle) begin
       force_next = 1'b0;
@@ -482,10 +568,11 @@ module atq_rsq_flow #(
         timer_next[flow] = T_IDLE;
         start_next[flow] = {SEQ_W{1'b0}};
       end
-      ready_next    = {FLOWS{1'b0}};
-      gap_next_next = {FLOWS{1'b0}};
-      force_next    = 1'b0;
-      park_next     = {SEQ_WINDOW{1'b0}};
+      ready_next      = {FLOWS{1'b0}};
+      gap_next_next   = {FLOWS{1'b0}};
+      force_next      = 1'b0;
+      force_mask_next = {SEQ_WINDOW{1'b0}};
+      park_next       = {SEQ_WINDOW{1'b0}};
     end
   end
 
@@ -505,7 +592,11 @@ module atq_rsq_flow #(
       force_reg        <= 1'b0;
       force_flow_reg   <= {FLOW_W{1'b0}};
       force_target_reg <= {SEQ_W{1'b0}};
+      force_mask_reg   <= {SEQ_WINDOW{1'b0}};
+      force_skip_reg   <= {SEQ_W{1'b0}};
       park_reg         <= {SEQ_WINDOW{1'b0}};
+      place_reg        <= 1'b0;
+      place_pos_reg    <= {WIN_W{1'b0}};
       scan_reg         <= {FLOW_W{1'b0}};
     end else begin
       for (reg_index = 0; reg_index < FLOWS; reg_index = reg_index + 1) begin
@@ -520,7 +611,11 @@ module atq_rsq_flow #(
       force_reg        <= force_next;
       force_flow_reg   <= force_flow_next;
       force_target_reg <= force_target_next;
+      force_mask_reg   <= force_mask_next;
+      force_skip_reg   <= force_skip_next;
       park_reg         <= park_next;
+      place_reg        <= rel_place && !flush_restore;
+      place_pos_reg    <= rel_pos;
       scan_reg         <= scan_next;
     end
   end

@@ -25,7 +25,9 @@ module atq_rsq_out #(
     input  wire [      FLOW_W-1:0] rel_flow,
     input  wire [       WIN_W-1:0] rel_pos,
     input  wire                    rel_gap,
-    input  wire                    rel_parked,
+    input  wire                    place_valid,
+    input  wire [      FLOW_W-1:0] place_flow,
+    input  wire [       WIN_W-1:0] place_pos,
     output wire                    busy,
     output wire [             1:0] in_flight,
     output wire                    rel_valid,
@@ -51,27 +53,32 @@ module atq_rsq_out #(
   // ==========================================================================
   // Held cell table and cell fields
   // ==========================================================================
-  wire [ADDR_W-1:0] table_addr;
-  wire [ADDR_W-1:0] park_addr;
   wire [ADDR_W-1:0] held_addr;
+  wire [ADDR_W-1:0] park_addr;
   wire [INFO_W-1:0] info_rdata;
-  reg               read_valid_reg;
-  reg               read_parked_reg;
+  reg read_valid_reg;
+
+  // A parked cell is copied into the held table in the cycle after the step
+  // that frees its position, a cycle in which no arrival writes the table.
+  wire held_wen = store || place_valid;
+  wire [FLOW_W+WIN_W-1:0] held_waddr = place_valid ? {place_flow, place_pos}
+                                                   : {store_flow, store_pos};
+  wire [ADDR_W-1:0] held_wdata = place_valid ? park_addr : store_addr;
 
   atq_ram_2p #(
       .DEPTH(FLOWS * SEQ_WINDOW),
       .WIDTH(ADDR_W)
   ) u_held (
       .clk  (clk),
-      .wen  (store),
-      .waddr({store_flow, store_pos}),
-      .wdata(store_addr),
+      .wen  (held_wen),
+      .waddr(held_waddr),
+      .wdata(held_wdata),
       .ren  (rel_go),
       .raddr({rel_flow, rel_pos}),
-      .rdata(table_addr)
+      .rdata(held_addr)
   );
 
-  // Cells of the forced flow that wait for the held cells to leave
+  // Arrivals of a forced release whose position is still taken
   atq_ram_2p #(
       .DEPTH(SEQ_WINDOW),
       .WIDTH(ADDR_W)
@@ -84,8 +91,6 @@ module atq_rsq_out #(
       .raddr(rel_pos),
       .rdata(park_addr)
   );
-
-  assign held_addr = read_parked_reg ? park_addr : table_addr;
 
   atq_ram_2p #(
       .DEPTH(CELL_DEPTH),
@@ -116,27 +121,25 @@ module atq_rsq_out #(
 
   always @(posedge clk) begin
     if (rst) begin
-      read_valid_reg  <= 1'b0;
-      read_parked_reg <= 1'b0;
-      read_disc_reg   <= 1'b0;
-      read_flow_reg   <= {FLOW_W{1'b0}};
-      read_gap_reg    <= 1'b0;
-      out_valid_reg   <= 1'b0;
-      out_disc_reg    <= 1'b0;
-      out_flow_reg    <= {FLOW_W{1'b0}};
-      out_gap_reg     <= 1'b0;
-      out_addr_reg    <= {ADDR_W{1'b0}};
+      read_valid_reg <= 1'b0;
+      read_disc_reg  <= 1'b0;
+      read_flow_reg  <= {FLOW_W{1'b0}};
+      read_gap_reg   <= 1'b0;
+      out_valid_reg  <= 1'b0;
+      out_disc_reg   <= 1'b0;
+      out_flow_reg   <= {FLOW_W{1'b0}};
+      out_gap_reg    <= 1'b0;
+      out_addr_reg   <= {ADDR_W{1'b0}};
     end else begin
-      read_valid_reg  <= rel_go;
-      read_parked_reg <= rel_go && rel_parked;
-      read_disc_reg   <= flush_active;
-      read_flow_reg   <= rel_flow;
-      read_gap_reg    <= rel_gap;
-      out_valid_reg   <= read_valid_reg;
-      out_disc_reg    <= read_disc_reg || flush_active;
-      out_flow_reg    <= read_flow_reg;
-      out_gap_reg     <= read_gap_reg;
-      out_addr_reg    <= held_addr;
+      read_valid_reg <= rel_go;
+      read_disc_reg  <= flush_active;
+      read_flow_reg  <= rel_flow;
+      read_gap_reg   <= rel_gap;
+      out_valid_reg  <= read_valid_reg;
+      out_disc_reg   <= read_disc_reg || flush_active;
+      out_flow_reg   <= read_flow_reg;
+      out_gap_reg    <= read_gap_reg;
+      out_addr_reg   <= held_addr;
     end
   end
 

@@ -373,70 +373,149 @@ task automatic case_flush_inflight();
   finish_case("flush_inflight");
 endtask
 
-// The cells after a forced gap arrive around the cycle in which the parked
-// cells are placed
+// The cells after a forced move arrive one per slot on plane 0. The release
+// of three held cells ends at phase 3 of the next slot, so the first of them
+// is a second forcing cell and dropped, and the second moves the window again.
 task automatic case_settle_arrival();
   send(0, 11, 2, 0, V_CRC);
   send(1, 11, 2, 1);
   send(1, 11, 2, 2);
   send(1, 11, 2, 3);
   wait_idle(4000, 0);
+  ref_store_drop[key_of(flow_of(11, 2), SEQ_WINDOW+7)] = 1;
   send(0, 11, 2, SEQ_WINDOW + 6);
   send(0, 11, 2, SEQ_WINDOW + 7);
   send(0, 11, 2, SEQ_WINDOW + 8);
   finish_case("settle_arrival");
-endtask
-
-// Cells of the flow keep arriving on both planes, the later one of each slot
-// on plane 0, for the whole of a forced release. Cell 0 is missing without a
-// failure, so no timer runs before the forcing cell. The first slot brings
-// the forcing cell and cell 0, which is late, and a cell in the middle of the
-// stream fails. Every number stays below the window above the forcing cell.
-task automatic case_forced_stream();
-  int parked_before;
-  int stream = SEQ_WINDOW / 2 - 1;
-  for (int seq = 1; seq < SEQ_WINDOW; seq++) send(seq % 2, 9, 1, seq);
-  wait_slots(SEQ_WINDOW / 2 + 4);
-  parked_before = parked_count;
-  send(0, 9, 1, SEQ_WINDOW);
-  send(1, 9, 1, 0);
-  for (int k = 1; k <= stream; k++) begin
-    send(0, 9, 1, SEQ_WINDOW + 2 * k);
-    send(1, 9, 1, SEQ_WINDOW + 2 * k - 1, (k == 5) ? V_CRC : V_GOOD);
-  end
-  finish_case("forced_stream", 8000);
-  $display("forced_stream: %0d cells parked", parked_count - parked_before);
-  if (parked_count - parked_before < SEQ_WINDOW / 4) begin
-    $display("ERROR: forced_stream: only %0d cells parked", parked_count - parked_before);
+  if (ref_store_drop.size() != 0) begin
+    $display("ERROR: settle_arrival: %0d cells never sent", ref_store_drop.size());
     errors++;
   end
 endtask
 
-// A second cell beyond the window in the slot of the forcing cell is dropped
-// and counted lost. The parked cells then wait for a gap, so the store stays
-// taken, and a cell that would force a gap on another flow is dropped too.
-task automatic case_forced_beyond();
-  send(0, 8, 3, 0, V_CRC);
-  send(1, 8, 3, 1);
-  send(1, 8, 3, 2);
-  send(1, 8, 3, 3);
-  send(0, 7, 2, 0, V_CRC);
-  send(0, 7, 2, 1);
-  send(0, 7, 2, 2);
-  wait_slots(6);
-  ref_store_drop[key_of(flow_of(8, 3), 2*SEQ_WINDOW+6)] = 1;
-  ref_store_drop[key_of(flow_of(7, 2), SEQ_WINDOW+5)]   = 1;
-  send(0, 8, 3, SEQ_WINDOW + 6);
-  send(1, 8, 3, 2 * SEQ_WINDOW + 6);
-  send(0, 8, 3, SEQ_WINDOW + 8);
-  send(0, 7, 2, SEQ_WINDOW + 5);
+// A long forced release with cells of the flow on both outlets in every
+// slot throughout it. Cell 0 fails, 1 to K are held, and the forcing cell
+// moves the expected number to K + 1. The cells from the forcing cell down
+// to K + 1 then arrive two per slot, highest first, so that the early ones
+// find their positions taken by held cells below the target and are parked.
+// One cell of the stream fails, so its flow waits for a timed gap.
+task automatic case_forced_stream();
+  int parked_before = parked_count;
+  int placed_before = placed_count;
+  int late_before = got_late;
+  int k = SEQ_WINDOW * 5 / 8;
+  int s = SEQ_WINDOW + k;
+  send(0, 9, 1, 0, V_CRC);
+  for (int seq = 1; seq <= k; seq++) send(seq % 2, 9, 1, seq);
   wait_idle(8000, 0);
-  send(0, 8, 3, SEQ_WINDOW + 9);
+  force_longest = 0;
+  send(0, 9, 1, s);
+  send(1, 9, 1, s - 1);
+  for (int seq = s - 2; seq > k; seq -= 2) begin
+    send(0, 9, 1, seq, (seq == s - 20) ? V_CRC : V_GOOD);
+    if (seq - 1 > k) send(1, 9, 1, seq - 1);
+  end
+  finish_case("forced_stream", 8000);
+  $display("forced_stream: %0d cells parked, %0d placed, store taken %0d cycles",
+           parked_count - parked_before, placed_count - placed_before, force_longest);
+  if (parked_count - parked_before < SEQ_WINDOW / 8 || placed_count != placed_before
+      + parked_count - parked_before) begin
+    $display("ERROR: forced_stream: parked %0d, placed %0d", parked_count - parked_before,
+             placed_count - placed_before);
+    errors++;
+  end
+  if (got_late != late_before) begin
+    $display("ERROR: forced_stream: %0d cells late", got_late - late_before);
+    errors++;
+  end
+endtask
+
+// Second forcing cells during a long forced release: one in the slot of the
+// forcing cell on plane 1, one three slots later, and a forcing cell of
+// another flow of the egress while the store is taken. Each is dropped,
+// counted late and lost. A flow with nothing held moves its window in the
+// same time, because that needs no store.
+task automatic case_forced_beyond();
+  int k = SEQ_WINDOW * 5 / 8;
+  int s = SEQ_WINDOW + k;
+  send(0, 8, 3, 0, V_CRC);
+  for (int seq = 1; seq <= k; seq++) send(seq % 2, 8, 3, seq);
+  send(0, 7, 2, 0, V_CRC);
+  send(1, 7, 2, 1);
+  send(1, 7, 2, 2);
+  wait_idle(8000, 0);
+  ref_store_drop[key_of(flow_of(8, 3), s+3)]          = 1;
+  ref_store_drop[key_of(flow_of(8, 3), s+5)]          = 1;
+  ref_store_drop[key_of(flow_of(7, 2), SEQ_WINDOW+5)] = 1;
+  send(0, 8, 3, s);
+  send(1, 8, 3, s + 3);
+  wait_slots(3);
+  send(0, 8, 3, s + 5);
+  send(0, 7, 2, SEQ_WINDOW + 5);
+  send(1, 6, 2, SEQ_WINDOW + 9);
+  wait_idle(8000, 0);
+  send(0, 8, 3, s + 9);
   finish_case("forced_beyond", 8000);
   if (ref_store_drop.size() != 0) begin
     $display("ERROR: forced_beyond: %0d cells never sent", ref_store_drop.size());
     errors++;
   end
+endtask
+
+// The first failing case of the forced move: cell 800 is lost, 801 to the
+// one two below the window above 800 are held, and the last two cells of
+// the window arrive in one slot, the higher one first. Every good cell is
+// delivered and none is late.
+task automatic case_forced_dr26();
+  int flow = flow_of(14, 3);
+  int late_before;
+  for (int seq = 0; seq < 800; seq += 2) begin
+    send(0, 14, 3, seq);
+    send(1, 14, 3, seq + 1);
+    while (plane_queue[0].size() > 2) @(posedge clk);
+  end
+  send(0, 14, 3, 800, V_CRC);
+  for (int seq = 801; seq <= 800 + SEQ_WINDOW - 2; seq++) send(seq % 2, 14, 3, seq);
+  wait_idle(20000, 0);
+  late_before = got_late;
+  send(0, 14, 3, 800 + SEQ_WINDOW);
+  send(1, 14, 3, 800 + SEQ_WINDOW - 1);
+  finish_case("forced_dr26");
+  if (got_late != late_before || released[flow] != 800 + SEQ_WINDOW) begin
+    $display("ERROR: forced_dr26: %0d late, %0d released", got_late - late_before, released[flow]);
+    errors++;
+  end
+endtask
+
+// A second loss inside the window around the forcing cell. The park store
+// is free once the forced release ends, long before the gap timer of that
+// flow runs out, and a forcing cell of another flow of the egress is then
+// handled as a window move.
+task automatic case_forced_dr27();
+  int flow = flow_of(3, 2);
+  bit freed_store;
+  send(0, 3, 2, 0, V_CRC);
+  for (int seq = 1; seq < SEQ_WINDOW; seq++) send(seq % 2, 3, 2, seq);
+  send(0, 4, 1, 0, V_CRC);
+  send(1, 4, 1, 1);
+  send(1, 4, 1, 2);
+  send(1, 4, 1, 3);
+  wait_idle(8000, 0);
+  send(0, 3, 2, SEQ_WINDOW + 5);
+  send(1, 3, 2, SEQ_WINDOW + 4);
+  send(0, 3, 2, SEQ_WINDOW + 3);
+  send(1, 3, 2, SEQ_WINDOW + 2, V_CRC);
+  send(0, 3, 2, SEQ_WINDOW + 1);
+  send(1, 3, 2, SEQ_WINDOW);
+  wait_slots(8);
+  freed_store = !u_dut.u_flow.force_reg && u_dut.u_flow.park_reg == '0;
+  if (!freed_store || ref_lost[flow] == 0) begin
+    $display("ERROR: forced_dr27: store taken %0d, flow %0d lost %0d", !freed_store, flow,
+             ref_lost[flow]);
+    errors++;
+  end
+  send(0, 4, 1, SEQ_WINDOW + 3);
+  finish_case("forced_dr27");
 endtask
 
 // A protected flow sends one cell per slot with both copies in that slot,
@@ -466,20 +545,21 @@ task automatic case_pair_backlog();
   finish_case("pair_backlog");
 endtask
 
-// The parked cells are placed in the cycle before the next cell of the flow
-// is looked up, so the pick that follows was let through the lookup block
-// for a gap that has ended (the counterexample of the pipeline model). The
-// variants move the forcing cell against one to three held cells, with the
-// next cell of the flow in the following slot or one slot later. In the
-// later variants cell 0 is never sent, so the flow has no lost cell.
+// A forced move against one to three held cells, with the next cells of the
+// flow in the following slots on plane 0, or one slot later. The release of
+// two or three held cells ends after phase 1 of the next slot, so a cell in
+// that slot is a second forcing cell. In the later variants cell 0 is never
+// sent, so the flow has no lost cell.
 task automatic case_settle_lookup();
-  int voided_before = voided_count;
   for (int held = 1; held <= 3; held++) begin
     for (int later = 0; later <= 1; later++) begin
       int src = 8 + held;
       if (later == 0) send(0, src, later, 0, V_CRC);
       for (int seq = 1; seq <= held; seq++) send(1, src, later, seq);
       wait_slots(held + 3);
+      if (later == 0 && held >= 2) begin
+        ref_store_drop[key_of(flow_of(src, later), SEQ_WINDOW+held+1)] = 1;
+      end
       send(0, src, later, SEQ_WINDOW + held);
       if (later != 0) send(0, 1, 3, held - 1);
       send(0, src, later, SEQ_WINDOW + held + 1);
@@ -488,8 +568,8 @@ task automatic case_settle_lookup();
     end
   end
   finish_case("settle_lookup");
-  if (voided_count == voided_before) begin
-    $display("ERROR: settle_lookup: no pick met a gap that had ended");
+  if (ref_store_drop.size() != 0) begin
+    $display("ERROR: settle_lookup: %0d cells never sent", ref_store_drop.size());
     errors++;
   end
 endtask
@@ -551,6 +631,10 @@ task automatic run_cases();
   case_forced_stream();
   do_reset(4);
   case_forced_beyond();
+  do_reset(4);
+  case_forced_dr26();
+  do_reset(4);
+  case_forced_dr27();
   do_reset(4);
   case_pair_backlog();
   do_reset(4);

@@ -229,40 +229,45 @@ module tb_rsq;
     bit gap;
   } rel_t;
 
-  int     ref_exp               [  FLOWS];
-  int     ref_lost              [  FLOWS];
-  timer_e ref_timer             [  FLOWS];
-  int     ref_start_min         [  FLOWS];
-  int     ref_start_max         [  FLOWS];
-  bit     ref_gap_next          [  FLOWS];
-  bit     ref_held              [  FLOWS] [int];
-  rel_t   ref_queue             [  FLOWS] [$];
-  cell_t  sent_cells            [int];
+  int     ref_exp       [FLOWS];
+  int     ref_lost      [FLOWS];
+  timer_e ref_timer     [FLOWS];
+  int     ref_start_min [FLOWS];
+  int     ref_start_max [FLOWS];
+  bit     ref_gap_next  [FLOWS];
+  bit     ref_held      [FLOWS] [int];
+  rel_t   ref_queue     [FLOWS] [$];
+  cell_t  sent_cells    [int];
 
   // Cells that a case sends beyond the window while the park store is taken
-  bit     ref_store_drop        [int];
+  bit     ref_store_drop[int];
 
-  int     exp_failed;
-  int     exp_late;
-  int     exp_gaps;
-  int     exp_elim;
-  int     exp_flush;
-  int     got_elim;
-  int     got_flush;
-  bit     ref_flushing = 0;
-  bit     ref_flush_moved = 0;
-  bit     credit_flush_seen = 0;
-  int     exp_credit            [N_PORTS] [2];
-  int     got_failed;
-  int     got_late;
-  int     got_gaps;
-  int     got_credit            [N_PORTS] [2];
-  int     got_released;
-  int     released              [  FLOWS];
-  int     freed                 [  FLOWS];
-  int     failed                [  FLOWS];
-  int     got_read;
-  int     now_slot;
+  // A forced release ends within this many slots of its forcing cell, so
+  // the gap timer of its flow may start that much later
+  localparam int FORCE_SLOTS = SEQ_WINDOW / 2 + 2;
+  int ref_force_until       [  FLOWS];
+
+  int exp_failed;
+  int exp_late;
+  int exp_gaps;
+  int exp_elim;
+  int exp_flush;
+  int got_elim;
+  int got_flush;
+  bit ref_flushing = 0;
+  bit ref_flush_moved = 0;
+  bit credit_flush_seen = 0;
+  int exp_credit            [N_PORTS] [2];
+  int got_failed;
+  int got_late;
+  int got_gaps;
+  int got_credit            [N_PORTS] [2];
+  int got_released;
+  int released              [  FLOWS];
+  int freed                 [  FLOWS];
+  int failed                [  FLOWS];
+  int got_read;
+  int now_slot;
 
   function automatic int seq_dist(int a, int b);
     return (a - b) & 16'hFFFF;
@@ -282,7 +287,11 @@ module tb_rsq;
 
   function automatic void restart(int flow);
     ref_start_min[flow] = now_slot;
-    ref_start_max[flow] = now_slot;
+    ref_start_max[flow] = (ref_force_until[flow] > now_slot) ? ref_force_until[flow] : now_slot;
+  endfunction
+
+  function automatic int lost_less(int lost, int count);
+    return (lost > count) ? lost - count : 0;
   endfunction
 
   function automatic void drain(int flow);
@@ -331,10 +340,11 @@ module tb_rsq;
 
   function automatic void ref_restore();
     for (int f = 0; f < FLOWS; f++) begin
-      ref_exp[f]      = 0;
-      ref_lost[f]     = 0;
-      ref_timer[f]    = T_IDLE;
-      ref_gap_next[f] = 0;
+      ref_exp[f]         = 0;
+      ref_lost[f]        = 0;
+      ref_timer[f]       = T_IDLE;
+      ref_gap_next[f]    = 0;
+      ref_force_until[f] = 0;
       ref_held[f].delete();
       ref_queue[f].delete();
     end
@@ -395,27 +405,51 @@ module tb_rsq;
       end
       drain(flow);
     end else if (!any_held(flow)) begin
+      // the window moves up to the cell, and the skipped numbers are lost
+      ref_lost[flow]        = lost_less(ref_lost[flow], d - SEQ_WINDOW + 1);
       ref_exp[flow]         = (c.seq - SEQ_WINDOW + 1) & 16'hFFFF;
       ref_gap_next[flow]    = 1;
       ref_held[flow][c.seq] = 1;
       if (ref_lost[flow] != 0) begin
         ref_timer[flow] = T_RUN;
         restart(flow);
+      end else begin
+        ref_timer[flow] = T_IDLE;
       end
     end else begin
-      // every held cell goes in order, then this one, with a gap only where
-      // numbers are skipped
-      while (any_held(
-          flow
-      )) begin
+      // the window moves up to the cell: the held cells below the new
+      // expected number go in order, with a gap where numbers are skipped,
+      // and the cells at or above it stay held
+      int target = (c.seq - SEQ_WINDOW + 1) & 16'hFFFF;
+      int span = d - SEQ_WINDOW + 1;
+      int below = 0;
+      ref_force_until[flow] = now_slot + FORCE_SLOTS;
+      forever begin
         int o = lowest_offset(flow);
+        if (o >= seq_dist(target, ref_exp[flow])) break;
         if (o != 0) ref_gap_next[flow] = 1;
         ref_exp[flow] = (ref_exp[flow] + o) & 16'hFFFF;
-        drain(flow);
+        begin
+          rel_t r;
+          r.seq = ref_exp[flow];
+          r.gap = ref_gap_next[flow];
+          ref_queue[flow].push_back(r);
+        end
+        ref_held[flow].delete(ref_exp[flow]);
+        ref_gap_next[flow] = 0;
+        ref_exp[flow]      = (ref_exp[flow] + 1) & 16'hFFFF;
+        below++;
       end
-      if (ref_exp[flow] != c.seq) ref_gap_next[flow] = 1;
-      ref_exp[flow]         = c.seq;
+      if (ref_exp[flow] != target) ref_gap_next[flow] = 1;
+      ref_exp[flow]         = target;
+      ref_lost[flow]        = lost_less(ref_lost[flow], span - below);
       ref_held[flow][c.seq] = 1;
+      if (ref_lost[flow] != 0) begin
+        ref_timer[flow] = T_RUN;
+        restart(flow);
+      end else begin
+        ref_timer[flow] = T_IDLE;
+      end
       drain(flow);
     end
   endfunction
@@ -744,11 +778,19 @@ module tb_rsq;
   int probe_flow = 0;
   int probe_held;
 
-  int voided_count = 0;
+  int placed_count = 0;
+  int force_cycles = 0;
+  int force_longest = 0;
 
   always @(posedge clk) begin
-    if (!rst && u_dut.u_flow.case_park) parked_count++;
-    if (!rst && u_dut.u_flow.rel_pick && u_dut.u_flow.rel_void) voided_count++;
+    if (!rst && u_dut.u_flow.park) parked_count++;
+    if (!rst && u_dut.u_flow.place_reg) placed_count++;
+    if (!rst && u_dut.u_flow.force_reg) begin
+      force_cycles++;
+      if (force_cycles > force_longest) force_longest = force_cycles;
+    end else begin
+      force_cycles = 0;
+    end
   end
 
   always_comb probe_held = $countones(u_dut.u_flow.held_reg[probe_flow]);
@@ -758,12 +800,13 @@ module tb_rsq;
   // ==========================================================================
   task automatic clear_reference();
     for (int f = 0; f < FLOWS; f++) begin
-      ref_exp[f]       = 0;
-      ref_lost[f]      = 0;
-      ref_timer[f]     = T_IDLE;
-      ref_start_min[f] = 0;
-      ref_start_max[f] = 0;
-      ref_gap_next[f]  = 0;
+      ref_exp[f]         = 0;
+      ref_lost[f]        = 0;
+      ref_timer[f]       = T_IDLE;
+      ref_start_min[f]   = 0;
+      ref_start_max[f]   = 0;
+      ref_gap_next[f]    = 0;
+      ref_force_until[f] = 0;
       ref_held[f].delete();
       ref_queue[f].delete();
     end
