@@ -305,6 +305,7 @@ task automatic test_forced_dr26();
   int     round_limit = 60;
   longint chunk = 4000;
   longint next_chunk;
+  longint start;
   longint late;
 
   reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
@@ -318,24 +319,38 @@ task automatic test_forced_dr26();
   rsq_fail_dest = e;
   rsq_start();
 
-  // Rounds of one loss each, under background load
+  // Rounds of one loss each, under background load. The flow goes on
+  // until the window has moved past its last failed cell, because the gap
+  // timer is not modelled.
+  start      = cycle;
   next_chunk = cycle;
   rsq_arm_loss(a, e);
-  while (ref_rsq_behind(
+  while ((ref_rsq_behind(
       e
-  ) == 0 && rounds < round_limit && total_errors() == 0) begin
-    if (cycle >= next_chunk) begin
+  ) == 0 && rounds < round_limit || ref_rsq_forced(
+      e
+  ) < flip_done) && total_errors() == 0 && cycle - start < 400000) begin
+    if (cycle >= next_chunk && ref_rsq_behind(e) == 0) begin
       rsq_background(a, e, chunk, 0.5, 20);
       next_chunk = cycle + chunk;
     end
     if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 6) send(a, e, 1, 1536, 0);
-    if (!flip_armed && ref_rsq_forced(e) >= flip_done) begin
+    if (!flip_armed && ref_rsq_forced(e) >= flip_done && ref_rsq_behind(e) == 0) begin
       rounds++;
-      if (ref_rsq_behind(e) == 0 && rounds < round_limit) rsq_arm_loss(a, e);
+      if (rounds < round_limit) rsq_arm_loss(a, e);
     end
     cycles(1);
   end
   flip_armed = 1'b0;
+  while (ref_rsq_forced(
+      e
+  ) < flip_done && total_errors() == 0 && cycle - start < 400000) begin
+    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 6) send(a, e, 1, 1536, 0);
+    cycles(1);
+  end
+  if (ref_rsq_forced(e) < flip_done)
+    fail($sformatf(
+         "forced_dr26: %0d window moves after %0d failed cells", ref_rsq_forced(e), flip_done));
 
   drain();
   rsq_stop();
