@@ -771,11 +771,13 @@ can skip a slow cell that later arrives late.
 A good cell s ahead of the expected number by SEQ_WINDOW or more (and by
 less than 2^15) does not fit the held window and moves the window up to it.
 The expected number becomes s - SEQ_WINDOW + 1, whether cells are held or
-not, so only the numbers below the new expected number are skipped. A
-skipped number counts as a lost cell, so the lost count is reduced by the
-numbers that the move skips, saturating at zero, when the move takes
-effect. With nothing held the move takes effect at once, s is held, and the
-next release of the flow carries a gap.
+not, so only the numbers below the new expected number are skipped. A move
+leaves the lost count of the flow unchanged. A skipped number can belong to
+a slow good cell while the lost cell lies inside the new window, and taking
+the skipped numbers off the count would leave that loss without a timer, so
+the flow would wait for it without end. The flow stays armed until timed
+gaps have covered its lost cells. With nothing held the move takes effect at
+once, s is held, and the next release of the flow carries a gap.
 
 With cells held, the move starts a forced release. The held cells below the
 new expected number are released in order, lowest first. Each carries a gap
