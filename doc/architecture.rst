@@ -441,7 +441,11 @@ sideband when only the sideband decoded, and is unknown otherwise.
 cells for transmission and returns addresses. Every cell that is held or
 parked (interface specification, section 8.1) takes a place on arrival. The
 address of a parked cell waits in a park table of ``SEQ_WINDOW`` entries
-beside the held-address table until the cell is released.
+beside the held-address table until the release step that frees its window
+position. It is copied into the held-address table in the next cycle, and
+the cell is later released from there like any other held cell. A forced
+release steps only at phases 2 to 4, so the copy falls at phase 3, 4 or 0,
+when no arrival writes the held-address table, which has one write port.
 
 .. list-table:: Egress RAM read and free
    :header-rows: 1

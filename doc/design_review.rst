@@ -283,22 +283,27 @@ The findings are listed in the following table.
        with the expected number set to 864, and 863, a good cell still in
        its plane, is dropped as late with its packet.
      - high
-     - Not fixed. Setting the expected number to s - SEQ_WINDOW + 1 instead
-       of s, and releasing only the held cells below it, would skip only
-       the lost cell.
-     - None yet; the Murphi pipeline model counts such a cell as late
-       rather than as an error
-     - open, listed in the README
+     - A forced move sets the expected number to s - SEQ_WINDOW + 1 and
+       releases only the held cells below it (interface 8.1). In this case
+       the new expected number is 801, nothing is released early, and 863
+       is placed and delivered.
+     - atq_rsq unit case forced_dr26; Murphi pipeline model; top-level
+       late_window and forced_stream
+     - fixed; forced_dr26 passes (make unit NAME=rsq, 16 ports)
    * - DR-27
      - The egress has one park store. A second loss in the parked range
        keeps it taken until that flow's gap timer expires (GAP_AGE slots),
        and meanwhile every cell that would force a gap on any flow of the
        egress is dropped.
      - medium
-     - Not fixed. Freeing the store once the parked cells are placed, or
-       the fix of DR-26, shortens the time it is taken.
-     - atq_rsq unit case forced_beyond covers the drop rule itself
-     - open, listed in the README
+     - A parked cell is placed into the window in the cycle after the step
+       that frees its position, and the store is free once the forced
+       release ends, at most 5 * SEQ_WINDOW / 2 + 3 cycles after the forcing
+       cell (interface 8.1). A missing cell never holds it.
+     - atq_rsq unit cases forced_dr27 and forced_beyond; the checker bound
+       on the time the store is taken; Murphi pipeline model
+     - fixed; forced_dr27 and forced_beyond pass (make unit NAME=rsq, 16
+       ports)
 
 3 Status
 ========

@@ -379,30 +379,30 @@ module atq_rsq_props #(
   localparam PREFETCH = 4;
   localparam DISCARD = 4;
   localparam FREE_N = CELL_DEPTH + 1 + PREFETCH;
-  localparam USED_N = FLOWS * WINDOW + WINDOW + 2 + DISCARD;
+  localparam USED_N = FLOWS * WINDOW + WINDOW + 3 + DISCARD;
   localparam [ADDR_W-RAM_AW-1:0] HIGH_ZERO = 0;
 
-  wire [         ADDR_W:0] fresh = u_rsq.u_free.fresh_reg;
-  wire [       RAM_AW-1:0] ring_rd = u_rsq.u_free.rd_ptr_reg;
-  wire [       RAM_AW-1:0] ring_wr = u_rsq.u_free.wr_ptr_reg;
-  wire [         RAM_AW:0] ring_count = u_rsq.u_free.ring_count_reg;
-  wire                     inflight = u_rsq.u_free.inflight_reg;
-  wire [              1:0] queue_head = u_rsq.u_free.u_queue.head_reg;
-  wire [              1:0] queue_tail = u_rsq.u_free.u_queue.tail_reg;
-  wire [              2:0] queue_count = u_rsq.u_free.u_queue.count_reg;
-  wire [              1:0] disc_head = u_rsq.u_discard.head_reg;
-  wire [              1:0] disc_tail = u_rsq.u_discard.tail_reg;
-  wire [              2:0] disc_count = u_rsq.u_discard.count_reg;
-  wire                     force_on = u_rsq.u_flow.force_reg;
-  wire [              3:0] force_flow = u_rsq.u_flow.force_flow_reg;
-  wire [       WINDOW-1:0] park = u_rsq.u_flow.park_reg;
-  wire                     read_valid = u_rsq.u_out.read_valid_reg;
-  wire                     out_valid = u_rsq.u_out.out_valid_reg;
+  wire [          ADDR_W:0] fresh = u_rsq.u_free.fresh_reg;
+  wire [        RAM_AW-1:0] ring_rd = u_rsq.u_free.rd_ptr_reg;
+  wire [        RAM_AW-1:0] ring_wr = u_rsq.u_free.wr_ptr_reg;
+  wire [          RAM_AW:0] ring_count = u_rsq.u_free.ring_count_reg;
+  wire                      inflight = u_rsq.u_free.inflight_reg;
+  wire [               1:0] queue_head = u_rsq.u_free.u_queue.head_reg;
+  wire [               1:0] queue_tail = u_rsq.u_free.u_queue.tail_reg;
+  wire [               2:0] queue_count = u_rsq.u_free.u_queue.count_reg;
+  wire [               1:0] disc_head = u_rsq.u_discard.head_reg;
+  wire [               1:0] disc_tail = u_rsq.u_discard.tail_reg;
+  wire [               2:0] disc_count = u_rsq.u_discard.count_reg;
+  wire [        WINDOW-1:0] park = u_rsq.u_flow.park_reg;
+  wire                      placing = u_rsq.u_flow.place_reg;
+  wire [$clog2(WINDOW)-1:0] place_pos = u_rsq.u_flow.place_pos_reg;
+  wire                      read_valid = u_rsq.u_out.read_valid_reg;
+  wire                      out_valid = u_rsq.u_out.out_valid_reg;
 
-  wire [       FREE_N-1:0] free_valid_at;
-  wire [FREE_N*ADDR_W-1:0] free_at;
-  wire [       USED_N-1:0] used_valid_at;
-  wire [USED_N*ADDR_W-1:0] used_at;
+  wire [        FREE_N-1:0] free_valid_at;
+  wire [ FREE_N*ADDR_W-1:0] free_at;
+  wire [        USED_N-1:0] used_valid_at;
+  wire [ USED_N*ADDR_W-1:0] used_at;
 
   genvar entry;
   genvar flow_index;
@@ -422,28 +422,30 @@ module atq_rsq_props #(
       assign free_at[(CELL_DEPTH+1+entry)*ADDR_W+:ADDR_W] = u_rsq.u_free.u_queue.storage[entry];
     end
 
-    // Held and parked cells
+    // Held and parked cells. A parked cell being placed is counted at the
+    // read port of the park table, from which it is copied.
     for (flow_index = 0; flow_index < FLOWS; flow_index = flow_index + 1) begin : g_flow
       for (position = 0; position < WINDOW; position = position + 1) begin : g_position
         localparam E = flow_index * WINDOW + position;
-        wire parked = !force_on && force_flow == flow_index && park[position];
-        assign used_valid_at[E]          = u_rsq.u_flow.held_reg[flow_index][position] && !parked;
+        assign used_valid_at[E]          = u_rsq.u_flow.held_reg[flow_index][position];
         assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_out.u_held.memory[E];
       end
     end
     for (position = 0; position < WINDOW; position = position + 1) begin : g_park
       localparam E = FLOWS * WINDOW + position;
-      assign used_valid_at[E]          = park[position];
+      assign used_valid_at[E]          = park[position] && !(placing && place_pos == position);
       assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_out.u_park.memory[position];
     end
 
-    // Release pipeline and discard queue
+    // Release pipeline, placement and discard queue
     assign used_valid_at[FLOWS*WINDOW+WINDOW]              = read_valid;
     assign used_at[(FLOWS*WINDOW+WINDOW)*ADDR_W+:ADDR_W]   = u_rsq.u_out.held_addr;
     assign used_valid_at[FLOWS*WINDOW+WINDOW+1]            = out_valid;
     assign used_at[(FLOWS*WINDOW+WINDOW+1)*ADDR_W+:ADDR_W] = u_rsq.u_out.out_addr_reg;
+    assign used_valid_at[FLOWS*WINDOW+WINDOW+2]            = placing;
+    assign used_at[(FLOWS*WINDOW+WINDOW+2)*ADDR_W+:ADDR_W] = u_rsq.u_out.park_addr;
     for (entry = 0; entry < DISCARD; entry = entry + 1) begin : g_discard
-      localparam E = FLOWS * WINDOW + WINDOW + 2 + entry;
+      localparam E = FLOWS * WINDOW + WINDOW + 3 + entry;
       wire [1:0] offset = entry - disc_head;
       assign used_valid_at[E]          = {1'b0, offset} < disc_count;
       assign used_at[E*ADDR_W+:ADDR_W] = u_rsq.u_discard.storage[entry];
@@ -514,6 +516,17 @@ module atq_rsq_props #(
   wire [1:0] waiting = {1'b0, u_rsq.u_arrive.v0_valid_reg} +
       {1'b0, u_rsq.u_arrive.wait1_valid_reg} + {1'b0, u_rsq.u_arrive.v1_valid_reg};
 
+  // A forced release steps at phases 2 to 4 and places a parked cell in the
+  // next cycle, never in a cycle of an arrival, from a position that it has
+  // released. The cells it still has to release are held cells of its flow.
+  wire [WINDOW-1:0] force_mask = u_rsq.u_flow.force_mask_reg;
+  wire [WINDOW-1:0] force_held = u_rsq.u_flow.held_reg[u_rsq.u_flow.force_flow_reg];
+  wire force_ok = (!u_rsq.u_pick.pick_forced_reg || slot_phase >= 2) &&
+      (!placing || ((slot_phase == 0 || slot_phase >= 3) && park[place_pos] &&
+                    !force_mask[place_pos])) &&
+      (u_rsq.u_flow.force_reg ? (force_mask & ~force_held) == {WINDOW{1'b0}}
+                              : force_mask == {WINDOW{1'b0}});
+
   wire arrivals_ok = (!u_rsq.u_arrive.v0_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.wait1_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.v1_valid_reg || slot_phase == 2) &&
@@ -526,6 +539,7 @@ module atq_rsq_props #(
       a_lists : assert (lists_ok);
       a_places : assert (places_ok);
       a_arrivals : assert (arrivals_ok);
+      a_force : assert (force_ok);
     end
   end
 

@@ -73,10 +73,9 @@ module atq_rsq_flow #(
   reg     [     FLOWS-1:0] gap_next_reg;
   reg     [     FLOWS-1:0] gap_next_next;
 
-  // One forced release at a time. The target is the new expected number,
-  // the mask holds the cells below it still to be released, and the skip
-  // count the numbers that the move skips. A park bit marks an arrival whose
-  // position is still taken by a cell below the target.
+  // One forced release at a time. The target is the new expected number and
+  // the mask holds the cells below it still to be released. A park bit marks
+  // an arrival whose position is still taken by a cell below the target.
   reg                      force_reg;
   reg                      force_next;
   reg     [    FLOW_W-1:0] force_flow_reg;
@@ -85,8 +84,6 @@ module atq_rsq_flow #(
   reg     [     SEQ_W-1:0] force_target_next;
   reg     [SEQ_WINDOW-1:0] force_mask_reg;
   reg     [SEQ_WINDOW-1:0] force_mask_next;
-  reg     [     SEQ_W-1:0] force_skip_reg;
-  reg     [     SEQ_W-1:0] force_skip_next;
   reg     [SEQ_WINDOW-1:0] park_reg;
   reg     [SEQ_WINDOW-1:0] park_next;
   reg                      place_reg;
@@ -153,7 +150,6 @@ module atq_rsq_flow #(
   wire                  arr_in_win = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
   wire                  arr_beyond = !arr_behind && !arr_in_win;
   wire                  arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
-  wire [     SEQ_W-1:0] arr_skip = arr_dist_reg - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
 
   // Cases of a good cell
   wire                  case_late = arr_good && arr_behind;
@@ -320,6 +316,13 @@ module atq_rsq_flow #(
                    || (place_reg && (place_pos_reg == force_target_reg[WIN_W-1:0]));
   wire rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced && !flush_active;
 
+  // The hard block keeps a release off the flow of the cell handled in the
+  // same cycle. The mask of a move still leaves out such a release, so that
+  // the place proof holds without modelling the block.
+  wire [SEQ_WINDOW-1:0] rel_taken = (rel_go && (rel_flow == arr_flow_reg))
+                                  ? ({{(SEQ_WINDOW - 1) {1'b0}}, 1'b1} << rel_pos)
+                                  : {SEQ_WINDOW{1'b0}};
+
   assign place_valid = place_reg;
   assign place_flow  = force_flow_reg;
   assign place_pos   = place_pos_reg;
@@ -345,41 +348,6 @@ module atq_rsq_flow #(
       cover_count_reg <= rel_offset;
     end
   end
-
-  // The numbers skipped by a window move are taken off in the same way, at
-  // the end of a forced release or at a move with nothing held. The two can
-  // fall in one cycle on different flows, so each has its own register.
-  reg              settle_valid_reg;
-  reg [FLOW_W-1:0] settle_flow_reg;
-  reg [ SEQ_W-1:0] settle_count_reg;
-  reg              slide_valid_reg;
-  reg [FLOW_W-1:0] slide_flow_reg;
-  reg [ SEQ_W-1:0] slide_count_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      settle_valid_reg <= 1'b0;
-      settle_flow_reg  <= {FLOW_W{1'b0}};
-      settle_count_reg <= {SEQ_W{1'b0}};
-      slide_valid_reg  <= 1'b0;
-      slide_flow_reg   <= {FLOW_W{1'b0}};
-      slide_count_reg  <= {SEQ_W{1'b0}};
-    end else begin
-      settle_valid_reg <= rel_settle && !flush_restore;
-      settle_flow_reg  <= rel_flow;
-      settle_count_reg <= force_skip_reg;
-      slide_valid_reg  <= case_slide && !flush_restore;
-      slide_flow_reg   <= arr_flow_reg;
-      slide_count_reg  <= arr_skip;
-    end
-  end
-
-  wire [SEQ_W-1:0] settle_lost = lost_reg[settle_flow_reg];
-  wire [SEQ_W-1:0] slide_lost = lost_reg[slide_flow_reg];
-  wire             settle_clear = settle_lost <= settle_count_reg;
-  wire             slide_clear = slide_lost <= slide_count_reg;
-  wire [SEQ_W-1:0] settle_left = settle_clear ? {SEQ_W{1'b0}} : settle_lost - settle_count_reg;
-  wire [SEQ_W-1:0] slide_left = slide_clear ? {SEQ_W{1'b0}} : slide_lost - slide_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -411,8 +379,6 @@ module atq_rsq_flow #(
   reg     [       1:0] lost_count;
   reg                  lost_add;
   reg                  cover_hit;
-  reg                  settle_hit;
-  reg                  slide_hit;
   reg     [ FLOWS-1:0] lost_none;
   integer              flow;
 
@@ -430,7 +396,6 @@ module atq_rsq_flow #(
     force_flow_next   = force_flow_reg;
     force_target_next = force_target_reg;
     force_mask_next   = force_mask_reg;
-    force_skip_next   = force_skip_reg;
     park_next         = park_reg;
     scan_next         = scan_reg + 1'b1;
     lost_base         = {LOST_W{1'b0}};
@@ -438,8 +403,6 @@ module atq_rsq_flow #(
     lost_count        = 2'd0;
     lost_add          = 1'b0;
     cover_hit         = 1'b0;
-    settle_hit        = 1'b0;
-    slide_hit         = 1'b0;
     lost_none         = {FLOWS{1'b0}};
 
     // Write of the last release step
@@ -453,23 +416,16 @@ module atq_rsq_flow #(
       timer_next[scan_reg] = held_any[scan_reg] ? T_PEND : T_WAIT;
     end
 
-    // Lost cells: the covers of the last step and the last moves, a
-    // sole-copy failure of known flow, every flow on a blind failure, and a
-    // cell beyond the window while the park store is taken. A flow meets at
-    // most one cover in a cycle.
+    // Lost cells: the cover of the last step, a sole-copy failure of known
+    // flow, every flow on a blind failure, and a cell beyond the window
+    // while the park store is taken
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-      cover_hit  = cover_valid_reg && (cover_flow_reg == flow[FLOW_W-1:0]);
-      settle_hit = settle_valid_reg && (settle_flow_reg == flow[FLOW_W-1:0]);
-      slide_hit  = slide_valid_reg && (slide_flow_reg == flow[FLOW_W-1:0]);
-      lost_base  = lost_reg[flow];
+      cover_hit = cover_valid_reg && (cover_flow_reg == flow[FLOW_W-1:0]);
+      lost_base = lost_reg[flow];
       if (cover_hit) begin
         lost_base = (lost_reg[flow] > {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})
                   ? lost_reg[flow] - {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg}
                   : {LOST_W{1'b0}};
-      end else if (settle_hit) begin
-        lost_base = settle_left;
-      end else if (slide_hit) begin
-        lost_base = slide_left;
       end
       lost_count = {1'b0, gap_arm_all_in}
                  + {1'b0, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
@@ -486,8 +442,7 @@ module atq_rsq_flow #(
       lost_none[flow] = !lost_add
                      && ((lost_reg[flow] == {LOST_W{1'b0}})
                          || (cover_hit
-                             && (lost_reg[flow] <= {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg}))
-                         || (settle_hit && settle_clear) || (slide_hit && slide_clear));
+                             && (lost_reg[flow] <= {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})));
     end
 
     // Arrival
@@ -515,8 +470,7 @@ module atq_rsq_flow #(
       force_next        = 1'b1;
       force_flow_next   = arr_flow;
       force_target_next = arr_slide_reg;
-      force_mask_next   = arr_held & arr_below_reg;
-      force_skip_next   = arr_skip;
+      force_mask_next   = arr_held & arr_below_reg & ~rel_taken;
     end
 
     // Release, written through the one-hot pick
@@ -542,7 +496,6 @@ module atq_rsq_flow #(
     end
     if (rel_go && rel_forced) begin
       force_mask_next[rel_pos] = 1'b0;
-      force_skip_next          = force_skip_reg - 1'b1;
     end
     if (place_reg) begin
       held_next[force_flow_reg][place_pos_reg] = 1'b1;
@@ -593,7 +546,6 @@ module atq_rsq_flow #(
       force_flow_reg   <= {FLOW_W{1'b0}};
       force_target_reg <= {SEQ_W{1'b0}};
       force_mask_reg   <= {SEQ_WINDOW{1'b0}};
-      force_skip_reg   <= {SEQ_W{1'b0}};
       park_reg         <= {SEQ_WINDOW{1'b0}};
       place_reg        <= 1'b0;
       place_pos_reg    <= {WIN_W{1'b0}};
@@ -612,7 +564,6 @@ module atq_rsq_flow #(
       force_flow_reg   <= force_flow_next;
       force_target_reg <= force_target_next;
       force_mask_reg   <= force_mask_next;
-      force_skip_reg   <= force_skip_next;
       park_reg         <= park_next;
       place_reg        <= rel_place && !flush_restore;
       place_pos_reg    <= rel_pos;

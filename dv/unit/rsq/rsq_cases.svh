@@ -583,6 +583,18 @@ task automatic case_slide_same_slot();
   finish_case("slide_same_slot", 8000);
 endtask
 
+// Counterexample of the pipeline model: cell 0 is slow and cell 1 fails.
+// The move up to the cell one window ahead skips only 0, so the flow must
+// stay armed for 1, and the cells behind it are released by a timed gap.
+task automatic case_move_keeps_lost();
+  send(0, 13, 1, 1, V_CRC);
+  send(0, 13, 1, SEQ_WINDOW);
+  for (int seq = 2; seq < SEQ_WINDOW; seq++) send(1, 13, 1, seq);
+  wait_idle(8000, 0);
+  send(0, 13, 1, 0);
+  finish_case("move_keeps_lost", 8000);
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -641,4 +653,6 @@ task automatic run_cases();
   case_settle_lookup();
   do_reset(4);
   case_slide_same_slot();
+  do_reset(4);
+  case_move_keeps_lost();
 endtask

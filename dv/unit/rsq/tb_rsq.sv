@@ -290,10 +290,6 @@ module tb_rsq;
     ref_start_max[flow] = (ref_force_until[flow] > now_slot) ? ref_force_until[flow] : now_slot;
   endfunction
 
-  function automatic int lost_less(int lost, int count);
-    return (lost > count) ? lost - count : 0;
-  endfunction
-
   function automatic void drain(int flow);
     bit moved = 0;
     while (ref_held[flow].exists(
@@ -405,24 +401,19 @@ module tb_rsq;
       end
       drain(flow);
     end else if (!any_held(flow)) begin
-      // the window moves up to the cell, and the skipped numbers are lost
-      ref_lost[flow]        = lost_less(ref_lost[flow], d - SEQ_WINDOW + 1);
+      // the window moves up to the cell, and the lost count stays
       ref_exp[flow]         = (c.seq - SEQ_WINDOW + 1) & 16'hFFFF;
       ref_gap_next[flow]    = 1;
       ref_held[flow][c.seq] = 1;
       if (ref_lost[flow] != 0) begin
         ref_timer[flow] = T_RUN;
         restart(flow);
-      end else begin
-        ref_timer[flow] = T_IDLE;
       end
     end else begin
       // the window moves up to the cell: the held cells below the new
       // expected number go in order, with a gap where numbers are skipped,
       // and the cells at or above it stay held
       int target = (c.seq - SEQ_WINDOW + 1) & 16'hFFFF;
-      int span = d - SEQ_WINDOW + 1;
-      int below = 0;
       ref_force_until[flow] = now_slot + FORCE_SLOTS;
       forever begin
         int o = lowest_offset(flow);
@@ -438,17 +429,13 @@ module tb_rsq;
         ref_held[flow].delete(ref_exp[flow]);
         ref_gap_next[flow] = 0;
         ref_exp[flow]      = (ref_exp[flow] + 1) & 16'hFFFF;
-        below++;
       end
       if (ref_exp[flow] != target) ref_gap_next[flow] = 1;
       ref_exp[flow]         = target;
-      ref_lost[flow]        = lost_less(ref_lost[flow], span - below);
       ref_held[flow][c.seq] = 1;
       if (ref_lost[flow] != 0) begin
         ref_timer[flow] = T_RUN;
         restart(flow);
-      end else begin
-        ref_timer[flow] = T_IDLE;
       end
       drain(flow);
     end
