@@ -376,8 +376,10 @@ endtask
 // --------------------------------------------------------------------------
 // late_cell: a timed gap skips a slow cell
 // --------------------------------------------------------------------------
-// Flow (a, e, 1) sends one-cell packets back to back through loaded planes
-// at AGING 255, so its cells are often reordered by many slots. GAP_AGE is
+// Flow (a, e, 1) sends one-cell packets through loaded planes at AGING
+// 255, so its cells are often reordered by many slots. The source is paced
+// by the packets the flow still owes, which keeps its VOQ far below
+// VOQ_THRESH and every admission certain. GAP_AGE is
 // one slot, and one cell of the flow fails at a time, which arms the flow.
 // When the cell after a failed one is slower than a later cell by more than
 // the gap age, the timed gap skips it and it arrives late. Rounds go on
@@ -412,7 +414,7 @@ task automatic test_late_cell();
       rsq_background(a, e, chunk, 0.8, 30);
       next_chunk = cycle + chunk;
     end
-    if (src[a].backlog() < 4) send(a, e, 1, 64, 0);
+    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 12) send(a, e, 1, 64, 0);
     if (!flip_armed && cycle - round_start > 40 * `ATQ_SLOT_CYCLES) begin
       rounds++;
       read_count(e, `ATQ_EV_RSQ_LATE, late);
