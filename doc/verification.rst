@@ -173,9 +173,12 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - atq_se unit test against the model
      - aging win; full tie; each role pairing
    * - Outlet check and gap recovery
-     - top-level error-injection test, late_window; atq_rsq unit test
+     - top-level error-injection test, late_window, forced_stream,
+       forced_dr26, late_cell; atq_rsq unit test
      - gap with cells held; gap with nothing held; two losses in one gap age;
-       sequence wrap during a gap; cell one window ahead dropped late
+       sequence wrap during a gap; window moved by a cell one window ahead;
+       forcing cell ahead of the cell below it; late cell after a timed gap
+       (``cover_late_cell``)
    * - Reassembly and egress scheduling
      - top-level uniform and shaped tests
      - protected bucket empty; DRR deficit carry; back-to-back packets
@@ -313,9 +316,20 @@ with seed 1.
      - top level, failover of second copies
      - pass on both builds
    * - late_window, forced_stream
-     - top level, forced gap with cells parked and arrivals during the
-       release, against the model's resequencer
-     - pass on both builds
+     - top level, forced window moves after lost cells, against the
+       model's resequencer
+     - 8 ports: forced_stream passes, late_window fails in the atq_rsq
+       checker (known issue, section 8); 16 ports: not run
+   * - forced_dr26
+     - top level, a forcing cell ahead of the cell below it, which is
+       kept, against the model's resequencer
+     - 8 ports: the case was reached and the cell kept, then the test
+       failed on its own fault, since fixed and not run again; 16 ports:
+       not run
+   * - late_cell
+     - top level, a timed gap skips a slow cell, which arrives late
+     - 8 ports: a late cell was produced, then the test failed on its own
+       fault, since fixed and not run again; 16 ports: not run
    * - prot_twin_rate
      - top level, one protected flow at its largest quota with both copies
        of every cell, release rate of a flow on both planes
@@ -338,9 +352,11 @@ with seed 1.
      - top level, APB access held over reset
      - pass on both builds
 
-These states come from one run of ``.ci/run`` on a clean clone of the
-release, seed 1, which gave 62 passed and 0 failed with the three known
-failures above. The mutant rows ran in the same run. Of the unit rows 25
+The states of late_window, forced_stream, forced_dr26 and late_cell come
+from ``make test-top`` with ``TOP_PORTS=8`` (seed 1) on the first RTL with
+the forced window move of atq_rsq, before its later fix of the move mask. The other states come from
+one run of ``.ci/run`` on a clean clone of the release, seed 1, which gave
+62 passed and 0 failed with the three known failures above. The mutant rows ran in the same run. Of the unit rows 25
 were killed, and M16 and M28 are waived as equivalent. Of the 8-port rows
 M03, M07 and M13 were killed, and M02 is waived as equivalent. M02 changes
 the reset value of ``error_reg`` in atq_csr, which the setup cycle of every
@@ -642,11 +658,18 @@ Of ``make measure``, every run was made with replication (16 ports, seed
 1, results in the README). ``m_hotspot`` and ``m_single`` ran with the
 command of ``make measure`` and ``TEST_TIMEOUT=7200``, because on a loaded
 machine ``m_hotspot`` runs longer than the default limit of 900 seconds.
-``seq_wrap`` passes in 268,893 cycles with one packet lost and one gap
-declared across the wrap. A first run of ``seq_wrap`` passed without reaching
-the wrap, because packets dropped at the VOQ threshold took no sequence
-numbers. The test now paces its source by the packets the flow still owes and
-checks that every packet was admitted. The share of the hot egress in
+``seq_wrap`` paces its source by the packets the flow still owes, so that
+no packet is dropped at admission and takes no sequence number, and it
+checks that every packet was admitted. At most seven packets of 24 cells
+are queued or in the switch, so the test sets VOQ_THRESH of its ingress to
+184 cells, CLASS_THRESH to 184 for class 1 and to 24 for the other classes,
+which keeps the sum of the admission rule at 256 (interface specification
+5.1). With the command of ``make measure`` and ``TEST_TIMEOUT=7200`` (16
+ports, seed 1) it passed in 270,776 cycles. Every one of its 2,761 packets
+was admitted, 2,760 were delivered in order, the packet of the corrupted
+cell was lost, and one gap was declared across the wrap. That run was made
+on the RTL before the forced window move of atq_rsq, whose gap timer rules
+it does not change. The share of the hot egress in
 ``m_hotspot`` is counted in packets of 512 bytes over a window of half the
 run. At the former length of 20,000 cycles each ingress delivered about 19
 packets in the window, so one packet moved a share by 5.3 percent and the 5
@@ -690,16 +713,54 @@ delivered 78,746 cycles after it was queued, TWIN_WAIT of the ingress read
 1, and all 17 packets arrived once and in order. It also passes on the
 16-port build in ``make ci`` (seed 1).
 
+The resequencer tests follow the forced window move of the interface
+specification (8.1). The model applies the move at the forcing arrival and
+times the forced release by its stated release steps, so that it decides
+whether a later arrival falls inside the release. An outcome that the step
+rule leaves open fails the test as undecided.
+
 The late_window test loses cell 0 of a flow whose OTHER quota equals
 ``SEQ_WINDOW``, so that cell ``SEQ_WINDOW`` arrives while cells 1 to
-``SEQ_WINDOW`` - 1 are held and forces a gap. Under the forced release rule
-of the interface specification (8.1) that cell is parked and delivered
-after the held cells, so only the packet of cell 0 is lost and RSQ_LATE
-stays 0. The forced_stream test keeps cells of the flow arriving through
-the release and checks every delivered packet against the model. With the
-default PMON_THRESH the losses quarantine one plane, so the flow arrives at
-one cell per slot in that test. Neither test produces a late cell, so the
-cover point of a late cell is no longer hit by them.
+``SEQ_WINDOW`` - 1 are held. The window moves to 1, no held cell lies below
+it, and the held cells leave in order with the forcing cell after them. Only
+the packet of cell 0 is lost and RSQ_LATE stays 0. On the first RTL of the
+move (8 ports, seed 1) the test fails. The assertion ``a_held_in_window`` of
+the atq_rsq checker fires at cycle 741, eight cycles after cell 128 moved
+the window with cells 1 to 127 held, where the model releases cells 1 to
+128 in order. In the forced_stream
+test the flow loses cell 0 and about one cell a slot up to half a window,
+so every later cell that reaches a missing number one window back moves
+the window again. The test checks every delivered packet against the model
+and needs at least two moves. Because every missing number lies at the
+head of the window, no move there owes a held cell, and no arrival falls
+inside a forced release of more than one step.
+
+The forced_dr26 test fails one cell of a flow per round under background
+load (half load from the other ingresses, a fifth of it to the flow's
+egress), with PMON_WINDOW 256 and PMON_THRESH 255 so that both planes stay
+in service. Rounds go on until the model sees a cell that arrives after the
+forcing cell numbered above it, which is the case of design review DR-26.
+That cell must be placed, so RSQ_LATE stays 0 and only the packets of the
+failed cells are lost. In its first 8-port run (seed 1) the case came in
+the fourth round, the cell was kept and RSQ_LATE read 0. That run then
+failed because the flow stopped before the window moved past its fifth
+failed cell, so a timed gap released cells that the model still held. The
+flow now runs until that move.
+
+The late_cell test sends one-cell packets of one flow through planes at 80
+percent load with AGING 255 and GAP_AGE 1, and fails one cell of the flow
+every 40 slots. A timed gap then skips a cell that is slower than a later
+one by more than the gap age, and that cell arrives late. The gap timer is
+not modelled, so the flow is not tracked by the model's resequencer. Because
+every packet is one cell, no packet is open when a gap is declared, and the
+test checks that the packets lost equal RSQ_FAILED plus RSQ_LATE, that no
+packet was discarded in reassembly and that RSQ_LATE is above zero. The
+counter read of RSQ_LATE hits ``cover_late_cell``. Its first 8-port run
+(seed 1) produced one late cell in six rounds. It then failed because the
+source of the flow ran into VOQ_THRESH. The model's lower bound on queued
+cells counts a lost cell as queued until the loss is found, so it predicted
+certain drops where the switch admitted. The source is now paced by the
+packets that the flow owes.
 
 The share_weights test gives four ingresses IN_WEIGHT 1, 2, 3 and 4 at one
 hot egress with classes 1 to 3. On 8 ports (seed 1) the shares of the hot
@@ -766,8 +827,10 @@ Of the 32 cover points of the test plan, 31 were hit in that run.
 a pulse raised only while ``rst_n`` was low, where the point is disabled.
 The flag is now held to the first cycle after reset, and the CI run of
 this release hits that point. It misses ``cover_late_cell`` instead,
-because under the forced release rule late_window drops no cell late. Every
-unit stays at or above 90 percent of lines and branches in that run. The line and branch points that were not reached are written by
+because late_window drops no cell late. The late_cell test was added to
+produce a late cell. Its first 8-port run gave RSQ_LATE 1, but ``make coverage`` was not run
+again, so the point stays a listed failure. Every unit stays at or above 90 percent of
+lines and branches in that run. The line and branch points that were not reached are written by
 the report to ``build/coverage/uncovered.txt``.
 
 The added mutant rows M33 to M39 were drawn with
