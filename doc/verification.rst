@@ -351,7 +351,9 @@ with seed 1.
 
 The states of late_window, forced_stream, forced_dr26 and late_cell come
 from ``make test-top8`` (seed 1) on the RTL with the forced window move of
-atq_rsq and its fix of the move mask. The other states come from
+atq_rsq and its fix of the move mask. That run of the whole 8-port set gave
+28 passed and 0 failed, with late_window, twin_exhaust and share_weights
+listed. The 16-port set was not run on that RTL. The other states come from
 one run of ``.ci/run`` on a clean clone of the release, seed 1, which gave
 62 passed and 0 failed with the three known failures above. The mutant rows ran in the same run. Of the unit rows 25
 were killed, and M16 and M28 are waived as equivalent. Of the 8-port rows
