@@ -3,21 +3,29 @@
 -- ============================================================================
 --
 -- Size: two unprotected flows into one egress over two planes, flow 0 with
--- a quota of 2 and flow 1 with a quota of 1, a held window of 2 and
--- sequence numbers modulo 8. The slot has its five phases. Flow 1 meets
--- flow 0 at the outlets, in the release pick and in the arming of every
--- flow, which only a failure of flow 0 triggers here.
+-- a quota of 2 and flow 1 with a quota of 1, a held window of 2, sequence
+-- numbers modulo 8 and two outlet failures per run. The slot has its five
+-- phases. Flow 1 meets flow 0 at the outlets, in the release pick and in
+-- the arming of every flow, which only a failure of flow 0 triggers here.
+-- Flow 1 is sent on plane 0 only, so it never reorders. A second failure
+-- follows only a first failed cell of flow 0, and is a failed cell of flow 0
+-- while flow 0 holds cells, the case in which a forced release has a cell
+-- below its target.
 --
--- A forced gap parks the forcing cell and the cells of its flow that arrive
--- during the release. The pick that places them may wait, which stands for
--- the picks of the flows left out.
+-- A forced window move releases the held cells below its target at phases
+-- 2 to 4 ahead of the other flow. An arrival whose position is still taken
+-- by such a cell is parked and placed in the cycle after the step that
+-- frees its position. With two failures a forced release can hold a cell
+-- below its target. No later cell of the flow can arrive during a forced
+-- release at this size, because the forcing cell and the held cell take
+-- the quota of 2 and the release ends within one slot, so the arrivals
+-- during a release are left to the unit testbench.
 --
--- Left out: a second outlet failure per run (the message model has two),
--- replication and elimination (the message model has them), flushes, the
--- cell RAM, the held-address and park tables and the two release stages
--- after the step, which only delay releases in order. A release returns its
--- credit at once, which loses nothing because a send may wait any number of
--- cycles.
+-- Left out: replication and elimination (the message model has them),
+-- flushes, the cell RAM, the held-address and park tables and the two
+-- release stages after the step, which only delay releases in order. A
+-- release returns its credit at once, which loses nothing because a send
+-- may wait any number of cycles.
 -- The round-robin choice among release candidates and the timer scan are
 -- nondeterministic. An expiry is allowed only when no number it skips still
 -- has a cell in a plane, which stands for a gap age above the spread of
@@ -31,9 +39,10 @@ const
   QUOTA_1   : 1;
   QUEUE_LEN : 2;
   LOST_MAX  : 5;
-  FAIL_MAX  : 1;
+  FAIL_MAX  : 2;
   PHASES    : 5;
   LINK_PHASE: 3;
+  FORCE_MAX : 7;            -- 5 * WINDOW / 2 + 2 cycles with the store taken
 
 type
   seq_t    : 0..SEQ_MOD-1;
@@ -46,6 +55,7 @@ type
   lost_t   : 0..LOST_MAX;
   phase_t  : 0..PHASES-1;
   choice_t : 0..2;          -- 0 none, 1 flow 0, 2 flow 1
+  age_t    : 0..FORCE_MAX;
   outlet_t : 0..5;          -- 0 none, flow 0 good, fail, blind, flow 1 good, fail
 
   timer_t   : enum { T_IDLE, T_RUN, T_WAIT, T_PEND };
@@ -80,12 +90,13 @@ type
     seq     : seq_t;
   end;
 
-  -- arr_dist_reg, arr_forced_reg and the base they were taken from
+  -- arr_dist_reg, arr_forced_reg, arr_below_reg and the base of the move
   lookup_t : record
     valid  : boolean;
     dist   : seq_t;
     forced : boolean;
     base   : seq_t;
+    below  : array [win_t] of boolean;
   end;
 
   -- step_valid_reg, step_flow_reg, step_exp_reg, step_more_reg
@@ -103,6 +114,8 @@ type
     count : win_t;
   end;
 
+
+
 var
   phase       : phase_t;
   tab         : array [flow_t] of flow_rec_t;
@@ -114,13 +127,18 @@ var
   step        : step_t;
   covered     : cover_t;
   pick        : choice_t;
-  pick_spared : boolean;
+  pick_forced : boolean;
   arm_out     : boolean;
   force_on    : boolean;
   force_flow  : flow_t;
   force_target: seq_t;
+  force_mask  : array [win_t] of boolean;
+  force_age   : age_t;
   park        : array [win_t] of boolean;
+  place       : boolean;
+  place_pos   : win_t;
   fails       : 0..FAIL_MAX;
+  fail0       : boolean;    -- the first failure was a failed cell of flow 0
   last_gap    : array [flow_t] of boolean;
 
 -- ----------------------------------------------------------------------------
@@ -169,8 +187,22 @@ begin
   return n;
 end;
 
+function owns_force(f : flow_t) : boolean;
+begin
+  if force_on then return force_flow = f; endif;
+  return false;
+end;
+
+-- During a forced release a position holds a cell below the target when it
+-- is in the mask, and otherwise one of the window above the target
 function is_held(f : flow_t; s : seq_t) : boolean;
 begin
+  if owns_force(f) then
+    if force_mask[s % WINDOW] then
+      return dist(s, exp_view(f)) < dist(force_target, exp_view(f)) & tab[f].held[s % WINDOW];
+    endif;
+    return dist(s, force_target) < WINDOW & tab[f].held[s % WINDOW];
+  endif;
   return dist(s, exp_view(f)) < WINDOW & tab[f].held[s % WINDOW];
 end;
 
@@ -179,6 +211,15 @@ function lowest_held(f : flow_t) : 0..WINDOW;
 begin
   for k : win_t do
     if tab[f].held[(exp_view(f) + k) % WINDOW] then return k; endif;
+  endfor;
+  return WINDOW;
+end;
+
+-- The same for the cells below the target of a forced release
+function lowest_mask(f : flow_t) : 0..WINDOW;
+begin
+  for k : win_t do
+    if force_mask[(exp_view(f) + k) % WINDOW] then return k; endif;
   endfor;
   return WINDOW;
 end;
@@ -216,12 +257,6 @@ begin
   return in_plane(f, s) | staged_cell(f, s);
 end;
 
-function owns_force(f : flow_t) : boolean;
-begin
-  if force_on then return force_flow = f; endif;
-  return false;
-end;
-
 function park_any() : boolean;
 begin
   return exists i : win_t do park[i] endexists;
@@ -237,7 +272,7 @@ begin
   return n;
 end;
 
--- A cell parked while the held cells of its flow are released
+-- A cell parked while the cells below the target of its flow are released
 function is_parked(f : flow_t; s : seq_t) : boolean;
 begin
   return owns_force(f) & dist(s, force_target) < WINDOW & park[s % WINDOW];
@@ -308,32 +343,24 @@ begin
   return false;
 end;
 
-function soft_block(f : flow_t) : boolean;
-begin
-  if owns_force(f) then return false; endif;
-  return soft_hit(f);
-end;
-
 function candidate(f : flow_t) : boolean;
 begin
-  return !hard_block(f) & !soft_block(f)
-         & (ready_view(f) | tab[f].timer = T_PEND | owns_force(f));
+  return !owns_force(f) & !hard_block(f) & !soft_hit(f)
+         & (ready_view(f) | tab[f].timer = T_PEND);
 end;
 
--- The pick that places parked cells may wait while a cell of the flow is
--- on its way, which stands for the picks of the flows left out of the
--- model. Without it the placement always comes before the next cell of the
--- flow can arrive.
+-- The flow of a forced release is picked ahead of the other for a step at
+-- phases 2 to 4
+function force_take() : boolean;
+begin
+  if force_on & phase >= 1 & phase <= 3 then return !hard_block(force_flow); endif;
+  return false;
+end;
+
 function pick_choice_ok(rel : choice_t) : boolean;
 begin
+  if force_take() then return rel = 0; endif;
   if rel = 0 then
-    if force_on then
-      if !held_any(force_flow)
-         & (plane[0][force_flow].count > 0 | plane[1][force_flow].count > 0
-            | staged_count(force_flow) > 0) then
-        return true;
-      endif;
-    endif;
     return !exists f : flow_t do candidate(f) endexists;
   endif;
   return candidate(rel - 1);
@@ -447,6 +474,7 @@ begin
   undefine look.dist;
   undefine look.forced;
   undefine look.base;
+  undefine look.below;
   step.valid := false;
   undefine step.flow;
   undefine step.exp;
@@ -455,22 +483,27 @@ begin
   undefine covered.flow;
   undefine covered.count;
   pick := 0;
-  pick_spared := false;
+  pick_forced := false;
   arm_out := false;
   force_on := false;
   undefine force_flow;
   undefine force_target;
-  for i : win_t do park[i] := false; endfor;
+  for i : win_t do force_mask[i] := false; park[i] := false; endfor;
+  undefine force_age;
+  place := false;
+  undefine place_pos;
   fails := 0;
+  fail0 := false;
 end;
 
 -- ----------------------------------------------------------------------------
 -- Ingress and planes
 -- ----------------------------------------------------------------------------
 
+-- Flow 1 is sent on plane 0 only
 ruleset p : plane_t; f : flow_t do
   rule "send"
-    env[f].credit >= 1 & plane[p][f].count < QUEUE_LEN & seq_room(f)
+    env[f].credit >= 1 & plane[p][f].count < QUEUE_LEN & seq_room(f) & (f = 0 | p = 0)
   ==>
   var s : seq_t;
   begin
@@ -497,8 +530,10 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     (phase = LINK_PHASE | (o0 = 0 & o1 = 0))
     & (o0 = 0 | plane[0][outlet_flow(o0)].count > 0)
     & (o1 = 0 | plane[1][outlet_flow(o1)].count > 0)
-    & (!is_failure(o0) | fails < FAIL_MAX)
-    & (!is_failure(o1) | fails + (is_failure(o0) ? 1 : 0) < FAIL_MAX)
+    & (!is_failure(o0) | fails = 0 | (fails < FAIL_MAX & fail0 & o0 = 2 & held_any(0)))
+    & (!is_failure(o1) | (fails = 0 & !is_failure(o0))
+       | (fails + (is_failure(o0) ? 1 : 0) < FAIL_MAX & (o0 = 2 | fail0) & o1 = 2
+          & held_any(0)))
     & expiry_ok(exp)
     & pick_choice_ok(rel)
   ==>
@@ -507,6 +542,7 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   var a_flow      : flow_t;
   var a_seq       : seq_t;
   var a_any       : boolean;
+  var a_taken     : boolean;
   var a_behind    : boolean;
   var a_in_win    : boolean;
   var a_on_time   : boolean;
@@ -526,42 +562,61 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   var n_force     : boolean;
   var n_flow      : flow_t;
   var n_target    : seq_t;
+  var n_mask      : array [win_t] of boolean;
   var n_park      : array [win_t] of boolean;
-  var r_settle    : boolean;
-  var r_spared    : boolean;
+  var n_place     : boolean;
+  var n_place_pos : win_t;
+  var n_pick      : choice_t;
+  var n_forced    : boolean;
   var n_look      : lookup_t;
   var n_step      : step_t;
   var n_cover     : cover_t;
   var l_valid     : boolean;
   var l_cell      : cell_t;
   var l_base      : seq_t;
+  var l_exp       : seq_t;
+  var l_target    : seq_t;
+  var l_span      : seq_t;
   var rf          : flow_t;
   var r_exp       : seq_t;
   var o           : 0..WINDOW;
   var r_seq       : seq_t;
   var r_forced    : boolean;
+  var r_pick      : boolean;
   var r_pend      : boolean;
   var r_go        : boolean;
+  var r_pos_valid : boolean;
+  var r_pos       : win_t;
   begin
-    if rel != 0 then
-      r_spared := owns_force(rel - 1) & soft_hit(rel - 1);
-    else
-      r_spared := false;
-    endif;
     nt := tab;
     n_force := force_on;
+    n_mask := force_mask;
     n_park := park;
-    if force_on | park_any() then
-      n_flow := force_flow;
-    endif;
+    n_place := false;
     if force_on then
+      n_flow := force_flow;
       n_target := force_target;
+    endif;
+    if force_take() then
+      n_pick := force_flow + 1;
+      n_forced := true;
+    else
+      n_pick := rel;
+      n_forced := false;
     endif;
 
     -- Write of the last release step
     if step.valid then
       nt[step.flow].expected := step.exp;
       nt[step.flow].ready := step.more;
+    endif;
+
+    -- Placement of a parked cell freed by the last step
+    if place then
+      assert force_on & park[place_pos] "placement without a parked cell";
+      assert !tab[force_flow].held[place_pos] "placement on a held position";
+      nt[force_flow].held[place_pos] := true;
+      n_park[place_pos] := false;
     endif;
 
     -- Timer scan
@@ -580,6 +635,7 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
         a_seq   := latch[p].seq;
       endif;
     endfor;
+    assert !(a_valid & place) "placement in the cycle of an arrival";
 
     -- Arrival cases, from the lookup of the last cycle
     case_late   := false;
@@ -591,18 +647,19 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     if a_valid & a_verd = V_GOOD then
       assert look.valid "cell handled without its lookup";
       a_any     := held_any(a_flow);
+      a_taken   := tab[a_flow].held[a_seq % WINDOW];
       a_behind  := look.dist >= SEQ_HALF;
       a_in_win  := look.dist < WINDOW;
       a_on_time := look.dist = 0;
       a_slide   := (a_seq + SEQ_MOD - WINDOW + 1) % SEQ_MOD;
       case_late   := a_behind;
-      case_park   := look.forced & a_in_win;
-      case_hold   := !look.forced & a_in_win;
+      case_park   := look.forced & a_in_win & a_taken;
+      case_hold   := a_in_win & !(look.forced & a_taken);
       case_slide  := !look.forced & !a_any & !a_behind & !a_in_win;
       case_force  := (look.forced | a_any) & !a_behind & !a_in_win;
-      if look.forced & force_on then
-        assert force_flow = a_flow "forced lookup of a flow that lost the gap";
-        assert force_target = look.base "forced gap target moved after the lookup";
+      if look.forced then
+        assert force_on & force_flow = a_flow "forced lookup of a flow that ended its release";
+        assert force_target = look.base "forced target moved after the lookup";
       endif;
     endif;
     force_start := case_force & !look.forced & !force_on & !park_any();
@@ -629,6 +686,63 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       lost_none[f] := lost_add[f] = 0 & lost_base = 0;
     endfor;
 
+    -- Release step of the flow picked in the last cycle. A plain pick of a
+    -- flow whose forced release started after the pick is void.
+    n_step.valid := false;
+    n_cover.valid := false;
+    r_pos_valid := false;
+    if pick != 0 then
+      rf       := pick - 1;
+      r_exp    := exp_view(rf);
+      r_forced := owns_force(rf);
+      r_pick   := !r_forced | pick_forced;
+      r_pend   := tab[rf].timer = T_PEND;
+      if r_forced then o := lowest_mask(rf); else o := lowest_held(rf); endif;
+      r_go     := r_pick & o < WINDOW & (ready_view(rf) | r_pend | r_forced);
+      if r_go then
+        if r_forced then
+          assert phase >= 2 "forced step outside phases 2 to 4";
+        endif;
+        r_seq := (r_exp + o) % SEQ_MOD;
+        r_pos_valid := true;
+        r_pos := r_seq % WINDOW;
+        mark_skipped(rf, r_exp, r_seq);
+        if o > 0 | tab[rf].gap_next then last_gap[rf] := true; endif;
+        check_release(rf, r_seq, tab[rf].gap_next | o > 0);
+        nt[rf].held[r_pos] := false;
+        nt[rf].gap_next := false;
+        nt[rf].timer := T_RUN;
+        n_step.valid := true;
+        n_step.flow  := rf;
+        n_step.exp   := (r_seq + 1) % SEQ_MOD;
+        n_step.more  := tab[rf].held[(r_seq + 1) % WINDOW];
+        if r_forced then
+          n_mask[r_pos] := false;
+          if park[r_pos] then
+            n_place := true;
+            n_place_pos := r_pos;
+          endif;
+        endif;
+        if o > 0 & r_pend & !r_forced then
+          n_cover.valid := true;
+          n_cover.flow  := rf;
+          n_cover.count := o;
+        endif;
+      elsif r_pick & o = WINDOW & r_forced then
+        -- The forced release ends and the expected number takes its target
+        assert phase >= 2 "forced release ends outside phases 2 to 4";
+        mark_skipped(rf, r_exp, force_target);
+        nt[rf].expected := force_target;
+        nt[rf].gap_next := tab[rf].gap_next | r_exp != force_target;
+        nt[rf].ready := tab[rf].held[force_target % WINDOW]
+                        | (place & place_pos = force_target % WINDOW);
+        if tab[rf].lost != 0 then nt[rf].timer := T_RUN; endif;
+        n_force := false;
+      elsif r_pick & o = WINDOW & r_pend & !r_forced then
+        nt[rf].timer := T_WAIT;
+      endif;
+    endif;
+
     -- Arrival
     arm_out := false;
     if a_valid & a_verd = V_GOOD then
@@ -637,19 +751,28 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
         env[a_flow].ghost[a_seq] := G_DONE;
         give_credit(a_flow);
       elsif force_start then
-        mark_unheld(a_flow, exp_view(a_flow), a_seq);
+        mark_unheld(a_flow, exp_view(a_flow), a_slide);
         n_force := true;
         n_flow := a_flow;
-        n_target := a_seq;
-        n_park[a_seq % WINDOW] := true;
+        n_target := a_slide;
+        for i : win_t do
+          n_mask[i] := tab[a_flow].held[i] & look.below[i]
+                       & !(r_pos_valid & rf = a_flow & r_pos = i);
+        endfor;
+        if a_taken then
+          n_park[a_seq % WINDOW] := true;
+        else
+          nt[a_flow].held[a_seq % WINDOW] := true;
+          if tab[a_flow].timer = T_WAIT then nt[a_flow].timer := T_RUN; endif;
+        endif;
       elsif force_lost then
         env[a_flow].ghost[a_seq] := G_DONE;
         give_credit(a_flow);
       elsif case_park then
-        assert !park[a_seq % WINDOW] "second cell on one parked place";
+        assert !park[a_seq % WINDOW] "second cell on one parked position";
         n_park[a_seq % WINDOW] := true;
       else
-        assert !tab[a_flow].held[a_seq % WINDOW] "second cell on one held place";
+        assert !tab[a_flow].held[a_seq % WINDOW] "second cell on one held position";
         nt[a_flow].held[a_seq % WINDOW] := true;
         if case_hold & a_on_time then nt[a_flow].ready := true; endif;
         if case_slide then
@@ -676,60 +799,14 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       arm_out := true;
     endif;
 
-    -- Release step of the flow picked in the last cycle
-    n_step.valid := false;
-    n_cover.valid := false;
-    r_settle := false;
-    if pick != 0 then
-      rf       := pick - 1;
-      r_exp    := exp_view(rf);
-      o        := lowest_held(rf);
-      r_forced := owns_force(rf);
-      r_pend   := tab[rf].timer = T_PEND;
-      r_go     := o < WINDOW & (ready_view(rf) | r_pend | r_forced)
-                  & !(pick_spared & !r_forced);
-      if r_go then
-        r_seq := (r_exp + o) % SEQ_MOD;
-        mark_skipped(rf, r_exp, r_seq);
-        if o > 0 | tab[rf].gap_next then last_gap[rf] := true; endif;
-        check_release(rf, r_seq, tab[rf].gap_next | o > 0);
-        nt[rf].held[r_seq % WINDOW] := false;
-        if !force_on & park_any() then
-          if force_flow = rf then n_park[r_seq % WINDOW] := false; endif;
-        endif;
-        nt[rf].gap_next := false;
-        nt[rf].timer := T_RUN;
-        n_step.valid := true;
-        n_step.flow  := rf;
-        n_step.exp   := (r_seq + 1) % SEQ_MOD;
-        n_step.more  := tab[rf].held[(r_seq + 1) % WINDOW];
-        if o > 0 & r_pend & !r_forced then
-          n_cover.valid := true;
-          n_cover.flow  := rf;
-          n_cover.count := o;
-        endif;
-      elsif o = WINDOW & r_forced then
-        -- The parked cells are placed and the forcing cell is expected
-        mark_skipped(rf, r_exp, force_target);
-        nt[rf].expected := force_target;
-        for i : win_t do nt[rf].held[i] := park[i]; endfor;
-        nt[rf].gap_next := r_exp != force_target;
-        nt[rf].ready := true;
-        if tab[rf].lost != 0 then nt[rf].timer := T_RUN; endif;
-        n_force := false;
-        r_settle := true;
-      elsif o = WINDOW & r_pend then
-        nt[rf].timer := T_WAIT;
-      endif;
-    endif;
-
     for f : flow_t do
       if lost_none[f] then nt[f].timer := T_IDLE; endif;
     endfor;
 
     -- Lookup of the cell handled in the next cycle: plane 0 at phase 0,
-    -- plane 1 at phase 1. An arrival of the same flow in this cycle is
-    -- forwarded.
+    -- plane 1 at phase 1. A move of the same flow in this cycle is
+    -- forwarded. The cells below the target of a move are marked by their
+    -- distance from the expected number.
     l_valid := false;
     if phase = 0 & link[0].verdict = V_GOOD then
       l_valid := true;
@@ -742,18 +819,19 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     n_look.valid := l_valid;
     if l_valid then
       n_look.forced := owns_force(l_cell.flow);
+      l_exp := exp_view(l_cell.flow);
       if n_look.forced then
         l_base := force_target;
       else
-        l_base := exp_view(l_cell.flow);
+        l_base := l_exp;
       endif;
-      if r_settle & rf = l_cell.flow then n_look.forced := false; endif;
       if a_valid & a_verd = V_GOOD & a_flow = l_cell.flow then
         if case_slide then
           l_base := a_slide;
+          l_exp := a_slide;
           n_look.forced := false;
         elsif force_start then
-          l_base := a_seq;
+          l_base := a_slide;
           n_look.forced := true;
         endif;
       endif;
@@ -763,10 +841,16 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       else
         undefine n_look.base;
       endif;
+      l_target := (l_cell.seq + SEQ_MOD - WINDOW + 1) % SEQ_MOD;
+      l_span := dist(l_target, l_exp);
+      for i : win_t do
+        n_look.below[i] := l_span >= WINDOW | (i + WINDOW - l_exp % WINDOW) % WINDOW < l_span;
+      endfor;
     else
       undefine n_look.dist;
       undefine n_look.forced;
       undefine n_look.base;
+      undefine n_look.below;
     endif;
 
     -- Verdicts at phase 0, cells on the links from LINK_PHASE
@@ -791,12 +875,15 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       link[1].seq := plane[1][outlet_flow(o1)].seq[0];
       pop_head(1, outlet_flow(o1));
     endif;
+    if fails = 0 then
+      fail0 := o0 = 2 | (!is_failure(o0) & o1 = 2);
+    endif;
     if is_failure(o0) then fails := fails + 1; endif;
     if is_failure(o1) then fails := fails + 1; endif;
 
     -- Registers
-    pick := rel;
-    pick_spared := r_spared;
+    pick := n_pick;
+    pick_forced := n_forced;
     tab := nt;
     look := n_look;
     step := n_step;
@@ -810,16 +897,28 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       undefine covered.flow;
       undefine covered.count;
     endif;
-    force_on := n_force;
-    park := n_park;
-    if force_on | park_any() then
-      force_flow := n_flow;
+    if force_on & n_force then
+      assert force_age < FORCE_MAX "park store taken past its bound";
+      force_age := force_age + 1;
+    elsif n_force then
+      force_age := 0;
     else
-      undefine force_flow;
+      undefine force_age;
+    endif;
+    force_on := n_force;
+    force_mask := n_mask;
+    park := n_park;
+    place := n_place;
+    if place then
+      place_pos := n_place_pos;
+    else
+      undefine place_pos;
     endif;
     if force_on then
+      force_flow := n_flow;
       force_target := n_target;
     else
+      undefine force_flow;
       undefine force_target;
     endif;
     phase := (phase + 1) % PHASES;
@@ -841,9 +940,9 @@ invariant "credits conserved"
 invariant "every cell is delivered or lost by a counted discard"
   forall f : flow_t do every_cell_accounted(f) endforall;
 
-invariant "ready flag matches the held window"
+invariant "ready flag matches the held window outside a forced release"
   forall f : flow_t do
-    ready_view(f) = tab[f].held[exp_view(f) % WINDOW]
+    !owns_force(f) -> ready_view(f) = tab[f].held[exp_view(f) % WINDOW]
   endforall;
 
 invariant "timer idle exactly when not armed"
@@ -860,23 +959,33 @@ invariant "a held cell can always be released"
 
 invariant "armed flow with held cells has a timer"
   forall f : flow_t do
-    tab[f].lost > 0 & held_any(f) & !ready_view(f)
+    tab[f].lost > 0 & held_any(f) & !ready_view(f) & !owns_force(f)
     -> (tab[f].timer = T_RUN | tab[f].timer = T_PEND)
   endforall;
 
-invariant "the forcing cell stays parked until it is placed"
-  force_on -> park[force_target % WINDOW];
+invariant "cells still to release below the target are held"
+  force_on -> forall i : win_t do force_mask[i] -> tab[force_flow].held[i] endforall;
 
-invariant "a placed parked cell is held by its flow"
-  (!force_on & park_any()) ->
-    forall i : win_t do park[i] -> tab[force_flow].held[i] endforall;
+invariant "a parked cell waits for a cell below the target or its placement"
+  forall i : win_t do
+    park[i] -> (force_mask[i] | (place & place_pos = i))
+  endforall;
+
+invariant "the park store is empty once the forced release has ended"
+  !force_on -> (!park_any() & !place
+                & forall i : win_t do !force_mask[i] endforall);
 
 -- ----------------------------------------------------------------------------
 -- Covers
 -- ----------------------------------------------------------------------------
 
-cover "forced gap" force_on;
+cover "forced release" force_on;
 
-cover "cell parked during a forced release" force_on & park_count() = WINDOW;
+cover "forced release of a held cell below the target"
+  force_on & exists i : win_t do force_mask[i] endexists;
 
-cover "parked cells placed" !force_on & park_any();
+cover "cell parked during a forced release" force_on & park_any();
+
+cover "parked cell placed" place;
+
+cover "second loss during a forced release" force_on & fails = FAIL_MAX;
