@@ -289,7 +289,8 @@ The findings are listed in the following table.
        is placed and delivered.
      - atq_rsq unit case forced_dr26; Murphi pipeline model; top-level
        late_window and forced_stream
-     - fixed; forced_dr26 passes (make unit NAME=rsq, 16 ports)
+     - fixed; forced_dr26 passes (make unit NAME=rsq, 16 ports), and the
+       pipeline model finds no error (make model)
    * - DR-27
      - The egress has one park store. A second loss in the parked range
        keeps it taken until that flow's gap timer expires (GAP_AGE slots),
@@ -303,7 +304,7 @@ The findings are listed in the following table.
      - atq_rsq unit cases forced_dr27 and forced_beyond; the checker bound
        on the time the store is taken; Murphi pipeline model
      - fixed; forced_dr27 and forced_beyond pass (make unit NAME=rsq, 16
-       ports)
+       ports), and the pipeline model finds no error (make model)
 
 3 Status
 ========
