@@ -386,6 +386,8 @@ module atq_rsq_chk #(
         foreach (held_seq[touched_flow][seq]) begin
           if (((seq - int'(expected_view[touched_flow])) & 32'hFFFF) >= SEQ_WINDOW) begin
             window_error <= 1'b1;
+            $error("flow %0d holds %0d outside the window above %0d", touched_flow, seq,
+                   expected_view[touched_flow]);
           end
         end
       end

@@ -394,32 +394,34 @@ task automatic case_settle_arrival();
 endtask
 
 // A long forced release with cells of the flow on both outlets in every
-// slot throughout it. Cell 0 fails, 1 to K are held, and the forcing cell
-// moves the expected number to K + 1. The cells from the forcing cell down
-// to K + 1 then arrive two per slot, highest first, so that the early ones
-// find their positions taken by held cells below the target and are parked.
-// One cell of the stream fails, so its flow waits for a timed gap.
+// slot throughout it. Cell 0 is missing without a failure, so no timer runs,
+// 1 to K are held, and the forcing cell moves the expected number to K + 1.
+// The cells from the forcing cell down to K + 1 then arrive two per slot,
+// highest first, so that the early ones find their positions taken by held
+// cells below the target and are parked. One of the last cells of the
+// stream fails, so its flow waits for a timed gap.
 task automatic case_forced_stream();
   int parked_before = parked_count;
   int placed_before = placed_count;
   int late_before = got_late;
+  int force_before = force_count;
   int k = SEQ_WINDOW * 5 / 8;
   int s = SEQ_WINDOW + k;
-  send(0, 9, 1, 0, V_CRC);
   for (int seq = 1; seq <= k; seq++) send(seq % 2, 9, 1, seq);
   wait_idle(8000, 0);
   force_longest = 0;
   send(0, 9, 1, s);
   send(1, 9, 1, s - 1);
   for (int seq = s - 2; seq > k; seq -= 2) begin
-    send(0, 9, 1, seq, (seq == s - 20) ? V_CRC : V_GOOD);
+    send(0, 9, 1, seq, (seq == k + 4) ? V_CRC : V_GOOD);
     if (seq - 1 > k) send(1, 9, 1, seq - 1);
   end
   finish_case("forced_stream", 8000);
   $display("forced_stream: %0d cells parked, %0d placed, store taken %0d cycles",
            parked_count - parked_before, placed_count - placed_before, force_longest);
-  if (parked_count - parked_before < SEQ_WINDOW / 8 || placed_count != placed_before
-      + parked_count - parked_before) begin
+  if (parked_count - parked_before < SEQ_WINDOW / 8
+      || placed_count != placed_before + parked_count - parked_before
+      || force_count != force_before + 1) begin
     $display("ERROR: forced_stream: parked %0d, placed %0d", parked_count - parked_before,
              placed_count - placed_before);
     errors++;
@@ -436,11 +438,10 @@ endtask
 // counted late and lost. A flow with nothing held moves its window in the
 // same time, because that needs no store.
 task automatic case_forced_beyond();
+  int force_before = force_count;
   int k = SEQ_WINDOW * 5 / 8;
   int s = SEQ_WINDOW + k;
-  send(0, 8, 3, 0, V_CRC);
   for (int seq = 1; seq <= k; seq++) send(seq % 2, 8, 3, seq);
-  send(0, 7, 2, 0, V_CRC);
   send(1, 7, 2, 1);
   send(1, 7, 2, 2);
   wait_idle(8000, 0);
@@ -456,8 +457,9 @@ task automatic case_forced_beyond();
   wait_idle(8000, 0);
   send(0, 8, 3, s + 9);
   finish_case("forced_beyond", 8000);
-  if (ref_store_drop.size() != 0) begin
-    $display("ERROR: forced_beyond: %0d cells never sent", ref_store_drop.size());
+  if (ref_store_drop.size() != 0 || force_count < force_before + 1) begin
+    $display("ERROR: forced_beyond: %0d cells never sent, %0d moves", ref_store_drop.size(),
+             force_count - force_before);
     errors++;
   end
 endtask
@@ -468,21 +470,25 @@ endtask
 // delivered and none is late.
 task automatic case_forced_dr26();
   int flow = flow_of(14, 3);
+  int force_before = force_count;
   int late_before;
   for (int seq = 0; seq < 800; seq += 2) begin
     send(0, 14, 3, seq);
     send(1, 14, 3, seq + 1);
     while (plane_queue[0].size() > 2) @(posedge clk);
   end
-  send(0, 14, 3, 800, V_CRC);
   for (int seq = 801; seq <= 800 + SEQ_WINDOW - 2; seq++) send(seq % 2, 14, 3, seq);
   wait_idle(20000, 0);
   late_before = got_late;
+  send(0, 14, 3, 800, V_CRC);
+  send(1, 1, 3, 0);
   send(0, 14, 3, 800 + SEQ_WINDOW);
   send(1, 14, 3, 800 + SEQ_WINDOW - 1);
   finish_case("forced_dr26");
-  if (got_late != late_before || released[flow] != 800 + SEQ_WINDOW) begin
-    $display("ERROR: forced_dr26: %0d late, %0d released", got_late - late_before, released[flow]);
+  if (got_late != late_before || released[flow] != 800 + SEQ_WINDOW
+      || force_count != force_before + 1) begin
+    $display("ERROR: forced_dr26: %0d late, %0d released, %0d moves", got_late - late_before,
+             released[flow], force_count - force_before);
     errors++;
   end
 endtask
@@ -493,14 +499,15 @@ endtask
 // handled as a window move.
 task automatic case_forced_dr27();
   int flow = flow_of(3, 2);
+  int force_before = force_count;
   bit freed_store;
-  send(0, 3, 2, 0, V_CRC);
   for (int seq = 1; seq < SEQ_WINDOW; seq++) send(seq % 2, 3, 2, seq);
-  send(0, 4, 1, 0, V_CRC);
   send(1, 4, 1, 1);
   send(1, 4, 1, 2);
   send(1, 4, 1, 3);
   wait_idle(8000, 0);
+  send(0, 3, 2, 0, V_CRC);
+  send(1, 4, 1, 0, V_CRC);
   send(0, 3, 2, SEQ_WINDOW + 5);
   send(1, 3, 2, SEQ_WINDOW + 4);
   send(0, 3, 2, SEQ_WINDOW + 3);
@@ -516,6 +523,10 @@ task automatic case_forced_dr27();
   end
   send(0, 4, 1, SEQ_WINDOW + 3);
   finish_case("forced_dr27");
+  if (force_count != force_before + 2) begin
+    $display("ERROR: forced_dr27: %0d moves", force_count - force_before);
+    errors++;
+  end
 endtask
 
 // A protected flow sends one cell per slot with both copies in that slot,

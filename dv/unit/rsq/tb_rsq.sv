@@ -766,12 +766,14 @@ module tb_rsq;
   int probe_held;
 
   int placed_count = 0;
+  int force_count = 0;
   int force_cycles = 0;
   int force_longest = 0;
 
   always @(posedge clk) begin
     if (!rst && u_dut.u_flow.park) parked_count++;
     if (!rst && u_dut.u_flow.place_reg) placed_count++;
+    if (!rst && u_dut.u_flow.force_start) force_count++;
     if (!rst && u_dut.u_flow.force_reg) begin
       force_cycles++;
       if (force_cycles > force_longest) force_longest = force_cycles;
