@@ -367,6 +367,20 @@ module atq_rsq_chk #(
       touched      <= 1'b0;
     end else begin
       window_error <= 1'b0;
+
+      // Checked before the updates of this cycle, which a store of the
+      // flow in the next phase can already have made
+      if (touched) begin
+        if (held_seq[touched_flow].size() > SEQ_WINDOW) window_error <= 1'b1;
+        foreach (held_seq[touched_flow][seq]) begin
+          if (((seq - int'(expected_view[touched_flow])) & 32'hFFFF) >= SEQ_WINDOW) begin
+            window_error <= 1'b1;
+            $error("flow %0d holds %0d outside the window above %0d", touched_flow, seq,
+                   expected_view[touched_flow]);
+          end
+        end
+      end
+
       if (flush_restore) begin
         foreach (held_seq[index]) held_seq[index].delete();
         park_at.delete();
@@ -381,16 +395,6 @@ module atq_rsq_chk #(
       if (park) park_at[int'(store_pos)] = int'(arr_seq);
       touched <= (store && !(force_on && force_flow == arr_flow) && !force_start) || rel_settle;
       touched_flow <= rel_settle ? int'(rel_flow) : int'(arr_flow);
-      if (touched) begin
-        if (held_seq[touched_flow].size() > SEQ_WINDOW) window_error <= 1'b1;
-        foreach (held_seq[touched_flow][seq]) begin
-          if (((seq - int'(expected_view[touched_flow])) & 32'hFFFF) >= SEQ_WINDOW) begin
-            window_error <= 1'b1;
-            $error("flow %0d holds %0d outside the window above %0d", touched_flow, seq,
-                   expected_view[touched_flow]);
-          end
-        end
-      end
     end
   end
 
