@@ -289,8 +289,11 @@ The findings are listed in the following table.
        is placed and delivered.
      - atq_rsq unit case forced_dr26; Murphi pipeline model; top-level
        late_window and forced_stream
-     - fixed; forced_dr26 passes (make unit NAME=rsq, 16 ports), and the
-       pipeline model finds no error (make model)
+     - fixed; forced_dr26 passes (make unit NAME=rsq, 16 and 8 ports), the
+       pipeline model finds no error (make model), and top-level
+       forced_stream passes on 8 ports. Top-level late_window stopped on
+       the window check of the atq_rsq checker, whose order was then
+       corrected, and has not been run since
    * - DR-27
      - The egress has one park store. A second loss in the parked range
        keeps it taken until that flow's gap timer expires (GAP_AGE slots),
@@ -304,7 +307,7 @@ The findings are listed in the following table.
      - atq_rsq unit cases forced_dr27 and forced_beyond; the checker bound
        on the time the store is taken; Murphi pipeline model
      - fixed; forced_dr27 and forced_beyond pass (make unit NAME=rsq, 16
-       ports), and the pipeline model finds no error (make model)
+       and 8 ports), and the pipeline model finds no error (make model)
 
 3 Status
 ========
