@@ -62,6 +62,7 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make synth` | OpenROAD synthesis and pre-placement timing on IHP SG13G2 (`syn/`) | no |
 | `make pnr` | OpenROAD layout of `PNR_RUNS` to routed sign-off timing at the slow and fast corners, one row per run from `make pnr-report` | no |
 | `make gate-test`, `make gate-reset` | the synthesized atq_egs netlist in the egress smoke test (Verilator), and the atq_egs and atq_flush netlists leaving reset from unknown state (Icarus) | no |
+| `make gate-top`, `make gate-top-reset` | the synthesized 4-port atq_top netlist in tb_top (`smoke`, Verilator), and leaving reset from unknown state (Icarus); both need the netlist of `make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4` | no |
 
 One run of `.ci/run` on a clean clone with an empty HOME took 3,100 s
 (12,127 s of processor time) on 8 cores shared with a 16-port measurement
@@ -138,37 +139,37 @@ the last column.
 | atq_dc, 16 ports | 71,399 | 6,832 | 0 | 1,016,667 | 2.32 | plane in service to a twin sequence register | this release |
 | atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration to the shaper token register | this release |
 | atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register | this release |
-| atq_ing, 16 ports | 145,401 | 11,208 | 12 | 4,949,909 | 0.71 | grant link RAM read through the cell count to the VOQ cells-left register | before the position decode copies |
-| atq_pmon, 16 ports | 129,629 | 2,775 | 0 | 1,381,972 | 1.92 | slot phase to the CRC check flag of link 16 | before the slot phase copies |
+| atq_ing, 16 ports | 144,175 | 11,288 | 12 | 4,934,867 | 0.68 | grant link RAM read through the cell count to the VOQ cells-left register, 12 levels | this release |
+| atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | 5.23 | plane 0 valid of link 12 through the CRC check to its check flag | this release |
 | atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | unchanged since measured |
-| atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 | release pick to the held-cell bitmap, 18 levels | before the park store |
-| atq_rsv, 8 ports | 237,251 | 7,294 | 0 | 2,367,621 | -0.22 | QUOTA input to the applied quota register of the credit block, 25 levels | before the quota path change |
+| atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 | release pick to the held-cell bitmap, 18 levels | before the park store and the window move |
+| atq_rsv, 8 ports | 237,251 | 7,294 | 0 | 2,367,621 | -0.22 | QUOTA input to the applied quota register of the credit block, 25 levels | before the quota path change and the turn class |
+| atq_rsv, 16 ports | | | | | not reached: stopped in ABC after 88 minutes | | this release without the turn class |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | this release |
-| atq_plane, 16 ports | | | | | not reached | | |
-| atq_twin, 16 ports | | | | | not reached | | |
-| atq_top, 8 ports | | | | | not reached | | |
+| atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | not reached for the whole plane; its four element modules alone 4.42, 4.43, 4.45 and 4.50 (stages 0 to 3) | element: sideband input to the uncorrectable-count output, or queue send place to the queue count | this release |
+| atq_twin, 16 ports | 747,575 | 28,275 | 0 | 8,978,801 | not reached for the whole unit; ingress block alone 3.55, lookups alone 7.25, 7.24, 5.61 and 2.74 (stages 0 to 3) | lookup of stage 3: offer identity input to the narrow offer register | this release |
+| atq_top, 8 ports | | | | | not reached: stopped in Yosys after 26 minutes | | this release |
 
-The switch element was restructured in this release. Its storage is
-written with an enable per place and beat and read through a beat select
-per place, shared by both outputs, and then a place select per output.
-Every unit that decodes the slot phase keeps registered copies of it, one
-per element queue, plane stage, outlet checker or link, marked so that
-synthesis keeps them apart, so that no slot-timing net drives more than
-about a hundred loads. The element alone went from about 49,000 cells in the
-previous plane run to 22,360. The 16-port plane holds 32 elements, about
-715,000 cells by that count, but its run did not end synthesis in this
-release on a machine loaded with other runs, and atq_twin and the whole
-8-port build did not complete either. The 8-port build is now synthesized
-hierarchically (`SYNTH_HIERARCHICAL`), because the flat run outgrew the
-memory of the shared machine. Its run read the design in 5 minutes at a peak
-of 1.09 GB and was stopped after 35 minutes in Yosys's coarse passes.
+The switch element keeps its storage with a write enable per place and beat
+and reads it through a beat select per place, shared by both outputs, and
+then a place select per output. Every unit that decodes the slot phase keeps
+registered copies of it, marked so that synthesis keeps them apart, so that
+no slot-timing net drives more than about a hundred loads.
 
-The credit block of atq_rsv now forms the counter with and without the
-quota change side by side, so that the QUOTA input reaches the raise test
-through one adder. Its unit testbench gives the same grants, bit-exact
-against the C model, but the change has no synthesis figure yet. In the
-8-port atq_rsv run before it, Yosys took about 17 minutes and ABC's mapping
-of the flattened unit more than 30.
+The plane, the twin unit and the whole switch are synthesized with every set
+of equal instances mapped once as a kept module (`syn/merge.tcl`), because
+the slang front end builds each instance as a module of its own. The 16-port
+plane maps its 32 elements as four modules, one per stage. The flow's
+buffering estimate did not end on the whole plane (stopped after 35 minutes
+at 4.9 GB) or on the whole twin unit, so each kept module was timed on its
+own with the port budgets of `syn/atq.sdc` (`timing.tcl` with `ATQ_MODULE`).
+Before buffering, the whole plane gave +0.55 ns and the whole twin unit +4.21
+ns. The 8-port build was stopped in Yosys's fine passes after 26 minutes, on
+a machine loaded with other runs, and has no figure. The 16-port atq_rsv run
+spent about 10 minutes in Yosys and was stopped after 88 minutes in ABC's
+mapping of the flattened unit (546,496 nodes). Most of that logic is the
+credit block, 18,306 cells for each of the 16 egresses, which forms each
+of its 512 counters with and without the quota change.
 
 The cells, flops, SRAM macros and cell area of every unit at 16 ports are
 listed in the following table, with the number of instances of each unit
@@ -176,28 +177,39 @@ in each build, from the rows above.
 
 | Unit | Instances, 16-port build | Instances, 8-port build | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|---|---|
-| atq_ing | 16 | 8 | 145,401 | 11,208 | 12 | 4,949,909 |
+| atq_ing | 16 | 8 | 144,175 | 11,288 | 12 | 4,934,867 |
 | atq_rsv | 1 | 1 | not measured at 16 ports | | | |
 | atq_dc | 16 | 8 | 71,399 | 6,832 | 0 | 1,016,667 |
-| atq_se | 64 | 24 | 22,360 | 5,559 | 0 | 476,613 |
-| atq_pmon | 1 | 1 | 129,629 | 2,775 | 0 | 1,381,972 |
-| atq_twin | 1 | 1 | not measured | | | |
+| atq_plane | 2 | 2 | 717,278 | 177,853 | 0 | 15,277,742 |
+| atq_pmon | 1 | 1 | 130,039 | 2,950 | 0 | 1,384,721 |
+| atq_twin | 1 | 1 | 747,575 | 28,275 | 0 | 8,978,801 |
 | atq_flush | 1 | 1 | 11,727 | 624 | 0 | 138,462 |
 | atq_rsq | 16 | 8 | 141,933 | 10,233 | 18 | 5,920,443 |
 | atq_rasm | 16 | 8 | 94,511 | 9,287 | 2 | 1,751,407 |
 | atq_egs | 16 | 8 | 11,212 | 1,462 | 0 | 189,050 |
 | atq_csr | 1 | 1 | 194,245 | 16,925 | 2 | 2,878,255 |
-| 16-port build without atq_rsv, atq_twin and the plane wiring | | | 9,197,937 | 1,000,452 | 514 | 256,141,537 |
+| 16-port build without atq_rsv | | | 9,929,822 | 1,030,112 | 514 | 264,934,667 |
 
 The units shrink with the port count, so the 8-port total cannot be formed
-from these rows. Where a unit's logic is far above its state, a word-level
-Yosys `stat` at 16 ports names the cause. In atq_rsq, `atq_rsq_flow` holds
-9,911 of 15,818 word-level cells, mostly the per-flow bitmaps kept in
-flops with their 1,024-bit and 4,096-bit selects and 64 parallel sequence
-adders. In atq_ing, `atq_ing_voq` holds 9,719 of 13,996, because the
-pointers and counts of the 64 VOQs are updated in parallel in flops. In
-atq_csr, `atq_csr_cnt` holds 640 ten-bit pre-counters, each with its adder,
-and a 352-by-40-bit event select. None of these was shrunk in this release.
+from these rows. The whole 4-port switch, synthesized for the gate-level
+checks below, has 1,443,623 cells, 191,223 flops and 130 macros (53,993,463
+um2). Where a unit's logic is far above its state, a word-level Yosys `stat`
+at 16 ports names the cause:
+
+* atq_plane: every storage flop of an element has its write multiplexer
+  (5,232 against 5,559 flops), and each output reads a 128-bit beat out of
+  20 stored beats. Flops are still 60 % of the plane's area.
+* atq_twin: each plane's event decoder turns 192 move and drop ports into
+  256 record hits, about 50,000 AND and 50,000 OR bits per plane.
+* atq_rsq: `atq_rsq_flow` keeps the state of all 64 flows (expected number,
+  held bitmap, lost count, timer) in flops, read through about 900 indexed
+  selects with a 16-bit sequence compare per flow.
+* atq_ing: `atq_ing_voq` keeps the pointers and counts of the 64 VOQs in
+  flops, read through 64-way selects for admission, grant, fetch and flush.
+* atq_csr: 640 event pre-counters, each with its own incrementer and clear,
+  and two 640-way read-out selects of 40-bit words.
+
+None of these was shrunk in this release.
 
 ## Layout
 
@@ -220,12 +232,41 @@ side of a unit boundary gets a fifth of the 12.5 ns period.
 | Minimum delay | 0.30 ns | 0.10 ns |
 | Drive or load | `sg13g2_buf_4` | 10 fF |
 
-The 8-port build is not laid out whole, because it is far past 40,000 cells.
-`make pnr` lays out the 16-port build unit by unit. The units of about 11,000
-cells (`atq_egs`, `atq_flush`) are laid out whole at 16 ports, and every other
-unit at 4 ports, the smallest size that elaborates.
+The 8-port build is not laid out whole. Its synthesis has not completed, and
+the whole 4-port switch alone has 1,443,623 cells, far past what routes in a
+session here (about 30,000 cells an hour). `make pnr` lays out the 16-port
+build unit by unit. The units of about 11,000 cells (`atq_egs`, `atq_flush`)
+are laid out whole at 16 ports, and every other unit at 4 ports, the
+smallest size that elaborates.
 
-No layout has passed yet (see Known issues).
+The layout runs are listed in the following table. Each row was measured by
+`make pnr` on the RTL named in its last column.
+
+| Run | Cells | Area (um2) | Utilization | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) | DRC | Result | RTL |
+|---|---|---|---|---|---|---|---|---|
+| atq_egs, 16 ports | 15,397 | 238,307 | 50.7 % | 1.300 / 6.447 | 0.605 / 0.178 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
+| atq_flush, 16 ports | | | | | | | not finished: still in detailed routing with a few violations left after more than two hours | this release |
+| atq_csr, 4 ports | | | | | | | not finished: in detailed routing, 31,863 violations after the first pass | this release |
+| atq_rasm, 4 ports | | | | | | | failed in clock tree synthesis: hold repair reached the flow's buffer limit with 4,731 endpoints below the 0.2 ns hold margin (worst -0.27 ns against it) | this release |
+
+The other 4-port units (`atq_ing`, `atq_rsv`, `atq_dc`, `atq_plane`,
+`atq_pmon`, `atq_twin`, `atq_rsq`) have not been laid out.
+
+The whole switch is also simulated at gate level at 4 ports. The netlist is
+the synthesis result of `make synth SYNTH_RUNS=atq_top_4
+SYNTH_BARE=atq_top_4` (1,443,623 cells, 191,223 flops, 130 SRAM macros; 86
+minutes and 4.47 GB in Yosys), with the SRAM macros as in the product, read
+through the PDK's behavioural macro models. `make gate-top-reset` starts the
+netlist from unknown state in Icarus, holds `rst_n` low for 8 cycles, and
+checks that every `tready`, `tvalid`, `pready`, `pslverr` and `irq` is known
+after the internal reset is released and stays known for 200 cycles. It
+passes (compile 109 s at 13.7 GB, run 106 s at 4.8 GB). 608 of the 644 data
+output bits stay unknown, as the data registers and RAMs have no reset.
+`make gate-top` runs tb_top with the C model on the same netlist in
+Verilator. It has not run: Verilator exceeded a 12 GB memory limit while
+reading the netlist. The bound checkers are left out of that build, because
+the netlist keeps none of the RTL names they bind to. `make gate-test` and
+`make gate-reset` pass on the atq_egs and atq_flush netlists.
 
 ## Known issues
 
