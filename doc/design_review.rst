@@ -15,7 +15,9 @@ specified, and have not had an independent review. Cases DR-22 to DR-24
 were found from measurements and a failing top-level test after the design
 was built. Their fixes change the architecture, and cases DR-25 to DR-27
 were found by an independent review of those fixes, made from the
-requirements and the specification alone. Each fault, its fix and the test or run that
+requirements and the specification alone. Cases DR-28 to DR-34 were found
+by a second such review of the forced window move of the resequencer (DR-26
+and DR-27). Each fault, its fix and the test or run that
 covers it are listed below. The status column says whether that test runs
 today.
 
@@ -308,6 +310,86 @@ The findings are listed in the following table.
        on the time the store is taken; Murphi pipeline model
      - fixed; forced_dr27 and forced_beyond pass (make unit NAME=rsq, 16
        and 8 ports), and the pipeline model finds no error (make model)
+   * - DR-28
+     - Cell 100 of a flow is slow, cells 110 and 150 fail (lost count 2),
+       and 164 forces a move to 101. If the move reduced the lost count by
+       the numbers it skips, the count would fall for cell 100, which was
+       never counted, and reach zero while a real loss is still missing, so
+       no timer would run for the cells held behind it.
+     - medium
+     - A window move leaves the lost count unchanged (interface 8.1), so the
+       timer runs while any counted loss is not covered by a declared gap.
+     - atq_rsq unit case move_keeps_lost; Murphi pipeline model
+     - fixed; move_keeps_lost passes (make unit NAME=rsq, 16 ports) and the
+       pipeline model finds no error (make model)
+   * - DR-29
+     - The park store is taken by every forcing cell of a flow with cells
+       held, even when no held cell lies below the new expected number and
+       nothing needs to be parked. Two flows of one egress that each lost a
+       cell and hold 63 cells force in one slot, and the second flow's
+       forcing cell is dropped with its packet, although its position is
+       free.
+     - medium
+     - Not fixed. When no held cell lies below the new expected number, the
+       move should take effect at once without the store, as with nothing
+       held. A good cell should never be dropped for want of the store.
+     - None yet
+     - open, listed in the README
+   * - DR-30
+     - Cells 100 and 105 of a flow are lost and 101 to 104 and 106 to 163
+       are held. Cell 164 on plane 0 forces a move to 101, and 165 on plane
+       1 in the same slot is a second forcing cell and is dropped, although
+       after the move it fits the window. In the other plane order both are
+       kept.
+     - medium
+     - Not fixed. A second forcing cell should wait in the store and be
+       handled again as an arrival when the forced release ends.
+     - None yet
+     - open, listed in the README
+   * - DR-31
+     - The completion count of an egress flush (interface 8.4) counts the
+       cells granted and the cells that left an outlet, not the cells still
+       in the resequencer. A flush can therefore complete while a forced
+       release still has held and parked cells to step, and the text gives
+       no outcome for them.
+     - medium
+     - Not fixed. Flush completion should also wait until the resequencer
+       of the egress holds no cell and its park store is free, at most 163
+       cycles at 16 ports.
+     - None yet
+     - open, listed in the README
+   * - DR-32
+     - Both copies of a protected cell outlive the twin record timer and are
+       eliminated as stale at their outlets. An eliminated copy arms no gap
+       timer, and under the default quotas (PROT 28) the flow can never send
+       a cell SEQ_WINDOW ahead, so its later cells stay held until an egress
+       flush. This needs a plane residence above 8,192 slots, which the
+       bound of interface 7.1 allows for AGING above 4 at 16 ports.
+     - medium
+     - Not fixed. A stale elimination should arm the gap timer of its flow
+       as a failed cell does.
+     - None yet
+     - open, listed in the README
+   * - DR-33
+     - Interface 8.1 says that a flow is not stepped in the cycle in which
+       one of its cells is handled, and also that a release step and an
+       arrival of the same flow in one cycle take the step first. The two
+       give different outcomes for a cell that a timed gap skips in that
+       cycle.
+     - low
+     - Not fixed. One of the two rules should be kept in the text, the one
+       that the RTL and the C model follow.
+     - None yet
+     - open
+   * - DR-34
+     - The park store has no stated capacity or content, and RSQ_LATE also
+       counts good cells dropped ahead of the window (DR-29, DR-30), which
+       the register description does not say.
+     - low
+     - Not fixed. Credits bound the store to 32 entries at 16 ports and 64
+       at 8 ports. Both facts should be stated in interface 8.1 and 9.1.
+     - None yet
+     - open
 
 3 Status
 ========

@@ -130,7 +130,9 @@ fault of each from a fixed list of operators. ``--unit atq_dc`` draws from
 the files of one unit alone, with a seed of its own. The table is committed
 before a row is run. A row leaves the table only when it does not build or
 its text is gone, and later draws only add rows. A survivor gets a new test
-or an eqy proof (``dv/mutants/equiv.sh``), and at most two rows are waived
+or an equivalence proof (``dv/mutants/equiv.sh`` with eqy, or
+``dv/mutants/equiv_protocol.sh`` with SymbiYosys under the element's input
+protocol), and at most two rows are waived
 in ``dv/mutants/waived.tsv`` without a proof.
 
 3 Features and tests
@@ -649,7 +651,7 @@ aging limit, without bound.
 time limit of 300 seconds. The message model (``model/atq_msg.m``) holds the
 egress ordering protocol with replication, elimination, quarantine and the
 gap timers. The pipeline model (``model/atq_rsq_pipe.m``) steps atq_rsq one
-clock cycle per rule, with its flow tables, the forced-gap register and the
+clock cycle per rule, with its flow tables, the forced-release register and the
 park store.
 
 The pipeline model follows the pipelined atq_rsq over the five phases of a
@@ -668,16 +670,18 @@ failure is allowed per run, and a second loss within one gap age is left to
 the message model, because with two an earlier form of this model ran past
 15 minutes.
 
-Flow 0 has a quota equal to the held window, so after a loss its next cell
-can force a gap. The pick that places the parked cells may wait in the
-model, which stands for the picks of flows that the model leaves out, so
-the cell sent with the credit of the released cell can arrive while the
-forced release is still open. Three cover statements show the forcing cell,
-a cell parked behind it, and their placement. The model leaves out the two
-outcomes that need a second loss while the park store is taken, a second
-cell beyond the window and a cell of another flow that would force a gap,
-and it leaves out the park table of addresses. The unit testbench covers
-those two outcomes (forced_beyond).
+The model follows the forced window move of interface 8.1. Flow 0 has a
+quota equal to the held window, so after a loss its next cell can move the
+window. The forced release steps at phases 2 to 4, and a parked cell is
+placed in the cycle after the step that frees its position. Two outlet
+failures are allowed per run, so that a forced release can hold a cell below
+its target. To stay within the time limit, flow 1 is sent on plane 0 only,
+and the second failure is a failed cell of flow 0 after its first, while
+flow 0 holds cells. At a window of 2 and a quota of 2 no cell can arrive
+during a forced release, so the model does not cover that case, nor a
+second forcing cell or a forcing cell of another flow while the store is
+taken. The unit testbench covers them (forced_stream, forced_beyond,
+forced_dr27).
 
 The first form of the park store had a fault that the model found. The
 owner of a forced gap may be stepped in the lookup cycle of its next cell.
@@ -691,8 +695,10 @@ Two faults planted in copies of the model were found. Without the soft
 block a cell is lost, and without the forwarding of a window slide to the
 lookup the ready flag disagrees with the held window.
 
-The results of the last ``make model`` run are listed in the following
-table. Both models ran on two threads, the default of ``THREADS`` in
+The results of the last runs are listed in the following table. The
+atq_rsq_pipe row is from a run of the window-move model alone
+(``make -C model atq_rsq_pipe``), and the atq_msg row from the last
+``make model`` run. Both models ran on two threads, the default of ``THREADS`` in
 ``model/Makefile``, on a machine shared with other jobs at a load average of
 about 36. An earlier run of the same atq_rsq_pipe at a load average of about
 40 passed the 300-second limit after 71 seconds of processor time and
@@ -710,9 +716,9 @@ failed.
      - 130
      - no error
    * - atq_rsq_pipe
-     - 909,632
-     - 186
-     - no error, every cover hit
+     - 872,064
+     - 167
+     - no error
 
 8 Not yet verified
 ==================
@@ -966,8 +972,9 @@ operator of the list, so it has one row. Their results in one run of
    * - M42
      - atq_se_queue
      - unit_plane_smoke
-     - survived, listed as a known failure. It differs only when an arrival
-       meets a full queue, which the upstream credit never allows.
+     - survived, and waived with its protocol equivalence proof (section
+       6). It differs only when an arrival meets a full queue, which the
+       upstream credit never allows.
    * - M43
      - atq_se_queue
      - unit_plane_smoke

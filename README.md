@@ -96,31 +96,35 @@ that the 8-port build is laid out whole is not met (see Known issues).
 
 The figures below were measured with replication on, on the 16-port build
 with seed 1, by the runs that `make measure` makes (16 ports, the test's own
-full length). The last column says on which RTL each was measured.
+full length). The last column says on which RTL each was measured. The
+turn class of the scheduler and the window move of the resequencer came after
+the runs marked earlier RTL, and those runs have not been repeated.
 
 | Target | Requirement | Measured | Test | RTL |
 |---|---|---|---|---|
-| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop: met | `make measure` (`m_load85`) | this release |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,170 cycles (median 299) over 7,720 protected cells: missed | `make measure` (`m_latency`) | this release |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.45 % from its weight: met, over 265,014 cycles. All 28,267 drops were VOQ threshold drops of packets for the hot egress | `make measure` (`m_hotspot`) | this release |
-| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 15 of 13,937 unprotected packets lost with 15 corrupted cells | `make measure` (`m_failover`) | this release |
-| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | this release |
-| Sequence number wrap during a gap timeout | later packets in order | not exercised on this release: the test's flow stops short of the wrap under the new reset VOQ_THRESH (see Known issues). On earlier RTL 2,760 of 2,761 packets were delivered in order, with one gap declared across the wrap | `make measure` (`seq_wrap`) | this release; earlier RTL for the figure |
+| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop: met | `make measure` (`m_load85`) | earlier RTL (before the turn class and the window move) |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,170 cycles (median 299) over 7,720 protected cells: missed | `make measure` (`m_latency`) | earlier RTL (before the turn class and the window move) |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.45 % from its weight: met, over 265,014 cycles. All 28,267 drops were VOQ threshold drops of packets for the hot egress | `make measure` (`m_hotspot`) | earlier RTL (before the turn class and the window move) |
+| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 15 of 13,937 unprotected packets lost with 15 corrupted cells | `make measure` (`m_failover`) | earlier RTL (before the turn class and the window move) |
+| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | earlier RTL (before the turn class and the window move) |
+| Sequence number wrap during a gap timeout | later packets in order | met: all 2,761 packets admitted, 2,760 delivered in order and the packet with the corrupted cell lost, with one gap declared across the wrap, in 270,776 cycles. The test now sets its own thresholds (VOQ_THRESH 184, CLASS_THRESH 184 for class 1 and 24 for the others) | `make measure` (`seq_wrap`) | earlier RTL (before the turn class and the window move) |
 
 With the earlier reset thresholds (VOQ_THRESH 256) the hot spot gave 91.55
 % to the cold egresses, because the VOQs of the hot egress filled the whole
 ingress buffer. The new reset values keep the four VOQs of one egress to a
 quarter of the buffer (interface specification 5.1).
 
-`make formal` runs in CI and passes every proof at 4 ports. The element
-proofs, the plane route and cell-count proofs, the scheduler table proof,
-the four scheduler credit proofs and the resequencer place proof close by
-induction. The resequencer proof that no sequence number is released twice
-per flow is bounded at 20 cycles. In the last run the proofs took about
-2,000 s of processor time in all, of which the four credit proofs took
-about 1,650 s. `make model` finds no error in either Murphi model, and the
-pipeline model covers an arrival during a forced release. The proofs,
-depths and times are listed in section 6 of the verification plan.
+`make formal` runs in CI and every proof at 4 ports must pass. The element
+proofs (with the wait bound for every AGING value), the plane route and
+cell-count proofs, the scheduler table proof, the four scheduler credit
+proofs, the resequencer place proof and the equivalence proof of mutant M42
+under the element's input protocol close by induction. The resequencer
+proof that no sequence number is released twice per flow is bounded at 20
+cycles. The proofs, depths and times are listed in section 6 of the
+verification plan. `make model` runs the two Murphi models. The pipeline
+model follows the forced window move with two outlet failures, and at its
+size no cell arrives during a forced release, which the atq_rsq unit
+testbench covers instead.
 
 ## Synthesis
 
@@ -272,17 +276,16 @@ the netlist keeps none of the RTL names they bind to. `make gate-test` and
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299, measured on the scheduler rules that this release keeps. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
-| `seq_wrap` does not reach the wrap | its stimulus was written for the earlier reset VOQ_THRESH of 256, and under 64 most of its packets are uncertain at admission, so the flow stops at 2,761 packets (all but one delivered in order) and the test fails its own check. It must set its own thresholds |
+| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299, measured on the RTL before the turn class of the scheduler and the window move of the resequencer of this release, and not measured again. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
-| A forced gap can drop a good cell still in a plane | the expected number moves to the forcing cell s at once, so a good cell numbered between the held cells and s that arrives after s is late, with its packet (design review DR-26). Moving the expected number to s - SEQ_WINDOW + 1 instead would skip only the lost cell |
-| One park store per egress can be held for GAP_AGE | a second loss inside the parked range keeps the store until that flow's gap timer expires, and meanwhile every cell that would force a gap on any flow of that egress is dropped (design review DR-27) |
-| `share_weights` fails on the 8-port build | with IN_WEIGHT 1 to 4 at a hot egress the weight-1 ingress takes 0.1322 of the egress against 0.1, 32 percent above its weight against the 5 percent allowed (seed 1, 28,800-cycle window). Class 1 alone follows the weights, and classes 2 and 3 are pressed towards equal shares. The shared OTHER credit counter and the one-packet lock per (ingress, egress) are suspected and were not tried. On the 16-port build the weight-1 ingress is 27.8 percent above its weight |
-| Not yet at 80 MHz | atq_rsv at 8 ports gave -0.22 ns before this release's quota path change, which has no figure yet; atq_plane, atq_twin and the whole 8-port build have no timing figure, because their runs did not end in this release on a loaded machine |
-| No layout has passed | `make pnr` of atq_egs and atq_flush at 16 ports reached detailed routing (setup slack 0.60 and 5.04 ns and hold slack 0.21 and 0.20 ns after global routing, worst over both corners) and had not finished when this release was made. The 4-port layouts of the larger units were not started |
-| The 8-port build is not laid out whole | its synthesis did not complete, so there is no cell count to decide whether it can be placed and routed in 24 GB, and it is laid out unit by unit instead |
-| The gate-level checks run on units only | `make gate-test` and `make gate-reset` pass on the atq_egs and atq_flush netlists; no netlist of a whole build was simulated |
-| A copy left in a plane past the record timer can be lost | the plane residence bound of the interface specification (7.1) stays below the 8,192-slot twin record timer only for AGING up to 4 at 16 ports and up to 10 at 8 ports, and the reset value is 16. A copy still in its plane when its record is released is eliminated at its outlet, and if both copies outlive the timer the cell is lost without arming a gap timer. The bound is an upper bound, and the element wait bound is proved only for AGING up to 3 |
+| The park store is taken when no cell needs it | a forcing cell of a flow with cells held takes the egress's one park store even when no held cell lies below the new expected number, and while it is taken (at most 163 cycles at 16 ports) a forcing cell of another flow with cells held is dropped with its packet (design review DR-29). A second forcing cell of the same flow in the same slot is dropped although it fits after the move (DR-30) |
+| An egress flush can complete during a forced release | the completion count of interface 8.4 does not count the cells still in the resequencer, so the outcome for the cells that the forced release has not yet stepped is not stated (design review DR-31). Two smaller faults of the text are DR-33 and DR-34 |
+| The turn class sets the class order of new packets between one ingress and one egress | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the ingress's class weights order its picks only across egresses. This keeps the IN_WEIGHT shares at a congested egress: `share_weights` gives 0.1000, 0.2000, 0.3000 and 0.4000 on the 8-port build (seed 1), where it gave 0.1322 for weight 1 before. The full-length measurements have not been taken again on it |
+| Not yet at 80 MHz | `make synth`: atq_rsq at 16 ports gives -19.25 ns after the buffering estimate. The synchronous clear of the flow tables (reset or the flush restore) is one OR gate that drives 6,409 flops, which the estimate buffers as a chain of 56 buffers; registered copies of the restore for groups of flows, fed from the flush controller one cycle early, are the fix and were not made. atq_rsv at 16 ports was stopped in ABC after 88 minutes (8 ports: -0.22 ns before the quota path change and the turn class). The whole plane and the whole twin unit have no buffered estimate, only their kept modules (all positive), and the whole 8-port build was stopped in Yosys |
+| Only one layout has passed | atq_egs at 16 ports passes `make pnr`. atq_flush at 16 ports and atq_csr at 4 ports had not finished detailed routing when this release was made, atq_rasm at 4 ports failed in clock tree synthesis on hold repair (4,731 endpoints below the 0.2 ns margin), and the other 4-port units were not started |
+| The 8-port build is not laid out whole | its synthesis did not complete, and the 4-port switch alone has 1,443,623 cells, about 48 hours of routing at the rate seen here, so it cannot be placed and routed in 24 GB within a session. It is laid out unit by unit instead, a miss of the requirement |
+| The whole-switch netlist has not run a top-level test | `make gate-top-reset` passes on the 4-port atq_top netlist, but `make gate-top` exceeded a 12 GB memory limit in Verilator while reading that netlist, so no top-level test has run at gate level. `make gate-test` passes on the atq_egs netlist |
+| A copy left in a plane past the record timer can be lost | the plane residence bound of the interface specification (7.1) stays below the 8,192-slot twin record timer only for AGING up to 4 at 16 ports and up to 10 at 8 ports, and the reset value is 16. A copy still in its plane when its record is released is eliminated at its outlet, and if both copies outlive the timer the cell is lost without arming a gap timer. The bound is an upper bound derived from the element wait bound, which the element proofs hold for every AGING value (0 to 255). Both copies eliminated as stale arm no gap timer, so the flow then stalls until an egress flush (design review DR-32) |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
 | A gap is declared up to 8N cycles after GAP_AGE | the gap timers are visited one flow per cycle |
