@@ -32,7 +32,7 @@ and an interrupt control it.
 | Original and replica on the two planes, twin records (16 per ingress), second-copy cancel rule after a quarantine | built |
 | Two baseline planes of 2x2 elements with per-output offers, RCES contention with roles and distances, aging, lag drop | built |
 | Outlet CRC and sideband checks, windowed error counts, quarantine, failover and re-admission | built |
-| Resequencing over a 1,024-cell SECDED egress buffer, twin elimination, late-cell drop, gap recovery after a loss, forced gaps that park the cells beyond the window | built |
+| Resequencing over a 1,024-cell SECDED egress buffer, twin elimination, late-cell drop, gap recovery after a loss, a window move past a lost cell that skips only the numbers below the new window | built |
 | Reassembly with 64 contexts, readout CRC check, class and ingress DRR, token buckets, port shaper | built |
 | APB4 registers, 40 64-bit counters per port, interrupts, port disable | built |
 | Egress flush with credit restore (recovers a credit lost with a cell of no identity) | built |
@@ -146,7 +146,7 @@ the last column.
 | atq_ing, 16 ports | 144,175 | 11,288 | 12 | 4,934,867 | 0.68 | grant link RAM read through the cell count to the VOQ cells-left register, 12 levels | this release |
 | atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | 5.23 | plane 0 valid of link 12 through the CRC check to its check flag | this release |
 | atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | unchanged since measured |
-| atq_rsq, 16 ports | 141,933 | 10,233 | 18 | 5,920,443 | 0.87 | release pick to the held-cell bitmap, 18 levels | before the park store and the window move |
+| atq_rsq, 16 ports | 157,466 | 11,142 | 18 | 5,933,885 | -19.25 | flush restore input through the synchronous clear of the flow tables, 6,409 loads, to a held-cell bitmap register | this release |
 | atq_rsv, 8 ports | 237,251 | 7,294 | 0 | 2,367,621 | -0.22 | QUOTA input to the applied quota register of the credit block, 25 levels | before the quota path change and the turn class |
 | atq_rsv, 16 ports | | | | | not reached: stopped in ABC after 88 minutes | | this release without the turn class |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | this release |
@@ -188,11 +188,11 @@ in each build, from the rows above.
 | atq_pmon | 1 | 1 | 130,039 | 2,950 | 0 | 1,384,721 |
 | atq_twin | 1 | 1 | 747,575 | 28,275 | 0 | 8,978,801 |
 | atq_flush | 1 | 1 | 11,727 | 624 | 0 | 138,462 |
-| atq_rsq | 16 | 8 | 141,933 | 10,233 | 18 | 5,920,443 |
+| atq_rsq | 16 | 8 | 157,466 | 11,142 | 18 | 5,933,885 |
 | atq_rasm | 16 | 8 | 94,511 | 9,287 | 2 | 1,751,407 |
 | atq_egs | 16 | 8 | 11,212 | 1,462 | 0 | 189,050 |
 | atq_csr | 1 | 1 | 194,245 | 16,925 | 2 | 2,878,255 |
-| 16-port build without atq_rsv | | | 9,929,822 | 1,030,112 | 514 | 264,934,667 |
+| 16-port build without atq_rsv | | | 10,178,350 | 1,044,656 | 514 | 265,149,739 |
 
 The units shrink with the port count, so the 8-port total cannot be formed
 from these rows. The whole 4-port switch, synthesized for the gate-level
