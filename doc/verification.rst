@@ -320,15 +320,16 @@ with seed 1.
    * - late_window, forced_stream
      - top level, forced window moves after lost cells, against the
        model's resequencer
-     - 8 ports: forced_stream passes, late_window fails in the atq_rsq
-       checker (known issue, section 8); 16 ports: not run on this RTL
+     - late_window passes on both builds; forced_stream passes on 8 ports
+       and fails on 16 ports (known issue, section 8)
    * - forced_dr26
      - top level, a forcing cell ahead of the cell below it, which is
        kept, against the model's resequencer
-     - passes on 8 ports; 16 ports: not run
+     - pass on both builds
    * - late_cell
      - top level, a timed gap skips a slow cell, which arrives late
-     - passes on 8 ports; 16 ports: not run
+     - passes on 8 ports; fails on 16 ports, where no cell arrives late
+       (known issue, section 8)
    * - prot_twin_rate
      - top level, one protected flow at its largest quota with both copies
        of every cell, release rate of a flow on both planes
@@ -339,7 +340,7 @@ with seed 1.
      - pass on both builds
    * - share_weights
      - top level, IN_WEIGHT 1 to 4 at a hot egress, shares of classes 1 to 3
-     - fails on both builds (known issue, section 8)
+     - passes on 8 ports; fails on 16 ports (known issue, section 8)
    * - twin_unid
      - top level, every twin record held, then a send waits
      - pass on both builds
@@ -351,15 +352,13 @@ with seed 1.
      - top level, APB access held over reset
      - pass on both builds
 
-The states of late_window, forced_stream, forced_dr26 and late_cell come
-from ``make test-top8`` (seed 1) on the RTL with the forced window move of
-atq_rsq and its fix of the move mask. That run of the whole 8-port set gave
-28 passed and 0 failed, with late_window, twin_exhaust and share_weights
-listed. The 16-port set was not run on that RTL. The other states come from
-one run of ``.ci/run`` on a clean clone of the release, seed 1, which gave
-62 passed and 0 failed with the three known failures above. The mutant rows ran in the same run. Of the unit rows 25
-were killed, and M16 and M28 are waived as equivalent. Of the 8-port rows
-M03, M07 and M13 were killed, and M02 is waived as equivalent. M02 changes
+The states above come from one run of ``.ci/run`` on a clean clone of the
+release, seed 1, which gave 97 passed and 1 failed (top16/forced_stream,
+listed after the run), with twin_exhaust on both builds and share_weights
+and late_cell on 16 ports listed. The mutant rows ran in the same run. Of the unit rows 31
+were killed, and M16, M28, M34 and M42 are waived as equivalent. Of the
+8-port rows M03, M07, M13 and M39 were killed, and M02 is waived as
+equivalent. M02 changes
 the reset value of ``error_reg`` in atq_csr, which the setup cycle of every
 access loads before it is used, and it was proved equivalent with eqy by
 ``dv/mutants/equiv.sh``. M28 is equivalent by reading. M16 was proved with
@@ -839,17 +838,18 @@ three rounds, with three failed cells, three gaps, one late cell and four
 packets lost.
 
 The share_weights test gives four ingresses IN_WEIGHT 1, 2, 3 and 4 at one
-hot egress with classes 1 to 3. On 8 ports (seed 1) the shares of the hot
-egress over a 28,800-cycle window are 0.1322, 0.2200, 0.2800 and 0.3678
-against 0.1 to 0.4, so the weight-1 ingress is 32 percent above its weight
-against the 5 percent allowed. Inside class 1 the shares follow the weights,
-while classes 2 and 3 are pressed towards equal shares. Equal reservation
-class weights leave a 23 percent error, so the class weights are not the
-whole cause. The shared OTHER credit counter and the one-packet lock of an
-(ingress, egress) are the next suspects and were not tried.
+hot egress with classes 1 to 3. Before the turn class of interface 6.2 the
+8-port build gave 0.1322, 0.2200, 0.2800 and 0.3678 against 0.1 to 0.4,
+because new packets to the hot egress took the class of highest ingress
+weight and left the other classes of an ingress without a packet queued at
+the egress. With the turn class the 8-port build gives 0.1000, 0.2000,
+0.3000 and 0.4000 (seed 1). The 16-port build gives 0.1344, 0.2622, 0.2956
+and 0.3078, each class alike, and the weight-4 ingress is suspected to be
+held by its default OTHER quota over the longer 16-port credit loop, which
+was not measured.
 
-Coverage was measured on this release with the builds and run commands of
-``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and
+Coverage was measured by the CI run of this release with the builds and run
+commands of ``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and
 reported by ``make coverage-report``. Points are merged by source position,
 so the branch counts are lower than those of earlier releases, which counted
 every instance and loop iteration of a point on its own. The result per unit
@@ -868,32 +868,32 @@ is given in the following table.
      - 514 of 514 (100 %)
      - 175 of 178 (98.3 %)
    * - dc
-     - 362 of 363 (99.7 %)
-     - 177 of 178 (99.4 %)
+     - 371 of 372 (99.7 %)
+     - 180 of 181 (99.4 %)
    * - egress
-     - 390 of 390 (100 %)
+     - 387 of 387 (100 %)
      - 210 of 211 (99.5 %)
    * - fabric
-     - 189 of 189 (100 %)
-     - 103 of 103 (100 %)
+     - 235 of 235 (100 %)
+     - 123 of 123 (100 %)
    * - ing
-     - 471 of 479 (98.3 %)
-     - 220 of 222 (99.1 %)
+     - 483 of 491 (98.4 %)
+     - 225 of 227 (99.1 %)
    * - pmon
-     - 100 of 100 (100 %)
-     - 37 of 38 (97.4 %)
+     - 117 of 117 (100 %)
+     - 45 of 46 (97.8 %)
    * - rsq
-     - 384 of 388 (99.0 %)
-     - 188 of 191 (98.4 %)
+     - 433 of 434 (99.8 %)
+     - 216 of 218 (99.1 %)
    * - rsv
-     - 260 of 280 (92.9 %)
-     - 133 of 141 (94.3 %)
+     - 278 of 298 (93.3 %)
+     - 132 of 140 (94.3 %)
    * - twin
-     - 164 of 164 (100 %)
-     - 98 of 98 (100 %)
+     - 203 of 203 (100 %)
+     - 112 of 112 (100 %)
    * - total
-     - 2,917 of 2,950 (98.9 %)
-     - 1,406 of 1,425 (98.7 %)
+     - 3,104 of 3,134 (99.0 %)
+     - 1,483 of 1,501 (98.8 %)
 
 Every unit is at or above 90 percent of lines and of branches. The 20 lines
 that atq_rsv missed are the bodies of the constant function ``log2`` in four
@@ -902,11 +902,8 @@ Of the 32 cover points of the test plan, 31 were hit in that run.
 ``cover_reset_mid_packet`` was not, because its flag in ``atq_tb_cover`` was
 a pulse raised only while ``rst_n`` was low, where the point is disabled.
 The flag is now held to the first cycle after reset, and the CI run of
-this release hits that point. It misses ``cover_late_cell`` instead,
-because late_window drops no cell late. The late_cell test was added to
-produce a late cell. Its 8-port run reads RSQ_LATE 1, but ``make coverage`` was not run again,
-so the point stays a listed failure until a coverage run shows every point
-hit. Every unit stays at or above 90 percent of
+this release hits that point. The late_cell test produces a late cell on the 8-port build, and the CI run
+of this release hits all 32 cover points. Every unit stays at or above 90 percent of
 lines and branches in that run. The line and branch points that were not reached are written by
 the report to ``build/coverage/uncovered.txt``.
 

@@ -64,22 +64,21 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make gate-test`, `make gate-reset` | the synthesized atq_egs netlist in the egress smoke test (Verilator), and the atq_egs and atq_flush netlists leaving reset from unknown state (Icarus) | no |
 | `make gate-top`, `make gate-top-reset` | the synthesized 4-port atq_top netlist in tb_top (`smoke`, Verilator), and leaving reset from unknown state (Icarus); both need the netlist of `make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4` | no |
 
-One run of `.ci/run` on a clean clone with an empty HOME took 3,100 s
-(12,127 s of processor time) on 8 cores shared with a 16-port measurement
-and two layouts, with 90 passed and 2 failed. In detail:
-lint and elaboration passed, the 12 proofs passed in 848 s of wall time,
-every unit testbench passed, both top-level sets gave 27 passed and 0
-failed with the listed failures run, and the mutant rows gave 31 killed
-among the unit rows and every top-level row killed but M02, which is waived with
-its eqy proof. Its verdict was a failure, because rows M11 and M33, whose
-lines are gone, and the survivor M42 were still in the table; the rows left
-the table and M42 was listed after that run. Its coverage report gave at least 92.7 % of lines and 94.0 % of
-branches in every unit and 31 of the 32 cover points, with the late-cell
-point missed and listed. The
-12,127 s of processor time are about 100 minutes on 2 cores. The 8-port
-build with coverage and the copies of the top-level mutants dominate,
-because a top-level mutant changes most of the generated C++ and so gains
-little from the compiler cache.
+One run of `.ci/run` on a clean clone with an empty HOME took 2,274 s
+(11,634 s of processor time) on 8 cores shared with three 16-port
+measurements, one layout and an eqy proof, with 97 passed and 1 failed. Lint
+and elaboration passed, the 14 proofs passed in 539 s of wall time, every
+unit testbench passed, the 8-port set gave 30 passed and 0 failed, and the
+16-port set 27 passed and 1 failed, both with the listed failures run. The
+failure, `forced_stream` on the 16-port build, was listed after that run.
+The mutant rows gave 31 killed and 4 waived among the unit rows and 4
+killed and 1 waived among the top-level rows. The coverage report gave at
+least 93.3 % of lines and 94.3 % of branches in every unit, and all 32 cover
+points. The 11,634 s of processor time are about 97 minutes on 2 cores,
+inside the two-hour limit but well above the half hour aimed at. The
+8-port build with coverage and the copies of the top-level mutants
+dominate, because a top-level mutant changes most of the generated C++ and
+so gains little from the compiler cache.
 
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
 does not fail `make test`. A surviving mutant listed there as `mutant_<id>`
@@ -102,8 +101,8 @@ the runs marked earlier RTL, and those runs have not been repeated.
 
 | Target | Requirement | Measured | Test | RTL |
 |---|---|---|---|---|
-| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered, no fabric drop: met | `make measure` (`m_load85`) | earlier RTL (before the turn class and the window move) |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,170 cycles (median 299) over 7,720 protected cells: missed | `make measure` (`m_latency`) | earlier RTL (before the turn class and the window move) |
+| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered (8,410 of 8,410 packets), no fabric drop: met | `make measure` (`m_load85`) | this release |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,143 cycles (median 303) over 7,704 protected cells: missed | `make measure` (`m_latency`) | this release |
 | Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.45 % from its weight: met, over 265,014 cycles. All 28,267 drops were VOQ threshold drops of packets for the hot egress | `make measure` (`m_hotspot`) | earlier RTL (before the turn class and the window move) |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 15 of 13,937 unprotected packets lost with 15 corrupted cells | `make measure` (`m_failover`) | earlier RTL (before the turn class and the window move) |
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | earlier RTL (before the turn class and the window move) |
@@ -276,11 +275,11 @@ the netlist keeps none of the RTL names they bind to. `make gate-test` and
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,170 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1), with a median of 299, measured on the RTL before the turn class of the scheduler and the window move of the resequencer of this release, and not measured again. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
+| Protected latency misses its target | 1,143 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1, this release), with a median of 303. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
 | The park store is taken when no cell needs it | a forcing cell of a flow with cells held takes the egress's one park store even when no held cell lies below the new expected number, and while it is taken (at most 163 cycles at 16 ports) a forcing cell of another flow with cells held is dropped with its packet (design review DR-29). A second forcing cell of the same flow in the same slot is dropped although it fits after the move (DR-30) |
 | An egress flush can complete during a forced release | the completion count of interface 8.4 does not count the cells still in the resequencer, so the outcome for the cells that the forced release has not yet stepped is not stated (design review DR-31). Two smaller faults of the text are DR-33 and DR-34 |
-| The turn class sets the class order of new packets between one ingress and one egress | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the ingress's class weights order its picks only across egresses. This keeps the IN_WEIGHT shares at a congested egress: `share_weights` gives 0.1000, 0.2000, 0.3000 and 0.4000 on the 8-port build (seed 1), where it gave 0.1322 for weight 1 before. The full-length measurements have not been taken again on it |
+| The turn class sets the class order of new packets between one ingress and one egress | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the ingress's class weights order its picks only across egresses. This keeps the IN_WEIGHT shares at a congested egress: `share_weights` gives 0.1000, 0.2000, 0.3000 and 0.4000 on the 8-port build (seed 1), where it gave 0.1322 for weight 1 before. The full-length measurements have not been taken again on it. On the 16-port build `share_weights` still fails: 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 (seed 1, `make ci`), each class alike. The weight-4 ingress is suspected to be held by the default OTHER quota of 36 cells over the 16-port credit loop, which was not measured |
 | Not yet at 80 MHz | `make synth`: atq_rsq at 16 ports gives -19.25 ns after the buffering estimate. The synchronous clear of the flow tables (reset or the flush restore) is one OR gate that drives 6,409 flops, which the estimate buffers as a chain of 56 buffers; registered copies of the restore for groups of flows, fed from the flush controller one cycle early, are the fix and were not made. atq_rsv at 16 ports was stopped in ABC after 88 minutes (8 ports: -0.22 ns before the quota path change and the turn class). The whole plane and the whole twin unit have no buffered estimate, only their kept modules (all positive), and the whole 8-port build was stopped in Yosys |
 | Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr`. atq_csr at 4 ports had not finished detailed routing when this release was made, atq_rasm at 4 ports failed in clock tree synthesis on hold repair (4,731 endpoints below the 0.2 ns margin), and the other 4-port units were not started |
 | The 8-port build is not laid out whole | its synthesis did not complete, and the 4-port switch alone has 1,443,623 cells, about 48 hours of routing at the rate seen here, so it cannot be placed and routed in 24 GB within a session. It is laid out unit by unit instead, a miss of the requirement |
@@ -292,7 +291,8 @@ the netlist keeps none of the RTL names they bind to. `make gate-test` and
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants that tie the watched cell to the verdict, lookup and arrival registers, the park table and the forced-gap target, and a held cell can outlive a full turn of the 16-bit sequence numbers in the proof's free environment. The place proof (no place of the cell RAM written while in use) now closes by induction |
-| The late-cell cover point is not hit | under the forced release rule `late_window` drops no cell late, and no other test of the CI set delivers a good cell behind the expected number, so `cover_late_cell` is missed (31 of 32 cover points hit, `make coverage`, 8 ports, seed 1). Every unit is at or above 90 % of lines and branches in that run (lowest atq_rsv, 92.7 % of lines and 94.0 % of branches) |
+| `forced_stream` fails on the 16-port build | with the window move, egress 5 delivers a packet of flow 3 to 5 that the resequencing model has not completed (seed 1, `make ci`, 27 moves, no late cell). The test passes on the 8-port build, and whether the RTL or the model departs from interface 8.1 was not found |
+| `late_cell` makes no late cell on the 16-port build | in 120 rounds no cell was slow enough for a timed gap to skip it (seed 1, `make ci`). On the 8-port build one cell arrives late and the cover point is hit |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
 
 ## Documents
