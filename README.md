@@ -236,8 +236,8 @@ side of a unit boundary gets a fifth of the 12.5 ns period.
 | Drive or load | `sg13g2_buf_4` | 10 fF |
 
 The 8-port build is not laid out whole. Its synthesis has not completed, and
-the whole 4-port switch alone has 1,443,623 cells, far past what routes in a
-session here (about 30,000 cells an hour). `make pnr` lays out the 16-port
+the whole 4-port switch alone has 1,443,623 cells, far past what routes in one
+working day here (about 30,000 cells an hour). `make pnr` lays out the 16-port
 build unit by unit. The units of about 11,000 cells (`atq_egs`, `atq_flush`)
 are laid out whole at 16 ports, and every other unit at 4 ports, the
 smallest size that elaborates.
@@ -282,7 +282,7 @@ the netlist keeps none of the RTL names they bind to. `make gate-test` and
 | The turn class sets the class order of new packets between one ingress and one egress | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the ingress's class weights order its picks only across egresses. This keeps the IN_WEIGHT shares at a congested egress: `share_weights` gives 0.1000, 0.2000, 0.3000 and 0.4000 on the 8-port build (seed 1), where it gave 0.1322 for weight 1 before. The full-length measurements have not been taken again on it. On the 16-port build `share_weights` still fails: 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 (seed 1, `make ci`), each class alike. The weight-4 ingress is suspected to be held by the default OTHER quota of 36 cells over the 16-port credit loop, which was not measured |
 | Not yet at 80 MHz | `make synth`: atq_rsq at 16 ports gives -19.25 ns after the buffering estimate. The synchronous clear of the flow tables (reset or the flush restore) is one OR gate that drives 6,409 flops, which the estimate buffers as a chain of 56 buffers; registered copies of the restore for groups of flows, fed from the flush controller one cycle early, are the fix and were not made. atq_rsv at 16 ports was stopped in ABC after 88 minutes (8 ports: -0.22 ns before the quota path change and the turn class). The whole plane and the whole twin unit have no buffered estimate, only their kept modules (all positive), and the whole 8-port build was stopped in Yosys |
 | Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr`. atq_csr at 4 ports had not finished detailed routing when this release was made, atq_rasm at 4 ports failed in clock tree synthesis on hold repair (4,731 endpoints below the 0.2 ns margin), and the other 4-port units were not started |
-| The 8-port build is not laid out whole | its synthesis did not complete, and the 4-port switch alone has 1,443,623 cells, about 48 hours of routing at the rate seen here, so it cannot be placed and routed in 24 GB within a session. It is laid out unit by unit instead, a miss of the requirement |
+| The 8-port build is not laid out whole | its synthesis did not complete, and the 4-port switch alone has 1,443,623 cells, about 48 hours of routing at the rate seen here, so it cannot be placed and routed in 24 GB in one working day. It is laid out unit by unit instead, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passes on the 4-port atq_top netlist, but `make gate-top` exceeded a 12 GB memory limit in Verilator while reading that netlist, so no top-level test has run at gate level. `make gate-test` passes on the atq_egs netlist |
 | A copy left in a plane past the record timer can be lost | the plane residence bound of the interface specification (7.1) stays below the 8,192-slot twin record timer only for AGING up to 4 at 16 ports and up to 10 at 8 ports, and the reset value is 16. A copy still in its plane when its record is released is eliminated at its outlet, and if both copies outlive the timer the cell is lost without arming a gap timer. The bound is an upper bound derived from the element wait bound, which the element proofs hold for every AGING value (0 to 255). Both copies eliminated as stale arm no gap timer, so the flow then stalls until an egress flush (design review DR-32) |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
