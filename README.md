@@ -103,7 +103,7 @@ the runs marked earlier RTL, and those runs have not been repeated.
 |---|---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered (8,410 of 8,410 packets), no fabric drop: met | `make measure` (`m_load85`) | this release |
 | Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,143 cycles (median 303) over 7,704 protected cells: missed | `make measure` (`m_latency`) | this release |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.45 % from its weight: met, over 265,014 cycles. All 28,267 drops were VOQ threshold drops of packets for the hot egress | `make measure` (`m_hotspot`) | earlier RTL (before the turn class and the window move) |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.61 % from its weight: met, over 265,226 cycles. All 28,459 drops were VOQ threshold drops of packets for the hot egress. The run fails its own counter check on one count (see Known issues) | `make measure` (`m_hotspot`) | this release |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 15 of 13,937 unprotected packets lost with 15 corrupted cells | `make measure` (`m_failover`) | earlier RTL (before the turn class and the window move) |
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | earlier RTL (before the turn class and the window move) |
 | Sequence number wrap during a gap timeout | later packets in order | met: all 2,761 packets admitted, 2,760 delivered in order and the packet with the corrupted cell lost, with one gap declared across the wrap, in 270,776 cycles. The test now sets its own thresholds (VOQ_THRESH 184, CLASS_THRESH 184 for class 1 and 24 for the others) | `make measure` (`seq_wrap`) | earlier RTL (before the turn class and the window move) |
@@ -291,6 +291,8 @@ the netlist keeps none of the RTL names they bind to. `make gate-test` and
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants that tie the watched cell to the verdict, lookup and arrival registers, the park table and the forced-gap target, and a held cell can outlive a full turn of the 16-bit sequence numbers in the proof's free environment. The place proof (no place of the cell RAM written while in use) now closes by induction |
+| `m_hotspot` fails its counter check | its figures meet both targets, but at port 6 the VOQ-threshold drop count is 1,730 against the model's range of 85 to 1,729 and the buffer-full drop count 0 against 1 to 1,626 (`make measure`, seed 1, 16 ports, this release). The model counted one packet as surely dropped for a full buffer that the RTL dropped at the VOQ threshold. Which of the two departs from interface 5.1 was not found |
+| CI takes about 97 minutes on 2 cores | 11,634 s of processor time in the last `.ci/run`, against the half hour aimed at, although inside the two-hour limit. The 8-port build with coverage and the copies of the top-level mutants dominate |
 | `forced_stream` fails on the 16-port build | with the window move, egress 5 delivers a packet of flow 3 to 5 that the resequencing model has not completed (seed 1, `make ci`, 27 moves, no late cell). The test passes on the 8-port build, and whether the RTL or the model departs from interface 8.1 was not found |
 | `late_cell` makes no late cell on the 16-port build | in 120 rounds no cell was slow enough for a timed gap to skip it (seed 1, `make ci`). On the 8-port build one cell arrives late and the cover point is hit |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
