@@ -249,7 +249,7 @@ The layout runs are listed in the following table. Each row was measured by
 |---|---|---|---|---|---|---|---|---|
 | atq_egs, 16 ports | 15,397 | 238,307 | 50.7 % | 1.300 / 6.447 | 0.605 / 0.178 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
 | atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
-| atq_csr, 4 ports | | | | | | | not finished: in detailed routing, 31,863 violations after the first pass | this release |
+| atq_csr, 4 ports | | | | | | | not finished: in detailed routing, 17,780 violations left after its third pass (48 % utilization of 617,807 um2 before routing) | this release |
 | atq_rasm, 4 ports | | | | | | | failed in clock tree synthesis: hold repair reached the flow's buffer limit with 4,731 endpoints below the 0.2 ns hold margin (worst -0.27 ns against it) | this release |
 
 The other 4-port units (`atq_ing`, `atq_rsv`, `atq_dc`, `atq_plane`,
