@@ -798,6 +798,25 @@ module tb_dc_smoke;
   end
 
   // --------------------------------------------------------------------------
+  // Unsent first copy with its second copy behind
+  // --------------------------------------------------------------------------
+  // A first copy whose send was called off at a boundary is counted at a later
+  // plan phase in which its second copy is next, both planes are open and the
+  // first copy's plane is preferred again. Its sent state is taken from the
+  // link monitor.
+  int reach_unsent_pair = 0;
+
+  always @(posedge clk) begin
+    automatic int record = int'(u_dut.entry_rec_reg[u_dut.head_reg]);
+    if (!rst && u_dut.plan_phase && u_dut.cand_ready[0] && u_dut.cand_first[0] &&
+        u_dut.cand_linked[0] && u_dut.cand_ready[1] && u_dut.cand_copy2[1] &&
+        u_dut.cand_linked[1] && u_dut.entry_rec_reg[u_dut.head_behind] == 4'(record) &&
+        rec_busy[record] && !cells[rec_cell[record]].first_sent && (&u_dut.plane_open) &&
+        u_dut.first_plane == u_dut.u_twin.plane_reg[record])
+      reach_unsent_pair++;
+  end
+
+  // --------------------------------------------------------------------------
   // Test steps
   // --------------------------------------------------------------------------
   task automatic wait_slots(int count);
@@ -1094,6 +1113,29 @@ module tb_dc_smoke;
     audit("flush");
   endtask
 
+  // Service changes under random credit returns, so that a first copy whose
+  // send was called off at a boundary is planned again with both planes open.
+  // One plane leaves service for a single slot at a time.
+  task automatic test_service_credit(int slots);
+    class_low      = 0;
+    class_high     = 1;
+    pair_rate      = 100;
+    gen_rate       = 30;
+    replica_spread = 2;
+    credit_stress  = 1;
+    for (int slot = 0; slot < slots; slot++) begin
+      set_service(($urandom % 100 < 40) ? 2'(1 << ($urandom % 2)) : 2'b11);
+    end
+    gen_rate = 0;
+    set_service(2'b11);
+    settle(600);
+    credit_stress = 0;
+    if (reach_unsent_pair == 0)
+      fail("no unsent first copy planned again with its second copy behind");
+    $display("service and credit: unsent first copies planned again %0d", reach_unsent_pair);
+    audit("service and credit");
+  endtask
+
   initial begin
     repeat (5) @(posedge clk);
     rst <= 1'b0;
@@ -1127,6 +1169,8 @@ module tb_dc_smoke;
     test_random(600);
     $display("cycle %0d test_service", cycle);
     test_service(300);
+    $display("cycle %0d test_service_credit", cycle);
+    test_service_credit(2000);
 
     if (inj_pulses != cells_injected)
       fail($sformatf("inj_done %0d, injected %0d", inj_pulses, cells_injected));
