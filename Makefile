@@ -293,6 +293,13 @@ mutants: $(addprefix unit-build-,$(MUTANT_UNITS)) | $(BUILD)
 mutants-top8: top-build-8
 	$(call mutant_run,mutants_top8,^top8_,mutants_top8,$(MUTANT_TOP_JOBS))
 
+# The eqy proofs of dv/mutants/equivalent.tsv, one verdict line each. They
+# take from 8 to 80 processor minutes, so they run outside CI. The other
+# proofs of that table run in make formal.
+.PHONY: mutant-equiv
+mutant-equiv: | $(BUILD)
+	@MUTANT_WORK=$(abspath $(BUILD))/mutant_equiv EQY_JOBS=$(JOBS) dv/mutants/proofs.sh 'make mutant-equiv'
+
 # ============================================================================
 # Synthesis and pre-placement timing, IHP SG13G2 (outside CI)
 # ============================================================================

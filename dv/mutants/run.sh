@@ -6,11 +6,12 @@
 #        dv/mutants/run.sh --check             (find every row's line, no build)
 # MUTANT_JOBS runs that many mutants side by side, MUTANT_TESTS keeps only
 # the rows whose test matches the given extended regular expression.
-# MUTANT_CCACHE names a compiler cache shared by every copy.
+# MUTANT_CCACHE names a compiler cache shared by every copy. A survivor
+# passes only when equivalent.tsv names its proof or waived.tsv its argument.
 set -u
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
-known=dv/top/known_failures.txt
+equivalent=dv/mutants/equivalent.tsv
 work=${MUTANT_WORK:-build/mutants}
 results=${MUTANT_RESULTS:-$work/results.tsv}
 jobs=${MUTANT_JOBS:-1}
@@ -97,24 +98,60 @@ if [ ${#ids[@]} -eq 0 ]; then
 fi
 printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} "$0" --one {} | tee -a "$results"
 
-# A survivor listed in waived.tsv is reported as waived, never as killed
-killed=$(grep -c $'\tkilled' "$results")
-survived=0
+# A survivor is proved equivalent when equivalent.tsv names its proof, and
+# waived when waived.tsv holds its argument. The proofs run in their own
+# targets, so a row is only looked up here.
+listed() { [ -f "$1" ] && grep -q "^$2"$'\t' "$1"; }
+
+killed=0
+proved=0
 waived_count=0
-known_count=0
+survived=0
+other=0
 while IFS=$'\t' read -r id verdict test; do
-  [ "$verdict" = "survived" ] || continue
-  if [ -f "$waived" ] && grep -q "^$id"$'\t' "$waived"; then
-    waived_count=$((waived_count + 1))
-    echo "waived: $id, $(grep "^$id"$'\t' "$waived" | cut -f2)"
-  elif [ -f "$known" ] && grep -q "^mutant_$id[[:space:]]" "$known"; then
-    known_count=$((known_count + 1))
-    echo "known issue, not counted: survivor $id ($test)"
-  else
-    survived=$((survived + 1))
-    echo "survived: $id ($test)"
-  fi
+  case "$verdict" in
+    killed)
+      if listed "$equivalent" "$id" || listed "$waived" "$id"; then
+        other=$((other + 1))
+        echo "killed but listed as equivalent: $id ($test)"
+      else
+        killed=$((killed + 1))
+      fi
+      ;;
+    survived)
+      if listed "$equivalent" "$id"; then
+        proved=$((proved + 1))
+        echo "proved equivalent: $id, $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$equivalent")"
+      elif listed "$waived" "$id"; then
+        waived_count=$((waived_count + 1))
+        echo "waived: $id, $(grep "^$id"$'\t' "$waived" | cut -f2)"
+      else
+        survived=$((survived + 1))
+        echo "survived: $id ($test)"
+      fi
+      ;;
+    *)
+      other=$((other + 1))
+      echo "$verdict: $id ($test)"
+      ;;
+  esac
 done < "$results"
-other=$(grep -vc $'\tkilled\|\tsurvived' "$results")
-echo "mutants: killed $killed, survived $survived, waived $waived_count, known survivors $known_count, other $other"
+
+# At most two rows of the whole table are waived without a proof
+waived_rows=0
+[ -f "$waived" ] && waived_rows=$(grep -vc "^#" "$waived")
+if [ "$waived_rows" -gt 2 ]; then
+  echo "waived.tsv holds $waived_rows rows, more than two"
+  other=$((other + 1))
+fi
+
+# A row whose test no mutant target selects would never run
+while IFS=$'\t' read -r id file line kind old_text new_text test; do
+  case "$test" in
+    unit_* | top8_*) ;;
+    *) echo "row $id: test $test is run by no mutant target"; other=$((other + 1)) ;;
+  esac
+done < <(grep -v "^#" "$table" | tail -n +2)
+
+echo "mutants: killed $killed, proved equivalent $proved, waived $waived_count, survived $survived, other $other"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
