@@ -61,7 +61,7 @@ ci: | $(BUILD)
 	@rm -rf $(COV_DATA)
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 formal-ci test-units lint elab \
-	  mutants mutants-top8 || status=1; \
+	  mutants mutants-top8 mutant-equiv || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	echo "ci: $$(($$(date +%s) - start)) s wall, $$(awk -v tick="$$(getconf CLK_TCK)" \
 	  '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat) s processor on $$(nproc) cores"; \
@@ -293,12 +293,24 @@ mutants: $(addprefix unit-build-,$(MUTANT_UNITS)) | $(BUILD)
 mutants-top8: top-build-8
 	$(call mutant_run,mutants_top8,^top8_,mutants_top8,$(MUTANT_TOP_JOBS))
 
-# The eqy proofs of dv/mutants/equivalent.tsv, one verdict line each. They
-# take from 8 to 80 processor minutes, so they run outside CI. The other
-# proofs of that table run in make formal.
-.PHONY: mutant-equiv
+# The eqy proofs of dv/mutants/equivalent.tsv. Those of mutant-equiv take
+# under five processor minutes each and run in CI with one verdict line.
+# Those of mutant-equiv-slow take longer and run outside CI. eqy starts its
+# own processes, so each proof runs one partition at a time.
+EQY_JOBS ?= 1
+
+.PHONY: mutant-equiv mutant-equiv-slow
 mutant-equiv: | $(BUILD)
-	@MUTANT_WORK=$(abspath $(BUILD))/mutant_equiv EQY_JOBS=$(JOBS) dv/mutants/proofs.sh 'make mutant-equiv'
+	@if MUTANT_WORK=$(abspath $(BUILD))/mutant_equiv EQY_JOBS=$(EQY_JOBS) \
+	  dv/mutants/proofs.sh 'make mutant-equiv'; then \
+	  echo "PASS mutant_equiv" >> $(RESULTS); \
+	else \
+	  echo "FAIL mutant_equiv" >> $(RESULTS); exit 1; \
+	fi
+
+mutant-equiv-slow: | $(BUILD)
+	@MUTANT_WORK=$(abspath $(BUILD))/mutant_equiv EQY_JOBS=$(EQY_JOBS) \
+	  dv/mutants/proofs.sh 'make mutant-equiv-slow'
 
 # ============================================================================
 # Synthesis and pre-placement timing, IHP SG13G2 (outside CI)

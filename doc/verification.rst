@@ -94,6 +94,12 @@ coverage check has its own verdict.
      - Every row of ``dv/mutants/mutants.tsv`` against its unit or 8-port
        test, each on a copy of the tree.
      - yes
+   * - ``make mutant-equiv``
+     - The eqy proof of the surviving mutant M02 (section 9).
+     - yes
+   * - ``make mutant-equiv-slow``
+     - The eqy proof of the surviving mutant M16 (section 9).
+     - no
    * - ``make coverage``
      - The unit testbenches and the 8-port CI set, then the coverage
        report of those runs.
@@ -128,12 +134,12 @@ so that the rows still apply after reformatting. ``dv/mutants/draw.py``
 draws new rows with ``shuf``, half of them in control logic, and takes the
 fault of each from a fixed list of operators. ``--unit atq_dc`` draws from
 the files of one unit alone, with a seed of its own. The table is committed
-before a row is run. A row leaves the table only when it does not build or
-its text is gone, and later draws only add rows. A survivor gets a new test
-or an equivalence proof (``dv/mutants/equiv.sh`` with eqy, or
-``dv/mutants/equiv_protocol.sh`` with SymbiYosys under the element's input
-protocol), and at most two rows are waived
-in ``dv/mutants/waived.tsv`` without a proof.
+before a row is run, and later draws only add rows. A row stays in the table
+while its logic is in the design. When its line is rewritten, the same fault
+is put on the line that now does the same job. A survivor needs a test that
+kills it or an equivalence proof by a tool, and at most two rows may be
+waived on an argument alone. The rows, their proofs and their history are
+given in section 9.
 
 3 Features and tests
 ====================
@@ -355,17 +361,11 @@ with seed 1.
 The states above come from one run of ``.ci/run`` on a clean clone of the
 release, seed 1, which gave 97 passed and 1 failed (top16/forced_stream,
 listed after the run), with twin_exhaust on both builds and share_weights
-and late_cell on 16 ports listed. The mutant rows ran in the same run. Of the unit rows 31
-were killed, and M16, M28, M34 and M42 are waived as equivalent. Of the
-8-port rows M03, M07, M13 and M39 were killed, and M02 is waived as
-equivalent. M02 changes
-the reset value of ``error_reg`` in atq_csr, which the setup cycle of every
-access loads before it is used, and it was proved equivalent with eqy by
-``dv/mutants/equiv.sh``. M28 is equivalent by reading. M16 was proved with
-an earlier form of ``equiv.sh`` that tried a SAT strategy first, and that
-strategy was later found to pass a deliberately broken copy, so the M16
-proof was run again with PDR alone on the release's atq_ing_voq, and every
-one of its 4,134 partitions passed.
+and late_cell on 16 ports listed. The mutant rows ran in the same run, on
+the table of that time, which did not hold M11, M14, M18 and M33. Of the unit
+rows 31 were killed and M16, M28, M34 and M42 survived. Of the 8-port rows
+M03, M07, M13 and M39 were killed and M02 survived. The present state of
+every row is given in section 9.
 
 Three test faults were found and fixed in this release. The failover bound
 on failed outlet checks did not allow for COUNT of INJ_CTRL passing zero
@@ -402,12 +402,14 @@ scheduler credit proofs ran under ``make JOBS=2 formal`` on commit 02c4abc.
 The other proofs were run one at a time from the same sby files on commit
 8b0325b, which adds the registered one-hot release pick of atq_rsq and the
 slot-position copies of atq_se and leaves the scheduler RTL unchanged. The
-element proofs and the two mutant proofs were run later from
+element proofs and the two M42 proofs were run later from
 ``formal/Makefile``, two at a time, on the RTL of commit 134f10a at a load
-average near 20. The times are processor seconds as SymbiYosys reports them,
-because at that load a proof took about three times as long in wall-clock
-time. The proofs need about 2,200 processor seconds in all, of which the
-four scheduler credit proofs take about 1,650.
+average near 20. The two M28 proofs were run from ``formal/Makefile``, two
+at a time, on the RTL of commit c4504e6 at a load average near 13. The times
+are processor seconds as SymbiYosys reports them, because at that load a
+proof took about three times as long in wall-clock time. The proofs need
+about 2,270 processor seconds in all, of which the four scheduler credit
+proofs take about 1,650.
 
 .. list-table:: Formal proofs at 4 ports
    :header-rows: 1
@@ -502,6 +504,20 @@ four scheduler credit proofs take about 1,650.
      - smtbmc bitwuzla
      - pass (not equivalent, cycle 2)
      - 83
+   * - equiv_M28
+     - Mutant M28 against the original atq_rsq_flow at 4 ports, with every
+       register cut. Every output and every next register value is equal.
+     - prove, 1
+     - smtbmc bitwuzla
+     - pass
+     - 36
+   * - equiv_M28_strength
+     - The same miter with the compare of the M28 line inverted. The proof
+       fails.
+     - prove, 1
+     - smtbmc bitwuzla
+     - pass (not equivalent)
+     - 33
 
 An offered cell whose output has space at a slot end loses at most
 max(AGING, 1) such decisions and wins the next one. With space at every slot
@@ -634,6 +650,22 @@ with ``dv/mutants/equiv_protocol.sh --fault``. In a copy of the miter
 without the credit rule, the search finds M42 not equivalent at cycle 22 of
 an inner element, so the proof rests on that rule and the miter reaches a
 full queue.
+
+Mutant M28 writes ``>=`` for ``>`` in the saturating subtract of the lost
+count in atq_rsq_flow, ``a > b ? a - b : 0``, which gives 0 in both forms
+when a equals b. ``dv/mutants/equiv_next.sh`` reads the original and the
+mutated module, turns every register into an input for its value and an
+output for its next value (``expose -evert-dff``), and builds a miter that
+asserts every output of the two copies equal. The miter holds no state, so
+the proof covers every register value, reachable or not, and two copies
+that agree on it agree from any common start. It suits a mutant that leaves
+the registers as they are, and a mutant that changes the state encoding,
+such as M16, needs eqy instead. The proof runs at 4 ports (N_PORTS 4), as
+the other proofs do. The lost-count logic of one flow is the same at every
+port count, and the same run at 8 ports passed in 139 processor seconds with
+3.6 GB of memory when run by hand. At 16 ports Yosys had reached 8 GB
+while it built the miter, and the run was stopped without a verdict. With the compare of the line inverted the same miter fails
+(equiv_M28_strength).
 
 Of the invariants of the requirements, the scheduler proofs cover the table
 cap and the plane proofs the loss inside a plane, both without bound.
@@ -907,7 +939,153 @@ of this release hits all 32 cover points. Every unit stays at or above 90 percen
 lines and branches in that run. The line and branch points that were not reached are written by
 the report to ``build/coverage/uncovered.txt``.
 
-The added mutant rows M33 to M39 were drawn with
+9 Mutation runs
+===============
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 44 rows, M01 to M44, each
+a deliberate test bug with its file, line, old text, new text and test.
+``make mutants`` runs the rows whose test is a unit testbench and ``make
+mutants-top8`` the rows whose test is an 8-port top-level test. Both run in
+``make ci``, and ``dv/mutants/run.sh`` fails a row whose test neither target
+selects, so every row runs in CI. A row is killed only by a failed check, an
+assertion or the cycle watchdog of its test. A build error, a crash, a
+wall-clock time-out or a run without a verdict fails the mutant run.
+
+A survivor is counted as proved equivalent when ``dv/mutants/equivalent.tsv``
+names its proof, and as waived when ``dv/mutants/waived.tsv`` holds its
+argument. The runner prints the counts of killed, proved equivalent, waived
+and surviving rows. It fails on any other survivor, on a killed row that
+either file lists, and on more than two waived rows. ``waived.tsv`` holds no
+row. The proofs are listed in the following table.
+
+.. list-table:: Equivalence proofs of surviving mutants
+   :header-rows: 1
+
+   * - Row
+     - Method
+     - Target
+     - In CI
+     - Processor time, s
+   * - M02
+     - eqy with PDR on every partition (``dv/mutants/equiv.sh``), with the
+       error flag and setup state left unmatched
+     - ``make mutant-equiv``
+     - yes
+     - 205
+   * - M16
+     - eqy with PDR on every partition (``dv/mutants/equiv.sh``), with the
+       hide counter and cut state left unmatched
+     - ``make mutant-equiv-slow``
+     - no
+     - M16_TIME
+   * - M28
+     - next-state miter at 4 ports (``dv/mutants/equiv_next.sh``), proof
+       equiv_M28 and its strength check equiv_M28_strength
+     - ``make formal``
+     - yes
+     - 36 and 33
+   * - M42
+     - protocol miter under the upstream credit rule
+       (``dv/mutants/equiv_protocol.sh``), proof equiv_M42 and its strength
+       check equiv_M42_strength
+     - ``make formal``
+     - yes
+     - 157 and 83
+
+The M02 and M16 proofs were run with ``dv/mutants/equiv.sh`` on the RTL of
+commit c4504e6, one eqy job each, at a load average near 13, and the times
+are those of the whole run. The M02 proof has 401 partitions and runs in CI.
+The M16 proof has 4,134 partitions and takes longer than the five processor
+minutes allowed to a proof in CI, so it is run by ``make mutant-equiv-slow``
+outside CI. M02 changes the reset value of ``error_reg`` in atq_csr, which
+the setup cycle of every access loads before it is used. M16 changes the
+count of the hide counter of atq_ing_voq from 3, 2, 1 to 3, 0, 1, so the cut
+starts after the same two steps. An earlier form of ``equiv.sh`` tried a SAT
+strategy first, which was found to pass a deliberately broken copy, and both
+proofs now use PDR alone. M02_STRENGTH M28 and M42 are described in
+section 6, and their times are those of that section.
+
+Four rows left the table in earlier releases when their lines were
+rewritten, without a result at that point. They are back with their
+original faults, each on the line that now does the job of its old line, as
+listed in the following table. They were run with ``dv/mutants/run.sh`` on
+the RTL of commit c4504e6, seed 1.
+
+.. list-table:: Rows added back
+   :header-rows: 1
+   :widths: 8 22 8 36 26
+
+   * - Row
+     - File
+     - Line
+     - Fault
+     - Result
+   * - M11
+     - ``rtl/ing/atq_ing_seg.v``
+     - 282
+     - The stage write test of each beat lane is inverted. It was
+       ``position != 2'd3`` made ``==``, and the test now reads the
+       registered position copy of the lane.
+     - killed by unit_ing (payload of cell 0 differs)
+   * - M14
+     - ``rtl/ing/atq_ing_voq.v``
+     - 395
+     - ``cfg_in_flush && !flush_level_reg`` made ``||`` in the start of an
+       ingress flush. The flag of a running flush now takes the place of
+       the idle state of the old flush state machine.
+     - killed by unit_ing (event vector differs at cycle 9)
+   * - M18
+     - ``rtl/rsq/atq_rsq_flow.v``
+     - 486
+     - The gap flag of the next release is written 0 instead of 1 when a
+       forced gap settles. The line that now sets it also serves a window
+       move, and it was ``gap_next_next[arr_flow] = 1'b1`` in the arrival
+       settle case.
+     - killed by unit_rsq (``a_release_consecutive`` of the atq_rsq
+       checker)
+   * - M33
+     - ``rtl/dc/atq_dc_link.v``
+     - 127
+     - The beat compare of the injected bit, ``==`` made ``!=``, on the
+       registered phase copy of each plane.
+     - killed by unit_dc_smoke
+
+M34 marks a record's first copy as sent when it is planned, not when it is
+sent. It survived the earlier runs and was waived on the argument that a
+planned first copy whose send is called off at a slot boundary leaves its
+second copy behind it unable to go until the next boundary. That holds when
+the first copy's own plane leaves service. When the plane of the cell in
+front of it leaves service, the first copy is called off with that cell
+although its own plane stays in service, and it heads the buffer in the
+second slot after its plan. In that slot both planes can be in service, and the mutant checks the
+second copy early and plans it in the same slot as its first copy when the
+first copy's plane is preferred again. The unit case test_service_credit of
+unit_dc_smoke takes one plane out of service for single slots under random
+credit returns, and a probe counts the plans that reach this state (1 to 4
+per run on seeds 1 to 5). M34 is killed there by ``a_two_records`` of the
+atq_dc checker.
+
+The lines of several rows moved in earlier releases, and each of these rows
+was updated to plant the same fault as before.
+
+* M02, M03, M07, M13, M19, M24, M26 and M27 were moved to new line numbers
+  after edits of atq_csr, atq_csr_cnt and atq_pmon.
+* M04, M06, M08, M09, M12, M16, M18, M20, M21, M23, M25 and M28 had their
+  lines followed to their text after edits of atq_egs, atq_rasm, atq_ing_voq
+  and atq_rsq.
+* M08, M18, M20, M21, M23 and M28 followed their lines from atq_rsq into
+  atq_rsq_flow. M28 was then put on the saturating subtract of the lost
+  count, which does the job of its old line
+  (``lost_next[rel_flow] = (lost_next[rel_flow] > rel_covered)``), with the
+  same fault. These six rows were moved again with the release step that
+  writes one cycle later, and all of them but M18 with the forced window
+  move.
+* M06, M16 and M31 were moved with the registered VOQ select of atq_ing,
+  and M29 with the position table of the SECDED encoder.
+* Sixteen rows from M02 to M35 were set to the present line of their text
+  in this release. The faults that they plant are unchanged.
+
+The rows M33 to M39 were drawn with
 ``dv/mutants/draw.py --count 2 --unit atq_dc --unit atq_twin --unit
 atq_flush --unit atq_top``. atq_top holds no control line with an operator
 of the list, so it has one row. Each row was run on a copy with its test
@@ -924,12 +1102,11 @@ table.
    * - M33
      - atq_dc_link
      - unit_dc_smoke
-     - killed
+     - killed, and again on its present line
    * - M34
      - atq_dc_twin
      - unit_dc_smoke
-     - survived, waived without an eqy proof (reason in
-       ``dv/mutants/waived.tsv``)
+     - killed by test_service_credit, described above
    * - M35
      - atq_twin_record
      - unit_twin_smoke
@@ -948,8 +1125,7 @@ table.
      - top8_smoke
      - killed
 
-M28 and M34 are the two rows waived without a proof. The rows M40 to M44
-were drawn with ``dv/mutants/draw.py --count 2 --unit atq_rsv --unit
+The rows M40 to M44 were drawn with ``dv/mutants/draw.py --count 2 --unit atq_rsv --unit
 atq_se_queue --unit atq_plane`` once those sources were settled, and
 committed before their first run. atq_plane holds no data line with an
 operator of the list, so it has one row. Their results in one run of
@@ -969,9 +1145,9 @@ operator of the list, so it has one row. Their results in one run of
    * - M42
      - atq_se_queue
      - unit_plane_smoke
-     - survived, and waived with its protocol equivalence proof (section
-       6). It differs only when an arrival meets a full queue, which the
-       upstream credit never allows.
+     - survived, and proved equivalent under the upstream credit rule
+       (section 6). It differs only when an arrival meets a full queue,
+       which that rule never allows.
    * - M43
      - atq_se_queue
      - unit_plane_smoke
@@ -981,15 +1157,7 @@ operator of the list, so it has one row. Their results in one run of
      - unit_plane_smoke
      - killed
 
-Rows M11, M18 and M33 left the table, because their lines are gone: the
-beat position decode of ``atq_ing_seg`` and the slot phase of
-``atq_dc_link`` are now registered copies, and the arrival settle case of
-``atq_rsq_flow`` was removed with the forced release rework.
-
 Until this release a copy of the RTL whose make failed without a test
 verdict was counted as a kill. That happened to every row once the
 Makefile included ``syn/pnr.mk``, which the copies did not take. The
-runner now copies ``syn/`` and counts a row as killed only on a failed
-check, an assertion or the cycle watchdog of its test. A build error, a
-crash, a wall-clock time-out or a run without a verdict fails the mutant
-run.
+runner now copies ``syn/``.

@@ -46,13 +46,15 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 
 | Target | What it does | In CI |
 |---|---|---|
-| `make ci` | `lint`, `elab`, `formal`, every unit testbench, the top-level CI set on both builds, `mutants` and `mutants-top8`, sharing one job pool, then the coverage report of the unit and 8-port runs, with a final `N passed, M failed` line | yes |
+| `make ci` | `lint`, `elab`, `formal`, every unit testbench, the top-level CI set on both builds, `mutants`, `mutants-top8` and `mutant-equiv`, sharing one job pool, then the coverage report of the unit and 8-port runs, with a final `N passed, M failed` line | yes |
 | `make lint` | the Verible format check, then Verilator `-Wall` and slang on the 16-port and 8-port builds | yes |
 | `make format` | `verible-verilog-format` in place with the options of `.verible-format.flags` | no |
 | `make elab` | Yosys elaboration of both builds: no latch, combinational loop, undriven or multiply driven net | yes |
 | `make test` | unit testbenches, then the top-level CI set on both builds | yes, through `make ci` |
 | `make mutants` | the mutant rows whose test is a unit testbench, each applied to a copy (`dv/mutants/`) | yes |
 | `make mutants-top8` | the mutant rows whose test is an 8-port top-level test, each copy compiling only what its mutant changes through the compiler cache of the 8-port build | yes |
+| `make mutant-equiv` | the eqy proof of the surviving mutant M02 | yes |
+| `make mutant-equiv-slow` | the eqy proof of the surviving mutant M16, which takes longer than CI allows | no |
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
 | `make measure` | the full-length measurement runs of the stated targets | no |
@@ -71,8 +73,9 @@ and elaboration passed, the 14 proofs passed in 539 s of wall time, every
 unit testbench passed, the 8-port set gave 30 passed and 0 failed, and the
 16-port set 27 passed and 1 failed, both with the listed failures run. The
 failure, `forced_stream` on the 16-port build, was listed after that run.
-The mutant rows gave 31 killed and 4 waived among the unit rows and 4
-killed and 1 waived among the top-level rows. The coverage report gave at
+The mutant rows of that run, on the table of that time, gave 31 killed and
+4 survivors among the unit rows and 4 killed and 1 survivor among the
+top-level rows. The coverage report gave at
 least 93.3 % of lines and 94.3 % of branches in every unit, and all 32 cover
 points. The 11,634 s of processor time are about 97 minutes on 2 cores,
 inside the two-hour limit but well above the half hour aimed at. The
@@ -81,10 +84,16 @@ dominate, because a top-level mutant changes most of the generated C++ and
 so gains little from the compiler cache.
 
 A test that is listed in `dv/top/known_failures.txt` is run and reported but
-does not fail `make test`. A surviving mutant listed there as `mutant_<id>`
-does not fail `make mutants`, and an equivalent one is waived in
-`dv/mutants/waived.tsv`. The mutant rows are deliberate test bugs, each
-applied to a copy of the RTL, never to the product.
+does not fail `make test`. The mutant rows are deliberate test bugs, each
+applied to a copy of the RTL, never to the product. A surviving mutant fails
+`make mutants` unless `dv/mutants/equivalent.tsv` names its equivalence
+proof, or `dv/mutants/waived.tsv`, which may hold two rows and holds none,
+gives its argument. Since that run, M11, M14, M18 and M33 are back in the
+table on the lines that now do the job of their old lines, and each was
+killed when run on this release. M34 is killed by a new case of the atq_dc
+unit testbench. M28 and M42 are proved equivalent in `make formal` and M02
+in `make mutant-equiv`, all three in CI, and M16 by `make mutant-equiv-slow`
+outside CI (verification plan, section 9).
 
 `make pnr` lays out the 16-port build unit by unit. The units of about
 11,000 cells (atq_egs, atq_flush) are laid out whole at 16 ports, and the
@@ -116,8 +125,9 @@ quarter of the buffer (interface specification 5.1).
 `make formal` runs in CI and every proof at 4 ports must pass. The element
 proofs (with the wait bound for every AGING value), the plane route and
 cell-count proofs, the scheduler table proof, the four scheduler credit
-proofs, the resequencer place proof and the equivalence proof of mutant M42
-under the element's input protocol close by induction. The resequencer
+proofs, the resequencer place proof, the equivalence proof of mutant M42
+under the element's input protocol and the next-state proof of mutant M28
+close by induction. The resequencer
 proof that no sequence number is released twice per flow is bounded at 20
 cycles. The proofs, depths and times are listed in section 6 of the
 verification plan. `make model` runs the two Murphi models. The pipeline
