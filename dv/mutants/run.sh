@@ -145,6 +145,17 @@ if [ "$waived_rows" -gt 2 ]; then
   other=$((other + 1))
 fi
 
+# Every proof that a row relies on is run by a target of its own
+while IFS=$'\t' read -r id target command reason; do
+  case "$target" in
+    "make formal")
+      grep -q "equiv_$id\b" formal/Makefile ||
+        { echo "proof equiv_$id of $id is not in formal/Makefile"; other=$((other + 1)); } ;;
+    "make mutant-equiv" | "make mutant-equiv-slow") ;;
+    *) echo "proof of $id: unknown target $target"; other=$((other + 1)) ;;
+  esac
+done < <(grep -v "^#" "$equivalent" | tail -n +2)
+
 # A row whose test no mutant target selects would never run
 while IFS=$'\t' read -r id file line kind old_text new_text test; do
   case "$test" in
