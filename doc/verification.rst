@@ -405,7 +405,10 @@ slot-position copies of atq_se and leaves the scheduler RTL unchanged. The
 element proofs and the two M42 proofs were run later from
 ``formal/Makefile``, two at a time, on the RTL of commit 134f10a at a load
 average near 20. The two M28 proofs were run from ``formal/Makefile``, two
-at a time, on the RTL of commit c4504e6 at a load average near 13. The times
+at a time, on the RTL of commit c4504e6 at a load average near 13, and
+equiv_M42 and equiv_M42_strength were run again in the same way on that RTL
+at a load average near 28, where they passed in 162 and 105 processor
+seconds. The times
 are processor seconds as SymbiYosys reports them, because at that load a
 proof took about three times as long in wall-clock time. The proofs need
 about 2,270 processor seconds in all, of which the four scheduler credit
@@ -990,11 +993,11 @@ row. The proofs are listed in the following table.
        check equiv_M42_strength
      - ``make formal``
      - yes
-     - 157 and 83
+     - 162 and 105
 
 The M02 and M16 proofs were run with ``dv/mutants/equiv.sh`` on the RTL of
-commit c4504e6, one eqy job each, at a load average near 13, and the times
-are those of the whole run. The M02 proof has 401 partitions and runs in CI.
+commit c4504e6, one eqy job each, at load averages from 13 to 28, and the
+times are those of the whole run. The M02 proof has 401 partitions and runs in CI.
 The M16 proof has 4,134 partitions and takes longer than the five processor
 minutes allowed to a proof in CI, so it is run by ``make mutant-equiv-slow``
 outside CI. M02 changes the reset value of ``error_reg`` in atq_csr, which
@@ -1002,8 +1005,11 @@ the setup cycle of every access loads before it is used. M16 changes the
 count of the hide counter of atq_ing_voq from 3, 2, 1 to 3, 0, 1, so the cut
 starts after the same two steps. An earlier form of ``equiv.sh`` tried a SAT
 strategy first, which was found to pass a deliberately broken copy, and both
-proofs now use PDR alone. M02_STRENGTH M28 and M42 are described in
-section 6, and their times are those of that section.
+proofs now use PDR alone. With the options of the M02 proof, a copy whose
+error check is inverted (``!mapped`` made ``mapped``) is found not
+equivalent at PSLVERR and the write enable. That check was run by hand with
+``dv/mutants/equiv.sh --fault`` and took 285 processor seconds. M28 and M42
+are described in section 6.
 
 Four rows left the table in earlier releases when their lines were
 rewritten, without a result at that point. They are back with their
