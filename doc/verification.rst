@@ -980,7 +980,7 @@ row. The proofs are listed in the following table.
        hide counter and cut state left unmatched
      - ``make mutant-equiv-slow``
      - no
-     - M16_TIME
+     - 1,935
    * - M28
      - next-state miter at 4 ports (``dv/mutants/equiv_next.sh``), proof
        equiv_M28 and its strength check equiv_M28_strength
@@ -998,6 +998,8 @@ row. The proofs are listed in the following table.
 The M02 and M16 proofs were run with ``dv/mutants/equiv.sh`` on the RTL of
 commit c4504e6, one eqy job each, at load averages from 13 to 28, and the
 times are those of the whole run. The M02 proof has 401 partitions and runs in CI.
+Its two runs took 205 processor seconds, and 164 under ``make
+mutant-equiv``.
 The M16 proof has 4,134 partitions and takes longer than the five processor
 minutes allowed to a proof in CI, so it is run by ``make mutant-equiv-slow``
 outside CI. M02 changes the reset value of ``error_reg`` in atq_csr, which

@@ -3,32 +3,42 @@
 # equiv.sh : prove a surviving mutant equivalent with eqy
 # ============================================================================
 # usage: dv/mutants/equiv.sh ID MODULE NET... [+NET...]
+#        dv/mutants/equiv.sh --fault NAME FILE LINE OLD NEW MODULE NET... [+NET...]
 # The mutated module of the table row ID is compared with the original. Each
 # NET pattern names state that the mutant encodes differently, so eqy leaves
 # it unmatched and proves the partition around it with PDR. k-induction is
 # not enough there, because an unused state encoding can hold the two
 # copies apart for any number of cycles. A +NET pattern names a matched net
 # whose driving logic is added to every partition that reads it, for an
-# output whose equivalence rests on state behind another output.
+# output whose equivalence rests on state behind another output. --fault
+# plants a fault that is not in the table, to show that the same options
+# find a real difference.
+# Exit status: 0 equivalent, 1 not equivalent, 2 not decided or not built.
 set -u
-id=$1
-module=$2
-shift 2
 table=dv/mutants/mutants.tsv
+if [ "${1:-}" = "--fault" ]; then
+  [ $# -ge 7 ] || { echo "usage: $0 --fault NAME FILE LINE OLD NEW MODULE NET..."; exit 2; }
+  id=$2 file=$3 line=$4 old=$5 new=$6 module=$7
+  shift 7
+else
+  [ $# -ge 2 ] || { echo "usage: $0 ID MODULE NET..."; exit 2; }
+  id=$1
+  module=$2
+  shift 2
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  [ -n "$row" ] || { echo "$id: not in $table"; exit 2; }
+  file=$(cut -f2 <<< "$row")
+  line=$(cut -f3 <<< "$row")
+  old=$(cut -f5 <<< "$row")
+  new=$(cut -f6 <<< "$row")
+fi
 work=${MUTANT_WORK:-build/mutants}/equiv_$id
-
-row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-[ -n "$row" ] || { echo "$id: not in $table"; exit 1; }
-file=$(cut -f2 <<< "$row")
-line=$(cut -f3 <<< "$row")
-old=$(cut -f5 <<< "$row")
-new=$(cut -f6 <<< "$row")
 
 rm -rf "$work"
 mkdir -p "$work"
 work=$(realpath "$work")
 cp "$file" "$work/gate.v"
-python3 dv/mutants/apply.py "$work/gate.v" "$line" "$old" "$new" || { echo "$id: line gone"; exit 1; }
+python3 dv/mutants/apply.py "$work/gate.v" "$line" "$old" "$new" || { echo "$id: line gone"; exit 2; }
 
 # Submodules as black boxes
 library=$(find "$PWD/rtl" -name '*.v' ! -path "$PWD/$file" | sort | tr '\n' ' ')
@@ -46,7 +56,7 @@ read_sources() {
   read_sources "$PWD/$file"
   printf 'tee -q -o %s/boxes.txt select -list =A:blackbox\n' "$work"
 } > "$work/boxes.ys"
-yosys -q "$work/boxes.ys" > "$work/boxes.log" 2>&1 || { echo "$id: $work/boxes.log"; exit 1; }
+yosys -q "$work/boxes.ys" > "$work/boxes.log" 2>&1 || { echo "$id: $work/boxes.log"; exit 2; }
 
 renames=""
 count=0
@@ -88,7 +98,11 @@ eqy -f -j "${EQY_JOBS:-2}" -d "$work/run" "$work/$id.eqy" > "$work/eqy.log" 2>&1
 status=$?
 if [ $status -eq 0 ] && grep -q 'DONE (PASS' "$work/eqy.log"; then
   echo -e "$id\tequivalent\t$module"
+elif grep -q 'DONE (FAIL' "$work/eqy.log" &&
+  grep -rqs 'returned FAIL' "$work/run/strategies"; then
+  echo -e "$id\tnot equivalent\t$module (see $work/eqy.log)"
+  exit 1
 else
   echo -e "$id\tnot proved\t$module (see $work/eqy.log)"
-  exit 1
+  exit 2
 fi
