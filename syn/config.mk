@@ -65,7 +65,12 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(ATQ_MACROS),$(ATQ_SRAM_DIR)/lib/
 # ----------------------------------------------------------------------------
 export CORNERS            = slow fast
 export CORE_UTILIZATION   = 40
-export HOLD_SLACK_MARGIN  = 0.2
+
+# Hold repair stops 0.1 ns above zero, on top of the 0.1 ns hold uncertainty
+# of the SDC. The atq_egs and atq_flush layouts lost at most 0.03 ns of hold
+# between the clock tree estimate and the routed extraction, while a 0.2 ns
+# margin spent the atq_rasm buffer limit on register paths that already met hold.
+export HOLD_SLACK_MARGIN  = 0.1
 
 # The floorplan step removes the buffers of ABC instead of running
 # repair_timing. Unbuffered high-fanout nets leave repair_timing with moves
