@@ -28,8 +28,8 @@ slack() {
   awk -v corner="$2" -v check="$3" '$1 == corner && $2 == check { print $3 }' "$1" 2>/dev/null
 }
 
-printf "%-14s %8s %10s %6s %9s %9s %9s %9s %5s %7s %s\n" run cells area_um2 util \
-  setup_slow hold_slow setup_fast hold_fast drc routed result
+printf "%-14s %8s %10s %6s %9s %9s %9s %9s %5s %7s %7s %s\n" run cells area_um2 util \
+  setup_slow hold_slow setup_fast hold_fast drc routed no_delay result
 status=0
 for run in "$@"; do
   logs=$build/$run/logs/ihp-sg13g2/$run/base
@@ -55,11 +55,12 @@ for run in "$@"; do
   hold_slow=$(slack "$signoff" slow hold)
   setup_fast=$(slack "$signoff" fast setup)
   hold_fast=$(slack "$signoff" fast hold)
+  missing=$(awk '$1 == "ports" && $4 == "missing_delays" { print $5 }' "$signoff" 2>/dev/null)
 
   number='^-?[0-9]+(\.[0-9]+)?(e[-+]?[0-9]+)?$'
   complete=1
   for value in "$cells" "$area" "$util" "$drc" "$routed" "$setup_slow" "$hold_slow" \
-    "$setup_fast" "$hold_fast"; do
+    "$setup_fast" "$hold_fast" "$missing"; do
     [[ $value =~ $number ]] || complete=0
   done
   if [ $complete = 0 ]; then
@@ -69,14 +70,14 @@ for run in "$@"; do
   fi
 
   result=PASS
-  if [ "$routed" != 1 ] || [ "$drc" != 0 ] || \
+  if [ "$routed" != 1 ] || [ "$drc" != 0 ] || [ "$missing" != 0 ] || \
     awk -v a="$setup_slow" -v b="$hold_slow" -v c="$setup_fast" -v d="$hold_fast" \
       'BEGIN { exit !(a < 0 || b < 0 || c < 0 || d < 0) }'; then
     result=FAIL
     status=1
   fi
-  printf "%-14s %8d %10.0f %6.3f %9.3f %9.3f %9.3f %9.3f %5d %7s %s\n" "$run" "$cells" "$area" \
+  printf "%-14s %8d %10.0f %6.3f %9.3f %9.3f %9.3f %9.3f %5d %7s %7d %s\n" "$run" "$cells" "$area" \
     "$util" "$setup_slow" "$hold_slow" "$setup_fast" "$hold_fast" "$drc" \
-    "$([ "$routed" = 1 ] && echo yes || echo no)" "$result"
+    "$([ "$routed" = 1 ] && echo yes || echo no)" "$missing" "$result"
 done
 exit $status

@@ -19,6 +19,36 @@ foreach corner $::env(CORNERS) {
     puts $report [format "%s %s %.3f" $corner $check $slack]
   }
 }
+
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+# Every data port must keep a minimum and a maximum delay. They are read from
+# the written SDC, because the timer offers no query for them.
+set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
+foreach line [split [read $sdc] \n] {
+  if {[regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{(.+)\}\]$} $line \
+    -> direction bound names]} {
+    foreach name $names {
+      set port_delay($direction,$bound,$name) 1
+    }
+  }
+}
+close $sdc
+
+set missing 0
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    foreach bound {min max} {
+      if {![info exists port_delay($direction,$bound,$name)]} {
+        incr missing
+        puts "port $name has no $bound $direction delay"
+      }
+    }
+  }
+}
+puts $report "ports [llength [all_inputs -no_clocks]] [llength [all_outputs]] missing_delays $missing"
 close $report
 
 # ----------------------------------------------------------------------------
