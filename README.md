@@ -227,13 +227,22 @@ at either corner. A run that stops before its final report fails and is listed
 with the last stage that it reached.
 
 The port budgets of `syn/atq.sdc` are listed in the following table. Each
-side of a unit boundary gets a fifth of the 12.5 ns period.
+side of a unit boundary gets a fifth of the 12.5 ns period. The delays are
+counted from the clock at one register of the unit (the first register clock
+pin by name), because the registers of the neighbouring units are clocked
+from the same tree. Counted from the clock port, a port path would be charged
+the whole insertion delay of the unit's own tree.
 
 | Constraint | Inputs | Outputs |
 |---|---|---|
 | Maximum delay | 2.50 ns | 2.50 ns |
 | Minimum delay | 0.30 ns | 0.10 ns |
 | Drive or load | `sg13g2_buf_4` | 10 fF |
+
+Hold repair after clock tree synthesis stops 0.1 ns above zero
+(`HOLD_SLACK_MARGIN`), on top of the 0.1 ns hold uncertainty of the SDC. The
+sign-off script also fails a run in which a data port has lost its minimum or
+maximum delay.
 
 The 8-port build is not laid out whole. Its synthesis has not completed, and
 the whole 4-port switch alone has 1,443,623 cells, far past what routes in one
@@ -243,17 +252,23 @@ are laid out whole at 16 ports, and every other unit at 4 ports, the
 smallest size that elaborates.
 
 The layout runs are listed in the following table. Each row was measured by
-`make pnr` on the RTL named in its last column.
+`make pnr` on the RTL named in its last column. The atq_egs, atq_flush and
+atq_csr runs were made with the delays counted from the clock port and a 0.2
+ns hold margin. The routed atq_egs and atq_flush results were timed again
+with the port check of the current sign-off script, which gave the same
+figures and no port without a delay.
 
 | Run | Cells | Area (um2) | Utilization | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
 | atq_egs, 16 ports | 15,397 | 238,307 | 50.7 % | 1.300 / 6.447 | 0.605 / 0.178 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
 | atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
 | atq_csr, 4 ports | | | | | | | not finished: in detailed routing, 17,780 violations left after its third pass (48 % utilization of 617,807 um2 before routing) | this release |
-| atq_rasm, 4 ports | | | | | | | failed in clock tree synthesis: hold repair reached the flow's buffer limit with 4,731 endpoints below the 0.2 ns hold margin (worst -0.27 ns against it) | this release |
+| atq_rasm, 4 ports | | | | | | | failed in clock tree synthesis, with the delays counted from the clock port and a 0.2 ns margin: hold repair reached the flow's buffer limit (5,926 buffers) with 4,731 endpoints below the margin. 793 of them start at an input port, where the 0.30 ns minimum delay met 1.2 to 1.6 ns of clock tree delay at the slow corner, and 3,937 are register paths that met hold by less than the margin. The run with the current constraints has not finished | this release |
 
 The other 4-port units (`atq_ing`, `atq_rsv`, `atq_dc`, `atq_plane`,
-`atq_pmon`, `atq_twin`, `atq_rsq`) have not been laid out.
+`atq_pmon`, `atq_twin`, `atq_rsq`) have not been laid out. At 4 ports
+`atq_pmon` has 17,867 cells and no macros (`make synth
+SYNTH_RUNS=atq_pmon_4`, this release).
 
 The whole switch is also simulated at gate level at 4 ports. The netlist is
 the synthesis result of `make synth SYNTH_RUNS=atq_top_4
