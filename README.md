@@ -262,13 +262,20 @@ figures and no port without a delay.
 |---|---|---|---|---|---|---|---|---|
 | atq_egs, 16 ports | 15,397 | 238,307 | 50.7 % | 1.300 / 6.447 | 0.605 / 0.178 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
 | atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
-| atq_csr, 4 ports | | | | | | | not finished: in detailed routing, 17,780 violations left after its third pass (48 % utilization of 617,807 um2 before routing) | this release |
+| atq_csr, 4 ports | | | | | | | not finished: the first attempt was stopped in its fourth detailed-routing pass with 17,780 violations left after the third (48 % utilization of 617,807 um2 before routing). The second attempt restarted detailed routing from the same global route, repeated the first pass exactly (31,863 violations) and was in its second pass when this release was made. Global routing ended with no overflow, and the violations are Metal2 shorts and spacing. Hold repair had placed 3,695 buffers (10.9 % of the cell area) next to the event counters, set by the port budget counted from the clock port. A next attempt with the current constraints has not been run | this release |
 | atq_rasm, 4 ports | | | | | | | failed in clock tree synthesis, with the delays counted from the clock port and a 0.2 ns margin: hold repair reached the flow's buffer limit (5,926 buffers) with 4,731 endpoints below the margin. 793 of them start at an input port, where the 0.30 ns minimum delay met 1.2 to 1.6 ns of clock tree delay at the slow corner, and 3,937 are register paths that met hold by less than the margin. The run with the current constraints has not finished | this release |
 
 The other 4-port units (`atq_ing`, `atq_rsv`, `atq_dc`, `atq_plane`,
-`atq_pmon`, `atq_twin`, `atq_rsq`) have not been laid out. At 4 ports
-`atq_pmon` has 17,867 cells and no macros (`make synth
-SYNTH_RUNS=atq_pmon_4`, this release).
+`atq_pmon`, `atq_twin`, `atq_rsq`) have not been laid out. Their sizes at 4
+ports are listed in the following table, from `make synth` on this release.
+`atq_dc` keeps its full size at 4 ports.
+
+| Unit, 4 ports | Cells | Flops | Macros |
+|---|---|---|---|
+| atq_pmon | 17,867 | 786 | 0 |
+| atq_rsv | 39,373 | 2,005 | 0 |
+| atq_dc | 70,685 | 6,832 | 0 |
+| atq_plane | 89,214 | 22,231 | 0 |
 
 The whole switch is also simulated at gate level at 4 ports. The netlist is
 the synthesis result of `make synth SYNTH_RUNS=atq_top_4
@@ -296,7 +303,7 @@ the netlist keeps none of the RTL names they bind to. `make gate-test` and
 | An egress flush can complete during a forced release | the completion count of interface 8.4 does not count the cells still in the resequencer, so the outcome for the cells that the forced release has not yet stepped is not stated (design review DR-31). Two smaller faults of the text are DR-33 and DR-34 |
 | The turn class sets the class order of new packets between one ingress and one egress | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the ingress's class weights order its picks only across egresses. This keeps the IN_WEIGHT shares at a congested egress: `share_weights` gives 0.1000, 0.2000, 0.3000 and 0.4000 on the 8-port build (seed 1), where it gave 0.1322 for weight 1 before. The full-length measurements have not been taken again on it. On the 16-port build `share_weights` still fails: 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 (seed 1, `make ci`), each class alike. The weight-4 ingress is suspected to be held by the default OTHER quota of 36 cells over the 16-port credit loop, which was not measured |
 | Not yet at 80 MHz | `make synth`: atq_rsq at 16 ports gives -19.25 ns after the buffering estimate. The synchronous clear of the flow tables (reset or the flush restore) is one OR gate that drives 6,409 flops, which the estimate buffers as a chain of 56 buffers; registered copies of the restore for groups of flows, fed from the flush controller one cycle early, are the fix and were not made. atq_rsv at 16 ports was stopped in ABC after 88 minutes (8 ports: -0.22 ns before the quota path change and the turn class). The whole plane and the whole twin unit have no buffered estimate, only their kept modules (all positive), and the whole 8-port build was stopped in Yosys |
-| Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr`. atq_csr at 4 ports had not finished detailed routing when this release was made, atq_rasm at 4 ports failed in clock tree synthesis on hold repair (4,731 endpoints below the 0.2 ns margin), and the other 4-port units were not started |
+| Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr`. atq_csr at 4 ports had not finished detailed routing when this release was made. atq_rasm at 4 ports failed in clock tree synthesis on hold repair with the port budget counted from the clock port and a 0.2 ns margin, and its run with the current constraints has not finished. The other 4-port units were not started |
 | The 8-port build is not laid out whole | its synthesis did not complete, and the 4-port switch alone has 1,443,623 cells, about 48 hours of routing at the rate seen here, so it cannot be placed and routed in 24 GB in one working day. It is laid out unit by unit instead, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passes on the 4-port atq_top netlist, but `make gate-top` exceeded a 12 GB memory limit in Verilator while reading that netlist, so no top-level test has run at gate level. `make gate-test` passes on the atq_egs netlist |
 | A copy left in a plane past the record timer can be lost | the plane residence bound of the interface specification (7.1) stays below the 8,192-slot twin record timer only for AGING up to 4 at 16 ports and up to 10 at 8 ports, and the reset value is 16. A copy still in its plane when its record is released is eliminated at its outlet, and if both copies outlive the timer the cell is lost without arming a gap timer. The bound is an upper bound derived from the element wait bound, which the element proofs hold for every AGING value (0 to 255). Both copies eliminated as stale arm no gap timer, so the flow then stalls until an egress flush (design review DR-32) |
