@@ -28,7 +28,7 @@ module atq_rsq_props #(
     input wire                      credit_ready,
     input wire [   `ATQ_SLOT_W-1:0] gap_age,
     input wire                      flush_active,
-    input wire                      flush_restore,
+    input wire                      flush_restore_early,
     input wire                      issue,
     input wire [   `ATQ_PORT_W-1:0] watch_src,
     input wire [  `ATQ_CLASS_W-1:0] watch_class,
@@ -118,65 +118,68 @@ module atq_rsq_props #(
       .CELL_DEPTH(CELL_DEPTH),
       .SEQ_WINDOW(SEQ_WINDOW)
   ) u_rsq (
-      .clk             (clk),
-      .rst             (rst),
-      .slot_phase      (slot_phase),
-      .slot_start      (slot_start),
-      .slot_count      (slot_count),
-      .s_p0_valid      (link_valid[0]),
-      .s_p0_data       (link_data0),
-      .s_p0_sb         ({`ATQ_SB_CODE_W{1'b0}}),
-      .s_p1_valid      (link_valid[1]),
-      .s_p1_data       (link_data1),
-      .s_p1_sb         ({`ATQ_SB_CODE_W{1'b0}}),
-      .chk_p0_valid    (verdict[0]),
-      .chk_p0_crc_ok   (verdict_crc_ok[0]),
-      .chk_p0_sb_ok    (verdict_sb_ok[0]),
-      .chk_p0_sb_id    (verdict_sb_id0),
-      .chk_p0_sb_unc   (verdict_sb_unc[0]),
-      .chk_p1_valid    (verdict[1]),
-      .chk_p1_crc_ok   (verdict_crc_ok[1]),
-      .chk_p1_sb_ok    (verdict_sb_ok[1]),
-      .chk_p1_sb_id    (verdict_sb_id1),
-      .chk_p1_sb_unc   (verdict_sb_unc[1]),
-      .tw_p0_out_valid (answer_reg[0]),
-      .tw_p0_out_elim  (answer_elim[0]),
-      .tw_p0_out_sole  (answer_sole[0]),
-      .tw_p1_out_valid (answer_reg[1]),
-      .tw_p1_out_elim  (answer_elim[1]),
-      .tw_p1_out_sole  (answer_sole[1]),
-      .gap_arm_all_in  (arm_all),
-      .gap_arm_all_out (),
-      .rel_valid       (rel_valid),
-      .rel_addr        (rel_addr),
-      .rel_src         (rel_src),
-      .rel_class       (rel_class),
-      .rel_first       (),
-      .rel_last        (),
-      .rel_index       (),
-      .rel_bytes       (),
-      .rel_pkt_len     (),
-      .gap_valid       (),
-      .gap_src         (),
-      .gap_class       (),
-      .rd_req          (1'b0),
-      .rd_addr         ({ADDR_W{1'b0}}),
-      .rd_valid        (),
-      .rd_cell         (),
-      .rd_unc          (),
-      .free_valid      (free_valid),
-      .free_addr       (free_addr),
-      .rsq_credit_valid(),
-      .rsq_credit_ready(credit_ready),
-      .rsq_credit_src  (),
-      .rsq_credit_prot (),
-      .rsq_credit_count(),
-      .cfg_gap_age     (gap_age),
-      .flush_active    (flush_active),
-      .flush_restore   (flush_restore),
-      .rsq_idle        (rsq_idle),
-      .ev              ()
+      .clk                (clk),
+      .rst                (rst),
+      .slot_phase         (slot_phase),
+      .slot_start         (slot_start),
+      .slot_count         (slot_count),
+      .s_p0_valid         (link_valid[0]),
+      .s_p0_data          (link_data0),
+      .s_p0_sb            ({`ATQ_SB_CODE_W{1'b0}}),
+      .s_p1_valid         (link_valid[1]),
+      .s_p1_data          (link_data1),
+      .s_p1_sb            ({`ATQ_SB_CODE_W{1'b0}}),
+      .chk_p0_valid       (verdict[0]),
+      .chk_p0_crc_ok      (verdict_crc_ok[0]),
+      .chk_p0_sb_ok       (verdict_sb_ok[0]),
+      .chk_p0_sb_id       (verdict_sb_id0),
+      .chk_p0_sb_unc      (verdict_sb_unc[0]),
+      .chk_p1_valid       (verdict[1]),
+      .chk_p1_crc_ok      (verdict_crc_ok[1]),
+      .chk_p1_sb_ok       (verdict_sb_ok[1]),
+      .chk_p1_sb_id       (verdict_sb_id1),
+      .chk_p1_sb_unc      (verdict_sb_unc[1]),
+      .tw_p0_out_valid    (answer_reg[0]),
+      .tw_p0_out_elim     (answer_elim[0]),
+      .tw_p0_out_sole     (answer_sole[0]),
+      .tw_p1_out_valid    (answer_reg[1]),
+      .tw_p1_out_elim     (answer_elim[1]),
+      .tw_p1_out_sole     (answer_sole[1]),
+      .gap_arm_all_in     (arm_all),
+      .gap_arm_all_out    (),
+      .rel_valid          (rel_valid),
+      .rel_addr           (rel_addr),
+      .rel_src            (rel_src),
+      .rel_class          (rel_class),
+      .rel_first          (),
+      .rel_last           (),
+      .rel_index          (),
+      .rel_bytes          (),
+      .rel_pkt_len        (),
+      .gap_valid          (),
+      .gap_src            (),
+      .gap_class          (),
+      .rd_req             (1'b0),
+      .rd_addr            ({ADDR_W{1'b0}}),
+      .rd_valid           (),
+      .rd_cell            (),
+      .rd_unc             (),
+      .free_valid         (free_valid),
+      .free_addr          (free_addr),
+      .rsq_credit_valid   (),
+      .rsq_credit_ready   (credit_ready),
+      .rsq_credit_src     (),
+      .rsq_credit_prot    (),
+      .rsq_credit_count   (),
+      .cfg_gap_age        (gap_age),
+      .flush_active       (flush_active),
+      .flush_restore_early(flush_restore_early),
+      .rsq_idle           (rsq_idle),
+      .ev                 ()
   );
+
+  // Restore as the unit applies it, one cycle after its early form
+  wire                  flush_restore = u_rsq.u_flow.flush_restore;
 
   // --------------------------------------------------------------------------
   // Places of the cell RAM
@@ -527,6 +530,10 @@ module atq_rsq_props #(
       (u_rsq.u_flow.force_reg ? (force_mask & ~force_held) == {WINDOW{1'b0}}
                               : force_mask == {WINDOW{1'b0}});
 
+  // Every copy of the restore is registered from the same early form
+  wire [$bits(u_rsq.u_flow.clear_reg)-1:0] clear_copies = u_rsq.u_flow.clear_reg;
+  wire clear_ok = &clear_copies || !(|clear_copies);
+
   wire arrivals_ok = (!u_rsq.u_arrive.v0_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.wait1_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.v1_valid_reg || slot_phase == 2) &&
@@ -540,6 +547,7 @@ module atq_rsq_props #(
       a_places : assert (places_ok);
       a_arrivals : assert (arrivals_ok);
       a_force : assert (force_ok);
+      a_clear : assert (clear_ok);
     end
   end
 

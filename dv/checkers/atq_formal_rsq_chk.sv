@@ -102,5 +102,5 @@ bind atq_rsq atq_formal_rsq_chk #(
     .rel_class    (rel_class),
     .list_free    (list_free),
     .list_addr    (list_addr),
-    .flush_restore(flush_restore)
+    .flush_restore(u_flow.flush_restore)
 );

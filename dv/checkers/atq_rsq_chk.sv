@@ -27,6 +27,7 @@ module atq_rsq_chk #(
     input logic                          rsq_credit_ready,
     input logic                          flush_active,
     input logic                          flush_restore,
+    input logic                          clear_agree,
     input logic                          rsq_idle,
     // internal state
     input logic                          arr_valid,
@@ -311,6 +312,9 @@ module atq_rsq_chk #(
   a_flush_backlog :
   assert property (@(posedge clk) disable iff (rst) flush_backlog < 3'd4);
 
+  a_clear_agree :
+  assert property (@(posedge clk) disable iff (rst) clear_agree);
+
   a_restore_in_flush :
   assert property (@(posedge clk) disable iff (rst) flush_restore |-> flush_active && rsq_idle);
 
@@ -460,7 +464,8 @@ bind atq_rsq atq_rsq_chk #(
     .rsq_credit_valid(rsq_credit_valid),
     .rsq_credit_ready(rsq_credit_ready),
     .flush_active    (flush_active),
-    .flush_restore   (flush_restore),
+    .flush_restore   (u_flow.flush_restore),
+    .clear_agree     (&u_flow.clear_reg || !(|u_flow.clear_reg)),
     .rsq_idle        (rsq_idle),
     .arr_valid       (arr_valid),
     .lookup          ((slot_phase == 3'd0 && chk_p0_valid) || u_arrive.wait1_valid_reg),

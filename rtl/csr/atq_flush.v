@@ -14,6 +14,7 @@ module atq_flush #(
     input  wire [N_PORTS-1:0] flush_req,
     output wire [N_PORTS-1:0] flush_active,
     output wire [N_PORTS-1:0] flush_restore,
+    output wire [N_PORTS-1:0] flush_restore_early,
     output wire [N_PORTS-1:0] flush_done,
 
     // Cells entering and leaving the count, per ingress or outlet
@@ -213,8 +214,9 @@ module atq_flush #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign flush_active  = active_reg;
-  assign flush_restore = restore_reg;
-  assign flush_done    = done_reg;
+  assign flush_active        = active_reg;
+  assign flush_restore       = restore_reg;
+  assign flush_restore_early = restore_next;
+  assign flush_done          = done_reg;
 
 endmodule

@@ -15,7 +15,7 @@ module atq_rsq_flow #(
     input  wire [`ATQ_SLOT_W-1:0] slot_count,
     input  wire [`ATQ_SLOT_W-1:0] cfg_gap_age,
     input  wire                   flush_active,
-    input  wire                   flush_restore,
+    input  wire                   flush_restore_early,
     input  wire                   gap_arm_all_in,
     input  wire [     FLOW_W-1:0] lookup_flow,
     input  wire [ `ATQ_SEQ_W-1:0] lookup_seq,
@@ -56,18 +56,42 @@ module atq_rsq_flow #(
   localparam [1:0] T_PEND = 2'd3;
 
   // ==========================================================================
+  // Restore copies
+  // ==========================================================================
+  // The restore clears every flow table in one cycle. It is registered from
+  // its early form once per pair of flows, once for the forced release and
+  // once for the arrival and step registers, so that no copy drives more
+  // than about two hundred flops.
+  localparam CLEAR_SHIFT = 1;
+  localparam CLEAR_GROUPS = (FLOWS + (1 << CLEAR_SHIFT) - 1) >> CLEAR_SHIFT;
+  localparam CLEAR_FORCE = CLEAR_GROUPS;
+  localparam CLEAR_PIPE = CLEAR_GROUPS + 1;
+  localparam CLEAR_COPIES = CLEAR_GROUPS + 2;
+
+  reg [CLEAR_COPIES-1:0] clear_reg;
+
+  // Kept, because synthesis would merge equal copies into one register
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) clear_reg <= {CLEAR_COPIES{1'b0}};
+      else clear_reg <= {CLEAR_COPIES{flush_restore_early}};
+    end
+
+  wire                     flush_restore = clear_reg[CLEAR_PIPE];
+
+  // ==========================================================================
   // Flow tables
   // ==========================================================================
-  reg     [     SEQ_W-1:0] exp_reg           [0:FLOWS-1];
-  reg     [     SEQ_W-1:0] exp_next          [0:FLOWS-1];
-  reg     [SEQ_WINDOW-1:0] held_reg          [0:FLOWS-1];
-  reg     [SEQ_WINDOW-1:0] held_next         [0:FLOWS-1];
-  reg     [    LOST_W-1:0] lost_reg          [0:FLOWS-1];
-  reg     [    LOST_W-1:0] lost_next         [0:FLOWS-1];
-  reg     [           1:0] timer_reg         [0:FLOWS-1];
-  reg     [           1:0] timer_next        [0:FLOWS-1];
-  reg     [     SEQ_W-1:0] start_reg         [0:FLOWS-1];
-  reg     [     SEQ_W-1:0] start_next        [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] exp_reg                               [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] exp_next                              [0:FLOWS-1];
+  reg     [SEQ_WINDOW-1:0] held_reg                              [0:FLOWS-1];
+  reg     [SEQ_WINDOW-1:0] held_next                             [0:FLOWS-1];
+  reg     [    LOST_W-1:0] lost_reg                              [0:FLOWS-1];
+  reg     [    LOST_W-1:0] lost_next                             [0:FLOWS-1];
+  reg     [           1:0] timer_reg                             [0:FLOWS-1];
+  reg     [           1:0] timer_next                            [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] start_reg                             [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] start_next                            [0:FLOWS-1];
   reg     [     FLOWS-1:0] ready_reg;
   reg     [     FLOWS-1:0] ready_next;
   reg     [     FLOWS-1:0] gap_next_reg;
@@ -513,16 +537,18 @@ module atq_rsq_flow #(
     end
 
     // Restore at the end of an egress flush
-    if (flush_restore) begin
-      for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-        exp_next[flow]   = {SEQ_W{1'b0}};
-        held_next[flow]  = {SEQ_WINDOW{1'b0}};
-        lost_next[flow]  = {LOST_W{1'b0}};
-        timer_next[flow] = T_IDLE;
-        start_next[flow] = {SEQ_W{1'b0}};
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      if (clear_reg[flow>>CLEAR_SHIFT]) begin
+        exp_next[flow]      = {SEQ_W{1'b0}};
+        held_next[flow]     = {SEQ_WINDOW{1'b0}};
+        lost_next[flow]     = {LOST_W{1'b0}};
+        timer_next[flow]    = T_IDLE;
+        start_next[flow]    = {SEQ_W{1'b0}};
+        ready_next[flow]    = 1'b0;
+        gap_next_next[flow] = 1'b0;
       end
-      ready_next      = {FLOWS{1'b0}};
-      gap_next_next   = {FLOWS{1'b0}};
+    end
+    if (clear_reg[CLEAR_FORCE]) begin
       force_next      = 1'b0;
       force_mask_next = {SEQ_WINDOW{1'b0}};
       park_next       = {SEQ_WINDOW{1'b0}};

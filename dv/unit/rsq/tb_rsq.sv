@@ -57,19 +57,20 @@ module tb_rsq;
   // ==========================================================================
   // DUT
   // ==========================================================================
-  logic                      s_valid          [2];
-  logic [   `ATQ_BEAT_W-1:0] s_data           [2];
-  logic                      chk_valid        [2];
-  logic                      chk_crc_ok       [2];
-  logic                      chk_sb_ok        [2];
-  logic [`ATQ_SB_DATA_W-1:0] chk_sb_id        [2];
-  logic                      chk_sb_unc       [2];
+  logic                      s_valid             [2];
+  logic [   `ATQ_BEAT_W-1:0] s_data              [2];
+  logic                      chk_valid           [2];
+  logic                      chk_crc_ok          [2];
+  logic                      chk_sb_ok           [2];
+  logic [`ATQ_SB_DATA_W-1:0] chk_sb_id           [2];
+  logic                      chk_sb_unc          [2];
   logic                      arm_in_extra;
-  logic                      tw_valid         [2];
-  logic                      tw_elim          [2];
-  logic                      tw_sole          [2];
+  logic                      tw_valid            [2];
+  logic                      tw_elim             [2];
+  logic                      tw_sole             [2];
   logic                      flush_active;
   logic                      flush_restore;
+  logic                      flush_restore_early;
   wire                       rsq_idle;
   wire                       gap_arm_all_out;
   wire                       rel_valid;
@@ -104,64 +105,64 @@ module tb_rsq;
       .CELL_DEPTH(CELL_DEPTH),
       .SEQ_WINDOW(SEQ_WINDOW)
   ) u_dut (
-      .clk             (clk),
-      .rst             (rst),
-      .slot_phase      (slot_phase),
-      .slot_start      (slot_start),
-      .slot_count      (slot_count),
-      .s_p0_valid      (s_valid[0]),
-      .s_p0_data       (s_data[0]),
-      .s_p0_sb         ({`ATQ_SB_CODE_W{1'b0}}),
-      .s_p1_valid      (s_valid[1]),
-      .s_p1_data       (s_data[1]),
-      .s_p1_sb         ({`ATQ_SB_CODE_W{1'b0}}),
-      .chk_p0_valid    (chk_valid[0]),
-      .chk_p0_crc_ok   (chk_crc_ok[0]),
-      .chk_p0_sb_ok    (chk_sb_ok[0]),
-      .chk_p0_sb_id    (chk_sb_id[0]),
-      .chk_p0_sb_unc   (chk_sb_unc[0]),
-      .chk_p1_valid    (chk_valid[1]),
-      .chk_p1_crc_ok   (chk_crc_ok[1]),
-      .chk_p1_sb_ok    (chk_sb_ok[1]),
-      .chk_p1_sb_id    (chk_sb_id[1]),
-      .chk_p1_sb_unc   (chk_sb_unc[1]),
-      .tw_p0_out_valid (tw_valid[0]),
-      .tw_p0_out_elim  (tw_elim[0]),
-      .tw_p0_out_sole  (tw_sole[0]),
-      .tw_p1_out_valid (tw_valid[1]),
-      .tw_p1_out_elim  (tw_elim[1]),
-      .tw_p1_out_sole  (tw_sole[1]),
-      .gap_arm_all_in  (gap_arm_all_out || arm_in_extra),
-      .gap_arm_all_out (gap_arm_all_out),
-      .rel_valid       (rel_valid),
-      .rel_addr        (rel_addr),
-      .rel_src         (rel_src),
-      .rel_class       (rel_class),
-      .rel_first       (rel_first),
-      .rel_last        (rel_last),
-      .rel_index       (rel_index),
-      .rel_bytes       (rel_bytes),
-      .rel_pkt_len     (rel_pkt_len),
-      .gap_valid       (gap_valid),
-      .gap_src         (gap_src),
-      .gap_class       (gap_class),
-      .rd_req          (rd_req),
-      .rd_addr         (rd_addr),
-      .rd_valid        (rd_valid),
-      .rd_cell         (rd_cell),
-      .rd_unc          (rd_unc),
-      .free_valid      (free_valid),
-      .free_addr       (free_addr),
-      .rsq_credit_valid(rsq_credit_valid),
-      .rsq_credit_ready(rsq_credit_ready),
-      .rsq_credit_src  (rsq_credit_src),
-      .rsq_credit_prot (rsq_credit_prot),
-      .rsq_credit_count(rsq_credit_count),
-      .cfg_gap_age     (GAP_AGE[`ATQ_SLOT_W-1:0]),
-      .flush_active    (flush_active),
-      .flush_restore   (flush_restore),
-      .rsq_idle        (rsq_idle),
-      .ev              (ev)
+      .clk                (clk),
+      .rst                (rst),
+      .slot_phase         (slot_phase),
+      .slot_start         (slot_start),
+      .slot_count         (slot_count),
+      .s_p0_valid         (s_valid[0]),
+      .s_p0_data          (s_data[0]),
+      .s_p0_sb            ({`ATQ_SB_CODE_W{1'b0}}),
+      .s_p1_valid         (s_valid[1]),
+      .s_p1_data          (s_data[1]),
+      .s_p1_sb            ({`ATQ_SB_CODE_W{1'b0}}),
+      .chk_p0_valid       (chk_valid[0]),
+      .chk_p0_crc_ok      (chk_crc_ok[0]),
+      .chk_p0_sb_ok       (chk_sb_ok[0]),
+      .chk_p0_sb_id       (chk_sb_id[0]),
+      .chk_p0_sb_unc      (chk_sb_unc[0]),
+      .chk_p1_valid       (chk_valid[1]),
+      .chk_p1_crc_ok      (chk_crc_ok[1]),
+      .chk_p1_sb_ok       (chk_sb_ok[1]),
+      .chk_p1_sb_id       (chk_sb_id[1]),
+      .chk_p1_sb_unc      (chk_sb_unc[1]),
+      .tw_p0_out_valid    (tw_valid[0]),
+      .tw_p0_out_elim     (tw_elim[0]),
+      .tw_p0_out_sole     (tw_sole[0]),
+      .tw_p1_out_valid    (tw_valid[1]),
+      .tw_p1_out_elim     (tw_elim[1]),
+      .tw_p1_out_sole     (tw_sole[1]),
+      .gap_arm_all_in     (gap_arm_all_out || arm_in_extra),
+      .gap_arm_all_out    (gap_arm_all_out),
+      .rel_valid          (rel_valid),
+      .rel_addr           (rel_addr),
+      .rel_src            (rel_src),
+      .rel_class          (rel_class),
+      .rel_first          (rel_first),
+      .rel_last           (rel_last),
+      .rel_index          (rel_index),
+      .rel_bytes          (rel_bytes),
+      .rel_pkt_len        (rel_pkt_len),
+      .gap_valid          (gap_valid),
+      .gap_src            (gap_src),
+      .gap_class          (gap_class),
+      .rd_req             (rd_req),
+      .rd_addr            (rd_addr),
+      .rd_valid           (rd_valid),
+      .rd_cell            (rd_cell),
+      .rd_unc             (rd_unc),
+      .free_valid         (free_valid),
+      .free_addr          (free_addr),
+      .rsq_credit_valid   (rsq_credit_valid),
+      .rsq_credit_ready   (rsq_credit_ready),
+      .rsq_credit_src     (rsq_credit_src),
+      .rsq_credit_prot    (rsq_credit_prot),
+      .rsq_credit_count   (rsq_credit_count),
+      .cfg_gap_age        (GAP_AGE[`ATQ_SLOT_W-1:0]),
+      .flush_active       (flush_active),
+      .flush_restore_early(flush_restore_early),
+      .rsq_idle           (rsq_idle),
+      .ev                 (ev)
   );
 
   // ==========================================================================
@@ -521,8 +522,9 @@ module tb_rsq;
 
   always @(posedge clk) begin
     if (rst) begin
-      flush_active  <= 1'b0;
-      flush_restore <= 1'b0;
+      flush_active        <= 1'b0;
+      flush_restore       <= 1'b0;
+      flush_restore_early <= 1'b0;
       for (int p = 0; p < 2; p++) begin
         s_valid[p]   <= 1'b0;
         chk_valid[p] <= 1'b0;
@@ -579,14 +581,19 @@ module tb_rsq;
       end
 
       // Flush start and restore, aligned so that no verdict is in flight
-      flush_restore <= 1'b0;
+      // The unit takes the restore one cycle early, as from the flush control
+      flush_restore       <= 1'b0;
+      flush_restore_early <= 1'b0;
       if (next_phase == 3'd3 && flush_req && !flush_active) begin
         flush_active <= 1'b1;
         ref_flushing    = 1;
         ref_flush_moved = 0;
         flush_req       = 0;
       end
-      if (next_phase == 3'd3 && restore_req && flush_active && !flush_restore) begin
+      if (next_phase == 3'd2 && restore_req && flush_active && !flush_restore) begin
+        flush_restore_early <= 1'b1;
+      end
+      if (flush_restore_early) begin
         flush_restore <= 1'b1;
         ref_restore();
         ref_flushing = 0;
