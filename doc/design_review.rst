@@ -330,11 +330,14 @@ The findings are listed in the following table.
        forcing cell is dropped with its packet, although its position is
        free.
      - medium
-     - Not fixed. When no held cell lies below the new expected number, the
-       move should take effect at once without the store, as with nothing
-       held. A good cell should never be dropped for want of the store.
-     - None yet
-     - open, listed in the README
+     - When no held cell lies below the new expected number, the move takes
+       effect at once without the store, as with nothing held. Cells at or
+       above the new expected number stay held and the forcing cell is held
+       at once (interface specification 8.1).
+     - atq_rsq unit case forced_dr29 (two flows of one egress force in one
+       slot); forced_dr26 now checks that its move takes no store
+     - fixed; forced_dr29 and forced_dr26 pass (make unit NAME=rsq, 16 and
+       8 ports)
    * - DR-30
      - Cells 100 and 105 of a flow are lost and 101 to 104 and 106 to 163
        are held. Cell 164 on plane 0 forces a move to 101, and 165 on plane
@@ -353,11 +356,14 @@ The findings are listed in the following table.
        release still has held and parked cells to step, and the text gives
        no outcome for them.
      - medium
-     - Not fixed. Flush completion should also wait until the resequencer
-       of the egress holds no cell and its park store is free, at most 163
-       cycles at 16 ports.
-     - None yet
-     - open, listed in the README
+     - Flush completion also waits until the resequencer of the egress
+       holds no cell and its park store is free (interface specification
+       8.4). The resequencer reports its store to the flush control.
+     - atq_rsq unit case flush_forced (flush during a forced release);
+       atq_rsq checker (no restore while the store is taken); flush smoke
+       test (the store alone holds back an idle egress)
+     - fixed; flush_forced and the flush smoke test pass (make unit
+       NAME=rsq, 16 and 8 ports; make unit NAME=flush_smoke)
    * - DR-32
      - Both copies of a protected cell outlive the twin record timer and are
        eliminated as stale at their outlets. An eliminated copy arms no gap

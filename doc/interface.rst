@@ -790,11 +790,16 @@ leaves the lost count of the flow unchanged. A skipped number can belong to
 a slow good cell while the lost cell lies inside the new window, and taking
 the skipped numbers off the count would leave that loss without a timer, so
 the flow would wait for it without end. The flow stays armed until timed
-gaps have covered its lost cells. With nothing held the move takes effect at
-once, s is held, and the next release of the flow carries a gap.
+gaps have covered its lost cells. When no held cell lies below the new
+expected number, which includes a flow with nothing held, the move takes
+effect at once. Held cells at or above the new expected number stay held,
+and s is held at once, because its window position is free. The next
+release of the flow carries a gap, because the number just below the new
+expected number was skipped.
 
-With cells held, the move starts a forced release. The held cells below the
-new expected number are released in order, lowest first. Each carries a gap
+When a held cell lies below the new expected number, the move starts a
+forced release instead. The held cells below the new expected number are
+released in order, lowest first. Each carries a gap
 when the number just before it was skipped. Held cells at or above the new
 expected number stay held. When no held cell below the new expected number
 is left, the forced release ends and the move takes effect. The expected
@@ -809,10 +814,12 @@ forced release whose position is occupied in this way, waits in the park
 store of the egress. It is placed into the window as a held cell in the
 release step that frees its position, and is later released from the window
 like any other held cell, never from the store. An arrival whose position is
-free is placed at once. For example, a flow that lost cell 800 and holds 801
-to 862 receives 864 before 863. The expected number becomes 801, and 864
-and then 863 are placed. Cells 801 to 864 are released in order, 801 with a
-gap, and no cell is late.
+free is placed at once. For example, a flow that lost cells 800 and 830 and
+holds 801 to 829 and 831 to 863 receives 865 before 864. The expected
+number becomes 802. Cell 865 is parked, because 801 occupies its position,
+and 864 is placed at once. Cell 801 is released with a gap and 865 is then
+placed. Cells 802 to 829 follow in order, and the flow waits for 830 under
+the gap timer rules. No cell is late.
 
 Credits allow a flow at most SEQ_WINDOW cells in the planes and the egress
 together, counting s. A good cell x below s - SEQ_WINDOW + 1 can therefore
@@ -820,12 +827,12 @@ still be in a plane when s arrives only if a cell numbered between x and s
 was lost and its credit returned before s was sent. Such a cell x is late
 when it arrives, and every other good cell of the flow is kept. In the same
 way, every held cell below the new expected number needs its own lost cell
-between the new expected number and s, so a forced release that follows a
-single loss releases no cell and ends at its first step.
+between the new expected number and s. A move that follows a single loss
+therefore finds no held cell below the new expected number and takes effect
+at once.
 
-The table below gives the outcome of an arrival on the flow during its
-forced release, that is from the forcing arrival until the forced release
-ends.
+The table below gives the outcome of an arrival during a forced release,
+that is from the forcing arrival until the forced release ends.
 
 .. list-table:: Arrivals during a forced release
    :header-rows: 1
@@ -840,6 +847,14 @@ ends.
    * - Good cell beyond s (a second forcing cell)
      - Dropped, counted in RSQ_LATE and its credit returned. It also counts
        as a lost cell of the flow. The forced release goes on unchanged.
+   * - Good cell of another flow that moves its window, with no held cell
+       below its new expected number
+     - Moves that flow's window at once, as above. The park store is not
+       needed.
+   * - Good cell of another flow that moves its window, with a held cell
+       below its new expected number
+     - Dropped, counted in RSQ_LATE and its credit returned. It also counts
+       as a lost cell of its flow.
    * - Failed cell
      - Counted, and arms the flow, as in any other state. The release goes
        on unchanged.
@@ -850,9 +865,9 @@ A second forcing cell is dropped rather than moving the window again,
 because it needs a further loss in the flow and the park store is free
 again soon after.
 
-The egress has one park store, taken by a forcing arrival on a flow with
-cells held and free again in the cycle after the last step of that forced
-release. It is never held waiting for a missing cell. The forced release
+The egress has one park store, taken by a forcing arrival that starts a
+forced release and free again in the cycle after the last step of that
+forced release. It is never held waiting for a missing cell. The forced release
 goes ahead of every other flow. It takes a step at each of phases 2, 3 and
 4, starting two cycles after the forcing cell is handled, and skips phase 2
 of a slot in which plane 1 delivers a cell of its flow. Each step releases
@@ -860,18 +875,15 @@ one held cell below the new expected number, at most SEQ_WINDOW of them,
 and the step after the last of them ends the forced release. Outside an
 egress flush the park store is therefore free again at most
 5 * SEQ_WINDOW / 2 + 3 cycles after the forcing cell is handled, that is
-163 cycles at N = 16 and 323 cycles at N = 8. While the store is taken, a
-good cell of another flow with cells held that would move its window is
-dropped, counted in RSQ_LATE with its credit returned, and counted as a lost
-cell of its flow. A cell of another flow with nothing held moves that
-flow's window as above, because no store is needed for it.
+163 cycles at N = 16 and 323 cycles at N = 8.
 
 When requests meet on one flow or resource, the outcome is as follows:
 
 * Two cells that would move the window arrive in one slot. Plane 0's cell
-  is handled first and, with cells held, takes a free store. Plane 1's cell
-  is then an arrival during that forced release, or a cell of another flow
-  that finds the store taken.
+  is handled first and, with a held cell below its new expected number,
+  takes a free store. Plane 1's cell is then an arrival during that forced
+  release. Two cells of different flows that need no store both move their
+  windows at once.
 * A release step and an arrival of the same flow fall in one cycle. The
   step is taken first, and the arrival is compared with the expected number
   that the step leaves. A cell whose number a timed gap skips in that cycle
@@ -890,8 +902,7 @@ When requests meet on one flow or resource, the outcome is as follows:
   The forced release goes on without releasing. The held cells below the
   new expected number are discarded, and the parked cells are placed and
   then discarded with the other held cells. Each counts once in FLUSH_RSQ.
-  The store is free once the forced release ends, at the latest when the
-  flush completes.
+  The flush completes only after the forced release has ended (8.4).
 
 The egress takes at most one release step per cycle, and a step releases at
 most one cell. A flow is not stepped in the cycle in which one of its cells
@@ -989,9 +1000,11 @@ The flush completes in three steps. It waits until no cell for e remains in
 any send schedule, either plane or the egress, counted by cells granted for e
 less cells that left an outlet of e, were dropped for lag, were cancelled or
 were discarded at the send slot, and until no replica pick for e is owed.
-It then sets every credit counter of e to its quota and clears the sequence
-state of every flow to e at both ends (sequence numbers, expected numbers,
-lost counts and gap timers). Its OUT_FLUSH bit clears and status bit 8 is set
+It also waits until the resequencer of e holds no cell and has no forced
+release in progress, that is until its park store is free (8.1). It then
+sets every credit counter of e to its quota and clears the sequence state
+of every flow to e at both ends (sequence numbers, expected numbers, lost
+counts and gap timers). Its OUT_FLUSH bit clears and status bit 8 is set
 in the next cycle. Completion does not wait for credits, so a credit lost
 with a cell of no identity (7.3) is recovered by a flush of its egress.
 

@@ -175,6 +175,7 @@ module atq_rsq_props #(
       .flush_active       (flush_active),
       .flush_restore_early(flush_restore_early),
       .rsq_idle           (rsq_idle),
+      .rsq_force_idle     (),
       .ev                 ()
   );
 
@@ -531,8 +532,7 @@ module atq_rsq_props #(
                               : force_mask == {WINDOW{1'b0}});
 
   // Every copy of the restore is registered from the same early form
-  wire [$bits(u_rsq.u_flow.clear_reg)-1:0] clear_copies = u_rsq.u_flow.clear_reg;
-  wire clear_ok = &clear_copies || !(|clear_copies);
+  wire clear_ok = &u_rsq.u_flow.clear_reg || !(|u_rsq.u_flow.clear_reg);
 
   wire arrivals_ok = (!u_rsq.u_arrive.v0_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.wait1_valid_reg || slot_phase == 1) &&

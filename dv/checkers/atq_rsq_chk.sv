@@ -315,6 +315,9 @@ module atq_rsq_chk #(
   a_clear_agree :
   assert property (@(posedge clk) disable iff (rst) clear_agree);
 
+  a_restore_store_free :
+  assert property (@(posedge clk) disable iff (rst) flush_restore |-> !force_on && parked == '0);
+
   a_restore_in_flush :
   assert property (@(posedge clk) disable iff (rst) flush_restore |-> flush_active && rsq_idle);
 

@@ -29,7 +29,8 @@ module atq_flush #(
     // Completion conditions
     input wire [N_PORTS-1:0] replica_owed,
     input wire [N_PORTS-1:0] ing_flush_busy,
-    input wire [N_PORTS-1:0] egr_flush_idle
+    input wire [N_PORTS-1:0] egr_flush_idle,
+    input wire [N_PORTS-1:0] rsq_force_idle
 );
 
   // --------------------------------------------------------------------------
@@ -153,7 +154,7 @@ module atq_flush #(
                                     (count_reg[egress*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) &&
                                     pipe_idle[egress] && !event_now[egress] &&
                                     !replica_owed[egress] && ingress_idle &&
-                                    egr_flush_idle[egress];
+                                    egr_flush_idle[egress] && rsq_force_idle[egress];
     end
   endgenerate
 

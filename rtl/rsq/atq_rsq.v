@@ -74,6 +74,7 @@ module atq_rsq #(
     input  wire                      flush_active,
     input  wire                      flush_restore_early,
     output wire                      rsq_idle,
+    output wire                      rsq_force_idle,
     output wire [     `ATQ_EV_W-1:0] ev
 );
 
@@ -216,6 +217,7 @@ module atq_rsq #(
   wire [FLOWS-1:0] flow_held;
   wire force_valid;
   wire [FLOW_W-1:0] force_flow;
+  wire park_idle;
 
   atq_rsq_flow #(
       .N_PORTS   (N_PORTS),
@@ -254,7 +256,8 @@ module atq_rsq #(
       .flow_pend          (flow_pend),
       .flow_held          (flow_held),
       .force_valid        (force_valid),
-      .force_flow         (force_flow)
+      .force_flow         (force_flow),
+      .park_idle          (park_idle)
   );
 
   atq_rsq_pick #(
@@ -454,7 +457,8 @@ module atq_rsq #(
     end
   end
 
-  assign rsq_idle = idle_reg;
+  assign rsq_idle       = idle_reg;
+  assign rsq_force_idle = park_idle;
 
   // ==========================================================================
   // Events

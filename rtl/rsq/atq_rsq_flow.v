@@ -43,7 +43,8 @@ module atq_rsq_flow #(
     output wire [      FLOWS-1:0] flow_pend,
     output wire [      FLOWS-1:0] flow_held,
     output wire                   force_valid,
-    output wire [     FLOW_W-1:0] force_flow
+    output wire [     FLOW_W-1:0] force_flow,
+    output wire                   park_idle
 );
 
   localparam SEQ_W = `ATQ_SEQ_W;
@@ -151,8 +152,19 @@ module atq_rsq_flow #(
   assign force_valid = force_reg;
   assign force_flow  = force_flow_reg;
 
-  wire                  park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
-  wire                  force_left = |force_mask_reg;
+  wire park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
+  wire force_left = |force_mask_reg;
+
+  // The flush control reads the store one cycle late. No forced release can
+  // start while a flush runs, so the lag never lets a flush complete early.
+  reg  park_idle_reg;
+
+  always @(posedge clk) begin
+    if (rst) park_idle_reg <= 1'b1;
+    else park_idle_reg <= park_free;
+  end
+
+  assign park_idle = park_idle_reg;
 
   // ==========================================================================
   // Arrival classification
@@ -168,19 +180,20 @@ module atq_rsq_flow #(
   reg  [SEQ_WINDOW-1:0] arr_below_reg;
 
   wire [SEQ_WINDOW-1:0] arr_held = held_reg[arr_flow_reg];
-  wire                  arr_any = held_any[arr_flow_reg];
+  wire                  arr_low = |(arr_held & arr_below_reg);
   wire                  arr_taken = arr_held[arr_pos_reg];
   wire                  arr_behind = arr_dist_reg[SEQ_W-1];
   wire                  arr_in_win = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
   wire                  arr_beyond = !arr_behind && !arr_in_win;
   wire                  arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
 
-  // Cases of a good cell
+  // Cases of a good cell. A move with no held cell below the target needs
+  // no forced release, whatever the flow holds above it.
   wire                  case_late = arr_good && arr_behind;
   wire                  case_park = arr_good && arr_forced_reg && arr_in_win && arr_taken;
   wire                  case_hold = arr_good && arr_in_win && !(arr_forced_reg && arr_taken);
-  wire                  case_slide = arr_good && !arr_forced_reg && !arr_any && arr_beyond;
-  wire                  case_force = arr_good && (arr_forced_reg || arr_any) && arr_beyond;
+  wire                  case_slide = arr_good && !arr_forced_reg && !arr_low && arr_beyond;
+  wire                  case_force = arr_good && (arr_forced_reg || arr_low) && arr_beyond;
   wire                  force_start = case_force && !arr_forced_reg && park_free;
   wire                  force_lost = case_force && !force_start;
 
@@ -477,6 +490,7 @@ module atq_rsq_flow #(
       end
       if (case_slide) begin
         exp_next[arr_flow]      = arr_slide_reg;
+        ready_next[arr_flow]    = arr_held[arr_slide_reg[WIN_W-1:0]];
         gap_next_next[arr_flow] = 1'b1;
       end
       if (case_slide && (lost_reg[arr_flow] != {LOST_W{1'b0}})) begin

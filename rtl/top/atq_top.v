@@ -212,6 +212,7 @@ module atq_top #(
   wire [              N*PW-1:0] void_dest;
   wire [                 N-1:0] ing_flush_busy;
   wire [                 N-1:0] egr_flush_idle;
+  wire [                 N-1:0] rsq_force_idle;
 
   // --------------------------------------------------------------------------
   // Plane inlets and outlets
@@ -591,7 +592,8 @@ module atq_top #(
       .chk_valid          (chk_valid),
       .replica_owed       (replica_owed),
       .ing_flush_busy     (ing_flush_busy),
-      .egr_flush_idle     (egr_flush_idle)
+      .egr_flush_idle     (egr_flush_idle),
+      .rsq_force_idle     (rsq_force_idle)
   );
 
   // --------------------------------------------------------------------------
@@ -712,6 +714,7 @@ module atq_top #(
           .rsq_credit_count   (rsq_credit_count),
           .cfg_gap_age        (cfg_gap_age),
           .rsq_idle           (rsq_idle),
+          .rsq_force_idle     (rsq_force_idle[port]),
           .ev                 (rsq_ev[port*EVW+:EVW])
       );
 

@@ -37,6 +37,7 @@ module tb_flush_smoke;
   logic [   N-1:0] flush_req = '0;
   logic [   N-1:0] flush_active;
   logic [   N-1:0] flush_restore;
+  logic [   N-1:0] flush_restore_early;
   logic [   N-1:0] flush_done;
   logic [   N-1:0] pick_valid = '0;
   logic [N*PW-1:0] pick_dest = '0;
@@ -48,27 +49,30 @@ module tb_flush_smoke;
   logic [   N-1:0] replica_owed = '0;
   logic [   N-1:0] ing_flush_busy = '0;
   logic [   N-1:0] egr_flush_idle = '1;
+  logic [   N-1:0] rsq_force_idle = '1;
 
   atq_flush #(
       .N_PORTS(N)
   ) u_dut (
-      .clk            (clk),
-      .rst            (rst),
-      .slot_start     (slot_start),
-      .flush_req      (flush_req),
-      .flush_active   (flush_active),
-      .flush_restore  (flush_restore),
-      .flush_done     (flush_done),
-      .pick_valid     (pick_valid),
-      .pick_dest      (pick_dest),
-      .void_valid     (void_valid),
-      .void_dest      (void_dest),
-      .tw_credit_valid(tw_credit_valid),
-      .tw_credit_dest (tw_credit_dest),
-      .chk_valid      (chk_valid),
-      .replica_owed   (replica_owed),
-      .ing_flush_busy (ing_flush_busy),
-      .egr_flush_idle (egr_flush_idle)
+      .clk                (clk),
+      .rst                (rst),
+      .slot_start         (slot_start),
+      .flush_req          (flush_req),
+      .flush_active       (flush_active),
+      .flush_restore      (flush_restore),
+      .flush_restore_early(flush_restore_early),
+      .flush_done         (flush_done),
+      .pick_valid         (pick_valid),
+      .pick_dest          (pick_dest),
+      .void_valid         (void_valid),
+      .void_dest          (void_dest),
+      .tw_credit_valid    (tw_credit_valid),
+      .tw_credit_dest     (tw_credit_dest),
+      .chk_valid          (chk_valid),
+      .replica_owed       (replica_owed),
+      .ing_flush_busy     (ing_flush_busy),
+      .egr_flush_idle     (egr_flush_idle),
+      .rsq_force_idle     (rsq_force_idle)
   );
 
   // --------------------------------------------------------------------------
@@ -91,6 +95,7 @@ module tb_flush_smoke;
   int ready_run           [N];
   int restores            [N];
   bit restore_prev        [N];
+  bit early_prev          [N];
   bit model_events_prev   [N];
   bit tb_picks_stop       [N];
   bit tb_retire_stop      [N];
@@ -179,6 +184,7 @@ module tb_flush_smoke;
         ready_prev[e]        = 1'b0;
         ready_run[e]         = 0;
         restore_prev[e]      = 1'b0;
+        early_prev[e]        = 1'b0;
         model_events_prev[e] = 1'b0;
       end
     end else begin
@@ -219,13 +225,18 @@ module tb_flush_smoke;
           fail($sformatf("egress %0d restored twice in one flush", e));
         if (flush_restore[e] && !model_active[e])
           fail($sformatf("egress %0d restored while not flushing", e));
+        if (flush_restore[e] != early_prev[e])
+          fail($sformatf(
+               "egress %0d restore %0d after early restore %0d", e, flush_restore[e], early_prev[e]
+               ));
+        early_prev[e] = flush_restore_early[e];
 
         // Restore conditions of this cycle
         if (model_active[e] && first_start[e] < 0 && slot_start) first_start[e] = cycle;
         whole_slot = first_start[e] >= 0 && cycle >= first_start[e] + `ATQ_SLOT_CYCLES;
         ready = model_active[e] && !restore_seen[e] && !flush_restore[e] && whole_slot &&
                 outstanding[e] == 0 && picks == 0 && falls == 0 && !replica_owed[e] &&
-                ing_flush_busy == '0 && egr_flush_idle[e];
+                ing_flush_busy == '0 && egr_flush_idle[e] && rsq_force_idle[e];
         ready_run[e] = ready ? ready_run[e] + 1 : 0;
         if (ready_run[e] > RESTORE_BOUND)
           fail($sformatf(
@@ -366,20 +377,22 @@ module tb_flush_smoke;
     wait (outstanding[7] == 0);
     retire_percent = 0;
     cycles(4);
-    for (int condition = 0; condition < 4; condition++) begin
+    for (int condition = 0; condition < 5; condition++) begin
       case (condition)
         0:       replica_owed[7] = 1'b1;
         1:       ing_flush_busy[12] = 1'b1;
         2:       egr_flush_idle[7] = 1'b0;
+        3:       rsq_force_idle[7] = 1'b0;
         default: ;
       endcase
       request(N'(1) << 7);
-      cycles(condition == 3 ? 0 : 40);
-      if (condition != 3 && !model_active[7])
+      cycles(condition == 4 ? 0 : 40);
+      if (condition != 4 && !model_active[7])
         fail($sformatf("condition %0d did not hold back the flush", condition));
       replica_owed[7]    = 1'b0;
       ing_flush_busy[12] = 1'b0;
       egr_flush_idle[7]  = 1'b1;
+      rsq_force_idle[7]  = 1'b1;
       wait_done(7, 20, $sformatf("condition %0d", condition));
       @(negedge clk);
     end

@@ -467,7 +467,8 @@ endtask
 // The first failing case of the forced move: cell 800 is lost, 801 to the
 // one two below the window above 800 are held, and the last two cells of
 // the window arrive in one slot, the higher one first. Every good cell is
-// delivered and none is late.
+// delivered and none is late. No held cell lies below the new expected
+// number 801, so the move takes effect at once and the store is not taken.
 task automatic case_forced_dr26();
   int flow = flow_of(14, 3);
   int force_before = force_count;
@@ -486,9 +487,41 @@ task automatic case_forced_dr26();
   send(1, 14, 3, 800 + SEQ_WINDOW - 1);
   finish_case("forced_dr26");
   if (got_late != late_before || released[flow] != 800 + SEQ_WINDOW
-      || force_count != force_before + 1) begin
-    $display("ERROR: forced_dr26: %0d late, %0d released, %0d moves", got_late - late_before,
-             released[flow], force_count - force_before);
+      || force_count != force_before) begin
+    $display("ERROR: forced_dr26: %0d late, %0d released, %0d forced releases",
+             got_late - late_before, released[flow], force_count - force_before);
+    errors++;
+  end
+endtask
+
+// Two flows that each lost cell 0 and hold 1 to SEQ_WINDOW - 2 receive
+// their forcing cells in one slot, one on each plane. No held cell lies
+// below the new expected number 1, so both moves take effect at once
+// without the park store, and every good cell of both flows is released
+// in order.
+task automatic case_forced_dr29();
+  int flow_a = flow_of(5, 1);
+  int flow_b = flow_of(6, 2);
+  int force_before = force_count;
+  int late_before;
+  for (int seq = 1; seq <= SEQ_WINDOW - 2; seq++) begin
+    send(0, 5, 1, seq);
+    send(1, 6, 2, seq);
+  end
+  wait_idle(8000, 0);
+  late_before = got_late;
+  send(0, 5, 1, 0, V_CRC);
+  send(1, 6, 2, 0, V_CRC);
+  send(0, 5, 1, SEQ_WINDOW);
+  send(1, 6, 2, SEQ_WINDOW);
+  send(0, 5, 1, SEQ_WINDOW - 1);
+  send(1, 6, 2, SEQ_WINDOW - 1);
+  finish_case("forced_dr29", 8000);
+  if (got_late != late_before || released[flow_a] != SEQ_WINDOW
+      || released[flow_b] != SEQ_WINDOW || force_count != force_before) begin
+    $display("ERROR: forced_dr29: %0d late, %0d and %0d released, %0d forced releases",
+             got_late - late_before, released[flow_a], released[flow_b],
+             force_count - force_before);
     errors++;
   end
 endtask
@@ -527,6 +560,38 @@ task automatic case_forced_dr27();
     $display("ERROR: forced_dr27: %0d moves", force_count - force_before);
     errors++;
   end
+endtask
+
+// An egress flush that starts during a long forced release. The restore
+// waits until the forced release has ended and the park store is free.
+task automatic case_flush_forced();
+  int k = SEQ_WINDOW * 5 / 8;
+  int s = SEQ_WINDOW + k;
+  bit seen_busy = 0;
+  bit left_early = 0;
+  for (int seq = 1; seq <= k; seq++) send(seq % 2, 10, 2, seq);
+  wait_idle(8000, 0);
+  send(0, 10, 2, s);
+  send(1, 10, 2, s - 1);
+  while (!u_dut.u_flow.force_reg) @(posedge clk);
+  flush_begin();
+  fork
+    begin
+      flush_wait_idle();
+      restore_egress();
+    end
+    while (restore_req || flush_active) begin
+      @(posedge clk);
+      if (!rsq_force_idle) seen_busy = 1;
+      if (u_dut.u_flow.flush_restore && u_dut.u_flow.force_reg) left_early = 1;
+    end
+  join
+  if (!seen_busy || left_early) begin
+    $display("ERROR: flush_forced: store seen taken %0d, restore during the forced release %0d",
+             seen_busy, left_early);
+    errors++;
+  end
+  finish_case("flush_forced", 8000);
 endtask
 
 // A protected flow sends one cell per slot with both copies in that slot,
@@ -658,6 +723,10 @@ task automatic run_cases();
   case_forced_dr26();
   do_reset(4);
   case_forced_dr27();
+  do_reset(4);
+  case_forced_dr29();
+  do_reset(4);
+  case_flush_forced();
   do_reset(4);
   case_pair_backlog();
   do_reset(4);

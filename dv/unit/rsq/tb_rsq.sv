@@ -72,6 +72,7 @@ module tb_rsq;
   logic                      flush_restore;
   logic                      flush_restore_early;
   wire                       rsq_idle;
+  wire                       rsq_force_idle;
   wire                       gap_arm_all_out;
   wire                       rel_valid;
   wire  [   `ATQ_ADDR_W-1:0] rel_addr;
@@ -162,6 +163,7 @@ module tb_rsq;
       .flush_active       (flush_active),
       .flush_restore_early(flush_restore_early),
       .rsq_idle           (rsq_idle),
+      .rsq_force_idle     (rsq_force_idle),
       .ev                 (ev)
   );
 
@@ -590,7 +592,8 @@ module tb_rsq;
         ref_flush_moved = 0;
         flush_req       = 0;
       end
-      if (next_phase == 3'd2 && restore_req && flush_active && !flush_restore) begin
+      if (next_phase == 3'd2 && restore_req && flush_active && !flush_restore && rsq_force_idle)
+      begin
         flush_restore_early <= 1'b1;
       end
       if (flush_restore_early) begin
