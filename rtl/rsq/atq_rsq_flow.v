@@ -59,17 +59,19 @@ module atq_rsq_flow #(
   // ==========================================================================
   // Restore copies
   // ==========================================================================
-  // The restore clears every flow table in one cycle. It is registered from
-  // its early form once per pair of flows, once for the forced release and
-  // once for the arrival and step registers, so that no copy drives more
-  // than about two hundred flops.
+  // The restore clears every flow table in one cycle, so it is registered
+  // from its early form once per pair of flows, once for the forced release
+  // and once for the arrival and step registers. No copy drives more than
+  // about two hundred flops. Reset still clears the tables directly, because
+  // its tree is built at placement.
   localparam CLEAR_SHIFT = 1;
   localparam CLEAR_GROUPS = (FLOWS + (1 << CLEAR_SHIFT) - 1) >> CLEAR_SHIFT;
   localparam CLEAR_FORCE = CLEAR_GROUPS;
   localparam CLEAR_PIPE = CLEAR_GROUPS + 1;
   localparam CLEAR_COPIES = CLEAR_GROUPS + 2;
 
-  reg [CLEAR_COPIES-1:0] clear_reg;
+  reg  [CLEAR_COPIES-1:0] clear_reg;
+  wire                    flush_restore;
 
   // Kept, because synthesis would merge equal copies into one register
   (* keep *) always
@@ -78,21 +80,21 @@ module atq_rsq_flow #(
       else clear_reg <= {CLEAR_COPIES{flush_restore_early}};
     end
 
-  wire                     flush_restore = clear_reg[CLEAR_PIPE];
+  assign flush_restore = clear_reg[CLEAR_PIPE];
 
   // ==========================================================================
   // Flow tables
   // ==========================================================================
-  reg     [     SEQ_W-1:0] exp_reg                               [0:FLOWS-1];
-  reg     [     SEQ_W-1:0] exp_next                              [0:FLOWS-1];
-  reg     [SEQ_WINDOW-1:0] held_reg                              [0:FLOWS-1];
-  reg     [SEQ_WINDOW-1:0] held_next                             [0:FLOWS-1];
-  reg     [    LOST_W-1:0] lost_reg                              [0:FLOWS-1];
-  reg     [    LOST_W-1:0] lost_next                             [0:FLOWS-1];
-  reg     [           1:0] timer_reg                             [0:FLOWS-1];
-  reg     [           1:0] timer_next                            [0:FLOWS-1];
-  reg     [     SEQ_W-1:0] start_reg                             [0:FLOWS-1];
-  reg     [     SEQ_W-1:0] start_next                            [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] exp_reg           [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] exp_next          [0:FLOWS-1];
+  reg     [SEQ_WINDOW-1:0] held_reg          [0:FLOWS-1];
+  reg     [SEQ_WINDOW-1:0] held_next         [0:FLOWS-1];
+  reg     [    LOST_W-1:0] lost_reg          [0:FLOWS-1];
+  reg     [    LOST_W-1:0] lost_next         [0:FLOWS-1];
+  reg     [           1:0] timer_reg         [0:FLOWS-1];
+  reg     [           1:0] timer_next        [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] start_reg         [0:FLOWS-1];
+  reg     [     SEQ_W-1:0] start_next        [0:FLOWS-1];
   reg     [     FLOWS-1:0] ready_reg;
   reg     [     FLOWS-1:0] ready_next;
   reg     [     FLOWS-1:0] gap_next_reg;
