@@ -898,10 +898,15 @@ signals in the following table.
        the cycle of ``flush_restore``.
    * - ``flush_restore``
      - N
-     - flush to rsv, dc, rsq
-     - One-cycle pulse: set the credit counters of e to their quotas (rsv),
-       clear the sequence numbers of flows to e (dc), clear the flow state
-       of e (rsq).
+     - flush to rsv, dc
+     - One-cycle pulse: set the credit counters of e to their quotas (rsv)
+       and clear the sequence numbers of flows to e (dc).
+   * - ``flush_restore_early``
+     - N
+     - flush to rsq
+     - ``flush_restore`` one cycle early. The resequencer registers one copy
+       of it per pair of flows and clears the flow state of e in the cycle
+       of ``flush_restore``, with no net of several thousand loads.
    * - ``flush_done``
      - N
      - flush to csr
@@ -932,13 +937,18 @@ signals in the following table.
      - egress to flush
      - Egress e holds no cell in its resequencer, buffer, contexts or
        packet queues, has no credit return pending, and is not sending.
+   * - ``rsq_force_idle``
+     - N
+     - rsq to flush
+     - The park store of egress e is free, so no forced release is in
+       progress. Registered from the state of the cycle before.
 
 The count of egress e rises with every pick for e and falls with every cell
 that leaves outlet e of either plane (``chk_valid``), every credit return
 of ``atq_twin`` for e (lag drops and cancelled copies) and every void for e.
 The flush of e restores when the count is zero, no replica is owed for e, no
-ingress is busy and the egress is idle, all in one cycle at least one whole
-slot after ``flush_active`` rose.
+ingress is busy and the egress is idle with its park store free, all in one
+cycle at least one whole slot after ``flush_active`` rose.
 
 The count takes up to N picks, N voids, N credit returns and two outlet
 cells of one egress in a cycle. It is updated two cycles after its events,

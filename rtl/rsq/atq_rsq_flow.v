@@ -211,43 +211,58 @@ module atq_rsq_flow #(
   // cell is handled, when no step of that flow is taken. A move of the same
   // flow handled in the lookup cycle is forwarded, and so is a restore. The
   // cells below the target of a move are marked by their distance from the
-  // expected number.
-  wire                     lookup_forced = force_reg && (force_flow_reg == lookup_flow);
-  wire                     lookup_step = step_valid_reg && (step_flow_reg == lookup_flow);
-  wire    [     SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
-  wire                     lookup_same = arr_flow_reg == lookup_flow;
-  wire    [     SEQ_W-1:0] lookup_target = lookup_seq - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
-  reg     [     SEQ_W-1:0] base_next;
-  reg     [     SEQ_W-1:0] below_exp;
-  reg     [     SEQ_W-1:0] below_span;
-  reg                      forced_next;
-  reg     [SEQ_WINDOW-1:0] below_next;
-  reg     [     WIN_W-1:0] below_offset;
-  integer                  below_index;
+  // expected number. Every candidate base is compared in parallel, so that
+  // the case of the cell handled in the lookup cycle only selects.
+  function [SEQ_WINDOW-1:0] below_mask;
+    input [SEQ_W-1:0] target;
+    input [SEQ_W-1:0] expected;
+    reg     [SEQ_W-1:0] span;
+    reg     [WIN_W-1:0] offset;
+    integer             index;
+    begin
+      span = target - expected;
+      for (index = 0; index < SEQ_WINDOW; index = index + 1) begin
+        offset = index[WIN_W-1:0] - expected[WIN_W-1:0];
+        below_mask[index] = (span >= SEQ_WINDOW[SEQ_W-1:0])
+                         || ({{(SEQ_W - WIN_W) {1'b0}}, offset} < span);
+      end
+    end
+  endfunction
+
+  wire                  lookup_forced = force_reg && (force_flow_reg == lookup_flow);
+  wire                  lookup_step = step_valid_reg && (step_flow_reg == lookup_flow);
+  wire [     SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
+  wire                  lookup_same = arr_flow_reg == lookup_flow;
+  wire [     SEQ_W-1:0] lookup_target = lookup_seq - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
+
+  // Candidates
+  wire [     SEQ_W-1:0] dist_exp = lookup_seq - lookup_exp;
+  wire [     SEQ_W-1:0] dist_target = lookup_seq - force_target_reg;
+  wire [     SEQ_W-1:0] dist_slide = lookup_seq - arr_slide_reg;
+  wire [SEQ_WINDOW-1:0] below_exp = below_mask(lookup_target, lookup_exp);
+  wire [SEQ_WINDOW-1:0] below_slide = below_mask(lookup_target, arr_slide_reg);
+  wire [SEQ_WINDOW-1:0] below_zero = below_mask(lookup_target, {SEQ_W{1'b0}});
+
+  reg  [     SEQ_W-1:0] dist_next;
+  reg                   forced_next;
+  reg  [SEQ_WINDOW-1:0] below_next;
 
   always @* begin
-    base_next   = lookup_forced ? force_target_reg : lookup_exp;
-    below_exp   = lookup_exp;
+    dist_next   = lookup_forced ? dist_target : dist_exp;
+    below_next  = below_exp;
     forced_next = lookup_forced;
     if (lookup_same && case_slide) begin
-      base_next   = arr_slide_reg;
-      below_exp   = arr_slide_reg;
+      dist_next   = dist_slide;
+      below_next  = below_slide;
       forced_next = 1'b0;
     end else if (lookup_same && force_start) begin
-      base_next   = arr_slide_reg;
+      dist_next   = dist_slide;
       forced_next = 1'b1;
     end
     if (flush_restore) begin
-      base_next   = {SEQ_W{1'b0}};
-      below_exp   = {SEQ_W{1'b0}};
+      dist_next   = lookup_seq;
+      below_next  = below_zero;
       forced_next = 1'b0;
-    end
-
-    below_span = lookup_target - below_exp;
-    for (below_index = 0; below_index < SEQ_WINDOW; below_index = below_index + 1) begin
-      below_offset = below_index[WIN_W-1:0] - below_exp[WIN_W-1:0];
-      below_next[below_index] = (below_span >= SEQ_WINDOW[SEQ_W-1:0])
-                             || ({{(SEQ_W - WIN_W) {1'b0}}, below_offset} < below_span);
     end
   end
 
@@ -262,7 +277,7 @@ module atq_rsq_flow #(
     end else begin
       arr_flow_reg   <= lookup_flow;
       arr_pos_reg    <= lookup_seq[WIN_W-1:0];
-      arr_dist_reg   <= lookup_seq - base_next;
+      arr_dist_reg   <= dist_next;
       arr_slide_reg  <= lookup_target;
       arr_forced_reg <= forced_next;
       arr_below_reg  <= below_next;
