@@ -337,7 +337,10 @@ The findings are listed in the following table.
      - atq_rsq unit case forced_dr29 (two flows of one egress force in one
        slot); forced_dr26 now checks that its move takes no store
      - fixed; forced_dr29 and forced_dr26 pass (make unit NAME=rsq, 16 and
-       8 ports)
+       8 ports). Top-level forced_dr26 fails on 8 ports (seed 1) against the
+       reference model of the old rule, which drops as late 5 cells that
+       follow a move with no held cell below the new expected number and
+       that the RTL keeps
    * - DR-30
      - Cells 100 and 105 of a flow are lost and 101 to 104 and 106 to 163
        are held. Cell 164 on plane 0 forces a move to 101, and 165 on plane
@@ -363,7 +366,8 @@ The findings are listed in the following table.
        atq_rsq checker (no restore while the store is taken); flush smoke
        test (the store alone holds back an idle egress)
      - fixed; flush_forced and the flush smoke test pass (make unit
-       NAME=rsq, 16 and 8 ports; make unit NAME=flush_smoke)
+       NAME=rsq, 16 and 8 ports; make unit NAME=flush_smoke), and top-level
+       out_flush and flush_unid pass on 8 ports
    * - DR-32
      - Both copies of a protected cell outlive the twin record timer and are
        eliminated as stale at their outlets. An eliminated copy arms no gap
