@@ -532,7 +532,7 @@ module atq_rsq_props #(
                               : force_mask == {WINDOW{1'b0}});
 
   // Every copy of the restore is registered from the same early form
-  wire clear_ok = &u_rsq.u_flow.clear_reg || !(|u_rsq.u_flow.clear_reg);
+  wire clear_ok = &u_rsq.u_flow.clear_copy || !(|u_rsq.u_flow.clear_copy);
 
   wire arrivals_ok = (!u_rsq.u_arrive.v0_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.wait1_valid_reg || slot_phase == 1) &&

@@ -468,7 +468,7 @@ bind atq_rsq atq_rsq_chk #(
     .rsq_credit_ready(rsq_credit_ready),
     .flush_active    (flush_active),
     .flush_restore   (u_flow.flush_restore),
-    .clear_agree     (&u_flow.clear_reg || !(|u_flow.clear_reg)),
+    .clear_agree     (&u_flow.clear_copy || !(|u_flow.clear_copy)),
     .rsq_idle        (rsq_idle),
     .arr_valid       (arr_valid),
     .lookup          ((slot_phase == 3'd0 && chk_p0_valid) || u_arrive.wait1_valid_reg),

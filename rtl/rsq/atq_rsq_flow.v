@@ -70,17 +70,28 @@ module atq_rsq_flow #(
   localparam CLEAR_PIPE = CLEAR_GROUPS + 1;
   localparam CLEAR_COPIES = CLEAR_GROUPS + 2;
 
-  reg  [CLEAR_COPIES-1:0] clear_reg;
+  wire [CLEAR_COPIES-1:0] clear_copy;
   wire                    flush_restore;
 
-  // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always
-    @(posedge clk) begin
-      if (rst) clear_reg <= {CLEAR_COPIES{1'b0}};
-      else clear_reg <= {CLEAR_COPIES{flush_restore_early}};
-    end
+  // Each copy is a register of its own. Synthesis merges the equal bits of
+  // one vector register whatever its attributes.
+  genvar copy;
+  generate
+    for (copy = 0; copy < CLEAR_COPIES; copy = copy + 1) begin : g_clear
+      reg clear_reg;
 
-  assign flush_restore = clear_reg[CLEAR_PIPE];
+      // Kept, because synthesis would merge equal copies into one register
+      (* keep *) always
+        @(posedge clk) begin
+          if (rst) clear_reg <= 1'b0;
+          else clear_reg <= flush_restore_early;
+        end
+
+      assign clear_copy[copy] = clear_reg;
+    end
+  endgenerate
+
+  assign flush_restore = clear_copy[CLEAR_PIPE];
 
   // ==========================================================================
   // Flow tables
@@ -569,7 +580,7 @@ module atq_rsq_flow #(
 
     // Restore at the end of an egress flush
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-      if (clear_reg[flow>>CLEAR_SHIFT]) begin
+      if (clear_copy[flow>>CLEAR_SHIFT]) begin
         exp_next[flow]      = {SEQ_W{1'b0}};
         held_next[flow]     = {SEQ_WINDOW{1'b0}};
         lost_next[flow]     = {LOST_W{1'b0}};
@@ -579,7 +590,7 @@ module atq_rsq_flow #(
         gap_next_next[flow] = 1'b0;
       end
     end
-    if (clear_reg[CLEAR_FORCE]) begin
+    if (clear_copy[CLEAR_FORCE]) begin
       force_next      = 1'b0;
       force_mask_next = {SEQ_WINDOW{1'b0}};
       park_next       = {SEQ_WINDOW{1'b0}};
