@@ -529,7 +529,10 @@ module atq_rsq_props #(
       (!placing || ((slot_phase == 0 || slot_phase >= 3) && park[place_pos] &&
                     !force_mask[place_pos])) &&
       (u_rsq.u_flow.force_reg ? (force_mask & ~force_held) == {WINDOW{1'b0}}
-                              : force_mask == {WINDOW{1'b0}});
+                              : force_mask == {WINDOW{1'b0}}) &&
+      u_rsq.u_flow.force_sel_reg == (u_rsq.u_flow.force_reg ?
+                                     {{(FLOWS - 1) {1'b0}}, 1'b1} << u_rsq.u_flow.force_flow_reg
+                                     : {FLOWS{1'b0}});
 
   // Every copy of the restore is registered from the same early form
   wire clear_ok = &u_rsq.u_flow.clear_copy || !(|u_rsq.u_flow.clear_copy);

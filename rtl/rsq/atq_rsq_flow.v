@@ -117,6 +117,7 @@ module atq_rsq_flow #(
   reg                      force_reg;
   reg                      force_next;
   reg     [    FLOW_W-1:0] force_flow_reg;
+  reg     [     FLOWS-1:0] force_sel_reg;
   reg     [    FLOW_W-1:0] force_flow_next;
   reg     [     SEQ_W-1:0] force_target_reg;
   reg     [     SEQ_W-1:0] force_target_next;
@@ -305,7 +306,9 @@ module atq_rsq_flow #(
   // the first set bit below it. The flow of a forced release searches only
   // the cells below its target. A plain pick of a flow whose forced release
   // started after the pick is void, so that the release keeps its phases.
-  wire                     rel_forced = force_reg && (force_flow_reg == rel_flow);
+  // The flow of a forced release is also kept one-hot, so that the release
+  // step finds it from the one-hot pick, off the fanout of the pick flow.
+  wire                     rel_forced = |(pick_sel & force_sel_reg);
   wire                     rel_pick = pick_valid && (pick_forced || !rel_forced);
   wire    [SEQ_WINDOW-1:0] rel_row = held_reg[rel_flow];
   wire    [SEQ_WINDOW-1:0] rel_held = rel_forced ? force_mask_reg : rel_row;
@@ -612,6 +615,7 @@ module atq_rsq_flow #(
       gap_next_reg     <= {FLOWS{1'b0}};
       force_reg        <= 1'b0;
       force_flow_reg   <= {FLOW_W{1'b0}};
+      force_sel_reg    <= {FLOWS{1'b0}};
       force_target_reg <= {SEQ_W{1'b0}};
       force_mask_reg   <= {SEQ_WINDOW{1'b0}};
       park_reg         <= {SEQ_WINDOW{1'b0}};
@@ -626,16 +630,18 @@ module atq_rsq_flow #(
         timer_reg[reg_index] <= timer_next[reg_index];
         start_reg[reg_index] <= start_next[reg_index];
       end
-      ready_reg        <= ready_next;
-      gap_next_reg     <= gap_next_next;
-      force_reg        <= force_next;
-      force_flow_reg   <= force_flow_next;
+      ready_reg <= ready_next;
+      gap_next_reg <= gap_next_next;
+      force_reg <= force_next;
+      force_flow_reg <= force_flow_next;
+      force_sel_reg    <= force_next ? ({{(FLOWS - 1) {1'b0}}, 1'b1} << force_flow_next)
+                                     : {FLOWS{1'b0}};
       force_target_reg <= force_target_next;
-      force_mask_reg   <= force_mask_next;
-      park_reg         <= park_next;
-      place_reg        <= rel_place && !flush_restore;
-      place_pos_reg    <= rel_pos;
-      scan_reg         <= scan_next;
+      force_mask_reg <= force_mask_next;
+      park_reg <= park_next;
+      place_reg <= rel_place && !flush_restore;
+      place_pos_reg <= rel_pos;
+      scan_reg <= scan_next;
     end
   end
 
