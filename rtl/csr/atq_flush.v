@@ -14,6 +14,7 @@ module atq_flush #(
     input  wire [N_PORTS-1:0] flush_req,
     output wire [N_PORTS-1:0] flush_active,
     output wire [N_PORTS-1:0] flush_restore,
+    output wire [N_PORTS-1:0] flush_restore_early,
     output wire [N_PORTS-1:0] flush_done,
 
     // Cells entering and leaving the count, per ingress or outlet
@@ -28,7 +29,8 @@ module atq_flush #(
     // Completion conditions
     input wire [N_PORTS-1:0] replica_owed,
     input wire [N_PORTS-1:0] ing_flush_busy,
-    input wire [N_PORTS-1:0] egr_flush_idle
+    input wire [N_PORTS-1:0] egr_flush_idle,
+    input wire [N_PORTS-1:0] rsq_force_idle
 );
 
   // --------------------------------------------------------------------------
@@ -152,7 +154,7 @@ module atq_flush #(
                                     (count_reg[egress*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) &&
                                     pipe_idle[egress] && !event_now[egress] &&
                                     !replica_owed[egress] && ingress_idle &&
-                                    egr_flush_idle[egress];
+                                    egr_flush_idle[egress] && rsq_force_idle[egress];
     end
   endgenerate
 
@@ -213,8 +215,9 @@ module atq_flush #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign flush_active  = active_reg;
-  assign flush_restore = restore_reg;
-  assign flush_done    = done_reg;
+  assign flush_active        = active_reg;
+  assign flush_restore       = restore_reg;
+  assign flush_restore_early = restore_next;
+  assign flush_done          = done_reg;
 
 endmodule

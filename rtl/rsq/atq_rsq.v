@@ -72,8 +72,9 @@ module atq_rsq #(
     output wire [ `ATQ_CREDIT_W-1:0] rsq_credit_count,
     input  wire [   `ATQ_SLOT_W-1:0] cfg_gap_age,
     input  wire                      flush_active,
-    input  wire                      flush_restore,
+    input  wire                      flush_restore_early,
     output wire                      rsq_idle,
+    output wire                      rsq_force_idle,
     output wire [     `ATQ_EV_W-1:0] ev
 );
 
@@ -216,45 +217,47 @@ module atq_rsq #(
   wire [FLOWS-1:0] flow_held;
   wire force_valid;
   wire [FLOW_W-1:0] force_flow;
+  wire park_idle;
 
   atq_rsq_flow #(
       .N_PORTS   (N_PORTS),
       .SEQ_WINDOW(SEQ_WINDOW)
   ) u_flow (
-      .clk           (clk),
-      .rst           (rst),
-      .slot_count    (slot_count),
-      .cfg_gap_age   (cfg_gap_age),
-      .flush_active  (flush_active),
-      .flush_restore (flush_restore),
-      .gap_arm_all_in(gap_arm_all_in),
-      .lookup_flow   (lookup_flow),
-      .lookup_seq    (lookup_seq),
-      .arr_good      (arr_good),
-      .fail_arm      (fail_arm),
-      .fail_flow     (fail_flow),
-      .pick_valid    (pick_valid),
-      .pick_flow     (pick_flow),
-      .pick_sel      (pick_sel),
-      .pick_forced   (pick_forced),
-      .flush_step    (flush_step),
-      .arr_flow      (arr_flow),
-      .store         (store),
-      .park          (park),
-      .store_pos     (store_pos),
-      .dropped       (dropped),
-      .rel_go        (rel_go),
-      .rel_flow      (rel_flow),
-      .rel_pos       (rel_pos),
-      .rel_gap       (rel_gap),
-      .place_valid   (place_valid),
-      .place_flow    (place_flow),
-      .place_pos     (place_pos),
-      .flow_ready    (flow_ready),
-      .flow_pend     (flow_pend),
-      .flow_held     (flow_held),
-      .force_valid   (force_valid),
-      .force_flow    (force_flow)
+      .clk                (clk),
+      .rst                (rst),
+      .slot_count         (slot_count),
+      .cfg_gap_age        (cfg_gap_age),
+      .flush_active       (flush_active),
+      .flush_restore_early(flush_restore_early),
+      .gap_arm_all_in     (gap_arm_all_in),
+      .lookup_flow        (lookup_flow),
+      .lookup_seq         (lookup_seq),
+      .arr_good           (arr_good),
+      .fail_arm           (fail_arm),
+      .fail_flow          (fail_flow),
+      .pick_valid         (pick_valid),
+      .pick_flow          (pick_flow),
+      .pick_sel           (pick_sel),
+      .pick_forced        (pick_forced),
+      .flush_step         (flush_step),
+      .arr_flow           (arr_flow),
+      .store              (store),
+      .park               (park),
+      .store_pos          (store_pos),
+      .dropped            (dropped),
+      .rel_go             (rel_go),
+      .rel_flow           (rel_flow),
+      .rel_pos            (rel_pos),
+      .rel_gap            (rel_gap),
+      .place_valid        (place_valid),
+      .place_flow         (place_flow),
+      .place_pos          (place_pos),
+      .flow_ready         (flow_ready),
+      .flow_pend          (flow_pend),
+      .flow_held          (flow_held),
+      .force_valid        (force_valid),
+      .force_flow         (force_flow),
+      .park_idle          (park_idle)
   );
 
   atq_rsq_pick #(
@@ -454,7 +457,8 @@ module atq_rsq #(
     end
   end
 
-  assign rsq_idle = idle_reg;
+  assign rsq_idle       = idle_reg;
+  assign rsq_force_idle = park_idle;
 
   // ==========================================================================
   // Events

@@ -15,7 +15,7 @@ module atq_rsq_flow #(
     input  wire [`ATQ_SLOT_W-1:0] slot_count,
     input  wire [`ATQ_SLOT_W-1:0] cfg_gap_age,
     input  wire                   flush_active,
-    input  wire                   flush_restore,
+    input  wire                   flush_restore_early,
     input  wire                   gap_arm_all_in,
     input  wire [     FLOW_W-1:0] lookup_flow,
     input  wire [ `ATQ_SEQ_W-1:0] lookup_seq,
@@ -43,7 +43,8 @@ module atq_rsq_flow #(
     output wire [      FLOWS-1:0] flow_pend,
     output wire [      FLOWS-1:0] flow_held,
     output wire                   force_valid,
-    output wire [     FLOW_W-1:0] force_flow
+    output wire [     FLOW_W-1:0] force_flow,
+    output wire                   park_idle
 );
 
   localparam SEQ_W = `ATQ_SEQ_W;
@@ -54,6 +55,43 @@ module atq_rsq_flow #(
   localparam [1:0] T_RUN = 2'd1;
   localparam [1:0] T_WAIT = 2'd2;
   localparam [1:0] T_PEND = 2'd3;
+
+  // ==========================================================================
+  // Restore copies
+  // ==========================================================================
+  // The restore clears every flow table in one cycle, so it is registered
+  // from its early form once per pair of flows, once for the forced release
+  // and once for the arrival and step registers. No copy drives more than
+  // about two hundred flops. Reset still clears the tables directly, because
+  // its tree is built at placement.
+  localparam CLEAR_SHIFT = 1;
+  localparam CLEAR_GROUPS = (FLOWS + (1 << CLEAR_SHIFT) - 1) >> CLEAR_SHIFT;
+  localparam CLEAR_FORCE = CLEAR_GROUPS;
+  localparam CLEAR_PIPE = CLEAR_GROUPS + 1;
+  localparam CLEAR_COPIES = CLEAR_GROUPS + 2;
+
+  wire [CLEAR_COPIES-1:0] clear_copy;
+  wire                    flush_restore;
+
+  // Each copy is a register of its own. Synthesis merges the equal bits of
+  // one vector register whatever its attributes.
+  genvar copy;
+  generate
+    for (copy = 0; copy < CLEAR_COPIES; copy = copy + 1) begin : g_clear
+      reg clear_reg;
+
+      // Kept, because synthesis would merge equal copies into one register
+      (* keep *) always
+        @(posedge clk) begin
+          if (rst) clear_reg <= 1'b0;
+          else clear_reg <= flush_restore_early;
+        end
+
+      assign clear_copy[copy] = clear_reg;
+    end
+  endgenerate
+
+  assign flush_restore = clear_copy[CLEAR_PIPE];
 
   // ==========================================================================
   // Flow tables
@@ -79,6 +117,7 @@ module atq_rsq_flow #(
   reg                      force_reg;
   reg                      force_next;
   reg     [    FLOW_W-1:0] force_flow_reg;
+  reg     [     FLOWS-1:0] force_sel_reg;
   reg     [    FLOW_W-1:0] force_flow_next;
   reg     [     SEQ_W-1:0] force_target_reg;
   reg     [     SEQ_W-1:0] force_target_next;
@@ -127,8 +166,19 @@ module atq_rsq_flow #(
   assign force_valid = force_reg;
   assign force_flow  = force_flow_reg;
 
-  wire                  park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
-  wire                  force_left = |force_mask_reg;
+  wire park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
+  wire force_left = |force_mask_reg;
+
+  // The flush control reads the store one cycle late. No forced release can
+  // start while a flush runs, so the lag never lets a flush complete early.
+  reg  park_idle_reg;
+
+  always @(posedge clk) begin
+    if (rst) park_idle_reg <= 1'b1;
+    else park_idle_reg <= park_free;
+  end
+
+  assign park_idle = park_idle_reg;
 
   // ==========================================================================
   // Arrival classification
@@ -144,19 +194,20 @@ module atq_rsq_flow #(
   reg  [SEQ_WINDOW-1:0] arr_below_reg;
 
   wire [SEQ_WINDOW-1:0] arr_held = held_reg[arr_flow_reg];
-  wire                  arr_any = held_any[arr_flow_reg];
+  wire                  arr_low = |(arr_held & arr_below_reg);
   wire                  arr_taken = arr_held[arr_pos_reg];
   wire                  arr_behind = arr_dist_reg[SEQ_W-1];
   wire                  arr_in_win = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
   wire                  arr_beyond = !arr_behind && !arr_in_win;
   wire                  arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
 
-  // Cases of a good cell
+  // Cases of a good cell. A move with no held cell below the target needs
+  // no forced release, whatever the flow holds above it.
   wire                  case_late = arr_good && arr_behind;
   wire                  case_park = arr_good && arr_forced_reg && arr_in_win && arr_taken;
   wire                  case_hold = arr_good && arr_in_win && !(arr_forced_reg && arr_taken);
-  wire                  case_slide = arr_good && !arr_forced_reg && !arr_any && arr_beyond;
-  wire                  case_force = arr_good && (arr_forced_reg || arr_any) && arr_beyond;
+  wire                  case_slide = arr_good && !arr_forced_reg && !arr_low && arr_beyond;
+  wire                  case_force = arr_good && (arr_forced_reg || arr_low) && arr_beyond;
   wire                  force_start = case_force && !arr_forced_reg && park_free;
   wire                  force_lost = case_force && !force_start;
 
@@ -172,43 +223,58 @@ module atq_rsq_flow #(
   // cell is handled, when no step of that flow is taken. A move of the same
   // flow handled in the lookup cycle is forwarded, and so is a restore. The
   // cells below the target of a move are marked by their distance from the
-  // expected number.
-  wire                     lookup_forced = force_reg && (force_flow_reg == lookup_flow);
-  wire                     lookup_step = step_valid_reg && (step_flow_reg == lookup_flow);
-  wire    [     SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
-  wire                     lookup_same = arr_flow_reg == lookup_flow;
-  wire    [     SEQ_W-1:0] lookup_target = lookup_seq - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
-  reg     [     SEQ_W-1:0] base_next;
-  reg     [     SEQ_W-1:0] below_exp;
-  reg     [     SEQ_W-1:0] below_span;
-  reg                      forced_next;
-  reg     [SEQ_WINDOW-1:0] below_next;
-  reg     [     WIN_W-1:0] below_offset;
-  integer                  below_index;
+  // expected number. Every candidate base is compared in parallel, so that
+  // the case of the cell handled in the lookup cycle only selects.
+  function [SEQ_WINDOW-1:0] below_mask;
+    input [SEQ_W-1:0] target;
+    input [SEQ_W-1:0] expected;
+    reg     [SEQ_W-1:0] span;
+    reg     [WIN_W-1:0] offset;
+    integer             index;
+    begin
+      span = target - expected;
+      for (index = 0; index < SEQ_WINDOW; index = index + 1) begin
+        offset = index[WIN_W-1:0] - expected[WIN_W-1:0];
+        below_mask[index] = (span >= SEQ_WINDOW[SEQ_W-1:0])
+                         || ({{(SEQ_W - WIN_W) {1'b0}}, offset} < span);
+      end
+    end
+  endfunction
+
+  wire                  lookup_forced = force_reg && (force_flow_reg == lookup_flow);
+  wire                  lookup_step = step_valid_reg && (step_flow_reg == lookup_flow);
+  wire [     SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
+  wire                  lookup_same = arr_flow_reg == lookup_flow;
+  wire [     SEQ_W-1:0] lookup_target = lookup_seq - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
+
+  // Candidates
+  wire [     SEQ_W-1:0] dist_exp = lookup_seq - lookup_exp;
+  wire [     SEQ_W-1:0] dist_target = lookup_seq - force_target_reg;
+  wire [     SEQ_W-1:0] dist_slide = lookup_seq - arr_slide_reg;
+  wire [SEQ_WINDOW-1:0] below_exp = below_mask(lookup_target, lookup_exp);
+  wire [SEQ_WINDOW-1:0] below_slide = below_mask(lookup_target, arr_slide_reg);
+  wire [SEQ_WINDOW-1:0] below_zero = below_mask(lookup_target, {SEQ_W{1'b0}});
+
+  reg  [     SEQ_W-1:0] dist_next;
+  reg                   forced_next;
+  reg  [SEQ_WINDOW-1:0] below_next;
 
   always @* begin
-    base_next   = lookup_forced ? force_target_reg : lookup_exp;
-    below_exp   = lookup_exp;
+    dist_next   = lookup_forced ? dist_target : dist_exp;
+    below_next  = below_exp;
     forced_next = lookup_forced;
     if (lookup_same && case_slide) begin
-      base_next   = arr_slide_reg;
-      below_exp   = arr_slide_reg;
+      dist_next   = dist_slide;
+      below_next  = below_slide;
       forced_next = 1'b0;
     end else if (lookup_same && force_start) begin
-      base_next   = arr_slide_reg;
+      dist_next   = dist_slide;
       forced_next = 1'b1;
     end
     if (flush_restore) begin
-      base_next   = {SEQ_W{1'b0}};
-      below_exp   = {SEQ_W{1'b0}};
+      dist_next   = lookup_seq;
+      below_next  = below_zero;
       forced_next = 1'b0;
-    end
-
-    below_span = lookup_target - below_exp;
-    for (below_index = 0; below_index < SEQ_WINDOW; below_index = below_index + 1) begin
-      below_offset = below_index[WIN_W-1:0] - below_exp[WIN_W-1:0];
-      below_next[below_index] = (below_span >= SEQ_WINDOW[SEQ_W-1:0])
-                             || ({{(SEQ_W - WIN_W) {1'b0}}, below_offset} < below_span);
     end
   end
 
@@ -223,7 +289,7 @@ module atq_rsq_flow #(
     end else begin
       arr_flow_reg   <= lookup_flow;
       arr_pos_reg    <= lookup_seq[WIN_W-1:0];
-      arr_dist_reg   <= lookup_seq - base_next;
+      arr_dist_reg   <= dist_next;
       arr_slide_reg  <= lookup_target;
       arr_forced_reg <= forced_next;
       arr_below_reg  <= below_next;
@@ -240,7 +306,9 @@ module atq_rsq_flow #(
   // the first set bit below it. The flow of a forced release searches only
   // the cells below its target. A plain pick of a flow whose forced release
   // started after the pick is void, so that the release keeps its phases.
-  wire                     rel_forced = force_reg && (force_flow_reg == rel_flow);
+  // The flow of a forced release is also kept one-hot, so that the release
+  // step finds it from the one-hot pick, off the fanout of the pick flow.
+  wire                     rel_forced = |(pick_sel & force_sel_reg);
   wire                     rel_pick = pick_valid && (pick_forced || !rel_forced);
   wire    [SEQ_WINDOW-1:0] rel_row = held_reg[rel_flow];
   wire    [SEQ_WINDOW-1:0] rel_held = rel_forced ? force_mask_reg : rel_row;
@@ -453,6 +521,7 @@ module atq_rsq_flow #(
       end
       if (case_slide) begin
         exp_next[arr_flow]      = arr_slide_reg;
+        ready_next[arr_flow]    = arr_held[arr_slide_reg[WIN_W-1:0]];
         gap_next_next[arr_flow] = 1'b1;
       end
       if (case_slide && (lost_reg[arr_flow] != {LOST_W{1'b0}})) begin
@@ -513,16 +582,18 @@ module atq_rsq_flow #(
     end
 
     // Restore at the end of an egress flush
-    if (flush_restore) begin
-      for (flow = 0; flow < FLOWS; flow = flow + 1) begin
-        exp_next[flow]   = {SEQ_W{1'b0}};
-        held_next[flow]  = {SEQ_WINDOW{1'b0}};
-        lost_next[flow]  = {LOST_W{1'b0}};
-        timer_next[flow] = T_IDLE;
-        start_next[flow] = {SEQ_W{1'b0}};
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      if (clear_copy[flow>>CLEAR_SHIFT]) begin
+        exp_next[flow]      = {SEQ_W{1'b0}};
+        held_next[flow]     = {SEQ_WINDOW{1'b0}};
+        lost_next[flow]     = {LOST_W{1'b0}};
+        timer_next[flow]    = T_IDLE;
+        start_next[flow]    = {SEQ_W{1'b0}};
+        ready_next[flow]    = 1'b0;
+        gap_next_next[flow] = 1'b0;
       end
-      ready_next      = {FLOWS{1'b0}};
-      gap_next_next   = {FLOWS{1'b0}};
+    end
+    if (clear_copy[CLEAR_FORCE]) begin
       force_next      = 1'b0;
       force_mask_next = {SEQ_WINDOW{1'b0}};
       park_next       = {SEQ_WINDOW{1'b0}};
@@ -544,6 +615,7 @@ module atq_rsq_flow #(
       gap_next_reg     <= {FLOWS{1'b0}};
       force_reg        <= 1'b0;
       force_flow_reg   <= {FLOW_W{1'b0}};
+      force_sel_reg    <= {FLOWS{1'b0}};
       force_target_reg <= {SEQ_W{1'b0}};
       force_mask_reg   <= {SEQ_WINDOW{1'b0}};
       park_reg         <= {SEQ_WINDOW{1'b0}};
@@ -558,16 +630,18 @@ module atq_rsq_flow #(
         timer_reg[reg_index] <= timer_next[reg_index];
         start_reg[reg_index] <= start_next[reg_index];
       end
-      ready_reg        <= ready_next;
-      gap_next_reg     <= gap_next_next;
-      force_reg        <= force_next;
-      force_flow_reg   <= force_flow_next;
+      ready_reg <= ready_next;
+      gap_next_reg <= gap_next_next;
+      force_reg <= force_next;
+      force_flow_reg <= force_flow_next;
+      force_sel_reg    <= force_next ? ({{(FLOWS - 1) {1'b0}}, 1'b1} << force_flow_next)
+                                     : {FLOWS{1'b0}};
       force_target_reg <= force_target_next;
-      force_mask_reg   <= force_mask_next;
-      park_reg         <= park_next;
-      place_reg        <= rel_place && !flush_restore;
-      place_pos_reg    <= rel_pos;
-      scan_reg         <= scan_next;
+      force_mask_reg <= force_mask_next;
+      park_reg <= park_next;
+      place_reg <= rel_place && !flush_restore;
+      place_pos_reg <= rel_pos;
+      scan_reg <= scan_next;
     end
   end
 
