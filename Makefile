@@ -330,7 +330,7 @@ synth-report:
 # $* is the run name, its last word the port count. The flow stops at its
 # first error even under make -k, because the timing script would otherwise
 # start the failed synthesis step again.
-$(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl syn/merge.tcl
+$(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl syn/merge.tcl syn/module_classes.py
 	@rm -rf $(SYNTH_BUILD)/$* && mkdir -p $(SYNTH_BUILD)/$*
 	@echo "synth: $* started"
 	@cd $(SYNTH_BUILD)/$* && /usr/bin/time -f '%e s %M KB %U %S' -o time.txt \

@@ -30,14 +30,24 @@ export SYNTH_ARGS         = -noabc -noshare
 # The plane, the twin unit and the whole switch keep their repeated
 # modules, because read_slang elaborates every instance apart and a flat run
 # would map all 32 elements of a plane one by one. syn/merge.tcl points the
-# instances of equal parameters at one module and keeps it. The flow's
+# copies of equal content at one module and keeps it. The flow's
 # SYNTH_HIERARCHICAL mode is not used, because its first coarse pass ignores
 # SYNTH_ARGS and so runs the share pass, where the 8-port build stalled.
+# atq_dc and atq_rsq take the port index, so each instance is kept apart,
+# and their submodules are kept so that they are still mapped once.
 ATQ_KEEP_atq_plane := atq_se
 ATQ_KEEP_atq_twin  := atq_twin_ingress atq_twin_lookup
-ATQ_KEEP_atq_top   := atq_ing atq_rsv atq_dc atq_plane atq_se atq_pmon \
-                      atq_twin atq_twin_ingress atq_twin_lookup atq_flush \
-                      atq_rsq atq_rasm atq_egs atq_csr
+ATQ_KEEP_atq_top   := atq_ing \
+                      atq_rsv atq_rsv_egress atq_rsv_replica atq_rsv_pick atq_rsv_sched \
+                      atq_dc atq_dc_fetch atq_dc_hdr atq_dc_link atq_dc_twin \
+                      atq_plane atq_se \
+                      atq_pmon atq_pmon_link \
+                      atq_twin atq_twin_ingress atq_twin_record atq_twin_lookup \
+                      atq_flush \
+                      atq_rsq atq_rsq_arrive atq_rsq_flow atq_rsq_pick atq_rsq_free \
+                      atq_rsq_buf atq_rsq_out \
+                      atq_rasm atq_egs \
+                      atq_csr atq_csr_port
 ifneq ($(ATQ_KEEP_$(ATQ_TOP)),)
 export ATQ_KEEP_MODULES       = $(ATQ_KEEP_$(ATQ_TOP))
 export SYNTH_CANONICALIZE_TCL = $(ATQ_ROOT)/syn/merge.tcl
