@@ -346,5 +346,18 @@ $(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl syn/merge.tcl sy
 	@echo "synth: $* done in $$(cat $(SYNTH_BUILD)/$*/time.txt)"
 	@touch $@
 
+# Every unit of a whole-switch netlist is timed in its own run and written
+# as a timing model, and the top level is then timed with the models in
+# place. The buffering estimate did not end on a whole plane, so the whole
+# switch is not timed flat.
+SYNTH_UNIT_RUN   ?= atq_top_8
+SYNTH_UNIT_JOBS  ?= 2
+SYNTH_UNIT_LIMIT ?= 3600
+
+.PHONY: synth-units
+synth-units:
+	FLOW_HOME=$(FLOW_HOME) syn/unit_timing.sh $(SYNTH_BUILD) $(SYNTH_UNIT_RUN) \
+	  $(SYNTH_UNIT_JOBS) $(SYNTH_UNIT_LIMIT)
+
 include dv/coverage.mk
 include syn/pnr.mk

@@ -36,7 +36,7 @@ export SYNTH_ARGS         = -noabc -noshare
 # atq_dc and atq_rsq take the port index, so each instance is kept apart,
 # and their submodules are kept so that they are still mapped once.
 ATQ_KEEP_atq_plane := atq_se
-ATQ_KEEP_atq_twin  := atq_twin_ingress atq_twin_lookup
+ATQ_KEEP_atq_twin  := atq_twin_ingress atq_twin_lookup atq_twin_events
 ATQ_KEEP_atq_top   := atq_ing \
                       atq_rsv atq_rsv_egress atq_rsv_replica atq_rsv_pick atq_rsv_sched \
                       atq_dc atq_dc_fetch atq_dc_hdr atq_dc_link atq_dc_twin \

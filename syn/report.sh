@@ -23,7 +23,7 @@ slack() {
 # Start, end, logic depth (buffers left out) and slack of each failing path
 failing_paths() {
   awk '
-    /^==== buffered/ { found = 1 }
+    /^==== (buffered|assembled)/ { found = 1 }
     !found { next }
     /^Startpoint:/ { start = $2; depth = 0 }
     /^Endpoint:/ { end = $2 }
@@ -41,6 +41,7 @@ for run in "$@"; do
   reports=$build/$run/reports/ihp-sg13g2/$run/base
   stat=$reports/synth_stat.txt
   timing=$reports/atq_timing.rpt
+  assembled=$reports/atq_assembled.rpt
   if [ ! -s "$stat" ]; then
     echo "$run: report missing in $reports"
     status=1
@@ -57,12 +58,17 @@ for run in "$@"; do
   flops=$(awk '$NF ~ /^sg13g2_s?df/ { sum += $1 } END { print sum + 0 }' <<<"$totals")
   macros=$(awk '$NF ~ /^RM_IHPSG13/ { sum += $1 } END { print sum + 0 }' <<<"$totals")
   area=$(awk -F': ' '/Chip area for (top )?module/ { printf "%.0f", $2; exit }' <<<"$totals")
-  # A run without a timing report has no slack, which fails the report
+  # A run without a timing report has no slack, which fails the report. A
+  # whole-switch run of syn/unit_timing.sh has the assembled slack alone.
   wns_fp=missing
   wns_est=missing
   if [ -s "$timing" ]; then
     wns_fp=$(slack "$timing" floorplan)
     wns_est=$(slack "$timing" buffered)
+  elif [ -s "$assembled" ]; then
+    wns_fp=none
+    wns_est=$(slack "$assembled" assembled)
+    timing=$assembled
   else
     status=1
   fi
@@ -72,7 +78,8 @@ for run in "$@"; do
   number='^-?[0-9]+(\.[0-9]+)?$'
   values=("$cells" "$area" "$seconds" "$kilobytes")
   if [ -s "$timing" ]; then
-    values+=("$wns_fp" "$wns_est")
+    values+=("$wns_est")
+    [ "$wns_fp" = none ] || values+=("$wns_fp")
   fi
   for value in "${values[@]}"; do
     if ! [[ $value =~ $number ]]; then
@@ -83,7 +90,7 @@ for run in "$@"; do
   done
 
   if [ -s "$timing" ]; then
-    wns_fp=$(printf "%.2f" "$wns_fp")
+    [ "$wns_fp" = none ] && wns_fp=- || wns_fp=$(printf "%.2f" "$wns_fp")
     wns_est=$(printf "%.2f" "$wns_est")
   fi
   printf "%-14s %8d %8d %7d %12d %9s %9s %7.0f %7s %7.1f\n" "$run" "$cells" "$flops" \

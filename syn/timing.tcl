@@ -6,13 +6,18 @@ source $::env(SCRIPTS_DIR)/load.tcl
 # The largest units start from the synthesized netlist with a bare core
 # area, because the flow's floorplan step did not end on them in an hour.
 # ATQ_MODULE times one kept module of the netlist alone, with the port
-# budgets of the SDC on its own ports.
+# budgets of the SDC on its own ports. ATQ_NETLIST can name a netlist of the
+# results folder that holds the module under a plain name.
 set bare [expr {[info exists ::env(ATQ_FROM_SYNTH)] && $::env(ATQ_FROM_SYNTH)}]
 set report $::env(REPORTS_DIR)/atq_timing.rpt
 if {[info exists ::env(ATQ_MODULE)] && $::env(ATQ_MODULE) ne ""} {
   set ::env(DESIGN_NAME) $::env(ATQ_MODULE)
   set report $::env(REPORTS_DIR)/$::env(ATQ_REPORT)
-  load_design 1_2_yosys.v 1_2_yosys.sdc
+  set netlist 1_2_yosys.v
+  if {[info exists ::env(ATQ_NETLIST)] && $::env(ATQ_NETLIST) ne ""} {
+    set netlist $::env(ATQ_NETLIST)
+  }
+  load_design $netlist 1_2_yosys.sdc
   set bare 1
 } elseif {$bare} {
   load_design 1_synth.odb 1_synth.sdc
@@ -89,3 +94,12 @@ repair_design
 estimate_parasitics -placement
 
 report_slow $report "buffered"
+
+# ----------------------------------------------------------------------------
+# Timing model
+# ----------------------------------------------------------------------------
+# ATQ_MODEL writes the buffered module as a Liberty cell, so that the top
+# level can be timed with every unit in its place (syn/assemble.tcl).
+if {[info exists ::env(ATQ_MODEL)] && $::env(ATQ_MODEL) ne ""} {
+  write_timing_model -scene slow -cell_name $::env(ATQ_MODEL_CELL) $::env(ATQ_MODEL)
+}

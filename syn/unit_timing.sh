@@ -1,0 +1,85 @@
+#!/bin/bash
+# ============================================================================
+# unit_timing.sh : unit estimates and assembled timing of a kept netlist
+# ============================================================================
+# usage: syn/unit_timing.sh <build folder> <run> <jobs> <time limit in s>
+# Every unit module that the top level instantiates is timed in its own
+# OpenROAD run (timing.tcl with ATQ_MODULE) and written as a timing model.
+# The top level is then timed in OpenSTA with the models in place.
+set -u
+build=$1
+run=$2
+jobs=$3
+limit=$4
+root=$(cd "$(dirname "$0")/.." && pwd)
+dir=$build/$run
+base=ihp-sg13g2/$run/base
+results=$dir/results/$base
+netlist=$results/1_2_yosys.v
+reports=$dir/reports/$base
+objects=$dir/objects/$base
+ports=${run##*_}
+top=${run%_*}
+
+if [ ! -s "$netlist" ]; then
+  echo "unit_timing: no netlist $netlist"
+  exit 1
+fi
+mkdir -p "$reports" "$objects"
+python3 "$root/syn/netlist_units.py" units "$netlist" "$top" > "$objects/atq_units.txt" || exit 1
+
+# ----------------------------------------------------------------------------
+# Unit runs
+# ----------------------------------------------------------------------------
+unit() {
+  module=$1
+  model=$2
+  cd "$dir" || exit 1
+  python3 "$root/syn/netlist_units.py" module "$netlist" "$module" \
+    "$results/atq_unit_$model.v" "$model" || { echo "unit_timing: $model not written"; return; }
+  /usr/bin/time -f '%e s %M KB' -o "$reports/atq_unit_$model.time" \
+    timeout "$limit" make --no-print-directory -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" ATQ_RUN="$run" ATQ_TOP="$top" ATQ_PORTS="$ports" \
+    NUM_CORES=1 run RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM="atq_unit_$model" \
+    ATQ_MODULE="$model" ATQ_NETLIST="atq_unit_$model.v" ATQ_REPORT="atq_unit_$model.rpt" \
+    ATQ_MODEL="$objects/$model.lib" ATQ_MODEL_CELL="$model" > "$dir/unit_$model.log" 2>&1
+  if [ -s "$objects/$model.lib" ] && grep -q '^==== buffered' "$reports/atq_unit_$model.rpt"; then
+    echo "unit_timing: $model done in $(cat "$reports/atq_unit_$model.time")"
+  else
+    echo "unit_timing: $model failed, $dir/unit_$model.log"
+  fi
+}
+export -f unit
+export dir root run top ports netlist results reports objects limit
+
+# A unit whose model exists from an earlier run is not timed again
+awk '{ print $1, $2 }' "$objects/atq_units.txt" | while read -r module model; do
+  [ -s "$objects/$model.lib" ] || echo "$module $model"
+done | xargs -r -P "$jobs" -L 1 bash -c 'unit "$0" "$1"'
+
+# ----------------------------------------------------------------------------
+# Assembled top level
+# ----------------------------------------------------------------------------
+status=0
+libs="$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
+libs+=" $(ls "$PDK_ROOT"/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib | tr '\n' ' ')"
+while read -r module model _; do
+  if [ ! -s "$objects/$model.lib" ]; then
+    echo "unit_timing: no model of $module, the top level is not timed"
+    status=1
+  fi
+  libs+=" $objects/$model.lib"
+done < "$objects/atq_units.txt"
+[ $status = 0 ] || exit 1
+
+python3 "$root/syn/netlist_units.py" top "$netlist" "$top" "$objects/atq_assembled.v" || exit 1
+ATQ_LIBS="$libs" ATQ_TOP="$top" ATQ_TOP_NETLIST="$objects/atq_assembled.v" ATQ_SDC="$root/syn/atq.sdc" \
+  ATQ_REPORT="$reports/atq_assembled.rpt" \
+  /usr/bin/time -f '%e s %M KB' -o "$reports/atq_assembled.time" \
+  sta -no_init -no_splash -exit "$root/syn/assemble.tcl" > "$dir/assembled.log" 2>&1
+if ! grep -q '^==== assembled' "$reports/atq_assembled.rpt" 2>/dev/null \
+  || ! grep -q 'slack' "$reports/atq_assembled.rpt"; then
+  echo "unit_timing: assembled timing failed, $dir/assembled.log"
+  exit 1
+fi
+echo "unit_timing: assembled timing done in $(cat "$reports/atq_assembled.time")"
