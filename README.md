@@ -133,8 +133,8 @@ V), with the cell RAMs and the counter RAM mapped to the PDK's SRAM macros
 through the RAM wrappers. `syn/report.sh` prints one row per run. The
 estimated slack is after the flow's buffering estimate, because the
 floorplan slack before buffering is dominated by unbuffered high-fanout
-nets. The rows below were measured by `make synth`, each on the RTL named in
-the last column.
+nets. The rows below were measured by `make synth`, and the runs with kept
+modules also by `make synth-units`, each on the RTL named in the last column.
 
 | Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path | RTL |
 |---|---|---|---|---|---|---|---|
@@ -149,8 +149,8 @@ the last column.
 | atq_rsv, 8 ports | 237,251 | 7,294 | 0 | 2,367,621 | -0.22 | QUOTA input to the applied quota register of the credit block, 25 levels | before the quota path change and the turn class |
 | atq_rsv, 16 ports | | | | | not reached: stopped in ABC after 88 minutes | | this release without the turn class |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | this release |
-| atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | not reached for the whole plane; its four element modules alone 4.42, 4.43, 4.45 and 4.50 (stages 0 to 3) | element: sideband input to the uncorrectable-count output, or queue send place to the queue count | this release |
-| atq_twin, 16 ports | 747,575 | 28,275 | 0 | 8,978,801 | not reached for the whole unit; ingress block alone 3.55, lookups alone 7.25, 7.24, 5.61 and 2.74 (stages 0 to 3) | lookup of stage 3: offer identity input to the narrow offer register | this release |
+| atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place; the four element modules alone 4.42, 4.43, 4.45 and 4.50 (stages 0 to 3) | sideband input through the stage 0 element and the plane's uncorrectable count to its output | this release |
+| atq_twin, 16 ports | 693,596 | 28,275 | 0 | 8,962,195 | 2.73 with the modules in place; ingress block alone 3.13, lookups alone 7.25, 7.24, 5.61 and 2.73 (stages 0 to 3), event decoder alone 4.70 | lookup of stage 3: offer identity input to the narrow offer register | this release |
 | atq_top, 8 ports | | | | | not reached: stopped in Yosys after 26 minutes | | this release |
 
 The switch element keeps its storage with a write enable per place and beat
@@ -159,15 +159,44 @@ then a place select per output. Every unit that decodes the slot phase keeps
 registered copies of it, marked so that synthesis keeps them apart, so that
 no slot-timing net drives more than about a hundred loads.
 
-The plane, the twin unit and the whole switch are synthesized with every set
-of equal instances mapped once as a kept module (`syn/merge.tcl`), because
-the slang front end builds each instance as a module of its own. The 16-port
-plane maps its 32 elements as four modules, one per stage. The flow's
-buffering estimate did not end on the whole plane (stopped after 35 minutes
-at 4.9 GB) or on the whole twin unit, so each kept module was timed on its
-own with the port budgets of `syn/atq.sdc` (`timing.tcl` with `ATQ_MODULE`).
-Before buffering, the whole plane gave +0.55 ns and the whole twin unit +4.21
-ns. The 8-port build was stopped in Yosys's fine passes after 26 minutes, on
+The plane, the twin unit and the whole switch are synthesized with their
+repeated modules kept, and every set of copies with equal content is mapped
+once (`syn/merge.tcl`), because the slang front end builds each instance as
+a module of its own. The copies are compared after elaboration
+(`syn/module_classes.py`), so copies that take different parameters stay
+apart. The 16-port plane maps its 32 elements as four modules, one per
+stage. The twin unit maps its 16 ingress blocks as one module, its lookups
+as one module per stage and its two event decoders as one module. In the
+whole switch, atq_dc and atq_rsq take the port index and are kept once per
+port, and their submodules are mapped once.
+
+The flow's buffering estimate did not end on the whole plane (stopped after
+35 minutes at 4.9 GB), so a netlist with kept modules is timed by `make
+synth-units SYNTH_UNIT_RUN=<run>` (`syn/unit_timing.sh`). Every module that
+the top level instantiates is timed on its own with the port budgets of
+`syn/atq.sdc` (`timing.tcl` with `ATQ_MODULE`) and written as a timing
+model. OpenSTA then times the top level with every instance in place, so a
+path that crosses a module boundary is timed through both modules. The
+top-level nets keep their synthesized fanout and ideal wires in that step,
+because the models have no layout view for the buffering estimate. The
+worst slack of a whole unit is the lower of the assembled figure and the
+figures of its modules alone, because the models hold only the paths that
+reach a module port.
+
+The figures of the two 16-port units are listed in the following table.
+Between modules means a path from a register of one module to a register of
+another or of the top level.
+
+| Unit | Assembled worst slack (ns) | Between modules (ns) | Module runs | Assembly |
+|---|---|---|---|---|
+| atq_plane | +0.26 | +5.93 (stage 1 to stage 2 sideband) | 4, 122 to 142 s and 0.3 to 0.4 GB each | 4 s, 0.1 GB |
+| atq_twin | +2.73 | +6.18 (ingress block to the outlet register) | 6, 15 to 370 s and 0.2 to 0.8 GB each | 154 s, 1.8 GB |
+
+The synthesis took 738 s at 0.4 GB for the plane and 1,417 s at 0.7 GB for
+the twin unit. The twin row differs from its earlier figure (747,575 cells,
+8,978,801 um2) because the event decoders are now kept, while the flops are
+unchanged. Before buffering, the whole plane gave +0.55 ns and the whole
+twin unit +4.21 ns. The 8-port build was stopped in Yosys's fine passes after 26 minutes, on
 a machine loaded with other runs, and has no figure. The 16-port atq_rsv run
 spent about 10 minutes in Yosys and was stopped after 88 minutes in ABC's
 mapping of the flattened unit (546,496 nodes). Most of that logic is the
@@ -185,13 +214,13 @@ in each build, from the rows above.
 | atq_dc | 16 | 8 | 71,399 | 6,832 | 0 | 1,016,667 |
 | atq_plane | 2 | 2 | 717,278 | 177,853 | 0 | 15,277,742 |
 | atq_pmon | 1 | 1 | 130,039 | 2,950 | 0 | 1,384,721 |
-| atq_twin | 1 | 1 | 747,575 | 28,275 | 0 | 8,978,801 |
+| atq_twin | 1 | 1 | 693,596 | 28,275 | 0 | 8,962,195 |
 | atq_flush | 1 | 1 | 11,727 | 624 | 0 | 138,462 |
 | atq_rsq | 16 | 8 | 157,466 | 11,142 | 18 | 5,933,885 |
 | atq_rasm | 16 | 8 | 94,511 | 9,287 | 2 | 1,751,407 |
 | atq_egs | 16 | 8 | 11,212 | 1,462 | 0 | 189,050 |
 | atq_csr | 1 | 1 | 194,245 | 16,925 | 2 | 2,878,255 |
-| 16-port build without atq_rsv | | | 10,178,350 | 1,044,656 | 514 | 265,149,739 |
+| 16-port build without atq_rsv | | | 10,124,371 | 1,044,656 | 514 | 265,133,133 |
 
 The units shrink with the port count, so the 8-port total cannot be formed
 from these rows. The whole 4-port switch, synthesized for the gate-level
