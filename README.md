@@ -151,7 +151,7 @@ modules also by `make synth-units`, each on the RTL named in the last column.
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | this release |
 | atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place; the four element modules alone 4.42, 4.43, 4.45 and 4.50 (stages 0 to 3) | sideband input through the stage 0 element and the plane's uncorrectable count to its output | this release |
 | atq_twin, 16 ports | 693,596 | 28,275 | 0 | 8,962,195 | 2.73 with the modules in place; ingress block alone 3.13, lookups alone 7.25, 7.24, 5.61 and 2.73 (stages 0 to 3), event decoder alone 4.70 | lookup of stage 3: offer identity input to the narrow offer register | this release |
-| atq_top, 8 ports | | | | | not reached: stopped in Yosys after 26 minutes | | this release |
+| atq_top, 8 ports | | | | | not reached: with merged copies, still in ABC after 106 minutes, 31 of 50 modules mapped | | this release |
 
 The switch element keeps its storage with a write enable per place and beat
 and reads it through a beat select per place, shared by both outputs, and
@@ -196,8 +196,18 @@ The synthesis took 738 s at 0.4 GB for the plane and 1,417 s at 0.7 GB for
 the twin unit. The twin row differs from its earlier figure (747,575 cells,
 8,978,801 um2) because the event decoders are now kept, while the flops are
 unchanged. Before buffering, the whole plane gave +0.55 ns and the whole
-twin unit +4.21 ns. The 8-port build was stopped in Yosys's fine passes after 26 minutes, on
-a machine loaded with other runs, and has no figure. The 16-port atq_rsv run
+twin unit +4.21 ns.
+
+The first 8-port run, without merged copies, was stopped in Yosys's fine
+passes after 26 minutes. The run with merged copies (`make synth
+SYNTH_RUNS=atq_top_8`) elaborated and merged the design in 6.5 minutes at
+1.2 GB and reached ABC after about 40 minutes. After 106 minutes it was
+still in ABC at 1.8 GB, with 31 of its 50 modules mapped, and ABC had spent
+24 minutes on atq_rsq_flow without an end. The machine was shared with other
+synthesis runs, so Yosys had about a tenth of a processor. The 8-port
+figure and its assembled timing are therefore not reached.
+
+The 16-port atq_rsv run
 spent about 10 minutes in Yosys and was stopped after 88 minutes in ABC's
 mapping of the flattened unit (546,496 nodes). Most of that logic is the
 credit block, 18,306 cells for each of the 16 egresses, which forms each
@@ -284,21 +294,27 @@ The layout runs are listed in the following table. Each row was measured by
 The other 4-port units (`atq_ing`, `atq_rsv`, `atq_dc`, `atq_plane`,
 `atq_pmon`, `atq_twin`, `atq_rsq`) have not been laid out.
 
-The whole switch is also simulated at gate level at 4 ports. The netlist is
-the synthesis result of `make synth SYNTH_RUNS=atq_top_4
-SYNTH_BARE=atq_top_4` (1,443,623 cells, 191,223 flops, 130 SRAM macros; 86
-minutes and 4.47 GB in Yosys), with the SRAM macros as in the product, read
+The whole switch is also simulated at gate level at 4 ports. The netlist was
+synthesized by `make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4` in the
+flow's hierarchical mode, which keeps every instance as a module of its own
+(1,443,623 cells, 191,223 flops, 130 SRAM macros; 86 minutes and 4.47 GB in
+Yosys). With the present `syn/config.mk` the same command merges equal copies
+instead. The netlist is simulated with the SRAM macros as in the product, read
 through the PDK's behavioural macro models. `make gate-top-reset` starts the
 netlist from unknown state in Icarus, holds `rst_n` low for 8 cycles, and
 checks that every `tready`, `tvalid`, `pready`, `pslverr` and `irq` is known
-after the internal reset is released and stays known for 200 cycles. It
-passes (compile 109 s at 13.7 GB, run 106 s at 4.8 GB). 608 of the 644 data
-output bits stay unknown, as the data registers and RAMs have no reset.
-`make gate-top` runs tb_top with the C model on the same netlist in
-Verilator. It has not run: Verilator exceeded a 12 GB memory limit while
-reading the netlist. The bound checkers are left out of that build, because
-the netlist keeps none of the RTL names they bind to. `make gate-test` and
-`make gate-reset` pass on the atq_egs and atq_flush netlists.
+after the internal reset is released and stays known for 200 cycles. It passes
+(compile 109 s at 13.7 GB, run 106 s at 4.8 GB). 608 of the 644 data output
+bits stay unknown, as the data registers and RAMs have no reset. `make
+gate-top` runs tb_top with the C model on the same netlist in Verilator. It
+has not run: Verilator exceeded a 12 GB memory limit while reading the
+netlist. A 4-port run with merged copies (`make synth SYNTH_RUNS=atq_top_4
+SYNTH_NETLIST=atq_top_4`) was still in ABC after 106 minutes at 1.6 GB, with
+23 of its 40 modules mapped and 39 minutes spent on atq_rsq_flow, so `make
+gate-top` has not run on a merged netlist either. The bound checkers are left
+out of that build, because the netlist keeps none of the RTL names they bind
+to. `make gate-test` and `make gate-reset` pass on the atq_egs and atq_flush
+netlists.
 
 ## Known issues
 
