@@ -349,7 +349,7 @@ synth-report:
 # $* is the run name, its last word the port count. The flow stops at its
 # first error even under make -k, because the timing script would otherwise
 # start the failed synthesis step again.
-$(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl syn/merge.tcl
+$(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl syn/merge.tcl syn/module_classes.py
 	@rm -rf $(SYNTH_BUILD)/$* && mkdir -p $(SYNTH_BUILD)/$*
 	@echo "synth: $* started"
 	@cd $(SYNTH_BUILD)/$* && /usr/bin/time -f '%e s %M KB %U %S' -o time.txt \
@@ -364,6 +364,19 @@ $(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl syn/merge.tcl
 	  || { echo "synth: $* failed, $(SYNTH_BUILD)/$*/flow.log"; tail -5 flow.log; exit 1; }
 	@echo "synth: $* done in $$(cat $(SYNTH_BUILD)/$*/time.txt)"
 	@touch $@
+
+# Every unit of a whole-switch netlist is timed in its own run and written
+# as a timing model, and the top level is then timed with the models in
+# place. The buffering estimate did not end on a whole plane, so the whole
+# switch is not timed flat.
+SYNTH_UNIT_RUN   ?= atq_top_8
+SYNTH_UNIT_JOBS  ?= 2
+SYNTH_UNIT_LIMIT ?= 3600
+
+.PHONY: synth-units
+synth-units:
+	FLOW_HOME=$(FLOW_HOME) syn/unit_timing.sh $(SYNTH_BUILD) $(SYNTH_UNIT_RUN) \
+	  $(SYNTH_UNIT_JOBS) $(SYNTH_UNIT_LIMIT)
 
 include dv/coverage.mk
 include syn/pnr.mk
