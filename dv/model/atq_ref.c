@@ -666,6 +666,11 @@ typedef struct {
   int            force_held;
   int            force_plane;
 
+  /* Outlet cycle and new expected number of the last move that took
+   * effect at once on plane 0 with cells held */
+  long long      quick_cycle;
+  long long      quick_base;
+
   /* Release steps counted before slot step_slot of the release, as a
    * range, and the last slot with a plane 1 cell of the flow */
   long long      step_slot;
@@ -690,9 +695,14 @@ typedef struct {
   long long      behind;
 } rsq_flow_t;
 
-/* One park store per egress, taken by the flow whose forced release runs */
+/* One park store per egress, taken by the flow whose forced release runs,
+ * and the last move with cells held on any flow of the egress. Two such
+ * moves of different flows in one slot are a meeting. */
 typedef struct {
   rsq_flow_t *owner;
+  rsq_flow_t *move_flow;
+  long long   move_cycle;
+  long long   meetings;
 } rsq_store_t;
 
 static rsq_flow_t  *rsq_flows[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
@@ -992,22 +1002,25 @@ static int rsq_owed(rsq_flow_t *flow, long long base) {
   return owed;
 }
 
+/* Moves of two flows of one egress in one slot, both with cells held */
+static void rsq_meet(rsq_flow_t *flow, long long cycle) {
+  rsq_store_t *store = &rsq_stores[flow->egress];
+  if (store->move_flow && store->move_flow != flow && store->move_cycle == cycle) {
+    store->meetings++;
+  }
+  store->move_flow  = flow;
+  store->move_cycle = cycle;
+}
+
 /* Forced window move to a good cell s with s - E >= SEQ_WINDOW. The
  * expected number becomes s - SEQ_WINDOW + 1, and only the numbers below it
- * are skipped. With cells held, a forced release releases the held cells
- * below it in order and takes the park store, s is placed, and the flow
- * goes on with normal releases. The model takes the whole release at once,
- * so the timing is kept only to decide arrivals during it. */
-static int rsq_move(rsq_flow_t *flow, long long seq, int plane, long long cycle) {
-  long long base = seq - rsq_window() + 1;
-  int       owed = rsq_owed(flow, base);
-  long long v;
-
-  for (v = flow->expected; v < base; v++) {
-    if (!(*rsq_state(flow, v) & RSQ_HELD)) {
-      rsq_lose(flow, rsq_find(flow, v));
-    }
-  }
+ * are skipped. With a held cell below it, a forced release releases those
+ * cells in order and takes the park store, s is placed, and the flow goes
+ * on with normal releases. With none below it the move takes effect at
+ * once and leaves the store alone. The model takes the whole release at
+ * once, so the timing is kept only to decide arrivals during it. */
+static void rsq_force_start(rsq_flow_t *flow, long long seq, long long base, int owed, int plane,
+                            long long cycle) {
   flow->forced++;
   flow->force_seq   = seq;
   flow->force_base  = base;
@@ -1019,10 +1032,26 @@ static int rsq_move(rsq_flow_t *flow, long long seq, int plane, long long cycle)
   flow->steps_hi    = 0;
   flow->p1_slot     = -1;
   flow->p1_good     = 0;
-  flow->releasing   = flow->held > 0;
+  flow->releasing   = owed > 0;
+  flow->quick_cycle = -1;
   if (flow->releasing) {
     rsq_stores[flow->egress].owner = flow;
   }
+  if (flow->held > 0) {
+    rsq_meet(flow, cycle);
+  }
+}
+
+static int rsq_move(rsq_flow_t *flow, long long seq, int owed, int plane, long long cycle) {
+  long long base = seq - rsq_window() + 1;
+  long long v;
+
+  for (v = flow->expected; v < base; v++) {
+    if (!(*rsq_state(flow, v) & RSQ_HELD)) {
+      rsq_lose(flow, rsq_find(flow, v));
+    }
+  }
+  rsq_force_start(flow, seq, base, owed, plane, cycle);
 
   for (v = flow->expected; v < base && owed > 0; v++) {
     if (*rsq_state(flow, v) & RSQ_HELD) {
@@ -1034,7 +1063,38 @@ static int rsq_move(rsq_flow_t *flow, long long seq, int plane, long long cycle)
   if (*rsq_state(flow, base) & RSQ_HELD) {
     rsq_release_chain(flow, base);
   }
+  if (!flow->releasing && plane == 0) {
+    flow->quick_cycle = cycle;
+    flow->quick_base  = base;
+  }
   rsq_place(flow, seq, flow->releasing);
+  return REF_RSQ_FORCED;
+}
+
+/* Plane 1 cell in the slot of an immediate move on plane 0. The cells held
+ * from the new expected number on leave one step at a time, and the flow
+ * is not stepped in the cycles of its two cells, so this cell is compared
+ * with the expected number that the move set. It moves the window again
+ * when it lies a window beyond it, and then has held cells below its own
+ * new expected number and needs the park store. The model released those
+ * cells at the first move already, in the same order. */
+static int rsq_quick_again(rsq_flow_t *flow, long long seq, int plane, long long cycle) {
+  long long base = seq - rsq_window() + 1;
+  int       taken;
+
+  if (plane != 1 || flow->quick_cycle != cycle || base <= flow->quick_base ||
+      base > flow->expected) {
+    return REF_RSQ_UNTRACKED;
+  }
+  taken = rsq_store_taken(flow->egress, cycle);
+  if (taken == REF_YES) {
+    return rsq_drop(flow, seq);
+  }
+  if (taken == REF_UNKNOWN) {
+    return rsq_unsure_case(flow, seq, "moves its window while the park store may be taken");
+  }
+  rsq_force_start(flow, seq, base, (int)(base - flow->quick_base), plane, cycle);
+  rsq_place(flow, seq, 1);
   return REF_RSQ_FORCED;
 }
 
@@ -1042,7 +1102,9 @@ static int rsq_move(rsq_flow_t *flow, long long seq, int plane, long long cycle)
 static int rsq_good(rsq_flow_t *flow, long long seq, int plane, long long cycle) {
   long long window = rsq_window();
   int       during = rsq_in_release(flow, cycle);
+  int       owed;
   int       taken;
+  int       outcome;
 
   if (seq < flow->expected) {
     return rsq_late(flow, seq);
@@ -1061,19 +1123,25 @@ static int rsq_good(rsq_flow_t *flow, long long seq, int plane, long long cycle)
     return rsq_unsure_case(flow, seq, "beyond the forcing cell");
   }
 
+  outcome = rsq_quick_again(flow, seq, plane, cycle);
+  if (outcome != REF_RSQ_UNTRACKED) {
+    return outcome;
+  }
   if (seq - flow->expected < window) {
     return rsq_place(flow, seq, 0);
   }
 
-  /* A move with cells held needs the park store */
-  taken = flow->held > 0 ? rsq_store_taken(flow->egress, cycle) : REF_NO;
+  /* Only a move with a held cell below the new expected number needs the
+   * park store */
+  owed  = rsq_owed(flow, seq - window + 1);
+  taken = owed > 0 ? rsq_store_taken(flow->egress, cycle) : REF_NO;
   if (taken == REF_YES) {
     return rsq_drop(flow, seq);
   }
   if (taken == REF_UNKNOWN) {
     return rsq_unsure_case(flow, seq, "moves its window while the park store may be taken");
   }
-  return rsq_move(flow, seq, plane, cycle);
+  return rsq_move(flow, seq, owed, plane, cycle);
 }
 
 void ref_rsq_track(int ingress, int egress, int cls) {
@@ -1089,6 +1157,7 @@ void ref_rsq_track(int ingress, int egress, int cls) {
   flow->cls           = cls;
   flow->last_released = -1;
   flow->delivered_end = -1;
+  flow->quick_cycle   = -1;
   flow->open          = RSQ_NONE;
   flow->discarding    = RSQ_NONE;
   rsq_flows[ingress][egress][cls] = flow;
@@ -1250,6 +1319,18 @@ long long ref_rsq_parked(int egress)  { return rsq_sum(egress, 5); }
 long long ref_rsq_force_held(int egress) { return rsq_sum(egress, 6); }
 long long ref_rsq_held(int egress)    { return rsq_sum(egress, 7); }
 long long ref_rsq_behind(int egress)  { return rsq_sum(egress, 8); }
+
+long long ref_rsq_expected(int ingress, int egress, int cls) {
+  if (!valid_port(ingress) || !valid_port(egress) || cls < 0 || cls >= REF_CLASSES ||
+      !rsq_flows[ingress][egress][cls]) {
+    return -1;
+  }
+  return rsq_flows[ingress][egress][cls]->expected;
+}
+
+long long ref_rsq_meetings(int egress) {
+  return valid_port(egress) ? rsq_stores[egress].meetings : 0;
+}
 
 int ref_rsq_unsure(void) {
   return rsq_unsure;

@@ -158,6 +158,16 @@ long long   ref_rsq_parked(int egress);
 long long   ref_rsq_force_held(int egress);
 long long   ref_rsq_held(int egress);
 long long   ref_rsq_behind(int egress);
+
+/* Window moves of two flows of one egress in one slot, both flows with
+ * cells held. Only a move with a held cell below its new expected number
+ * takes the park store, so neither cell is dropped for want of it unless
+ * both need it. */
+long long   ref_rsq_meetings(int egress);
+
+/* Expected number of a tracked flow, unwrapped (-1 for a flow that is not
+ * tracked) */
+long long   ref_rsq_expected(int ingress, int egress, int cls);
 int         ref_rsq_unsure(void);
 const char *ref_rsq_msg(void);
 

@@ -160,6 +160,12 @@ package atq_ref_pkg;
   import "DPI-C" function longint ref_rsq_force_held(input int egress);
   import "DPI-C" function longint ref_rsq_held(input int egress);
   import "DPI-C" function longint ref_rsq_behind(input int egress);
+  import "DPI-C" function longint ref_rsq_meetings(input int egress);
+  import "DPI-C" function longint ref_rsq_expected(
+    input int ingress,
+    input int egress,
+    input int cls
+  );
   import "DPI-C" function int ref_rsq_unsure();
   import "DPI-C" function string ref_rsq_msg();
 
