@@ -11,13 +11,19 @@ bit rsq_follow_on;
 bit rsq_trace;
 int rsq_fail_src = -1;
 int rsq_fail_dest = -1;
+int rsq_flip_owner[$];
 longint rsq_outcomes[RSQ_OUTCOMES];
 longint rsq_distinct;
 
-// Cells flipped on a last-stage link fail their outlet check
+// Cells flipped on a last-stage link fail their outlet check. A flip armed
+// by rsq_arm_flow names its source in rsq_flip_owner, and the others
+// belong to rsq_fail_src.
 function automatic bit rsq_flipped(int src_port, int dest, int seq_number);
-  if (src_port != rsq_fail_src || dest != rsq_fail_dest) return 1'b0;
-  foreach (flip_seqs[k]) if (flip_seqs[k] == seq_number) return 1'b1;
+  if (dest != rsq_fail_dest) return 1'b0;
+  foreach (flip_seqs[k]) begin
+    int owner = (k < rsq_flip_owner.size()) ? rsq_flip_owner[k] : rsq_fail_src;
+    if (flip_seqs[k] == seq_number && owner == src_port) return 1'b1;
+  end
   return 1'b0;
 endfunction
 
@@ -68,6 +74,7 @@ task automatic rsq_start();
   rsq_trace = $test$plusargs("rsq_trace");
   foreach (rsq_outcomes[k]) rsq_outcomes[k] = 0;
   rsq_distinct = 0;
+  rsq_flip_owner.delete();
   outlet_log.delete();
   outlet_log_on = 1'b1;
   rsq_follow_on = 1'b1;
@@ -116,11 +123,19 @@ endtask
 // slides over the failed cells while the flow keeps arriving. The model
 // follows every outlet cell of the flow and gives the delivered packets
 // and RSQ_LATE.
+//
+// The cells that can fail are sent as one-cell packets and the rest of the
+// stream as 512-byte packets. Cells released ahead of a lost cell of their
+// packet keep their credits until the next release discards the packet,
+// so with a longer packet there the open packet and the held cells can
+// take the whole quota, the forcing cell is never sent, and only a timed
+// gap moves the flow on.
 task automatic test_forced_stream();
   int a = 3;
   int e = 5;
   int window = 1024 / N;
-  int packets = 3 * window / 8;
+  int singles = window / 2 + 16;
+  int packets = (3 * window - singles) / 8;
   int flipped;
 
   reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
@@ -139,6 +154,7 @@ task automatic test_forced_stream();
   wait_flip(1, 20000, "forced_stream");
 
   // Back-to-back stream, failing cells up to half a window
+  for (int k = 0; k < singles; k++) send(a, e, 1, 64, 0);
   for (int k = 0; k < packets; k++) send(a, e, 1, 512, 0);
   while (flip_seqs[$] < window / 2) begin
     flipped = flip_done;
@@ -149,6 +165,8 @@ task automatic test_forced_stream();
   foreach (flip_seqs[k])
     if (flip_seqs[k] >= window - 1)
       fail($sformatf("forced_stream: cell %0d failed beyond the forcing cell", flip_seqs[k]));
+    else if (flip_seqs[k] > singles)
+      fail($sformatf("forced_stream: cell %0d failed inside a 512-byte packet", flip_seqs[k]));
 
   drain();
   rsq_stop();
@@ -371,6 +389,132 @@ task automatic test_forced_dr26();
   for (int c = 0; c < 4; c++) set_class_thresh(a, c, 256);
   set_voq_thresh(a, 64);
   restore_quotas(16'(1 << a), e);
+endtask
+
+// --------------------------------------------------------------------------
+// forced_dr29: two flows move their windows in one slot
+// --------------------------------------------------------------------------
+// Flows (a, e, 1) and (b, e, 1) have an OTHER quota of SEQ_WINDOW and a
+// backlog of one-cell packets. Each round fails one cell of a and then one
+// of b, so each window fills behind its own lost cell and the cell one
+// window ahead moves it while cells are held, none of them below the new
+// expected number. Such a move takes effect at once and needs no park
+// store. One-cell packets leave no open packet behind a lost cell, so the
+// credits of the held cells alone bound the flow and its forcing cell can
+// always be sent. The two flows are paced alike, so their forcing cells
+// often come close together, and rounds go on until the model has seen
+// both flows move in one slot, one cell on each plane. Neither forcing
+// cell may be dropped then. The model follows every outlet cell of both
+// flows and gives the delivered packets and RSQ_LATE, which must stay 0.
+function automatic int rsq_last_flip(int src_port);
+  for (int k = flip_seqs.size() - 1; k >= 0; k--)
+  if (k < rsq_flip_owner.size() && rsq_flip_owner[k] == src_port) return flip_seqs[k];
+  return -1;
+endfunction
+
+// Both flows have moved past their last failed cell
+function automatic bit rsq_moved_past(int a, int b, int e);
+  return ref_rsq_expected(a, e, 1) > longint'(rsq_last_flip(a)) &&
+      ref_rsq_expected(b, e, 1) > longint'(rsq_last_flip(b));
+endfunction
+
+task automatic rsq_arm_flow(int src_port, int e);
+  rsq_flip_owner.push_back(src_port);
+  arm_flip(src_port, e, 1'b0, 22'h0, 128'h100);
+endtask
+
+task automatic test_forced_dr29();
+  int            a = 2;
+  int            b = 7;
+  int            e = 4;
+  int            window = 1024 / N;
+  int            rounds = 0;
+  int            round_limit = 60;
+  logic   [15:0] pair_mask = 16'((1 << a) | (1 << b));
+  longint        chunk = 4000;
+  longint        next_chunk;
+  longint        start;
+  longint        late;
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
+  rsq_keep_planes(1'b1);
+  raise_quotas(pair_mask, e, window);
+  for (int i = 0; i < N; i++) begin
+    if (!pair_mask[i]) continue;
+    set_class_thresh(i, 1, 1023);
+    set_voq_thresh(i, 1023);
+    ref_rsq_track(i, e, 1);
+  end
+  allow_fault_counters(e);
+  rsq_fail_dest = e;
+  rsq_start();
+
+  // Rounds of one loss per flow under light background load
+  start      = cycle;
+  next_chunk = cycle;
+  while ((ref_rsq_meetings(
+      e
+  ) == 0 && rounds < round_limit || !rsq_moved_past(
+      a, b, e
+  )) && total_errors() == 0 && cycle - start < 400000) begin
+    if (cycle >= next_chunk) begin
+      traffic(all_ports() & ~pair_mask, chunk, 0.4, 0, 0, e, 5);
+      next_chunk = cycle + chunk;
+    end
+    for (int i = 0; i < N; i++)
+    if (pair_mask[i] && src[i].backlog() < 4 && ref_flow_pending(i, e, 1) < window + 16)
+      send(i, e, 1, 64, 0);
+    if (!flip_armed) begin
+      if (flip_done % 2 == 1) rsq_arm_flow(b, e);
+      else if (ref_rsq_meetings(e) == 0 && rounds < round_limit && rsq_moved_past(a, b, e)) begin
+        rounds++;
+        rsq_arm_flow(a, e);
+      end
+    end
+    cycles(1);
+  end
+  flip_armed = 1'b0;
+  if (!rsq_moved_past(a, b, e))
+    fail($sformatf(
+         "forced_dr29: expected numbers %0d and %0d after the last failed cells %0d and %0d",
+         ref_rsq_expected(
+             a, e, 1
+         ),
+         ref_rsq_expected(
+             b, e, 1
+         ),
+         rsq_last_flip(
+             a
+         ),
+         rsq_last_flip(
+             b
+         )
+         ));
+
+  drain();
+  rsq_stop();
+  rsq_expect_counters(e);
+  check_counters();
+  rsq_report("forced_dr29", e);
+
+  read_count(e, `ATQ_EV_RSQ_LATE, late);
+  $display(
+      "forced_dr29: %0d rounds, %0d failed cells, %0d moves, %0d moves of both flows in one slot, RSQ_LATE %0d",
+      rounds, flip_done, ref_rsq_forced(e), ref_rsq_meetings(e), late);
+  if (ref_rsq_meetings(e) == 0)
+    fail($sformatf("forced_dr29: the two flows never moved in one slot in %0d rounds", rounds));
+  if (ref_rsq_late(e) != 0 || late != 0)
+    fail($sformatf(
+         "forced_dr29: %0d good cells dropped by the model, RSQ_LATE %0d", ref_rsq_late(e), late));
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+  rsq_keep_planes(1'b0);
+  for (int i = 0; i < N; i++) begin
+    if (!pair_mask[i]) continue;
+    set_class_thresh(i, 1, 256);
+    set_voq_thresh(i, 64);
+  end
+  restore_quotas(pair_mask, e);
 endtask
 
 // --------------------------------------------------------------------------

@@ -1031,6 +1031,7 @@ task automatic run_test(string name);
     "voq_burst":        test_voq_burst();
     "forced_stream":    test_forced_stream();
     "forced_dr26":      test_forced_dr26();
+    "forced_dr29":      test_forced_dr29();
     "late_cell":        test_late_cell();
     "prot_twin_rate":   test_prot_twin_rate();
     default:            fail($sformatf("unknown test %s", name));
