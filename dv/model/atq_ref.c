@@ -701,6 +701,7 @@ typedef struct {
 typedef struct {
   rsq_flow_t *owner;
   rsq_flow_t *move_flow;
+  long long   move_seq;
   long long   move_cycle;
   long long   meetings;
 } rsq_store_t;
@@ -709,6 +710,7 @@ static rsq_flow_t  *rsq_flows[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
 static rsq_store_t  rsq_stores[REF_MAX_PORTS];
 static int          rsq_unsure;
 static char         rsq_msg[256];
+static char         rsq_meet_msg[256];
 
 static int rsq_window(void) {
   return 1024 / n_ports;
@@ -734,6 +736,7 @@ static void rsq_reset(void) {
   memset(rsq_stores, 0, sizeof(rsq_stores));
   rsq_unsure = 0;
   rsq_msg[0] = 0;
+  rsq_meet_msg[0] = 0;
 }
 
 static unsigned char *rsq_state(rsq_flow_t *flow, long long seq) {
@@ -1003,12 +1006,18 @@ static int rsq_owed(rsq_flow_t *flow, long long base) {
 }
 
 /* Moves of two flows of one egress in one slot, both with cells held */
-static void rsq_meet(rsq_flow_t *flow, long long cycle) {
+static void rsq_meet(rsq_flow_t *flow, long long seq, long long cycle) {
   rsq_store_t *store = &rsq_stores[flow->egress];
-  if (store->move_flow && store->move_flow != flow && store->move_cycle == cycle) {
+  rsq_flow_t  *other = store->move_flow;
+  if (other && other != flow && store->move_cycle == cycle) {
     store->meetings++;
+    snprintf(rsq_meet_msg, sizeof(rsq_meet_msg),
+             "egress %d, outlet cycle %lld: flow %d class %d cell %lld on plane %d, flow %d class %d cell %lld on plane %d",
+             flow->egress, cycle, other->src, other->cls, store->move_seq, other->force_plane,
+             flow->src, flow->cls, seq, flow->force_plane);
   }
   store->move_flow  = flow;
+  store->move_seq   = seq;
   store->move_cycle = cycle;
 }
 
@@ -1038,7 +1047,7 @@ static void rsq_force_start(rsq_flow_t *flow, long long seq, long long base, int
     rsq_stores[flow->egress].owner = flow;
   }
   if (flow->held > 0) {
-    rsq_meet(flow, cycle);
+    rsq_meet(flow, seq, cycle);
   }
 }
 
@@ -1338,6 +1347,10 @@ int ref_rsq_unsure(void) {
 
 const char *ref_rsq_msg(void) {
   return rsq_msg;
+}
+
+const char *ref_rsq_meet_msg(void) {
+  return rsq_meet_msg;
 }
 
 void ref_allow_flow_loss(int ingress, int egress, int cls, int packets) {

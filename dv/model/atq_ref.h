@@ -124,7 +124,9 @@ void        ref_counter_allow(int port, int index, long long lo,
  * the model completed it is reported as unexpected.
  *
  * The gap timer is not modelled, so GAP_AGE must be long enough that no
- * timed gap is declared. A forced release ends within bounds set by its
+ * timed gap is declared. Releases outside a forced release are taken at
+ * once, except that a plane 1 cell in the slot of a move that took effect
+ * at once is compared with the expected number that the move set. A forced release ends within bounds set by its
  * release steps (two to three a slot), and an outcome that depends on its
  * end inside those bounds is counted in ref_rsq_unsure instead of being
  * guessed.
@@ -164,6 +166,7 @@ long long   ref_rsq_behind(int egress);
  * takes the park store, so neither cell is dropped for want of it unless
  * both need it. */
 long long   ref_rsq_meetings(int egress);
+const char *ref_rsq_meet_msg(void);
 
 /* Expected number of a tracked flow, unwrapped (-1 for a flow that is not
  * tracked) */

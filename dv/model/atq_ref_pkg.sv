@@ -161,6 +161,7 @@ package atq_ref_pkg;
   import "DPI-C" function longint ref_rsq_held(input int egress);
   import "DPI-C" function longint ref_rsq_behind(input int egress);
   import "DPI-C" function longint ref_rsq_meetings(input int egress);
+  import "DPI-C" function string ref_rsq_meet_msg();
   import "DPI-C" function longint ref_rsq_expected(
     input int ingress,
     input int egress,

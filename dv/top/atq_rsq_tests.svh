@@ -433,8 +433,9 @@ task automatic test_forced_dr29();
   logic   [15:0] pair_mask = 16'((1 << a) | (1 << b));
   longint        chunk = 4000;
   longint        next_chunk;
+  longint        next_check;
   longint        start;
-  longint        late;
+  longint        late = 0;
 
   reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
   rsq_keep_planes(1'b1);
@@ -449,17 +450,39 @@ task automatic test_forced_dr29();
   rsq_fail_dest = e;
   rsq_start();
 
-  // Rounds of one loss per flow under light background load
+  // Rounds of one loss per flow under light background load. A good cell
+  // that the switch drops keeps its packet pending until the drain limit,
+  // so RSQ_LATE is read as the rounds go and the test stops at the first
+  // count the model does not give.
   start      = cycle;
   next_chunk = cycle;
+  next_check = cycle + 1000;
   while ((ref_rsq_meetings(
       e
   ) == 0 && rounds < round_limit || !rsq_moved_past(
       a, b, e
-  )) && total_errors() == 0 && cycle - start < 400000) begin
+  )) && total_errors() == 0 && cycle - start < 200000) begin
     if (cycle >= next_chunk) begin
       traffic(all_ports() & ~pair_mask, chunk, 0.4, 0, 0, e, 5);
       next_chunk = cycle + chunk;
+    end
+    if (cycle >= next_check) begin
+      read_count(e, `ATQ_EV_RSQ_LATE, late);
+      if (late > ref_rsq_late(e)) begin
+        fail($sformatf(
+             "forced_dr29: RSQ_LATE %0d at cycle %0d, the model drops %0d good cells; last moves in one slot: %s",
+             late,
+             cycle,
+             ref_rsq_late(
+                 e
+             ),
+             ref_rsq_meet_msg()
+             ));
+        flip_armed = 1'b0;
+        rsq_stop();
+        return;
+      end
+      next_check = cycle + 1000;
     end
     for (int i = 0; i < N; i++)
     if (pair_mask[i] && src[i].backlog() < 4 && ref_flow_pending(i, e, 1) < window + 16)
