@@ -123,19 +123,11 @@ endtask
 // slides over the failed cells while the flow keeps arriving. The model
 // follows every outlet cell of the flow and gives the delivered packets
 // and RSQ_LATE.
-//
-// The cells that can fail are sent as one-cell packets and the rest of the
-// stream as 512-byte packets. Cells released ahead of a lost cell of their
-// packet keep their credits until the next release discards the packet,
-// so with a longer packet there the open packet and the held cells can
-// take the whole quota, the forcing cell is never sent, and only a timed
-// gap moves the flow on.
 task automatic test_forced_stream();
   int a = 3;
   int e = 5;
   int window = 1024 / N;
-  int singles = window / 2 + 16;
-  int packets = (3 * window - singles) / 8;
+  int packets = 3 * window / 8;
   int flipped;
 
   reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
@@ -154,7 +146,6 @@ task automatic test_forced_stream();
   wait_flip(1, 20000, "forced_stream");
 
   // Back-to-back stream, failing cells up to half a window
-  for (int k = 0; k < singles; k++) send(a, e, 1, 64, 0);
   for (int k = 0; k < packets; k++) send(a, e, 1, 512, 0);
   while (flip_seqs[$] < window / 2) begin
     flipped = flip_done;
@@ -165,8 +156,6 @@ task automatic test_forced_stream();
   foreach (flip_seqs[k])
     if (flip_seqs[k] >= window - 1)
       fail($sformatf("forced_stream: cell %0d failed beyond the forcing cell", flip_seqs[k]));
-    else if (flip_seqs[k] > singles)
-      fail($sformatf("forced_stream: cell %0d failed inside a 512-byte packet", flip_seqs[k]));
 
   drain();
   rsq_stop();
