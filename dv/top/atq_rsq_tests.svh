@@ -383,18 +383,17 @@ endtask
 // --------------------------------------------------------------------------
 // forced_dr29: two flows move their windows in one slot
 // --------------------------------------------------------------------------
-// Flows (a, e, 1) and (b, e, 1) have an OTHER quota of SEQ_WINDOW and a
-// backlog of one-cell packets. Each round fails one cell of a and then one
-// of b, so each window fills behind its own lost cell and the cell one
-// window ahead moves it while cells are held, none of them below the new
-// expected number. Such a move takes effect at once and needs no park
-// store. One-cell packets leave no open packet behind a lost cell, so the
-// credits of the held cells alone bound the flow and its forcing cell can
-// always be sent. The two flows are paced alike, so their forcing cells
-// often come close together, and rounds go on until the model has seen
-// both flows move in one slot, one cell on each plane. Neither forcing
-// cell may be dropped then. The model follows every outlet cell of both
-// flows and gives the delivered packets and RSQ_LATE, which must stay 0.
+// Flows (a, e, 1) and (b, e, 1) have an OTHER quota of SEQ_WINDOW and send
+// one-cell packets. Each round fails one cell of each flow and fills each
+// window behind its lost cell, so the cell one window ahead moves it while
+// cells are held, none of them below the new expected number. Such a move
+// takes effect at once and needs no park store. One-cell packets leave no
+// open packet behind a lost cell, so the held cells alone take the credits
+// and the forcing cell can always be sent. Rounds go on until the model
+// has seen both flows move in one slot, one cell on each plane, and
+// neither forcing cell may be dropped then. The model follows every outlet
+// cell of both flows and gives the delivered packets and RSQ_LATE, which
+// must stay 0.
 function automatic int rsq_last_flip(int src_port);
   for (int k = flip_seqs.size() - 1; k >= 0; k--)
   if (k < rsq_flip_owner.size() && rsq_flip_owner[k] == src_port) return flip_seqs[k];
@@ -418,12 +417,8 @@ task automatic test_forced_dr29();
   int            e = 4;
   int            window = 1024 / N;
   int            rounds = 0;
-  int            round_limit = 60;
+  int            round_limit = 4 * N + 2;
   logic   [15:0] pair_mask = 16'((1 << a) | (1 << b));
-  longint        chunk = 4000;
-  longint        next_chunk;
-  longint        next_check;
-  longint        start;
   longint        late = 0;
 
   reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
@@ -439,51 +434,86 @@ task automatic test_forced_dr29();
   rsq_fail_dest = e;
   rsq_start();
 
-  // Rounds of one loss per flow under light background load. A good cell
-  // that the switch drops keeps its packet pending until the drain limit,
-  // so RSQ_LATE is read as the rounds go and the test stops at the first
-  // count the model does not give.
-  start      = cycle;
-  next_chunk = cycle;
-  next_check = cycle + 1000;
-  while ((ref_rsq_meetings(
+  // Rounds with nothing else in the fabric. Each flow loses one cell and
+  // fills its window up to one cell below its forcing cell. The forcing
+  // cell of a goes alone and takes plane 0. The forcing cell of b follows
+  // one more cell of b in a two-cell packet, so the two leave in one slot
+  // and the forcing cell takes plane 1. The start of b is shifted against
+  // a by a different number of slots in every round until both forcing
+  // cells reach the egress in one slot. RSQ_LATE is read as the round
+  // ends, because a good cell that the switch drops would keep the round
+  // waiting.
+  while (ref_rsq_meetings(
       e
-  ) == 0 && rounds < round_limit || !rsq_moved_past(
-      a, b, e
-  )) && total_errors() == 0 && cycle - start < 200000) begin
-    if (cycle >= next_chunk) begin
-      traffic(all_ports() & ~pair_mask, chunk, 0.4, 0, 0, e, 5);
-      next_chunk = cycle + chunk;
+  ) == 0 && rounds < round_limit && total_errors() == 0) begin
+    int     shift = rounds % (2 * N + 1) - N;
+    longint round_start;
+
+    for (int f = 0; f < 2; f++) begin
+      int flow_src = (f == 0) ? a : b;
+      int flipped = flip_done;
+      rsq_arm_flow(flow_src, e);
+      send(flow_src, e, 1, 64, 0);
+      wait_flip(flipped + 1, 20000, "forced_dr29");
     end
-    if (cycle >= next_check) begin
-      read_count(e, `ATQ_EV_RSQ_LATE, late);
-      if (late > ref_rsq_late(e)) begin
-        fail($sformatf(
-             "forced_dr29: RSQ_LATE %0d at cycle %0d, the model drops %0d good cells; last moves in one slot: %s",
-             late,
-             cycle,
-             ref_rsq_late(
-                 e
-             ),
-             ref_rsq_meet_msg()
-             ));
-        flip_armed = 1'b0;
-        rsq_stop();
-        return;
-      end
-      next_check = cycle + 1000;
+
+    for (int k = 0; k < window - 2; k++) begin
+      send(a, e, 1, 64, 0);
+      send(b, e, 1, 64, 0);
     end
-    for (int i = 0; i < N; i++)
-    if (pair_mask[i] && src[i].backlog() < 4 && ref_flow_pending(i, e, 1) < window + 16)
-      send(i, e, 1, 64, 0);
-    if (!flip_armed) begin
-      if (flip_done % 2 == 1) rsq_arm_flow(b, e);
-      else if (ref_rsq_meetings(e) == 0 && rounds < round_limit && rsq_moved_past(a, b, e)) begin
-        rounds++;
-        rsq_arm_flow(a, e);
-      end
+    send(a, e, 1, 64, 0);
+    round_start = cycle;
+    while (ref_rsq_held(e) < 2 * window - 3 && cycle - round_start < 50000) cycles(10);
+    if (ref_rsq_held(e) != 2 * window - 3) begin
+      fail($sformatf(
+           "forced_dr29: %0d cells held before the forcing cells, expected %0d",
+           ref_rsq_held(
+               e
+           ),
+           2 * window - 3
+           ));
+      break;
     end
-    cycles(1);
+
+    if (shift < 0) begin
+      send(a, e, 1, 64, 0);
+      cycles(-shift * `ATQ_SLOT_CYCLES);
+      send(b, e, 1, 128, 0);
+    end else begin
+      send(b, e, 1, 128, 0);
+      cycles(shift * `ATQ_SLOT_CYCLES);
+      send(a, e, 1, 64, 0);
+    end
+
+    round_start = cycle;
+    while ((!rsq_moved_past(
+        a, b, e
+    ) || ref_flow_pending(
+        a, e, 1
+    ) > 0 || ref_flow_pending(
+        b, e, 1
+    ) > 0) && cycle - round_start < 20000)
+    cycles(10);
+    read_count(e, `ATQ_EV_RSQ_LATE, late);
+    if (late > ref_rsq_late(e)) begin
+      fail($sformatf(
+           "forced_dr29: RSQ_LATE %0d in round %0d at cycle %0d, the model drops %0d good cells; moves in one slot: %s",
+           late,
+           rounds,
+           cycle,
+           ref_rsq_late(
+               e
+           ),
+           ref_rsq_meet_msg()
+           ));
+      rsq_stop();
+      return;
+    end
+    if (cycle - round_start >= 20000) begin
+      fail($sformatf("forced_dr29: round %0d still owes packets at cycle %0d", rounds, cycle));
+      break;
+    end
+    rounds++;
   end
   flip_armed = 1'b0;
   if (!rsq_moved_past(a, b, e))
