@@ -11,13 +11,19 @@ bit rsq_follow_on;
 bit rsq_trace;
 int rsq_fail_src = -1;
 int rsq_fail_dest = -1;
+int rsq_flip_owner[$];
 longint rsq_outcomes[RSQ_OUTCOMES];
 longint rsq_distinct;
 
-// Cells flipped on a last-stage link fail their outlet check
+// Cells flipped on a last-stage link fail their outlet check. A flip armed
+// by rsq_arm_flow names its source in rsq_flip_owner, and the others
+// belong to rsq_fail_src.
 function automatic bit rsq_flipped(int src_port, int dest, int seq_number);
-  if (src_port != rsq_fail_src || dest != rsq_fail_dest) return 1'b0;
-  foreach (flip_seqs[k]) if (flip_seqs[k] == seq_number) return 1'b1;
+  if (dest != rsq_fail_dest) return 1'b0;
+  foreach (flip_seqs[k]) begin
+    int owner = (k < rsq_flip_owner.size()) ? rsq_flip_owner[k] : rsq_fail_src;
+    if (flip_seqs[k] == seq_number && owner == src_port) return 1'b1;
+  end
   return 1'b0;
 endfunction
 
@@ -68,6 +74,7 @@ task automatic rsq_start();
   rsq_trace = $test$plusargs("rsq_trace");
   foreach (rsq_outcomes[k]) rsq_outcomes[k] = 0;
   rsq_distinct = 0;
+  rsq_flip_owner.delete();
   outlet_log.delete();
   outlet_log_on = 1'b1;
   rsq_follow_on = 1'b1;
@@ -371,6 +378,185 @@ task automatic test_forced_dr26();
   for (int c = 0; c < 4; c++) set_class_thresh(a, c, 256);
   set_voq_thresh(a, 64);
   restore_quotas(16'(1 << a), e);
+endtask
+
+// --------------------------------------------------------------------------
+// forced_dr29: two flows move their windows in one slot
+// --------------------------------------------------------------------------
+// Flows (a, e, 1) and (b, e, 1) have an OTHER quota of SEQ_WINDOW and send
+// one-cell packets. Each round fails one cell of each flow and fills each
+// window behind its lost cell, so the cell one window ahead moves it while
+// cells are held, none of them below the new expected number. Such a move
+// takes effect at once and needs no park store. One-cell packets leave no
+// open packet behind a lost cell, so the held cells alone take the credits
+// and the forcing cell can always be sent. Rounds go on until the model
+// has seen both flows move in one slot, one cell on each plane, and
+// neither forcing cell may be dropped then. The model follows every outlet
+// cell of both flows and gives the delivered packets and RSQ_LATE, which
+// must stay 0.
+function automatic int rsq_last_flip(int src_port);
+  for (int k = flip_seqs.size() - 1; k >= 0; k--)
+  if (k < rsq_flip_owner.size() && rsq_flip_owner[k] == src_port) return flip_seqs[k];
+  return -1;
+endfunction
+
+// Both flows have moved past their last failed cell
+function automatic bit rsq_moved_past(int a, int b, int e);
+  return ref_rsq_expected(a, e, 1) > longint'(rsq_last_flip(a)) &&
+      ref_rsq_expected(b, e, 1) > longint'(rsq_last_flip(b));
+endfunction
+
+task automatic rsq_arm_flow(int src_port, int e);
+  rsq_flip_owner.push_back(src_port);
+  arm_flip(src_port, e, 1'b0, 22'h0, 128'h100);
+endtask
+
+task automatic test_forced_dr29();
+  int            a = 2;
+  int            b = 7;
+  int            e = 4;
+  int            window = 1024 / N;
+  int            rounds = 0;
+  int            round_limit = 4 * N + 2;
+  logic   [15:0] pair_mask = 16'((1 << a) | (1 << b));
+  longint        late = 0;
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd4000);
+  rsq_keep_planes(1'b1);
+  raise_quotas(pair_mask, e, window);
+  for (int i = 0; i < N; i++) begin
+    if (!pair_mask[i]) continue;
+    set_class_thresh(i, 1, 1023);
+    set_voq_thresh(i, 1023);
+    ref_rsq_track(i, e, 1);
+  end
+  allow_fault_counters(e);
+  rsq_fail_dest = e;
+  rsq_start();
+
+  // Rounds with nothing else in the fabric. Each flow loses one cell and
+  // fills its window up to one cell below its forcing cell. The forcing
+  // cell of a goes alone and takes plane 0. The forcing cell of b follows
+  // one more cell of b in a two-cell packet, so the two leave in one slot
+  // and the forcing cell takes plane 1. The start of b is shifted against
+  // a by a different number of slots in every round until both forcing
+  // cells reach the egress in one slot. RSQ_LATE is read as the round
+  // ends, because a good cell that the switch drops would keep the round
+  // waiting.
+  while (ref_rsq_meetings(
+      e
+  ) == 0 && rounds < round_limit && total_errors() == 0) begin
+    int     shift = rounds % (2 * N + 1) - N;
+    longint round_start;
+
+    for (int f = 0; f < 2; f++) begin
+      int flow_src = (f == 0) ? a : b;
+      int flipped = flip_done;
+      rsq_arm_flow(flow_src, e);
+      send(flow_src, e, 1, 64, 0);
+      wait_flip(flipped + 1, 20000, "forced_dr29");
+    end
+
+    for (int k = 0; k < window - 2; k++) begin
+      send(a, e, 1, 64, 0);
+      send(b, e, 1, 64, 0);
+    end
+    send(a, e, 1, 64, 0);
+    round_start = cycle;
+    while (ref_rsq_held(e) < 2 * window - 3 && cycle - round_start < 50000) cycles(10);
+    if (ref_rsq_held(e) != 2 * window - 3) begin
+      fail($sformatf(
+           "forced_dr29: %0d cells held before the forcing cells, expected %0d",
+           ref_rsq_held(
+               e
+           ),
+           2 * window - 3
+           ));
+      break;
+    end
+
+    if (shift < 0) begin
+      send(a, e, 1, 64, 0);
+      cycles(-shift * `ATQ_SLOT_CYCLES);
+      send(b, e, 1, 128, 0);
+    end else begin
+      send(b, e, 1, 128, 0);
+      cycles(shift * `ATQ_SLOT_CYCLES);
+      send(a, e, 1, 64, 0);
+    end
+
+    round_start = cycle;
+    while ((!rsq_moved_past(
+        a, b, e
+    ) || ref_flow_pending(
+        a, e, 1
+    ) > 0 || ref_flow_pending(
+        b, e, 1
+    ) > 0) && cycle - round_start < 20000)
+    cycles(10);
+    read_count(e, `ATQ_EV_RSQ_LATE, late);
+    if (late > ref_rsq_late(e)) begin
+      fail($sformatf(
+           "forced_dr29: RSQ_LATE %0d in round %0d at cycle %0d, the model drops %0d good cells; moves in one slot: %s",
+           late,
+           rounds,
+           cycle,
+           ref_rsq_late(
+               e
+           ),
+           ref_rsq_meet_msg()
+           ));
+      rsq_stop();
+      return;
+    end
+    if (cycle - round_start >= 20000) begin
+      fail($sformatf("forced_dr29: round %0d still owes packets at cycle %0d", rounds, cycle));
+      break;
+    end
+    rounds++;
+  end
+  flip_armed = 1'b0;
+  if (!rsq_moved_past(a, b, e))
+    fail($sformatf(
+         "forced_dr29: expected numbers %0d and %0d after the last failed cells %0d and %0d",
+         ref_rsq_expected(
+             a, e, 1
+         ),
+         ref_rsq_expected(
+             b, e, 1
+         ),
+         rsq_last_flip(
+             a
+         ),
+         rsq_last_flip(
+             b
+         )
+         ));
+
+  drain();
+  rsq_stop();
+  rsq_expect_counters(e);
+  check_counters();
+  rsq_report("forced_dr29", e);
+
+  read_count(e, `ATQ_EV_RSQ_LATE, late);
+  $display(
+      "forced_dr29: %0d rounds, %0d failed cells, %0d moves, %0d moves of both flows in one slot, RSQ_LATE %0d",
+      rounds, flip_done, ref_rsq_forced(e), ref_rsq_meetings(e), late);
+  if (ref_rsq_meetings(e) == 0)
+    fail($sformatf("forced_dr29: the two flows never moved in one slot in %0d rounds", rounds));
+  if (ref_rsq_late(e) != 0 || late != 0)
+    fail($sformatf(
+         "forced_dr29: %0d good cells dropped by the model, RSQ_LATE %0d", ref_rsq_late(e), late));
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+  rsq_keep_planes(1'b0);
+  for (int i = 0; i < N; i++) begin
+    if (!pair_mask[i]) continue;
+    set_class_thresh(i, 1, 256);
+    set_voq_thresh(i, 64);
+  end
+  restore_quotas(pair_mask, e);
 endtask
 
 // --------------------------------------------------------------------------
