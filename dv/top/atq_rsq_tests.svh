@@ -376,25 +376,32 @@ endtask
 // --------------------------------------------------------------------------
 // late_cell: a timed gap skips a slow cell
 // --------------------------------------------------------------------------
-// Flow (a, e, 1) sends one-cell packets through loaded planes at AGING
-// 255, so its cells are often reordered by many slots. The source is paced
-// by the packets the flow still owes, which keeps its VOQ far below
-// VOQ_THRESH and every admission certain. GAP_AGE is
-// one slot, and one cell of the flow fails at a time, which arms the flow.
-// When the cell after a failed one is slower than a later cell by more than
-// the gap age, the timed gap skips it and it arrives late. Rounds go on
-// until RSQ_LATE counts. The gap timer is not modelled, so the flow is not
-// tracked. Every packet of the flow must either arrive in order and intact
-// or be a failed or late cell, because a packet is one cell and no packet
-// is open when a gap is declared.
+// Flow (a, e, 1) sends one-cell packets at AGING 255 while the other
+// ingresses load the planes. Each round takes plane 1 out of service until
+// plane 0 is congested, so that the cells of the flow queue there, and then
+// re-admits it. The next cells of the flow find their plane 0 inlet queue
+// occupied and take the empty plane 1, so they overtake the older cells by
+// far more than the gap age plus the 8N-cycle timer visit on either build.
+// One cell of the flow then fails, which arms the flow with GAP_AGE at one
+// slot, and the timed gap skips the older cells still in plane 0, which
+// arrive late. The source is paced by the packets the flow still owes,
+// which keeps its VOQ far below VOQ_THRESH and every admission certain. The
+// gap timer is not modelled, so the flow is not tracked. Every packet of
+// the flow must either arrive in order and intact or be a failed or late
+// cell, because a packet is one cell and no packet is open when a gap is
+// declared.
 task automatic test_late_cell();
   int     a = 3 % N;
   int     e = N - 2;
   int     rounds = 0;
   int     round_limit = 120;
+  int     hold_slots = 100;
+  int     settle_slots = 40;
   longint chunk = 4000;
   longint next_chunk;
   longint round_start;
+  longint arm_cycle = 0;
+  bit     plane_out = 1'b0;
   longint late = 0;
   longint failed;
   longint gaps;
@@ -408,22 +415,34 @@ task automatic test_late_cell();
 
   next_chunk  = cycle;
   round_start = cycle;
-  rsq_arm_loss(a, e);
   while (late == 0 && rounds < round_limit && total_errors() == 0) begin
     if (cycle >= next_chunk) begin
       rsq_background(a, e, chunk, 0.8, 30);
       next_chunk = cycle + chunk;
     end
-    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 12) send(a, e, 1, 64, 0);
-    if (!flip_armed && cycle - round_start > 40 * `ATQ_SLOT_CYCLES) begin
-      rounds++;
-      read_count(e, `ATQ_EV_RSQ_LATE, late);
-      round_start = cycle;
-      if (late == 0 && rounds < round_limit) rsq_arm_loss(a, e);
+    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 20) send(a, e, 1, 64, 0);
+
+    // Plane 0 alone, then both planes and one failed cell
+    if (!plane_out && !flip_armed && cycle - arm_cycle > settle_slots * `ATQ_SLOT_CYCLES) begin
+      if (arm_cycle != 0) begin
+        rounds++;
+        read_count(e, `ATQ_EV_RSQ_LATE, late);
+      end
+      if (late == 0 && rounds < round_limit) begin
+        reg_write(`ATQ_REG_PLANE_CTRL, 32'h1);
+        plane_out   = 1'b1;
+        round_start = cycle;
+      end
+    end else if (plane_out && cycle - round_start > hold_slots * `ATQ_SLOT_CYCLES) begin
+      reg_write(`ATQ_REG_PLANE_CTRL, 32'h3);
+      plane_out = 1'b0;
+      rsq_arm_loss(a, e);
+      arm_cycle = cycle;
     end
     cycles(1);
   end
   flip_armed = 1'b0;
+  if (plane_out) reg_write(`ATQ_REG_PLANE_CTRL, 32'h3);
 
   drain();
   read_count(e, `ATQ_EV_RSQ_LATE, late);
@@ -449,6 +468,7 @@ task automatic test_late_cell();
   ref_counter_allow(e, `ATQ_EV_OUT_ERR_P1, 0, failed);
   check_counters();
 
+  reg_write(`ATQ_REG_IRQ_STATUS, 32'hFFFFFFFF);
   reg_write(`ATQ_REG_GAP_AGE, 32'd256);
   reg_write(`ATQ_REG_AGING, 32'd16);
   rsq_keep_planes(1'b0);
