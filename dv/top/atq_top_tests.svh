@@ -224,6 +224,55 @@ task automatic test_drops();
 endtask
 
 // --------------------------------------------------------------------------
+// drop_order: one packet over a threshold that also finds the buffer full
+// --------------------------------------------------------------------------
+// The scheduler is stopped, so no cell leaves the ingress and the model
+// knows the queued cells exactly. Ingress p fills 1,008 cells of its buffer
+// in one VOQ with both thresholds at their largest, and then VOQ_THRESH is
+// lowered to 24. A full-size packet of that VOQ exceeds VOQ_THRESH and
+// finds only 16 free places, and a one-cell packet of it fits but exceeds
+// VOQ_THRESH. With CLASS_THRESH of the class then lowered below the queued
+// cells, a one-cell packet exceeds both thresholds. A one-cell packet to
+// another egress is admitted.
+task automatic test_drop_order();
+  int p = 5;
+  int e = 2;
+  int e_other = N - 1;
+
+  reg_write(`ATQ_REG_CTRL, 32'h0);
+  ref_set_sched_en(0);
+  set_voq_thresh(p, 2047);
+  for (int c = 0; c < 4; c++) set_class_thresh(p, c, 2047);
+  for (int k = 0; k < 42; k++) send(p, e, 1, 1536, 0);
+  wait_sources_idle(20000);
+  cycles(50);
+
+  // Buffer full with the VOQ threshold, then the VOQ threshold alone
+  set_voq_thresh(p, 24);
+  send(p, e, 1, 1536, 0);
+  send(p, e, 1, 64, 0);
+  wait_sources_idle(5000);
+  cycles(20);
+  certain_drop(p, `ATQ_DROP_FULL);
+  certain_drop(p, `ATQ_DROP_VOQ);
+
+  // Class threshold with the VOQ threshold, and an admitted packet
+  set_class_thresh(p, 1, 1000);
+  send(p, e, 1, 64, 0);
+  send(p, e_other, 2, 64, 0);
+  wait_sources_idle(5000);
+  cycles(20);
+  certain_drop(p, `ATQ_DROP_CLASS);
+
+  reg_write(`ATQ_REG_CTRL, 32'h1);
+  ref_set_sched_en(1);
+  set_voq_thresh(p, 64);
+  for (int c = 0; c < 4; c++) set_class_thresh(p, c, 256);
+  drain();
+  check_counters();
+endtask
+
+// --------------------------------------------------------------------------
 // regs: reset values, access types, rejected values and W1C
 // --------------------------------------------------------------------------
 task automatic test_regs();
@@ -1000,6 +1049,7 @@ task automatic run_test(string name);
     "uniform":          test_uniform();
     "hotspot":          test_hotspot();
     "drops":            test_drops();
+    "drop_order":       test_drop_order();
     "regs":             test_regs();
     "counters":         test_counters();
     "reset":            test_reset();
