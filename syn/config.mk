@@ -27,14 +27,15 @@ export SYNTH_HDL_FRONTEND = slang
 # so it is skipped.
 export SYNTH_ARGS         = -noabc -noshare
 
-# The plane, the twin unit and the whole switch keep their repeated
-# modules, because read_slang elaborates every instance apart and a flat run
-# would map all 32 elements of a plane one by one. syn/merge.tcl points the
+# The plane, the twin unit, the scheduler and the whole switch keep their
+# repeated modules, because read_slang elaborates every instance apart and a
+# flat run would map all 32 elements of a plane one by one. syn/merge.tcl points the
 # instances of equal parameters at one module and keeps it. The flow's
 # SYNTH_HIERARCHICAL mode is not used, because its first coarse pass ignores
 # SYNTH_ARGS and so runs the share pass, where the 8-port build stalled.
 ATQ_KEEP_atq_plane := atq_se
 ATQ_KEEP_atq_twin  := atq_twin_ingress atq_twin_lookup
+ATQ_KEEP_atq_rsv   := atq_rsv_egress atq_rsv_pick atq_rsv_sched atq_rsv_replica
 ATQ_KEEP_atq_top   := atq_ing atq_rsv atq_dc atq_plane atq_se atq_pmon \
                       atq_twin atq_twin_ingress atq_twin_lookup atq_flush \
                       atq_rsq atq_rasm atq_egs atq_csr

@@ -18,6 +18,10 @@ set merge_rules {
   atq_ing          {}
   atq_rasm         {}
   atq_egs          {}
+  atq_rsv_egress   {}
+  atq_rsv_pick     {}
+  atq_rsv_sched    {}
+  atq_rsv_replica  {}
 }
 
 # ----------------------------------------------------------------------------
