@@ -159,7 +159,7 @@ module atq_rsv_props #(
           wire [1:0] take_amount = !take_hit ? 2'd0 :
               (group == 0 && u_rsv.take_pair_reg[ingress]) ? 2'd2 : 2'd1;
           wire [CREDIT_W-1:0] credit =
-              u_rsv.g_egress[egress].u_egress.credit_reg[LOCAL*CREDIT_W+:CREDIT_W];
+              u_rsv.g_egress[egress].u_egress.credit_live[LOCAL*CREDIT_W+:CREDIT_W];
           wire [QUOTA_W-1:0] applied =
               u_rsv.g_egress[egress].u_egress.applied_reg[LOCAL*QUOTA_W+:QUOTA_W];
 

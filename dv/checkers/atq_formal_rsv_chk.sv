@@ -19,7 +19,7 @@ module atq_formal_rsv_chk #(
     input logic [                    N_PORTS-1:0] take_hit,
     input logic [       N_PORTS*`ATQ_CLASS_W-1:0] take_class,
     input logic [                    N_PORTS-1:0] take_pair,
-    input logic [N_PORTS*2*(`ATQ_CREDIT_W+1)-1:0] credit_reg,
+    input logic [N_PORTS*2*(`ATQ_CREDIT_W+1)-1:0] credit_live,
     input logic [    N_PORTS*2*`ATQ_CREDIT_W-1:0] applied_reg
 );
 
@@ -89,7 +89,7 @@ module atq_formal_rsv_chk #(
 
   always_comb begin
     for (int c = 0; c < counter_total; c++) begin
-      automatic logic [CREDIT_W-1:0] credit = credit_reg[c*CREDIT_W+:CREDIT_W];
+      automatic logic [CREDIT_W-1:0] credit = credit_live[c*CREDIT_W+:CREDIT_W];
       automatic logic [ QUOTA_W-1:0] applied = applied_reg[c*QUOTA_W+:QUOTA_W];
       balance_bad[c]  = credit != CREDIT_W'({1'b0, applied}) - held_reg[c];
       negative_bad[c] = credit[CREDIT_W-1] && !cut_reg[c];
@@ -135,6 +135,6 @@ bind atq_rsv_egress atq_formal_rsv_chk #(
     .take_hit     (take_hit),
     .take_class   (take_class),
     .take_pair    (take_pair),
-    .credit_reg   (credit_reg),
+    .credit_live  (credit_live),
     .applied_reg  (applied_reg)
 );

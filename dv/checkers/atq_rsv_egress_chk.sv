@@ -14,7 +14,7 @@ module atq_rsv_egress_chk #(
     input logic [                    N_PORTS-1:0] take_hit,
     input logic [       N_PORTS*`ATQ_CLASS_W-1:0] take_class,
     input logic [                    N_PORTS-1:0] take_pair,
-    input logic [N_PORTS*2*(`ATQ_CREDIT_W+1)-1:0] credit_reg,
+    input logic [N_PORTS*2*(`ATQ_CREDIT_W+1)-1:0] credit_live,
     input logic [    N_PORTS*2*`ATQ_CREDIT_W-1:0] applied_reg,
     input logic [                  N_PORTS*7-1:0] allowance_reg,
     input logic [                    N_PORTS-1:0] lock_active_reg,
@@ -43,7 +43,7 @@ module atq_rsv_egress_chk #(
 
   always_comb begin
     for (int c = 0; c < counter_total; c++) begin
-      credit[c] = $signed(credit_reg[c*CREDIT_W+:CREDIT_W]);
+      credit[c] = $signed(credit_live[c*CREDIT_W+:CREDIT_W]);
       applied[c] = applied_reg[c*QUOTA_W+:QUOTA_W];
       cut[c] = cfg_quota[c*QUOTA_W+:QUOTA_W] < applied[c];
       taken[c]      = take_hit[c/2] &&
@@ -148,7 +148,7 @@ bind atq_rsv_egress atq_rsv_egress_chk #(
     .take_hit       (take_hit),
     .take_class     (take_class),
     .take_pair      (take_pair),
-    .credit_reg     (credit_reg),
+    .credit_live    (credit_live),
     .applied_reg    (applied_reg),
     .allowance_reg  (allowance_reg),
     .lock_active_reg(lock_active_reg),

@@ -51,8 +51,9 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg  [COUNTERS*CREDIT_W-1:0] credit_reg;
-  wire [COUNTERS*CREDIT_W-1:0] credit_next;
+  reg  [COUNTERS*CREDIT_W-1:0] used_reg;
+  wire [COUNTERS*CREDIT_W-1:0] used_next;
+  wire [COUNTERS*CREDIT_W-1:0] credit_live;
   reg  [ COUNTERS*QUOTA_W-1:0] applied_reg;
   wire [ COUNTERS*QUOTA_W-1:0] applied_next;
   reg  [  N_PORTS*ALLOW_W-1:0] allowance_reg;
@@ -67,17 +68,12 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   // Reload values
   // --------------------------------------------------------------------------
-  reg  [COUNTERS*CREDIT_W-1:0] credit_reset;
   reg  [  N_PORTS*ALLOW_W-1:0] allowance_full;
   reg  [         WEIGHT_W-1:0] weight;
 
   always @* begin : reload_values
     integer ingress;
-    integer counter;
 
-    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-      credit_reset[counter*CREDIT_W+:CREDIT_W] = {1'b0, cfg_quota[counter*QUOTA_W+:QUOTA_W]};
-    end
     for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin
       weight                                   = cfg_in_weight[ingress*WEIGHT_W+:WEIGHT_W];
       allowance_full[ingress*ALLOW_W+:ALLOW_W] = {weight, 3'b000};
@@ -151,6 +147,9 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   // Credit counters and quota changes
   // --------------------------------------------------------------------------
+  // Each counter is kept as the credits in use, so that a quota write moves
+  // only the applied quota and never passes through the counter adder. The
+  // live counter is the applied quota less the credits in use.
   wire [COUNTERS-1:0] base_negative;
   wire [COUNTERS-1:0] counter_full;
 
@@ -166,7 +165,7 @@ module atq_rsv_egress #(
       localparam GROUP = counter % GROUPS;
       localparam [`ATQ_PORT_W-1:0] SOURCE = INGRESS[`ATQ_PORT_W-1:0];
 
-      wire [CREDIT_W-1:0] credit_now = credit_reg[counter*CREDIT_W+:CREDIT_W];
+      wire [CREDIT_W-1:0] used_now = used_reg[counter*CREDIT_W+:CREDIT_W];
       wire [QUOTA_W-1:0] quota_new = cfg_quota[counter*QUOTA_W+:QUOTA_W];
       wire [QUOTA_W-1:0] quota_old = applied_reg[counter*QUOTA_W+:QUOTA_W];
       wire quota_lower = quota_new < quota_old;
@@ -184,19 +183,20 @@ module atq_rsv_egress #(
           !take ? {CREDIT_W{1'b0}} :
           ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? TAKE_PAIR : TAKE_SINGLE;
 
-      // Counter after the grants and returns, without and with the quota
-      // change. The old quota is taken off ahead of the return, so the quota
-      // register meets the raise test through one adder only. With an equal
-      // quota both sums are the same.
-      wire [CREDIT_W-1:0] credit_kept = credit_now + twin_amount - take_amount;
-      wire [CREDIT_W-1:0] kept_less_old = credit_kept - {1'b0, quota_old};
-      wire [CREDIT_W-1:0] credit_base = credit_kept + returned_amount;
-      wire [CREDIT_W-1:0] credit_quota = kept_less_old + returned_amount + {1'b0, quota_new};
+      // Credits in use after the grants and returns
+      wire [CREDIT_W-1:0] used_after = used_now + take_amount - twin_amount - returned_amount;
 
-      // A decrease applies at once, an increase waits for the raise test
-      assign base_negative[counter] = quota_lower ? credit_quota[CREDIT_W-1] :
-                                                    credit_base[CREDIT_W-1];
-      assign counter_full[counter] = credit_now == {1'b0, quota_old};
+      // Raise test on the counter after the returns and any decrease
+      wire [QUOTA_W-1:0] quota_test = quota_lower ? quota_new : quota_old;
+      wire [CREDIT_W-1:0] credit_test = {1'b0, quota_test} - used_after;
+
+      assign base_negative[counter] = credit_test[CREDIT_W-1];
+      assign counter_full[counter]  = used_now == {CREDIT_W{1'b0}};
+
+      // Live counter
+      wire [CREDIT_W-1:0] credit_now = {1'b0, quota_old} - used_now;
+
+      assign credit_live[counter*CREDIT_W+:CREDIT_W] = credit_now;
 
       // A pair grant takes two protected credits, so its VOQ needs two
       assign credit_ok[counter] = !credit_now[CREDIT_W-1] &&
@@ -206,8 +206,7 @@ module atq_rsv_egress #(
       // The restore also applies an increase that was still held
       wire quota_applies = flush_restore || raise_allowed || quota_lower;
 
-      assign credit_next[counter*CREDIT_W+:CREDIT_W] =
-          flush_restore ? {1'b0, quota_new} : quota_applies ? credit_quota : credit_base;
+      assign used_next[counter*CREDIT_W+:CREDIT_W]  = flush_restore ? {CREDIT_W{1'b0}} : used_after;
       assign applied_next[counter*QUOTA_W+:QUOTA_W] = quota_applies ? quota_new : quota_old;
     end
   endgenerate
@@ -255,14 +254,14 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rst) begin
-      credit_reg      <= credit_reset;
+      used_reg        <= {COUNTERS * CREDIT_W{1'b0}};
       applied_reg     <= cfg_quota;
       allowance_reg   <= allowance_full;
       lock_active_reg <= {N_PORTS{1'b0}};
       lock_class_reg  <= {N_PORTS * CLASS_W{1'b0}};
       turn_class_reg  <= {N_PORTS{CLASS_ONE}};
     end else begin
-      credit_reg      <= credit_next;
+      used_reg        <= used_next;
       applied_reg     <= applied_next;
       allowance_reg   <= allowance_next;
       lock_active_reg <= lock_active_next;

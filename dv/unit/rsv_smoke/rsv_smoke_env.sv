@@ -477,7 +477,7 @@ module rsv_smoke_env #(
   logic [N_PORTS*2*(CREDIT_W+1)-1:0] dut_credit[N_PORTS];
 
   for (genvar e = 0; e < N_PORTS; e++) begin : g_peek
-    assign dut_credit[e] = u_dut.g_egress[e].u_egress.credit_reg;
+    assign dut_credit[e] = u_dut.g_egress[e].u_egress.credit_live;
   end
 
   function automatic int credit_of(int egress, int ingress, bit prot);
