@@ -38,6 +38,12 @@ module atq_tb_share_probe #(
   longint grants      [SENDERS] [4];
   longint queue_empty [SENDERS] [4];
 
+  // Credit trace, one line per trace period of the window
+  localparam TRACE_SLOTS = 192;
+  longint trace_slots;
+  longint trace_sum   [SENDERS];
+  int     trace_min   [SENDERS];
+
   initial enabled = $test$plusargs("share_probe");
 
   always @(posedge clk) begin
@@ -59,6 +65,19 @@ module atq_tb_share_probe #(
           if (allowance[i*7+:7] == 0) spent[i]++;
           if (!demand[i]) no_demand[i]++;
           if (voq_pending[i*`ATQ_CLASSES+:`ATQ_CLASSES] == 0) no_pending[i]++;
+          trace_sum[i] += longint'($signed(other));
+          if (trace_slots == 0 || int'($signed(other)) < trace_min[i])
+            trace_min[i] = int'($signed(other));
+        end
+        trace_slots++;
+        if (trace_slots == TRACE_SLOTS) begin
+          $display(
+              "share_probe: slot %0d other credit mean %.1f %.1f %.1f %.1f, minimum %0d %0d %0d %0d",
+              slots, real'(trace_sum[0]) / TRACE_SLOTS, real'(trace_sum[1]) / TRACE_SLOTS,
+              real'(trace_sum[2]) / TRACE_SLOTS, real'(trace_sum[3]) / TRACE_SLOTS, trace_min[0],
+              trace_min[1], trace_min[2], trace_min[3]);
+          trace_slots = 0;
+          for (int i = 0; i < SENDERS; i++) trace_sum[i] = 0;
         end
       end
     end
@@ -86,7 +105,7 @@ bind atq_top atq_tb_share_probe #(
 ) u_tb_share_probe (
     .clk             (clk),
     .slot_start      (slot_start),
-    .credit          (u_rsv.g_egress[0].u_egress.credit_reg),
+    .credit          (u_rsv.g_egress[0].u_egress.credit_live),
     .allowance       (u_rsv.g_egress[0].u_egress.allowance_reg),
     .lock_active     (u_rsv.g_egress[0].u_egress.lock_active_reg),
     .demand          (u_rsv.g_egress[0].u_egress.demand),
