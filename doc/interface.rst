@@ -472,6 +472,14 @@ last beat leaves the egress, and one cell is granted every four cycles. The
 default OTHER quota meets this for N = 8 and not for N = 16, where the
 defaults of one egress already sum to 1,024.
 
+The IN_WEIGHT shares of a congested egress (8.3) hold only while every
+sender keeps a packet of each of its classes queued at the egress, and the
+OTHER credits of those packets stay taken until their cells leave. The
+reset quotas meet this for N = 8. For N = 16 the senders to a congested
+egress need an OTHER quota of ``SEQ_WINDOW`` (64), and the quotas of the
+other ingresses of that egress must first be lowered so that the sum stays
+within 1,024.
+
 While an egress flush of e is in progress (8.4), no VOQ of egress e is a
 candidate and every return for e is ignored. Replica picks for e go on, so
 that every half-sent cell reaches its send slot. When the flush restores the

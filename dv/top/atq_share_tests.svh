@@ -24,6 +24,10 @@
 // way, and by about 0.8 % (one standard deviation) when they err
 // independently. A share more than 5 % from its weight fails. The window
 // opens 3,000 cycles in, after the hot VOQs have filled.
+//
+// The senders take the OTHER quota of SEQ_WINDOW at the hot egress. With
+// the reset quota of 36 at 16 ports every sender ran out of credit while
+// its egress class queues were empty, and the shares followed the credits.
 task automatic test_share_weights();
   int            hot = 0;
   int            senders = 4;
@@ -37,9 +41,25 @@ task automatic test_share_weights();
   real           worst = 0.0;
   int            class_wt = 32'h2248;
   longint        class_total                         [4];
+  int            other_quota;
+  logic   [31:0] quota_rst;
 
   // Reservation class weights other than the reset value, for diagnosis
   if ($value$plusargs("share_class_wt=%h", class_wt)) reg_write(`ATQ_REG_CLASS_WT, 32'(class_wt));
+
+  // The senders take the largest OTHER quota at the hot egress, and the
+  // other ingresses drop to the least first, so that the sum check passes.
+  // +share_other_quota sets another value, and 0 keeps the reset quotas.
+  quota_rst   = (N == 16) ? 32'h0024001C : 32'h00500030;
+  other_quota = `ATQ_CELL_DEPTH / N;
+  void'($value$plusargs("share_other_quota=%d", other_quota));
+  if (other_quota != 0) begin
+    for (int i = senders; i < N; i++)
+    reg_write(port_reg(hot, `ATQ_P_QUOTA + 4 * i), (32'(24) << 16) | (quota_rst & 32'h7FF));
+    for (int i = 0; i < senders; i++)
+    reg_write(port_reg(hot, `ATQ_P_QUOTA + 4 * i),
+              (32'(other_quota) << 16) | (quota_rst & 32'h7FF));
+  end
 
   for (int i = 0; i < senders; i++) begin
     weights_lo &= ~(32'hF << (4 * i));
@@ -89,6 +109,10 @@ task automatic test_share_weights();
   if (worst > 0.05) fail($sformatf("share_weights: a share deviates by %.4f of its weight", worst));
 
   reg_write(port_reg(hot, `ATQ_P_IN_WEIGHT_LO), 32'h11111111);
+  if (other_quota != 0) begin
+    for (int i = 0; i < senders; i++) reg_write(port_reg(hot, `ATQ_P_QUOTA + 4 * i), quota_rst);
+    for (int i = senders; i < N; i++) reg_write(port_reg(hot, `ATQ_P_QUOTA + 4 * i), quota_rst);
+  end
   if (class_wt != 32'h2248) reg_write(`ATQ_REG_CLASS_WT, 32'h2248);
   check_counters();
 endtask
