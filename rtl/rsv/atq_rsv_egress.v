@@ -190,13 +190,13 @@ module atq_rsv_egress #(
       wire [QUOTA_W-1:0] quota_test = quota_lower ? quota_new : quota_old;
       wire [CREDIT_W-1:0] credit_test = {1'b0, quota_test} - used_after;
 
-      assign base_negative[counter] = credit_test[CREDIT_W-1];
-      assign counter_full[counter]  = used_now == {CREDIT_W{1'b0}};
+      assign base_negative[counter]                  = credit_test[CREDIT_W-1];
+      assign counter_full[counter]                   = used_now == {CREDIT_W{1'b0}};
 
       // Live counter
-      wire [CREDIT_W-1:0] credit_now = {1'b0, quota_old} - used_now;
+      assign credit_live[counter*CREDIT_W+:CREDIT_W] = {1'b0, quota_old} - used_now;
 
-      assign credit_live[counter*CREDIT_W+:CREDIT_W] = credit_now;
+      wire [CREDIT_W-1:0] credit_now = credit_live[counter*CREDIT_W+:CREDIT_W];
 
       // A pair grant takes two protected credits, so its VOQ needs two
       assign credit_ok[counter] = !credit_now[CREDIT_W-1] &&
