@@ -27,8 +27,8 @@ export SYNTH_HDL_FRONTEND = slang
 # so it is skipped.
 export SYNTH_ARGS         = -noabc -noshare
 
-# The plane, the twin unit and the whole switch keep their repeated
-# modules, because read_slang elaborates every instance apart and a flat run
+# The plane, the twin unit, the scheduler and the whole switch keep their
+# repeated modules, because read_slang elaborates every instance apart and a flat run
 # would map all 32 elements of a plane one by one. syn/merge.tcl points the
 # copies of equal content at one module and keeps it. The flow's
 # SYNTH_HIERARCHICAL mode is not used, because its first coarse pass ignores
@@ -37,6 +37,7 @@ export SYNTH_ARGS         = -noabc -noshare
 # and their submodules are kept so that they are still mapped once.
 ATQ_KEEP_atq_plane := atq_se
 ATQ_KEEP_atq_twin  := atq_twin_ingress atq_twin_lookup atq_twin_events
+ATQ_KEEP_atq_rsv   := atq_rsv_egress atq_rsv_pick atq_rsv_sched atq_rsv_replica
 ATQ_KEEP_atq_top   := atq_ing \
                       atq_rsv atq_rsv_egress atq_rsv_replica atq_rsv_pick atq_rsv_sched \
                       atq_dc atq_dc_fetch atq_dc_hdr atq_dc_link atq_dc_twin \
