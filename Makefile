@@ -135,7 +135,8 @@ model:
 TOP_PORTS      ?= 8 16
 TOP_TESTS      ?= smoke regs counters drops drop_order reset reset_first_apb crc late_window plane gap_hold shaped \
                   uniform hotspot repl twins_same_cycle lag_drop twin_exhaust twin_unid pair_aging \
-                  sb_flip failover dr14 out_flush flush_unid in_flush_disable share_weights voq_burst \
+                  sb_flip failover dr14 out_flush flush_unid in_flush_disable share_weights share_weights_reset \
+                  voq_burst \
                   forced_stream prot_twin_rate forced_dr26 forced_dr29 late_cell
 TOP_SEEDS      ?= 1
 MEASURE_PORTS  ?= 16

@@ -25,10 +25,11 @@
 // independently. A share more than 5 % from its weight fails. The window
 // opens 3,000 cycles in, after the hot VOQs have filled.
 //
-// The senders take the OTHER quota of SEQ_WINDOW at the hot egress. With
+// The senders take the OTHER quota of SEQ_WINDOW at the hot egress, and
+// share_weights_reset runs the same traffic on the reset quotas. With
 // the reset quota of 36 at 16 ports every sender ran out of credit while
 // its egress class queues were empty, and the shares followed the credits.
-task automatic test_share_weights();
+task automatic test_share_weights(bit reset_quotas = 1'b0);
   int            hot = 0;
   int            senders = 4;
   longint        window = 28800;
@@ -51,7 +52,7 @@ task automatic test_share_weights();
   // other ingresses drop to the least first, so that the sum check passes.
   // +share_other_quota sets another value, and 0 keeps the reset quotas.
   quota_rst   = (N == 16) ? 32'h0024001C : 32'h00500030;
-  other_quota = `ATQ_CELL_DEPTH / N;
+  other_quota = reset_quotas ? 0 : `ATQ_CELL_DEPTH / N;
   void'($value$plusargs("share_other_quota=%d", other_quota));
   if (other_quota != 0) begin
     for (int i = senders; i < N; i++)
