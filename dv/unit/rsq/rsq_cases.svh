@@ -671,6 +671,20 @@ task automatic case_move_keeps_lost();
   finish_case("move_keeps_lost", 8000);
 endtask
 
+// A forced release that ends below a skipped number. Cells 0 and 5 are
+// missing without a failure, 1 to 4 and 6 to SEQ_WINDOW - 1 are held, and
+// the forcing cell moves the expected number to 6. The release of 1 to 4
+// ends with 5 skipped, so cell 6 must carry a gap.
+task automatic case_settle_skip();
+  for (int seq = 1; seq <= 4; seq++) send(seq % 2, 6, 1, seq);
+  for (int seq = 6; seq < SEQ_WINDOW; seq++) send(seq % 2, 6, 1, seq);
+  wait_idle(8000, 0);
+  send(0, 6, 1, SEQ_WINDOW + 5);
+  wait_slots(8);
+  for (int seq = SEQ_WINDOW; seq < SEQ_WINDOW + 5; seq++) send(seq % 2, 6, 1, seq);
+  finish_case("settle_skip", 8000);
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -735,4 +749,6 @@ task automatic run_cases();
   case_slide_same_slot();
   do_reset(4);
   case_move_keeps_lost();
+  do_reset(4);
+  case_settle_skip();
 endtask
