@@ -327,15 +327,20 @@ with seed 1.
      - top level, forced window moves after lost cells, against the
        model's resequencer
      - late_window passes on both builds; forced_stream passes on 8 ports
-       and fails on 16 ports (known issue, section 8)
+       and fails on 16 ports, where the flow waits for a timed gap that the
+       model does not follow (known issue, section 8)
    * - forced_dr26
      - top level, a forcing cell ahead of the cell below it, which is
        kept, against the model's resequencer
      - pass on both builds
+   * - forced_dr29
+     - top level, two flows of one egress move their windows in one slot,
+       each with cells held and none below its new expected number
+     - fails on both builds, because the two forcing cells have not reached
+       the egress in one slot (known issue, section 8)
    * - late_cell
      - top level, a timed gap skips a slow cell, which arrives late
-     - passes on 8 ports; fails on 16 ports, where no cell arrives late
-       (known issue, section 8)
+     - passes on both builds
    * - prot_twin_rate
      - top level, one protected flow at its largest quota with both copies
        of every cell, release rate of a flow on both planes
@@ -345,8 +350,16 @@ with seed 1.
        threshold while its other destinations run
      - pass on both builds
    * - share_weights
-     - top level, IN_WEIGHT 1 to 4 at a hot egress, shares of classes 1 to 3
+     - top level, IN_WEIGHT 1 to 4 at a hot egress, shares of classes 1 to
+       3, with the senders' OTHER quota at SEQ_WINDOW
+     - pass on both builds
+   * - share_weights_reset
+     - the share_weights traffic on the reset quotas
      - passes on 8 ports; fails on 16 ports (known issue, section 8)
+   * - drop_order
+     - top level, a packet over VOQ_THRESH that finds the buffer full, and a
+       packet over both thresholds, with the scheduler stopped
+     - pass on both builds
    * - twin_unid
      - top level, every twin record held, then a send waits
      - pass on both builds
@@ -870,7 +883,13 @@ cells counts a lost cell as queued until the loss is found, so it predicted
 certain drops where the switch admitted. The source is now paced by the
 packets that the flow owes, and the test then passed (8 ports, seed 1) in
 three rounds, with three failed cells, three gaps, one late cell and four
-packets lost.
+packets lost. On the 16-port build no cell arrived late in 120 rounds,
+because a paced flow with an empty inlet queue sends every cell on plane 0
+and so stays in order. Each round now takes plane 1 out of service for 100
+slots, so that the flow's cells queue in a congested plane 0, and then puts
+it back, so that later cells take plane 1 and overtake them. The 16-port
+build then made its late cell in round 98 of 120 and the 8-port build in
+round 22 (seed 1), so another seed may need more rounds on 16 ports.
 
 The share_weights test gives four ingresses IN_WEIGHT 1, 2, 3 and 4 at one
 hot egress with classes 1 to 3. Before the turn class of interface 6.2 the
@@ -879,9 +898,14 @@ because new packets to the hot egress took the class of highest ingress
 weight and left the other classes of an ingress without a packet queued at
 the egress. With the turn class the 8-port build gives 0.1000, 0.2000,
 0.3000 and 0.4000 (seed 1). The 16-port build gives 0.1344, 0.2622, 0.2956
-and 0.3078, each class alike, and the weight-4 ingress is suspected to be
-held by its default OTHER quota over the longer 16-port credit loop, which
-was not measured.
+and 0.3078 on the reset quotas, each class alike. A probe of the live
+credit counters showed every sender short of OTHER credit in 69 to 86
+percent of slots, so its class queues at the egress ran empty and the
+shares followed the credits. With the OTHER quota of the four senders at
+SEQ_WINDOW, after the other ingresses are lowered to 24 so that the sum
+check passes (interface 6.4), the 16-port build gives 0.1000, 0.2022,
+0.3022 and 0.3956 (seed 1). share_weights makes that setting, and
+share_weights_reset keeps the reset quotas.
 
 Coverage was measured by the CI run of this release with the builds and run
 commands of ``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and
@@ -1044,13 +1068,18 @@ the RTL of commit c4504e6, seed 1.
      - killed by unit_ing (event vector differs at cycle 9)
    * - M18
      - ``rtl/rsq/atq_rsq_flow.v``
-     - 486
+     - 555
      - The gap flag of the next release is written 0 instead of 1 when a
        forced gap settles. The line that now sets it also serves a window
        move, and it was ``gap_next_next[arr_flow] = 1'b1`` in the arrival
        settle case.
      - killed by unit_rsq (``a_release_consecutive`` of the atq_rsq
-       checker)
+       checker). With the window move of DR-29 a move with no held cell
+       below the new expected number no longer settles, and M18 then
+       survived in the CI run of this release. The unit case settle_skip,
+       a forced release that ends below a skipped number, kills it again
+       through the same assertion (run by hand with ``dv/mutants/run.sh
+       M18``).
    * - M33
      - ``rtl/dc/atq_dc_link.v``
      - 127

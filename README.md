@@ -151,13 +151,13 @@ modules also by `make synth-units`, each on the RTL named in the last column.
 | atq_csr, 16 ports | 194,245 | 16,925 | 2 | 2,878,255 | 1.57 | APB address to the registered old quota pair | unchanged since measured |
 | atq_dc, 16 ports | 71,399 | 6,832 | 0 | 1,016,667 | 2.32 | plane in service to a twin sequence register | this release |
 | atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration to the shaper token register | this release |
-| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register | this release |
+| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register | before the early flush restore and the park store wait |
 | atq_ing, 16 ports | 144,175 | 11,288 | 12 | 4,934,867 | 0.68 | grant link RAM read through the cell count to the VOQ cells-left register, 12 levels | this release |
 | atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | 5.23 | plane 0 valid of link 12 through the CRC check to its check flag | this release |
 | atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | unchanged since measured |
-| atq_rsq, 16 ports | 157,466 | 11,142 | 18 | 5,933,885 | -19.25 | flush restore input through the synchronous clear of the flow tables, 6,409 loads, to a held-cell bitmap register | this release |
-| atq_rsv, 8 ports | 237,251 | 7,294 | 0 | 2,367,621 | -0.22 | QUOTA input to the applied quota register of the credit block, 25 levels | before the quota path change and the turn class |
-| atq_rsv, 16 ports | | | | | not reached: stopped in ABC after 88 minutes | | this release without the turn class |
+| atq_rsq, 16 ports | 159,703 | 11,241 | 18 | 5,939,570 | -7.30 | arrival flow register, about 1,000 loads buffered as a chain of 21 buffers, through the flow select to a gap timer register | this release |
+| atq_rsv, 8 ports | 113,777 | 7,619 | 0 | 1,451,967 | 1.54 | flush input through credit eligibility and the pick to the pick destination output | this release |
+| atq_rsv, 16 ports | 475,165 | 28,772 | 0 | 5,954,515 | -1.38 | flush input through the credit return gating (64 loads), the counter arithmetic and the raise test (33 loads) to the applied quota register, 19 levels | this release |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | this release |
 | atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place; the four element modules alone 4.42, 4.43, 4.45 and 4.50 (stages 0 to 3) | sideband input through the stage 0 element and the plane's uncorrectable count to its output | this release |
 | atq_twin, 16 ports | 693,596 | 28,275 | 0 | 8,962,195 | 2.73 with the modules in place; ingress block alone 3.13, lookups alone 7.25, 7.24, 5.61 and 2.73 (stages 0 to 3), event decoder alone 4.70 | lookup of stage 3: offer identity input to the narrow offer register | this release |
@@ -166,8 +166,9 @@ modules also by `make synth-units`, each on the RTL named in the last column.
 The switch element keeps its storage with a write enable per place and beat
 and reads it through a beat select per place, shared by both outputs, and
 then a place select per output. Every unit that decodes the slot phase keeps
-registered copies of it, marked so that synthesis keeps them apart, so that
-no slot-timing net drives more than about a hundred loads.
+registered copies of it, so that no slot-timing net is meant to drive more
+than about a hundred loads. Copies written as one vector can be merged by
+synthesis, as listed under Known issues.
 
 The plane, the twin unit and the whole switch are synthesized with their
 repeated modules kept, and every set of copies with equal content is mapped
@@ -217,11 +218,26 @@ still in ABC at 1.8 GB, with 31 of its 50 modules mapped, and ABC had spent
 synthesis runs, so Yosys had about a tenth of a processor. The 8-port
 figure and its assembled timing are therefore not reached.
 
-The 16-port atq_rsv run
-spent about 10 minutes in Yosys and was stopped after 88 minutes in ABC's
-mapping of the flattened unit (546,496 nodes). Most of that logic is the
-credit block, 18,306 cells for each of the 16 egresses, which forms each
-of its 512 counters with and without the quota change.
+The scheduler keeps its credit block, pick, send schedule and replica
+modules, each mapped once. Each credit counter now holds the credits in
+use, so a QUOTA write changes only the applied quota and each counter has
+one adder. The first flat 16-port run was stopped after 88 minutes in ABC
+(546,496 nodes). With the kept modules the 16-port run took 4,580 s at 2.9
+GB, of which Yosys took under 6 minutes (ABC 240 s), the floorplan step 27
+minutes and the buffering estimate about 38 minutes. Its worst path fails by
+1.38 ns, and about 6.7 ns of it is spent in four nets of 11 to 64 loads that
+the estimate left unbuffered. The credit block is 18,742 cells for each
+egress. The 8-port run passes with 1.54 ns.
+
+The resequencer clears its flow tables through registered copies of the
+flush restore, one per pair of flows, each in its own always block, because
+Yosys merged the bits of a copy vector with equal inputs into one flop. The
+copies are loaded from the early restore of atq_flush, so the clear still
+takes effect in the cycle of the restore. The flow of a forced release is
+kept one-hot, and the lookup distances are formed for every candidate base
+in parallel. This took the 16-port worst slack from -19.25 ns to -7.30 ns.
+The worst path now starts at the arrival flow register, which drives about
+1,000 loads, and the run took 1,617 s at 0.8 GB.
 
 The cells, flops, SRAM macros and cell area of every unit at 16 ports are
 listed in the following table, with the number of instances of each unit
@@ -230,17 +246,17 @@ in each build, from the rows above.
 | Unit | Instances, 16-port build | Instances, 8-port build | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|---|---|
 | atq_ing | 16 | 8 | 144,175 | 11,288 | 12 | 4,934,867 |
-| atq_rsv | 1 | 1 | not measured at 16 ports | | | |
+| atq_rsv | 1 | 1 | 475,165 | 28,772 | 0 | 5,954,515 |
 | atq_dc | 16 | 8 | 71,399 | 6,832 | 0 | 1,016,667 |
 | atq_plane | 2 | 2 | 717,278 | 177,853 | 0 | 15,277,742 |
 | atq_pmon | 1 | 1 | 130,039 | 2,950 | 0 | 1,384,721 |
 | atq_twin | 1 | 1 | 693,596 | 28,275 | 0 | 8,962,195 |
 | atq_flush | 1 | 1 | 11,727 | 624 | 0 | 138,462 |
-| atq_rsq | 16 | 8 | 157,466 | 11,142 | 18 | 5,933,885 |
+| atq_rsq | 16 | 8 | 159,703 | 11,241 | 18 | 5,939,570 |
 | atq_rasm | 16 | 8 | 94,511 | 9,287 | 2 | 1,751,407 |
 | atq_egs | 16 | 8 | 11,212 | 1,462 | 0 | 189,050 |
 | atq_csr | 1 | 1 | 194,245 | 16,925 | 2 | 2,878,255 |
-| 16-port build without atq_rsv | | | 10,124,371 | 1,044,656 | 514 | 265,133,133 |
+| 16-port build | | | 10,635,328 | 1,075,012 | 514 | 271,178,608 |
 
 The units shrink with the port count, so the 8-port total cannot be formed
 from these rows. The whole 4-port switch, synthesized for the gate-level
@@ -310,7 +326,7 @@ figures and no port without a delay.
 | Run | Cells | Area (um2) | Utilization | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) | DRC | Result | RTL |
 |---|---|---|---|---|---|---|---|---|
 | atq_egs, 16 ports | 15,397 | 238,307 | 50.7 % | 1.300 / 6.447 | 0.605 / 0.178 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
-| atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
+| atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass, every net routed | before the early flush restore and the park store wait |
 | atq_csr, 4 ports | | | | | | | not finished: the first attempt was stopped in its fourth detailed-routing pass with 17,780 violations left after the third (48 % utilization of 617,807 um2 before routing). The second attempt restarted detailed routing from the same global route, repeated the first pass exactly (31,863 violations) and was in its second pass when this release was made. Global routing ended with no overflow, and the violations are Metal2 shorts and spacing. Hold repair had placed 3,695 buffers (10.9 % of the cell area) next to the event counters, set by the port budget counted from the clock port. A next attempt with the current constraints has not been run | this release |
 | atq_rasm, 4 ports | | | | | | | failed in clock tree synthesis, with the delays counted from the clock port and a 0.2 ns margin: hold repair reached the flow's buffer limit (5,926 buffers) with 4,731 endpoints below the margin. 793 of them start at an input port, where the 0.30 ns minimum delay met 1.2 to 1.6 ns of clock tree delay at the slow corner, and 3,937 are register paths that met hold by less than the margin. The run with the current constraints has not finished | this release |
 
@@ -354,10 +370,9 @@ netlists.
 |---|---|
 | Protected latency misses its target | 1,143 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1, this release), with a median of 303. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
-| The park store is taken when no cell needs it | a forcing cell of a flow with cells held takes the egress's one park store even when no held cell lies below the new expected number, and while it is taken (at most 163 cycles at 16 ports) a forcing cell of another flow with cells held is dropped with its packet (design review DR-29). A second forcing cell of the same flow in the same slot is dropped although it fits after the move (DR-30) |
-| An egress flush can complete during a forced release | the completion count of interface 8.4 does not count the cells still in the resequencer, so the outcome for the cells that the forced release has not yet stepped is not stated (design review DR-31). Two smaller faults of the text are DR-33 and DR-34 |
-| The turn class sets the class order of new packets between one ingress and one egress | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the ingress's class weights order its picks only across egresses. This keeps the IN_WEIGHT shares at a congested egress: `share_weights` gives 0.1000, 0.2000, 0.3000 and 0.4000 on the 8-port build (seed 1), where it gave 0.1322 for weight 1 before. The full-length measurements have not been taken again on it. On the 16-port build `share_weights` still fails: 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 (seed 1, `make ci`), each class alike. The weight-4 ingress is suspected to be held by the default OTHER quota of 36 cells over the 16-port credit loop, which was not measured |
-| Not yet at 80 MHz | `make synth`: atq_rsq at 16 ports gives -19.25 ns after the buffering estimate. The synchronous clear of the flow tables (reset or the flush restore) is one OR gate that drives 6,409 flops, which the estimate buffers as a chain of 56 buffers; registered copies of the restore for groups of flows, fed from the flush controller one cycle early, are the fix and were not made. atq_rsv at 16 ports was stopped in ABC after 88 minutes (8 ports: -0.22 ns before the quota path change and the turn class). The whole plane and the whole twin unit have no buffered estimate, only their kept modules (all positive), and the whole 8-port build was stopped in Yosys |
+| A second forcing cell of a flow is dropped | a second cell of the same flow that would move the window during a forced release is dropped and counted in RSQ_LATE, although after the move it can fit the window (design review DR-30). A move with no held cell below the new expected number no longer takes the park store (DR-29, fixed), and an egress flush now waits for the park store (DR-31, fixed). The text faults DR-33 and DR-34 of interface 8.1 are open |
+| Weighted shares at 16 ports need the largest OTHER quota | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the class weights of an ingress order its picks only across egresses. `share_weights` sets the OTHER quota of the four senders at the hot egress to SEQ_WINDOW and passes on both builds (16 ports: 0.1000, 0.2022, 0.3022 and 0.3956 for IN_WEIGHT 1 to 4, seed 1, `make test-top`). On the reset quotas (`share_weights_reset`) the 16-port shares are 0.1344, 0.2622, 0.2956 and 0.3078: every sender is short of OTHER credit in 69 to 86 % of slots, so its class queues at the egress run empty and the shares follow the credits. Interface 6.4 states the setting. The 8-port build gives the weights exactly on either setting. The full-length measurements have not been taken again on the turn class |
+| Not yet at 80 MHz | `make synth`, after the buffering estimate, this release: atq_rsq at 16 ports gives -7.30 ns (-19.25 ns before the registered restore copies), with the arrival flow register driving about 1,000 loads through the flow select to a gap timer register. atq_rsv at 16 ports gives -1.38 ns, from a flush input through the credit return gating and the raise test to the applied quota register, while the 8-port run passes. Both are the second attempt at these units, and registered one-hot copies of the arrival flow and of the flush input per egress are the next step. The whole 8-port build has no figure: with merged copies it was still in ABC after 106 minutes on a loaded machine, stuck on atq_rsq_flow, which was its second attempt |
 | Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr`. atq_csr at 4 ports had not finished detailed routing when this release was made. atq_rasm at 4 ports failed in clock tree synthesis on hold repair with the port budget counted from the clock port and a 0.2 ns margin, and its run with the current constraints has not finished. The other 4-port units were not started |
 | The 8-port build is not laid out whole | its synthesis did not complete, and the 4-port switch alone has 1,443,623 cells, about 48 hours of routing at the rate seen here, so it cannot be placed and routed in 24 GB in one working day. It is laid out unit by unit instead, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passes on the 4-port atq_top netlist, but `make gate-top` exceeded a 12 GB memory limit in Verilator while reading that netlist, so no top-level test has run at gate level. `make gate-test` passes on the atq_egs netlist |
@@ -368,10 +383,12 @@ netlists.
 | Ingress and egress ECC events count cells, not words | one event per cycle per counter |
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants that tie the watched cell to the verdict, lookup and arrival registers, the park table and the forced-gap target, and a held cell can outlive a full turn of the 16-bit sequence numbers in the proof's free environment. The place proof (no place of the cell RAM written while in use) now closes by induction |
-| `m_hotspot` fails its counter check | its figures meet both targets, but at port 6 the VOQ-threshold drop count is 1,730 against the model's range of 85 to 1,729 and the buffer-full drop count 0 against 1 to 1,626 (`make measure`, seed 1, 16 ports, this release). The model counted one packet as surely dropped for a full buffer that the RTL dropped at the VOQ threshold. Which of the two departs from interface 5.1 was not found |
+| `m_hotspot` fails its counter check | its figures meet both targets, but at port 6 the VOQ-threshold drop count is 1,730 against the model's range of 85 to 1,729 and the buffer-full drop count 0 against 1 to 1,626 (`make measure`, seed 1, 16 ports, the release before this one). The model's admission code was read against interface 5.1 and follows it, and `drop_order` shows the switch ranking a full buffer ahead of the VOQ threshold, so the switch must have counted more queued cells in that VOQ than were admitted and not yet delivered. A protected cell whose first copy has left while its second copy is unsent would explain it, and 5.1 does not say whether such a cell is queued. The packet was not identified |
 | CI takes about 97 minutes on 2 cores | 11,634 s of processor time in the last `.ci/run`, against the half hour aimed at, although inside the two-hour limit. The 8-port build with coverage and the copies of the top-level mutants dominate |
-| `forced_stream` fails on the 16-port build | with the window move, egress 5 delivers a packet of flow 3 to 5 that the resequencing model has not completed (seed 1, `make ci`, 27 moves, no late cell). The test passes on the 8-port build, and whether the RTL or the model departs from interface 8.1 was not found |
-| `late_cell` makes no late cell on the 16-port build | in 120 rounds no cell was slow enough for a timed gap to skip it (seed 1, `make ci`). On the 8-port build one cell arrives late and the cover point is hit |
+| `forced_stream` fails on the 16-port build | a credit stall that interface 8.1 and 8.2 allow and the resequencing model does not follow, because the model has no gap timer (seed 1, 16 ports). Cell 95 moves the window to 32 with cells 33 to 95 held, the discard of an earlier packet holds the 64th OTHER credit until the next release (8.2), so cell 96 is not granted and the flow waits GAP_AGE (4,000 slots in this test) for its timed gap. Every outcome of the model before that follows 8.1. The test passes on the 8-port build |
+| `forced_dr29` has not reached its case | the test needs the forcing cells of two flows of one egress to reach the egress in one slot. In 34 rounds on the 8-port build (seed 1) they arrived 1 to 16 slots apart, so the test fails for want of that meeting, while every one of its 68 window moves kept its forcing cell and matched the model. The atq_rsq unit case forced_dr29 reaches the meeting and passes |
+| Mutant M16 is proved outside CI | its eqy proof (`make mutant-equiv-slow`, 4,134 partitions) took 1,935 s of processor time, so it is not in `make ci`. The other three equivalent mutants are proved in CI |
+| Registered copies written as one vector can be merged | Yosys merged the bits of a copy vector with equal inputs into one flop in atq_rsq, where each copy now has its own always block. The slot-phase copies of atq_plane and atq_pmon are still written as vectors, and whether synthesis keeps them apart was not checked |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
 
 ## Documents
