@@ -337,10 +337,10 @@ The findings are listed in the following table.
      - atq_rsq unit case forced_dr29 (two flows of one egress force in one
        slot); forced_dr26 now checks that its move takes no store
      - fixed; forced_dr29 and forced_dr26 pass (make unit NAME=rsq, 16 and
-       8 ports). Top-level forced_dr26 fails on 8 ports (seed 1) against the
-       reference model of the old rule, which drops as late 5 cells that
-       follow a move with no held cell below the new expected number and
-       that the RTL keeps
+       8 ports), and top-level forced_dr26 passes on both builds against the
+       reference model of the new rule (seed 1, make ci). The top-level
+       forced_dr29 has not yet brought the two forcing cells into one slot
+       and is listed in the README
    * - DR-30
      - Cells 100 and 105 of a flow are lost and 101 to 104 and 106 to 163
        are held. Cell 164 on plane 0 forces a move to 101, and 165 on plane
