@@ -371,16 +371,15 @@ with seed 1.
      - top level, APB access held over reset
      - pass on both builds
 
-The states above come from one run of ``.ci/run`` on a clean clone of the
-release, seed 1, which gave 97 passed and 1 failed (top16/forced_stream,
-listed after the run), with twin_exhaust on both builds and share_weights
-and late_cell on 16 ports listed. The mutant rows ran in the same run, on
-the table of that time, which did not hold M11, M14, M18 and M33. Of the unit
-rows 31 were killed and M16, M28, M34 and M42 survived. Of the 8-port rows
-M03, M07, M13 and M39 were killed and M02 survived. The present state of
-every row is given in section 9.
+The states above come from the first run of ``.ci/run`` on a clean clone of
+this release, seed 1, which gave 104 passed and 1 failed. The 8-port set
+gave 32 passed with twin_exhaust and forced_dr29 listed, and the 16-port set
+30 passed with twin_exhaust, forced_stream, share_weights_reset and
+forced_dr29 listed. The failure was ``make mutants``, in which M18 survived.
+The atq_rsq unit case settle_skip was added after that run and kills M18
+(section 9).
 
-Three test faults were found and fixed in this release. The failover bound
+Three test faults were found and fixed in the previous release. The failover bound
 on failed outlet checks did not allow for COUNT of INJ_CTRL passing zero
 within one cycle, when every ingress sends on the plane in the same slot.
 dr14 read the plane state before its cell had been sent, and its start
@@ -907,7 +906,7 @@ check passes (interface 6.4), the 16-port build gives 0.1000, 0.2022,
 0.3022 and 0.3956 (seed 1). share_weights makes that setting, and
 share_weights_reset keeps the reset quotas.
 
-Coverage was measured by the CI run of this release with the builds and run
+Coverage was measured by the first CI run of this release with the builds and run
 commands of ``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and
 reported by ``make coverage-report``. Points are merged by source position,
 so the branch counts are lower than those of earlier releases, which counted
@@ -942,17 +941,17 @@ is given in the following table.
      - 117 of 117 (100 %)
      - 45 of 46 (97.8 %)
    * - rsq
-     - 433 of 434 (99.8 %)
-     - 216 of 218 (99.1 %)
+     - 450 of 451 (99.8 %)
+     - 227 of 229 (99.1 %)
    * - rsv
-     - 278 of 298 (93.3 %)
-     - 132 of 140 (94.3 %)
+     - 274 of 294 (93.2 %)
+     - 129 of 137 (94.2 %)
    * - twin
      - 203 of 203 (100 %)
      - 112 of 112 (100 %)
    * - total
-     - 3,104 of 3,134 (99.0 %)
-     - 1,483 of 1,501 (98.8 %)
+     - 3,117 of 3,147 (99.0 %)
+     - 1,491 of 1,509 (98.8 %)
 
 Every unit is at or above 90 percent of lines and of branches. The 20 lines
 that atq_rsv missed are the bodies of the constant function ``log2`` in four

@@ -66,18 +66,18 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make gate-test`, `make gate-reset` | the synthesized atq_egs netlist in the egress smoke test (Verilator), and the atq_egs and atq_flush netlists leaving reset from unknown state (Icarus) | no |
 | `make gate-top`, `make gate-top-reset` | the synthesized 4-port atq_top netlist in tb_top (`smoke`, Verilator), and leaving reset from unknown state (Icarus); both need the netlist of `make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4` | no |
 
-One run of `.ci/run` on a clean clone with an empty HOME took 2,274 s
-(11,634 s of processor time) on 8 cores shared with three 16-port
-measurements, one layout and an eqy proof, with 97 passed and 1 failed. Lint
-and elaboration passed, the 14 proofs passed in 539 s of wall time, every
-unit testbench passed, the 8-port set gave 30 passed and 0 failed, and the
-16-port set 27 passed and 1 failed, both with the listed failures run. The
-failure, `forced_stream` on the 16-port build, was listed after that run.
-The mutant rows of that run, on the table of that time, gave 31 killed and
-4 survivors among the unit rows and 4 killed and 1 survivor among the
-top-level rows. The coverage report gave at
-least 93.3 % of lines and 94.3 % of branches in every unit, and all 32 cover
-points. The 11,634 s of processor time are about 97 minutes on 2 cores,
+The first run of `.ci/run` on a clean clone of this release with an empty
+HOME took 2,570 s (11,063 s of processor time) on 8 cores shared with one
+synthesis and one layout run, with 104 passed and 1 failed. Lint and
+elaboration passed, the 16 proofs passed, every unit testbench passed, the
+8-port set gave 32 passed and 0 failed, and the 16-port set 30 passed and 0
+failed, both with the listed failures run. The failure was `make mutants`:
+35 unit rows were killed, M16, M28 and M42 were proved equivalent and M18
+survived. Among the top-level rows 4 were killed and M02 was proved
+equivalent. The atq_rsq unit case settle_skip was added after that run, and
+`dv/mutants/run.sh M18` then killed M18. The coverage report gave at least
+93.2 % of lines and 94.2 % of branches in every unit, and all 32 cover
+points. The 11,063 s of processor time are about 92 minutes on 2 cores,
 inside the two-hour limit but well above the half hour aimed at. The
 8-port build with coverage and the copies of the top-level mutants
 dominate, because a top-level mutant changes most of the generated C++ and
@@ -88,9 +88,8 @@ does not fail `make test`. The mutant rows are deliberate test bugs, each
 applied to a copy of the RTL, never to the product. A surviving mutant fails
 `make mutants` unless `dv/mutants/equivalent.tsv` names its equivalence
 proof, or `dv/mutants/waived.tsv`, which may hold two rows and holds none,
-gives its argument. Since that run, M11, M14, M18 and M33 are back in the
-table on the lines that now do the job of their old lines, and each was
-killed when run on this release. M34 is killed by a new case of the atq_dc
+gives its argument. M11, M14, M18 and M33 are back in the table on the
+lines that now do the job of their old lines, and each is killed. M34 is killed by a new case of the atq_dc
 unit testbench. M28 and M42 are proved equivalent in `make formal` and M02
 in `make mutant-equiv`, all three in CI, and M16 by `make mutant-equiv-slow`
 outside CI (verification plan, section 9).
@@ -384,7 +383,7 @@ netlists.
 | LAG_DROP counts each drop with its credit return | several copies of one ingress can be dropped in one cycle, so the count can lag the drop by up to 16 cycles |
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants that tie the watched cell to the verdict, lookup and arrival registers, the park table and the forced-gap target, and a held cell can outlive a full turn of the 16-bit sequence numbers in the proof's free environment. The place proof (no place of the cell RAM written while in use) now closes by induction |
 | `m_hotspot` fails its counter check | its figures meet both targets, but at port 6 the VOQ-threshold drop count is 1,730 against the model's range of 85 to 1,729 and the buffer-full drop count 0 against 1 to 1,626 (`make measure`, seed 1, 16 ports, the release before this one). The model's admission code was read against interface 5.1 and follows it, and `drop_order` shows the switch ranking a full buffer ahead of the VOQ threshold, so the switch must have counted more queued cells in that VOQ than were admitted and not yet delivered. A protected cell whose first copy has left while its second copy is unsent would explain it, and 5.1 does not say whether such a cell is queued. The packet was not identified |
-| CI takes about 97 minutes on 2 cores | 11,634 s of processor time in the last `.ci/run`, against the half hour aimed at, although inside the two-hour limit. The 8-port build with coverage and the copies of the top-level mutants dominate |
+| CI takes about 92 minutes on 2 cores | 11,063 s of processor time in the first `.ci/run` of this release, against the half hour aimed at, although inside the two-hour limit. The 8-port build with coverage and the copies of the top-level mutants dominate |
 | `forced_stream` fails on the 16-port build | a credit stall that interface 8.1 and 8.2 allow and the resequencing model does not follow, because the model has no gap timer (seed 1, 16 ports). Cell 95 moves the window to 32 with cells 33 to 95 held, the discard of an earlier packet holds the 64th OTHER credit until the next release (8.2), so cell 96 is not granted and the flow waits GAP_AGE (4,000 slots in this test) for its timed gap. Every outcome of the model before that follows 8.1. The test passes on the 8-port build |
 | `forced_dr29` has not reached its case | the test needs the forcing cells of two flows of one egress to reach the egress in one slot. In 34 rounds on the 8-port build (seed 1) they arrived 1 to 16 slots apart, so the test fails for want of that meeting, while every one of its 68 window moves kept its forcing cell and matched the model. The atq_rsq unit case forced_dr29 reaches the meeting and passes |
 | Mutant M16 is proved outside CI | its eqy proof (`make mutant-equiv-slow`, 4,134 partitions) took 1,935 s of processor time, so it is not in `make ci`. The other three equivalent mutants are proved in CI |
