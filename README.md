@@ -347,13 +347,15 @@ The whole switch is also simulated at gate level at 4 ports. The netlist was
 synthesized by `make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4` in the
 flow's hierarchical mode, which keeps every instance as a module of its own
 (1,443,623 cells, 191,223 flops, 130 SRAM macros; 86 minutes and 4.47 GB in
-Yosys). With the present `syn/config.mk` the same command merges equal copies
+Yosys), on the RTL of the previous release, before the resequencer, flush
+and scheduler changes of this one. With the present `syn/config.mk` the same command merges equal copies
 instead. The netlist is simulated with the SRAM macros as in the product, read
 through the PDK's behavioural macro models. `make gate-top-reset` starts the
 netlist from unknown state in Icarus, holds `rst_n` low for 8 cycles, and
 checks that every `tready`, `tvalid`, `pready`, `pslverr` and `irq` is known
-after the internal reset is released and stays known for 200 cycles. It passes
-(compile 109 s at 13.7 GB, run 106 s at 4.8 GB). 608 of the 644 data output
+after the internal reset is released and stays known for 200 cycles. It passed
+on that netlist (compile 109 s at 13.7 GB, run 106 s at 4.8 GB) and was not
+run again on this release. 608 of the 644 data output
 bits stay unknown, as the data registers and RAMs have no reset. `make
 gate-top` runs tb_top with the C model on the same netlist in Verilator. It
 has not run: Verilator exceeded a 12 GB memory limit while reading the
