@@ -103,15 +103,18 @@ that the 8-port build is laid out whole is not met (see Known issues).
 
 The figures below were measured with replication on, on the 16-port build
 with seed 1, by the runs that `make measure` makes (16 ports, the test's own
-full length). The last column says on which RTL each was measured. The
-turn class of the scheduler and the window move of the resequencer came after
-the runs marked earlier RTL, and those runs have not been repeated.
+full length). The last column says on which RTL each was measured. None
+was repeated on this release, whose resequencer moves the window without
+the park store when no held cell lies below the new expected number (DR-29)
+and whose scheduler keeps each credit counter as the credits in use. The
+turn class of the scheduler and the window move of the resequencer came
+after the runs marked earlier RTL.
 
 | Target | Requirement | Measured | Test | RTL |
 |---|---|---|---|---|
-| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered (8,410 of 8,410 packets), no fabric drop: met | `make measure` (`m_load85`) | this release |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,143 cycles (median 303) over 7,704 protected cells: missed | `make measure` (`m_latency`) | this release |
-| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.61 % from its weight: met, over 265,226 cycles. All 28,459 drops were VOQ threshold drops of packets for the hot egress. The run fails its own counter check on one count (see Known issues) | `make measure` (`m_hotspot`) | this release |
+| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % delivered (8,410 of 8,410 packets), no fabric drop: met | `make measure` (`m_load85`) | previous release |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,143 cycles (median 303) over 7,704 protected cells: missed | `make measure` (`m_latency`) | previous release |
+| Hot spot, 60 % load, half to one egress | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met; worst share 0.61 % from its weight: met, over 265,226 cycles. All 28,459 drops were VOQ threshold drops of packets for the hot egress. The run fails its own counter check on one count (see Known issues) | `make measure` (`m_hotspot`) | previous release |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 15 of 13,937 unprotected packets lost with 15 corrupted cells | `make measure` (`m_failover`) | earlier RTL (before the turn class and the window move) |
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | earlier RTL (before the turn class and the window move) |
 | Sequence number wrap during a gap timeout | later packets in order | met: all 2,761 packets admitted, 2,760 delivered in order and the packet with the corrupted cell lost, with one gap declared across the wrap, in 270,776 cycles. The test now sets its own thresholds (VOQ_THRESH 184, CLASS_THRESH 184 for class 1 and 24 for the others) | `make measure` (`seq_wrap`) | earlier RTL (before the turn class and the window move) |
@@ -371,14 +374,14 @@ netlists.
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,143 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1, this release), with a median of 303. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
+| Protected latency misses its target | 1,143 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`, 16 ports, seed 1, previous release), with a median of 303. The latency probe now records, for each slot in which a protected VOQ waits, the pick condition that holds it back. Two rule changes were built, measured and withdrawn (architecture 4.4): class 0 without the allowance gave 976 cycles, and with class 0 also picked ahead of the class round robin 960, but both let the ingresses of one parity starve the others at a hot egress, which fails the `atq_rsv` unit testbench, and the second lets class 0 take every pick of an ingress (design review DR-22, DR-25). A separate class 0 allowance with a bound on class 0's share of the picks is the open candidate |
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
 | A second forcing cell of a flow is dropped | a second cell of the same flow that would move the window during a forced release is dropped and counted in RSQ_LATE, although after the move it can fit the window (design review DR-30). A move with no held cell below the new expected number no longer takes the park store (DR-29, fixed), and an egress flush now waits for the park store (DR-31, fixed). The text faults DR-33 and DR-34 of interface 8.1 are open |
 | Weighted shares at 16 ports need the largest OTHER quota | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the class weights of an ingress order its picks only across egresses. `share_weights` sets the OTHER quota of the four senders at the hot egress to SEQ_WINDOW and passes on both builds (16 ports: 0.1000, 0.2022, 0.3022 and 0.3956 for IN_WEIGHT 1 to 4, seed 1, `make test-top`). On the reset quotas (`share_weights_reset`) the 16-port shares are 0.1344, 0.2622, 0.2956 and 0.3078: every sender is short of OTHER credit in 69 to 86 % of slots, so its class queues at the egress run empty and the shares follow the credits. Interface 6.4 states the setting. The 8-port build gives the weights exactly on either setting. The full-length measurements have not been taken again on the turn class |
 | Not yet at 80 MHz | `make synth`, after the buffering estimate, this release: atq_rsq at 16 ports gives -7.30 ns (-19.25 ns before the registered restore copies), with the arrival flow register driving about 1,000 loads through the flow select to a gap timer register. atq_rsv at 16 ports gives -1.38 ns, from a flush input through the credit return gating and the raise test to the applied quota register, while the 8-port run passes. Both are the second attempt at these units, and registered one-hot copies of the arrival flow and of the flush input per egress are the next step. The whole 8-port build has a netlist of 3,734,290 cells but no slack figure, because the timing of its units in place had not finished |
 | Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr`. atq_csr at 4 ports had not finished detailed routing when this release was made. atq_rasm at 4 ports failed in clock tree synthesis on hold repair with the port budget counted from the clock port and a 0.2 ns margin, and its run with the current constraints has not finished. The other 4-port units were not started |
 | The 8-port build is not laid out whole | its synthesis gives 3,734,290 cells and 258 SRAM macros (`make synth`, this release), about 125 hours of routing at the rate seen here (about 30,000 cells an hour), so it cannot be placed and routed in 24 GB in one working day. It is laid out unit by unit instead, a miss of the requirement |
-| The whole-switch netlist has not run a top-level test | `make gate-top-reset` passes on the 4-port atq_top netlist, but `make gate-top` exceeded a 12 GB memory limit in Verilator while reading that netlist, so no top-level test has run at gate level. `make gate-test` passes on the atq_egs netlist |
+| The whole-switch netlist has not run a top-level test | `make gate-top-reset` passes on the 4-port atq_top netlist of the previous release, but `make gate-top` exceeded a 12 GB memory limit in Verilator while reading that netlist, so no top-level test has run at gate level. `make gate-test` passes on the atq_egs netlist |
 | A copy left in a plane past the record timer can be lost | the plane residence bound of the interface specification (7.1) stays below the 8,192-slot twin record timer only for AGING up to 4 at 16 ports and up to 10 at 8 ports, and the reset value is 16. A copy still in its plane when its record is released is eliminated at its outlet, and if both copies outlive the timer the cell is lost without arming a gap timer. The bound is an upper bound derived from the element wait bound, which the element proofs hold for every AGING value (0 to 255). Both copies eliminated as stale arm no gap timer, so the flow then stalls until an egress flush (design review DR-32) |
 | An ingress flush of a partly granted packet completes only when that packet's last cell is granted | the packets behind it are discarded then, so a held egress also holds the flush |
 | Cells carrying 48 bytes or fewer leave idle cycles on the egress port | cells are read at most once per four cycles |
