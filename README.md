@@ -331,8 +331,8 @@ figures and no port without a delay.
 |---|---|---|---|---|---|---|---|---|
 | atq_egs, 16 ports | 15,397 | 238,307 | 50.7 % | 1.300 / 6.447 | 0.605 / 0.178 | 0 | pass, every net routed | this release (the later changes to its files are formatting only) |
 | atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass, every net routed | before the early flush restore and the park store wait |
-| atq_csr, 4 ports | | | | | | | not finished: the first attempt was stopped in its fourth detailed-routing pass with 17,780 violations left after the third (48 % utilization of 617,807 um2 before routing). The second attempt restarted detailed routing from the same global route, repeated the first pass exactly (31,863 violations) and was in its second pass when this release was made. Global routing ended with no overflow, and the violations are Metal2 shorts and spacing. Hold repair had placed 3,695 buffers (10.9 % of the cell area) next to the event counters, set by the port budget counted from the clock port. A next attempt with the current constraints has not been run | this release |
-| atq_rasm, 4 ports | | | | | | | failed in clock tree synthesis, with the delays counted from the clock port and a 0.2 ns margin: hold repair reached the flow's buffer limit (5,926 buffers) with 4,731 endpoints below the margin. 793 of them start at an input port, where the 0.30 ns minimum delay met 1.2 to 1.6 ns of clock tree delay at the slow corner, and 3,937 are register paths that met hold by less than the margin. The run with the current constraints has not finished | this release |
+| atq_csr, 4 ports | | | | | | | not finished: the first attempt was stopped in its fourth detailed-routing pass with 17,780 violations left after the third (48 % utilization of 617,807 um2 before routing). The second attempt restarted detailed routing from the same global route and repeated the first pass exactly (31,863 violations), so it was stopped in its second pass. Global routing ended with no overflow, and the violations are Metal2 shorts and spacing. Hold repair had placed 3,695 buffers (10.9 % of the cell area) next to the event counters, set by the port budget counted from the clock port. A run with the current constraints has not been made | this release |
+| atq_rasm, 4 ports | 30,541 | 572,137 | 41.6 % | 0.706 / 5.933 | -0.152 / -0.099 | 0 | fail on hold, every net routed: the worst hold paths end at SRAM macro pins (a length register to the descriptor RAM at the slow corner, a link read address to the link RAM at the fast corner). The first attempt, with the delays counted from the clock port and a 0.2 ns margin, failed in clock tree synthesis at the buffer limit with 4,731 endpoints below the margin. This second attempt ran with the current constraints in 5,179 s at 2.3 GB | this release |
 
 The other 4-port units (`atq_ing`, `atq_rsv`, `atq_dc`, `atq_plane`,
 `atq_pmon`, `atq_twin`, `atq_rsq`) have not been laid out. Their sizes at 4
@@ -379,7 +379,7 @@ netlists.
 | A second forcing cell of a flow is dropped | a second cell of the same flow that would move the window during a forced release is dropped and counted in RSQ_LATE, although after the move it can fit the window (design review DR-30). A move with no held cell below the new expected number no longer takes the park store (DR-29, fixed), and an egress flush now waits for the park store (DR-31, fixed). The text faults DR-33 and DR-34 of interface 8.1 are open |
 | Weighted shares at 16 ports need the largest OTHER quota | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the class weights of an ingress order its picks only across egresses. `share_weights` sets the OTHER quota of the four senders at the hot egress to SEQ_WINDOW and passes on both builds (16 ports: 0.1000, 0.2022, 0.3022 and 0.3956 for IN_WEIGHT 1 to 4, seed 1, `make test-top`). On the reset quotas (`share_weights_reset`) the 16-port shares are 0.1344, 0.2622, 0.2956 and 0.3078: every sender is short of OTHER credit in 69 to 86 % of slots, so its class queues at the egress run empty and the shares follow the credits. Interface 6.4 states the setting. The 8-port build gives the weights exactly on either setting. The full-length measurements have not been taken again on the turn class |
 | Not yet at 80 MHz | `make synth`, after the buffering estimate, this release: atq_rsq at 16 ports gives -7.30 ns (-19.25 ns before the registered restore copies), with the arrival flow register driving about 1,000 loads through the flow select to a gap timer register. atq_rsv at 16 ports gives -1.38 ns, from a flush input through the credit return gating and the raise test to the applied quota register, while the 8-port run passes. Both are the second attempt at these units, and registered one-hot copies of the arrival flow and of the flush input per egress are the next step. The whole 8-port build has a netlist of 3,734,290 cells but no slack figure, because the timing of its units in place had not finished |
-| Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr`. atq_csr at 4 ports had not finished detailed routing when this release was made. atq_rasm at 4 ports failed in clock tree synthesis on hold repair with the port budget counted from the clock port and a 0.2 ns margin, and its run with the current constraints has not finished. The other 4-port units were not started |
+| Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr` (atq_flush on the RTL before its early restore). atq_rasm at 4 ports routes with no DRC violation and meets setup, but fails hold by 0.152 ns at the slow corner and 0.099 ns at the fast corner on paths into its SRAM macros, on its second attempt. atq_csr at 4 ports did not finish detailed routing in two attempts (17,780 violations left after the third pass of the first). The other 4-port units (atq_ing, atq_rsv, atq_dc, atq_plane, atq_pmon, atq_twin, atq_rsq) have not been laid out |
 | The 8-port build is not laid out whole | its synthesis gives 3,734,290 cells and 258 SRAM macros (`make synth`, this release), about 125 hours of routing at the rate seen here (about 30,000 cells an hour), so it cannot be placed and routed in 24 GB in one working day. It is laid out unit by unit instead, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passes on the 4-port atq_top netlist of the previous release, but `make gate-top` exceeded a 12 GB memory limit in Verilator while reading that netlist, so no top-level test has run at gate level. `make gate-test` passes on the atq_egs netlist |
 | A copy left in a plane past the record timer can be lost | the plane residence bound of the interface specification (7.1) stays below the 8,192-slot twin record timer only for AGING up to 4 at 16 ports and up to 10 at 8 ports, and the reset value is 16. A copy still in its plane when its record is released is eliminated at its outlet, and if both copies outlive the timer the cell is lost without arming a gap timer. The bound is an upper bound derived from the element wait bound, which the element proofs hold for every AGING value (0 to 255). Both copies eliminated as stale arm no gap timer, so the flow then stalls until an egress flush (design review DR-32) |
