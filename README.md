@@ -163,7 +163,7 @@ modules also by `make synth-units`, each on the RTL named in the last column.
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | this release |
 | atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place; the four element modules alone 4.42, 4.43, 4.45 and 4.50 (stages 0 to 3) | sideband input through the stage 0 element and the plane's uncorrectable count to its output | this release |
 | atq_twin, 16 ports | 693,596 | 28,275 | 0 | 8,962,195 | 2.73 with the modules in place; ingress block alone 3.13, lookups alone 7.25, 7.24, 5.61 and 2.73 (stages 0 to 3), event decoder alone 4.70 | lookup of stage 3: offer identity input to the narrow offer register | this release |
-| atq_top, 8 ports | 3,734,290 | 445,551 | 258 | 118,781,167 | not reached: the netlist was written, and the timing of its units in place (`make synth-units`) had not finished when this release was made | | this release |
+| atq_top, 8 ports | 3,734,290 | 445,551 | 258 | 118,781,167 | -5.93 for atq_rsq alone; -1.66 with the units in place; atq_rasm alone -1.25, atq_rsv alone -0.17, every other unit positive (atq_dc 0.40 the least) | atq_rsq: arrival flow register to the enable of the cell RAM macro; in place: atq_rsv grant output to the atq_ing grant input; atq_rasm: discard context register to a walk entry register | this release |
 
 The switch element keeps its storage with a write enable per place and beat
 and reads it through a beat select per place, shared by both outputs, and
@@ -217,10 +217,14 @@ machine, was still in ABC after 106 minutes, where it spent 24 minutes on
 atq_rsq_flow, and was stopped. The third run (`make synth
 SYNTH_RUNS=atq_top_8 SYNTH_NETLIST=atq_top_8`), on this release's RTL, wrote
 the netlist in 2,510 s at 2.0 GB: 3,734,290 cells, 445,551 flops and 258
-SRAM macros. Its timing by `make synth-units SYNTH_UNIT_RUN=atq_top_8`, 25
-unit runs and the assembly, had not finished when this release was made, so
-the 8-port build has no slack figure. The 16-port rows of atq_rsq and
-atq_rsv already fail, and those units are in the 8-port build too.
+SRAM macros. `make synth-units SYNTH_UNIT_RUN=atq_top_8 SYNTH_UNIT_JOBS=3`
+then timed its 25 unit instances and the assembly in 1,737 s at 2.5 GB. The
+8-port build fails timing: atq_rsq alone gives -5.93 ns, the assembled
+top level -1.66 ns on the grant path from atq_rsv to atq_ing, where the
+scheduler's grant output arrives 7.51 ns after the clock and the ingress
+needs it 6.39 ns before the next, and atq_rasm alone -1.25 ns, although the
+16-port atq_rasm row passes with 0.91 ns on older RTL of that unit. Every
+other unit passes in place.
 
 The scheduler keeps its credit block, pick, send schedule and replica
 modules, each mapped once. Each credit counter now holds the credits in
@@ -378,7 +382,7 @@ netlists.
 | `twin_exhaust` fails on both builds | no send waits for a twin record under congestion alone, although four held egresses are flooded with singles at AGING 255; at most 11 pairs of one ingress were seen in the planes at once. The wait is reached at top level by `twin_unid`, through copies lost with no identity, on both builds |
 | A second forcing cell of a flow is dropped | a second cell of the same flow that would move the window during a forced release is dropped and counted in RSQ_LATE, although after the move it can fit the window (design review DR-30). A move with no held cell below the new expected number no longer takes the park store (DR-29, fixed), and an egress flush now waits for the park store (DR-31, fixed). The text faults DR-33 and DR-34 of interface 8.1 are open |
 | Weighted shares at 16 ports need the largest OTHER quota | with no packet in progress from an ingress to an egress, the next packet takes the classes with cells in turn (interface 6.2), so the class weights of an ingress order its picks only across egresses. `share_weights` sets the OTHER quota of the four senders at the hot egress to SEQ_WINDOW and passes on both builds (16 ports: 0.1000, 0.2022, 0.3022 and 0.3956 for IN_WEIGHT 1 to 4, seed 1, `make test-top`). On the reset quotas (`share_weights_reset`) the 16-port shares are 0.1344, 0.2622, 0.2956 and 0.3078: every sender is short of OTHER credit in 69 to 86 % of slots, so its class queues at the egress run empty and the shares follow the credits. Interface 6.4 states the setting. The 8-port build gives the weights exactly on either setting. The full-length measurements have not been taken again on the turn class |
-| Not yet at 80 MHz | `make synth`, after the buffering estimate, this release: atq_rsq at 16 ports gives -7.30 ns (-19.25 ns before the registered restore copies), with the arrival flow register driving about 1,000 loads through the flow select to a gap timer register. atq_rsv at 16 ports gives -1.38 ns, from a flush input through the credit return gating and the raise test to the applied quota register, while the 8-port run passes. Both are the second attempt at these units, and registered one-hot copies of the arrival flow and of the flush input per egress are the next step. The whole 8-port build has a netlist of 3,734,290 cells but no slack figure, because the timing of its units in place had not finished |
+| Not yet at 80 MHz | `make synth`, after the buffering estimate, this release: atq_rsq at 16 ports gives -7.30 ns (-19.25 ns before the registered restore copies), with the arrival flow register driving about 1,000 loads through the flow select to a gap timer register. atq_rsv at 16 ports gives -1.38 ns, from a flush input through the credit return gating and the raise test to the applied quota register, while the 8-port run passes. Both are the second attempt at these units, and registered one-hot copies of the arrival flow and of the flush input per egress are the next step. The whole 8-port build (3,734,290 cells) gives -5.93 ns in atq_rsq, -1.66 ns on the grant path from atq_rsv into atq_ing with the units in place, and -1.25 ns in atq_rasm (`make synth-units`, this release), on its third synthesis attempt |
 | Only two layouts have passed | atq_egs and atq_flush at 16 ports pass `make pnr` (atq_flush on the RTL before its early restore). atq_rasm at 4 ports routes with no DRC violation and meets setup, but fails hold by 0.152 ns at the slow corner and 0.099 ns at the fast corner on paths into its SRAM macros, on its second attempt. atq_csr at 4 ports did not finish detailed routing in two attempts (17,780 violations left after the third pass of the first). The other 4-port units (atq_ing, atq_rsv, atq_dc, atq_plane, atq_pmon, atq_twin, atq_rsq) have not been laid out |
 | The 8-port build is not laid out whole | its synthesis gives 3,734,290 cells and 258 SRAM macros (`make synth`, this release), about 125 hours of routing at the rate seen here (about 30,000 cells an hour), so it cannot be placed and routed in 24 GB in one working day. It is laid out unit by unit instead, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passes on the 4-port atq_top netlist of the previous release, but `make gate-top` exceeded a 12 GB memory limit in Verilator while reading that netlist, so no top-level test has run at gate level. `make gate-test` passes on the atq_egs netlist |
