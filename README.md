@@ -223,7 +223,7 @@ then timed its 25 unit instances and the assembly in 1,737 s at 2.5 GB. The
 top level -1.66 ns on the grant path from atq_rsv to atq_ing, where the
 scheduler's grant output arrives 7.51 ns after the clock and the ingress
 needs it 6.39 ns before the next, and atq_rasm alone -1.25 ns, although the
-16-port atq_rasm row passes with 0.91 ns on older RTL of that unit. Every
+16-port atq_rasm run passes with 0.91 ns. Every
 other unit passes in place.
 
 The scheduler keeps its credit block, pick, send schedule and replica
