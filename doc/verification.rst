@@ -377,7 +377,8 @@ gave 32 passed with twin_exhaust and forced_dr29 listed, and the 16-port set
 30 passed with twin_exhaust, forced_stream, share_weights_reset and
 forced_dr29 listed. The failure was ``make mutants``, in which M18 survived.
 The atq_rsq unit case settle_skip was added after that run and kills M18
-(section 9).
+(section 9). The second run of ``.ci/run``, with that case, gave 105 passed
+and 0 failed with the same listed tests.
 
 Three test faults were found and fixed in the previous release. The failover bound
 on failed outlet checks did not allow for COUNT of INJ_CTRL passing zero

@@ -74,8 +74,11 @@ elaboration passed, the 16 proofs passed, every unit testbench passed, the
 failed, both with the listed failures run. The failure was `make mutants`:
 35 unit rows were killed, M16, M28 and M42 were proved equivalent and M18
 survived. Among the top-level rows 4 were killed and M02 was proved
-equivalent. The atq_rsq unit case settle_skip was added after that run, and
-`dv/mutants/run.sh M18` then killed M18. The coverage report gave at least
+equivalent. The atq_rsq unit case settle_skip was added after that run. A
+second run on the release with that case took 2,557 s (11,206 s of
+processor time) on the same shared machine and gave 105 passed and 0
+failed, with the mutant rows at 40 killed, 4 proved equivalent, none
+waived and none surviving. The coverage report gave at least
 93.2 % of lines and 94.2 % of branches in every unit, and all 32 cover
 points. The 11,063 s of processor time are about 92 minutes on 2 cores,
 inside the two-hour limit but well above the half hour aimed at. The
