@@ -732,11 +732,14 @@ At the outlet a good copy is eliminated when its twin has already passed the
 outlet check, or passes it in the same cycle on plane 0, and the copy on
 plane 1 is then the one eliminated. An eliminated copy is discarded with its
 credit returned and counts in RSQ_ELIM. A good copy whose record has been
-released, or whose record now holds another sequence number, is stale and is
-eliminated the same way. A failed copy whose twin has passed, is in flight or
-is still to be sent arms no gap timer, because the twin will deliver the
-cell. A failed copy whose twin is failed, dropped or cancelled is a sole-copy
-discard.
+released, or whose record now holds another sequence number, is stale. The
+record no longer knows its twin, so a stale copy is not eliminated here.
+``atq_twin`` marks it with ``tw_out_stale`` in the cycle in which it would
+give ``tw_out_elim``, which stays low, and the egress decides on the copy by
+its sequence number (8.1). A failed copy whose twin has passed, is in flight
+or is still to be sent arms no gap timer, because the twin will deliver the
+cell. A failed copy whose twin is failed, dropped or cancelled is a
+sole-copy discard, and so is a failed copy that names no live record.
 
 At the send slot of a second copy, the copy is cancelled when its first copy
 has already passed the outlet check. With one plane in service it is also
@@ -770,6 +773,17 @@ dropped, counted in RSQ_LATE and its credit returned. A copy that section
 7.5 eliminates is discarded before these rules apply, so a late cell is
 always one that was not eliminated. When both outlets of an
 egress deliver a cell in one cycle, plane 0's is handled first.
+
+A stale copy (7.5) is handled by its sequence number. When it is at or
+ahead of the expected number and its number is neither held nor parked, it
+is a good cell under the rules of this section, so it is released, held or
+moves the window. When it is behind the expected number, or its number is
+already held or parked, it is eliminated. It is then discarded with its
+credit returned and counts in RSQ_ELIM, not in RSQ_LATE, and it arms no
+timer. A stale copy whose twin was delivered is therefore eliminated, and
+when both copies of a pair are stale the first to arrive delivers the cell,
+so the flow never waits for it. The flow of a forced release measures a
+stale copy from its target, like any other arrival.
 
 A failed cell whose flow is known arms that flow's gap timer, unless it is a
 paired copy whose twin can still deliver the cell (7.5). A failed cell
@@ -840,21 +854,29 @@ therefore finds no held cell below the new expected number and takes effect
 at once.
 
 The table below gives the outcome of an arrival during a forced release,
-that is from the forcing arrival until the forced release ends.
+that is from the forcing arrival until the forced release ends. The target
+is the expected number that the forced release will leave.
 
 .. list-table:: Arrivals during a forced release
    :header-rows: 1
 
    * - Arrival
      - Outcome
-   * - Good cell behind the new expected number
+   * - Good cell behind the target
      - Late. Dropped, counted in RSQ_LATE and its credit returned.
-   * - Good cell from the new expected number to s - 1
+   * - Good cell of the flow from the target to the target plus
+       SEQ_WINDOW - 1
      - Placed at once if its position is free. Otherwise parked, and placed
        in the release step that frees its position.
-   * - Good cell beyond s (a second forcing cell)
+   * - Good cell x of the flow beyond that (a second forcing cell)
+     - Moves the target up to x - SEQ_WINDOW + 1, and the forced release
+       goes on. The held and parked cells below the new target are then
+       released in order with the others. The cell x is placed at once if
+       its position is free and otherwise parked.
+   * - Good cell of the flow whose position is taken by a held cell below
+       the target while a parked cell already waits for that position
      - Dropped, counted in RSQ_LATE and its credit returned. It also counts
-       as a lost cell of the flow. The forced release goes on unchanged.
+       as a lost cell of the flow.
    * - Good cell of another flow that moves its window, with no held cell
        below its new expected number
      - Moves that flow's window at once, as above. The park store is not
@@ -869,33 +891,56 @@ that is from the forcing arrival until the forced release ends.
    * - Eliminated copy
      - Discarded by the rule of section 7.5 and not seen here.
 
-A second forcing cell is dropped rather than moving the window again,
-because it needs a further loss in the flow and the park store is free
-again soon after.
+A second forcing cell moves the target rather than being dropped, because
+the cells that it skips are below it in any case and every good cell of the
+flow is then kept. For example, a flow that lost cells 100 and 105 and holds
+101 to 104 and 106 to 163 at SEQ_WINDOW = 64 receives 165 on plane 0 and
+166 on plane 1 in one slot. Cell 165 starts a forced release to 102 and is
+parked behind 101. Cell 166 moves the target to 103 and is parked behind
+102. Cells 101 and 102 are released, 165 and 166 are placed, and the flow
+waits for 105 under the gap timer rules. In the same case with 164 and 165,
+cell 164 moves the window to 101 at once and 165 then starts a forced
+release to 102. No cell is late in either plane order.
+
+A dropped cell whose position is taken twice needs at least SEQ_WINDOW + 1
+lost cells of its flow between the held cell and itself, because credits
+allow the flow at most SEQ_WINDOW cells in the planes and the egress. Good
+cells dropped in this way, and forcing cells of other flows dropped while
+the store is taken, count in RSQ_LATE although they are ahead of the
+window.
 
 The egress has one park store, taken by a forcing arrival that starts a
 forced release and free again in the cycle after the last step of that
-forced release. It is never held waiting for a missing cell. The forced release
-goes ahead of every other flow. It takes a step at each of phases 2, 3 and
-4, starting two cycles after the forcing cell is handled, and skips phase 2
-of a slot in which plane 1 delivers a cell of its flow. Each step releases
-one held cell below the new expected number, at most SEQ_WINDOW of them,
-and the step after the last of them ends the forced release. Outside an
-egress flush the park store is therefore free again at most
-5 * SEQ_WINDOW / 2 + 3 cycles after the forcing cell is handled, that is
-163 cycles at N = 16 and 323 cycles at N = 8.
+forced release. It has SEQ_WINDOW entries, one for each window position,
+and each holds the egress buffer address of a parked cell of the flow of
+the forced release, whose cell is already written into the buffer. Every
+parked cell waits for its own held cell of the same flow, so at most
+SEQ_WINDOW / 2 entries are in use (32 at N = 16, 64 at N = 8). The store is
+never held waiting for a missing cell.
+
+The forced release goes ahead of every other flow. It takes a step at each
+of phases 2, 3 and 4, starting two cycles after the forcing cell is handled,
+and skips phase 2 of a slot in which plane 1 delivers a cell of its flow.
+Each step releases the lowest held cell below the target. A step that finds
+only parked cells below the target, still waiting to be placed, releases
+nothing, and the step after the last release ends the forced release.
+Credits bound the cells below the target to SEQ_WINDOW - 1 and the empty
+steps to SEQ_WINDOW / 2, so outside an egress flush the park store is free
+again at most 15 * SEQ_WINDOW / 4 + 3 cycles after the last forcing cell is
+handled, that is 243 cycles at N = 16 and 483 cycles at N = 8.
 
 When requests meet on one flow or resource, the outcome is as follows:
 
 * Two cells that would move the window arrive in one slot. Plane 0's cell
   is handled first and, with a held cell below its new expected number,
   takes a free store. Plane 1's cell is then an arrival during that forced
-  release. Two cells of different flows that need no store both move their
+  release, and moves the target again when it lies beyond the window above
+  it. Two cells of different flows that need no store both move their
   windows at once.
-* A release step and an arrival of the same flow fall in one cycle. The
-  step is taken first, and the arrival is compared with the expected number
-  that the step leaves. A cell whose number a timed gap skips in that cycle
-  is therefore late.
+* A release step and an arrival of the same flow. They never fall in one
+  cycle, because of the step rule below. The arrival is compared with the
+  expected number left by the last step before its lookup cycle, so a cell
+  whose number a timed gap has skipped by then is late.
 * A timer expiry and a forced release on the same flow. The forced release
   takes over, and an expiry during it has no effect of its own. The timer
   restarts at every step of the forced release and, once it ends, runs on
@@ -904,17 +949,17 @@ When requests meet on one flow or resource, the outcome is as follows:
   another flow would take the store. The store is still taken in that
   cycle, so that cell is dropped as above. A cell handled in the next cycle
   finds the store free.
-* An arrival for the position of a parked cell cannot occur during the
-  forced release, because the two would carry the same number.
+* A stale copy whose twin is parked finds its number parked and is
+  eliminated.
 * An egress flush during a forced release. Arrivals are discarded (8.4).
   The forced release goes on without releasing. The held cells below the
-  new expected number are discarded, and the parked cells are placed and
-  then discarded with the other held cells. Each counts once in FLUSH_RSQ.
-  The flush completes only after the forced release has ended (8.4).
+  target are discarded, and the parked cells are placed and then discarded
+  with the other held cells. Each counts once in FLUSH_RSQ. The flush
+  completes only after the forced release has ended (8.4).
 
 The egress takes at most one release step per cycle, and a step releases at
 most one cell. A flow is not stepped in the cycle in which one of its cells
-is handled, nor in the cycle before it. Plane 0's cell is handled at phase 1
+is handled, nor in the cycle before it, which is its lookup cycle. Plane 0's cell is handled at phase 1
 and plane 1's at phase 2, so a flow with a cell on both outlets in every
 slot can still be stepped at phases 3 and 4. A forced release never takes
 phases 0 and 1, which are left to the other flows. A flow receives at most

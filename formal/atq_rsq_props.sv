@@ -21,6 +21,7 @@ module atq_rsq_props #(
     input wire [`ATQ_SB_DATA_W-1:0] verdict_sb_id0,
     input wire [`ATQ_SB_DATA_W-1:0] verdict_sb_id1,
     input wire [               1:0] answer_elim,
+    input wire [               1:0] answer_stale,
     input wire [               1:0] answer_sole,
     input wire                      arm_all,
     input wire                      free_valid,
@@ -141,9 +142,11 @@ module atq_rsq_props #(
       .chk_p1_sb_unc      (verdict_sb_unc[1]),
       .tw_p0_out_valid    (answer_reg[0]),
       .tw_p0_out_elim     (answer_elim[0]),
+      .tw_p0_out_stale    (answer_stale[0]),
       .tw_p0_out_sole     (answer_sole[0]),
       .tw_p1_out_valid    (answer_reg[1]),
       .tw_p1_out_elim     (answer_elim[1]),
+      .tw_p1_out_stale    (answer_stale[1]),
       .tw_p1_out_sole     (answer_sole[1]),
       .gap_arm_all_in     (arm_all),
       .gap_arm_all_out    (),
@@ -304,7 +307,8 @@ module atq_rsq_props #(
   // --------------------------------------------------------------------------
   // Copies of one pair carry the same header. The twin records eliminate a
   // good copy once a copy of the same number has passed its outlet check,
-  // and the plane 1 copy when both pass in one cycle. A cell arrives only
+  // and the plane 1 copy when both pass in one cycle, unless the record is
+  // gone and the copy is stale. A cell arrives only
   // with a place for it in the egress RAM, counting places freed in the last
   // slot as taken, because the free list reads them ahead.
   reg flush_restore_reg;
@@ -342,8 +346,13 @@ module atq_rsq_props #(
     end
 
     // Elimination by the twin records
-    if (answer_watched[0]) assume (answer_elim[0] == passed_reg);
-    if (answer_watched[1]) assume (answer_elim[1] == (passed_reg || answer_watched[0]));
+    if (answer_watched[0]) begin
+      assume (answer_stale[0] ? !answer_elim[0] : (answer_elim[0] == passed_reg));
+    end
+    if (answer_watched[1]) begin
+      assume (answer_stale[1] ? !answer_elim[1]
+                              : (answer_elim[1] == (passed_reg || answer_watched[0])));
+    end
 
     // Room in the egress RAM
     if (verdict != 2'b00) assume (places_taken <= CELL_DEPTH);
@@ -522,20 +531,31 @@ module atq_rsq_props #(
 
   // A forced release steps at phases 2 to 4 and places a parked cell in the
   // next cycle, never in a cycle of an arrival, from a position that it has
-  // released. The cells it still has to release are held cells of its flow.
+  // released. The cells it still has to release are held cells of its flow,
+  // or parked cells that a move of its target has put below it.
   wire [WINDOW-1:0] force_mask = u_rsq.u_flow.force_mask_reg;
+  wire [WINDOW-1:0] force_pend = u_rsq.u_flow.pend_reg;
   wire [WINDOW-1:0] force_held = u_rsq.u_flow.held_reg[u_rsq.u_flow.force_flow_reg];
   wire force_ok = (!u_rsq.u_pick.pick_forced_reg || slot_phase >= 2) &&
       (!placing || ((slot_phase == 0 || slot_phase >= 3) && park[place_pos] &&
                     !force_mask[place_pos])) &&
       (u_rsq.u_flow.force_reg ? (force_mask & ~force_held) == {WINDOW{1'b0}}
-                              : force_mask == {WINDOW{1'b0}}) &&
+                              : (force_mask | force_pend) == {WINDOW{1'b0}}) &&
+      (force_pend & ~park) == {WINDOW{1'b0}} &&
       u_rsq.u_flow.force_sel_reg == (u_rsq.u_flow.force_reg ?
                                      {{(FLOWS - 1) {1'b0}}, 1'b1} << u_rsq.u_flow.force_flow_reg
                                      : {FLOWS{1'b0}});
 
   // Every copy of the restore is registered from the same early form
   wire clear_ok = &u_rsq.u_flow.clear_copy || !(|u_rsq.u_flow.clear_copy);
+
+  // A cell of plane 1 blocks its flow from the pick of its lookup cycle, so a
+  // forced release never steps the flow of a cell handled in the same cycle
+  wire blocks_ok = (!u_rsq.u_arrive.wait1_valid_reg ||
+                    (u_rsq.u_arrive.hard_valid_reg &&
+                     u_rsq.u_arrive.hard_flow_reg == u_rsq.lookup_flow)) &&
+      (!(u_rsq.u_pick.pick_forced_reg && u_rsq.u_arrive.v1_valid_reg) ||
+       u_rsq.u_flow.arr_flow_reg != u_rsq.u_flow.force_flow_reg);
 
   wire arrivals_ok = (!u_rsq.u_arrive.v0_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.wait1_valid_reg || slot_phase == 1) &&
@@ -549,6 +569,7 @@ module atq_rsq_props #(
       a_lists : assert (lists_ok);
       a_places : assert (places_ok);
       a_arrivals : assert (arrivals_ok);
+      a_blocks : assert (blocks_ok);
       a_force : assert (force_ok);
       a_clear : assert (clear_ok);
     end

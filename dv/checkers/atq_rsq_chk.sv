@@ -37,6 +37,9 @@ module atq_rsq_chk #(
     input logic                          rel_forced,
     input logic [        `ATQ_SEQ_W-1:0] force_target,
     input logic                          arr_elim,
+    input logic                          arr_stale,
+    input logic                          stale_elim,
+    input logic                          dropped,
     input logic                          arr_flush,
     input logic [        `ATQ_SEQ_W-1:0] arr_seq,
     input logic [        `ATQ_SEQ_W-1:0] arr_dist,
@@ -63,6 +66,8 @@ module atq_rsq_chk #(
     input logic                          place,
     input logic [$clog2(SEQ_WINDOW)-1:0] place_pos,
     input logic                          force_start,
+    input logic                          force_move,
+    input logic [        SEQ_WINDOW-1:0] pending,
     input logic                          case_slide,
     input logic                          force_on,
     input logic [            FLOW_W-1:0] force_flow,
@@ -262,15 +267,23 @@ module atq_rsq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       rel_settle |-> force_on && rel_flow == force_flow);
 
-  // The park store is taken for at most 5 * SEQ_WINDOW / 2 + 2 cycles after
-  // the forcing cell, outside an egress flush
-  localparam int FORCE_LIMIT = 5 * SEQ_WINDOW / 2 + 2;
+  // Parked cells below the target are a subset of the parked cells, and the
+  // forced release ends only when none is left
+  a_pending_parked :
+  assert property (@(posedge clk) disable iff (rst) (pending & ~parked) == '0);
+
+  a_settle_no_pending :
+  assert property (@(posedge clk) disable iff (rst) rel_settle |-> pending == '0);
+
+  // The park store is taken for at most 15 * SEQ_WINDOW / 4 + 2 cycles after
+  // the last forcing cell, outside an egress flush
+  localparam int FORCE_LIMIT = 15 * SEQ_WINDOW / 4 + 2;
 
   int unsigned force_age;
   logic        force_flushed;
 
   always_ff @(posedge clk) begin
-    if (rst || !force_on) begin
+    if (rst || !force_on || force_move) begin
       force_age     <= 0;
       force_flushed <= flush_active;
     end else begin
@@ -289,13 +302,26 @@ module atq_rsq_chk #(
   // A held cell always lies inside the window above the expected number
   a_store_in_window :
   assert property (@(posedge clk) disable iff (rst)
-      store && !case_slide && !force_start |-> arr_dist < `ATQ_SEQ_W'(SEQ_WINDOW));
+      store && !case_slide && !force_move |-> arr_dist < `ATQ_SEQ_W'(SEQ_WINDOW));
 
   // --------------------------------------------------------------------------
   // Elimination and flush
   // --------------------------------------------------------------------------
   a_elim_not_held :
   assert property (@(posedge clk) disable iff (rst) arr_elim |-> !store && credit_push);
+
+  // A stale copy is kept under the flow rules or eliminated, and one behind
+  // the expected number is always eliminated, never dropped as late
+  a_stale_elim_only_stale :
+  assert property (@(posedge clk) disable iff (rst) stale_elim |-> arr_stale && !arr_elim);
+
+  a_stale_elim_not_held :
+  assert property (@(posedge clk) disable iff (rst)
+      stale_elim |-> !store && !park && !dropped && credit_push);
+
+  a_stale_behind_elim :
+  assert property (@(posedge clk) disable iff (rst)
+      arr_stale && arr_dist[`ATQ_SEQ_W-1] |-> stale_elim);
 
   a_flush_not_held :
   assert property (@(posedge clk) disable iff (rst) flush_active |-> !store && !credit_push);
@@ -400,7 +426,7 @@ module atq_rsq_chk #(
       end
       if (store) held_seq[arr_flow][int'(arr_seq)] = 1'b1;
       if (park) park_at[int'(store_pos)] = int'(arr_seq);
-      touched <= (store && !(force_on && force_flow == arr_flow) && !force_start) || rel_settle;
+      touched      <= (store && !(force_on && force_flow == arr_flow) && !force_move) || rel_settle;
       touched_flow <= rel_settle ? int'(rel_flow) : int'(arr_flow);
     end
   end
@@ -477,6 +503,9 @@ bind atq_rsq atq_rsq_chk #(
     .rel_forced      (u_flow.rel_forced),
     .force_target    (u_flow.force_target_reg),
     .arr_elim        (arr_elim),
+    .arr_stale       (arr_stale),
+    .stale_elim      (stale_elim),
+    .dropped         (dropped),
     .arr_flush       (arr_flush),
     .arr_seq         (arr_cell[`ATQ_HDR_SEQ]),
     .arr_dist        (u_flow.arr_dist_reg),
@@ -503,6 +532,8 @@ bind atq_rsq atq_rsq_chk #(
     .place           (place_valid),
     .place_pos       (place_pos),
     .force_start     (u_flow.force_start),
+    .force_move      (u_flow.force_move),
+    .pending         (u_flow.pend_reg),
     .case_slide      (u_flow.case_slide),
     .force_on        (u_flow.force_reg),
     .force_flow      (u_flow.force_flow_reg),

@@ -40,9 +40,11 @@ module atq_rsq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      tw_p0_out_valid,
     input  wire                      tw_p0_out_elim,
+    input  wire                      tw_p0_out_stale,
     input  wire                      tw_p0_out_sole,
     input  wire                      tw_p1_out_valid,
     input  wire                      tw_p1_out_elim,
+    input  wire                      tw_p1_out_stale,
     input  wire                      tw_p1_out_sole,
     input  wire                      gap_arm_all_in,
     output wire                      gap_arm_all_out,
@@ -108,6 +110,7 @@ module atq_rsq #(
   wire                   arr_sb_unc;
   wire                   arr_tw_valid;
   wire                   arr_tw_elim;
+  wire                   arr_tw_stale;
   wire                   arr_tw_sole;
 
   atq_rsq_arrive #(
@@ -133,9 +136,11 @@ module atq_rsq #(
       .chk_p1_sb_unc  (chk_p1_sb_unc),
       .tw_p0_out_valid(tw_p0_out_valid),
       .tw_p0_out_elim (tw_p0_out_elim),
+      .tw_p0_out_stale(tw_p0_out_stale),
       .tw_p0_out_sole (tw_p0_out_sole),
       .tw_p1_out_valid(tw_p1_out_valid),
       .tw_p1_out_elim (tw_p1_out_elim),
+      .tw_p1_out_stale(tw_p1_out_stale),
       .tw_p1_out_sole (tw_p1_out_sole),
       .staged         (staged),
       .lookup_flow    (lookup_flow),
@@ -152,6 +157,7 @@ module atq_rsq #(
       .arr_sb_unc     (arr_sb_unc),
       .arr_tw_valid   (arr_tw_valid),
       .arr_tw_elim    (arr_tw_elim),
+      .arr_tw_stale   (arr_tw_stale),
       .arr_tw_sole    (arr_tw_sole)
   );
 
@@ -159,12 +165,14 @@ module atq_rsq #(
   // Arrival decode
   // ==========================================================================
   // A flushed egress takes every cell in and discards it. A good copy that
-  // its twin record eliminates never reaches the flow rules. An answer that
-  // is missing counts as that of an unpaired cell.
+  // its twin record eliminates never reaches the flow rules, and a stale copy
+  // is kept or eliminated there by its sequence number. An answer that is
+  // missing counts as that of an unpaired cell.
   wire arr_intact = arr_valid && arr_crc_ok && arr_sb_ok;
   wire arr_flush = arr_valid && flush_active;
   wire arr_elim = arr_intact && !flush_active && arr_tw_valid && arr_tw_elim;
   wire arr_good = arr_intact && !flush_active && !arr_elim;
+  wire arr_stale = arr_good && arr_tw_valid && arr_tw_stale;
   wire arr_bad = arr_valid && !(arr_crc_ok && arr_sb_ok);
   wire arr_failed = arr_bad && !flush_active;
   wire arr_sole = !arr_tw_valid || arr_tw_sole;
@@ -200,6 +208,7 @@ module atq_rsq #(
   wire [FLOW_W-1:0] arr_flow;
   wire [WIN_W-1:0] store_pos;
   wire dropped;
+  wire stale_elim;
   wire pick_valid;
   wire [FLOW_W-1:0] pick_flow;
   wire [FLOWS-1:0] pick_sel;
@@ -233,6 +242,7 @@ module atq_rsq #(
       .lookup_flow        (lookup_flow),
       .lookup_seq         (lookup_seq),
       .arr_good           (arr_good),
+      .arr_stale          (arr_stale),
       .fail_arm           (fail_arm),
       .fail_flow          (fail_flow),
       .pick_valid         (pick_valid),
@@ -245,6 +255,7 @@ module atq_rsq #(
       .park               (park),
       .store_pos          (store_pos),
       .dropped            (dropped),
+      .stale_elim         (stale_elim),
       .rel_go             (rel_go),
       .rel_flow           (rel_flow),
       .rel_pos            (rel_pos),
@@ -412,14 +423,15 @@ module atq_rsq #(
   // Credit returns
   // ==========================================================================
   // Failed cells of known flow, dropped cells and eliminated copies give back
-  // one credit each, at most one per cycle. An eliminated copy is always of
-  // the protected group. A flush returns nothing and empties the queue,
-  // because the scheduler restores the counters when the flush ends.
+  // one credit each, at most one per cycle. An eliminated copy, stale or not,
+  // is always of the protected group. A flush returns nothing and empties the
+  // queue, because the scheduler restores the counters when the flush ends.
   localparam CREDIT_DEPTH = 4;
 
-  wire credit_push = fail_known || dropped || arr_elim;
+  wire elim_any = arr_elim || stale_elim;
+  wire credit_push = fail_known || dropped || elim_any;
   wire [`ATQ_PORT_W-1:0] credit_src = fail_known ? id_src : hdr_src;
-  wire credit_prot = arr_elim || ((fail_known ? id_class : hdr_class) == `ATQ_PROT_CLASS);
+  wire credit_prot = elim_any || ((fail_known ? id_class : hdr_class) == `ATQ_PROT_CLASS);
   wire credit_valid;
   wire [`ATQ_PORT_W:0] credit_head;
 
@@ -483,7 +495,7 @@ module atq_rsq #(
     ev_next[`ATQ_EV_RSQ_FAILED]  = arr_failed;
     ev_next[`ATQ_EV_RSQ_LATE]    = dropped;
     ev_next[`ATQ_EV_RSQ_GAP]     = gap_valid;
-    ev_next[`ATQ_EV_RSQ_ELIM]    = arr_elim;
+    ev_next[`ATQ_EV_RSQ_ELIM]    = elim_any;
     ev_next[`ATQ_EV_EGR_ECC_COR] = rd_cor;
     ev_next[`ATQ_EV_EGR_ECC_UNC] = rd_unc;
     ev_next[`ATQ_EV_RSQ_FLUSH]   = flush_event;

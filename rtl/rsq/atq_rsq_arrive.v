@@ -28,9 +28,11 @@ module atq_rsq_arrive #(
     input  wire                    chk_p1_sb_unc,
     input  wire                    tw_p0_out_valid,
     input  wire                    tw_p0_out_elim,
+    input  wire                    tw_p0_out_stale,
     input  wire                    tw_p0_out_sole,
     input  wire                    tw_p1_out_valid,
     input  wire                    tw_p1_out_elim,
+    input  wire                    tw_p1_out_stale,
     input  wire                    tw_p1_out_sole,
     output wire                    staged,
     output wire [      FLOW_W-1:0] lookup_flow,
@@ -47,6 +49,7 @@ module atq_rsq_arrive #(
     output wire                    arr_sb_unc,
     output wire                    arr_tw_valid,
     output wire                    arr_tw_elim,
+    output wire                    arr_tw_stale,
     output wire                    arr_tw_sole
 );
 
@@ -85,6 +88,7 @@ module atq_rsq_arrive #(
   reg              v1_sb_unc_reg;
   reg              v1_tw_valid_reg;
   reg              v1_tw_elim_reg;
+  reg              v1_tw_stale_reg;
   reg              v1_tw_sole_reg;
 
   always @(posedge clk) begin
@@ -115,6 +119,7 @@ module atq_rsq_arrive #(
     v1_sb_id_reg     <= wait1_sb_id_reg;
     v1_sb_unc_reg    <= wait1_sb_unc_reg;
     v1_tw_elim_reg   <= tw_p1_out_elim;
+    v1_tw_stale_reg  <= tw_p1_out_stale;
     v1_tw_sole_reg   <= tw_p1_out_sole;
     if (wait1_valid_reg) begin
       body1_reg <= cell1_reg[2*BEAT_W-1:BEAT_W];
@@ -260,6 +265,7 @@ module atq_rsq_arrive #(
   assign arr_sb_unc = arr_plane1 ? v1_sb_unc_reg : v0_sb_unc_reg;
   assign arr_tw_valid = arr_plane1 ? v1_tw_valid_reg : tw_p0_out_valid;
   assign arr_tw_elim = arr_plane1 ? v1_tw_elim_reg : tw_p0_out_elim;
+  assign arr_tw_stale = arr_plane1 ? v1_tw_stale_reg : tw_p0_out_stale;
   assign arr_tw_sole = arr_plane1 ? v1_tw_sole_reg : tw_p0_out_sole;
 
 endmodule

@@ -20,6 +20,7 @@ module atq_rsq_flow #(
     input  wire [     FLOW_W-1:0] lookup_flow,
     input  wire [ `ATQ_SEQ_W-1:0] lookup_seq,
     input  wire                   arr_good,
+    input  wire                   arr_stale,
     input  wire                   fail_arm,
     input  wire [     FLOW_W-1:0] fail_flow,
     input  wire                   pick_valid,
@@ -32,6 +33,7 @@ module atq_rsq_flow #(
     output wire                   park,
     output wire [      WIN_W-1:0] store_pos,
     output wire                   dropped,
+    output wire                   stale_elim,
     output wire                   rel_go,
     output wire [     FLOW_W-1:0] rel_flow,
     output wire [      WIN_W-1:0] rel_pos,
@@ -113,7 +115,8 @@ module atq_rsq_flow #(
 
   // One forced release at a time. The target is the new expected number and
   // the mask holds the cells below it still to be released. A park bit marks
-  // an arrival whose position is still taken by a cell below the target.
+  // an arrival whose position is still taken by a cell below the target, and
+  // a pending bit a parked cell that a later move has put below the target.
   reg                      force_reg;
   reg                      force_next;
   reg     [    FLOW_W-1:0] force_flow_reg;
@@ -125,6 +128,8 @@ module atq_rsq_flow #(
   reg     [SEQ_WINDOW-1:0] force_mask_next;
   reg     [SEQ_WINDOW-1:0] park_reg;
   reg     [SEQ_WINDOW-1:0] park_next;
+  reg     [SEQ_WINDOW-1:0] pend_reg;
+  reg     [SEQ_WINDOW-1:0] pend_next;
   reg                      place_reg;
   reg     [     WIN_W-1:0] place_pos_reg;
 
@@ -168,6 +173,7 @@ module atq_rsq_flow #(
 
   wire park_free = !force_reg && (park_reg == {SEQ_WINDOW{1'b0}});
   wire force_left = |force_mask_reg;
+  wire pend_left = |pend_reg;
 
   // The flush control reads the store one cycle late. No forced release can
   // start while a flush runs, so the lag never lets a flush complete early.
@@ -185,7 +191,7 @@ module atq_rsq_flow #(
   // ==========================================================================
   // The flow of a forced release measures from its target. A position is
   // taken when the flow holds a cell there, which for an arrival inside the
-  // window can only be a cell below the target.
+  // window is a cell below the target, or for a stale copy its own twin.
   reg  [    FLOW_W-1:0] arr_flow_reg;
   reg  [     WIN_W-1:0] arr_pos_reg;
   reg  [     SEQ_W-1:0] arr_dist_reg;
@@ -196,25 +202,44 @@ module atq_rsq_flow #(
   wire [SEQ_WINDOW-1:0] arr_held = held_reg[arr_flow_reg];
   wire                  arr_low = |(arr_held & arr_below_reg);
   wire                  arr_taken = arr_held[arr_pos_reg];
+  wire                  arr_forced_taken = arr_forced_reg && arr_taken;
+  wire                  arr_parked = arr_forced_reg && park_reg[arr_pos_reg];
   wire                  arr_behind = arr_dist_reg[SEQ_W-1];
   wire                  arr_in_win = !arr_behind && (arr_dist_reg < SEQ_WINDOW[SEQ_W-1:0]);
   wire                  arr_beyond = !arr_behind && !arr_in_win;
   wire                  arr_on_time = arr_dist_reg == {SEQ_W{1'b0}};
 
-  // Cases of a good cell. A move with no held cell below the target needs
-  // no forced release, whatever the flow holds above it.
-  wire                  case_late = arr_good && arr_behind;
-  wire                  case_park = arr_good && arr_forced_reg && arr_in_win && arr_taken;
-  wire                  case_hold = arr_good && arr_in_win && !(arr_forced_reg && arr_taken);
-  wire                  case_slide = arr_good && !arr_forced_reg && !arr_low && arr_beyond;
-  wire                  case_force = arr_good && (arr_forced_reg || arr_low) && arr_beyond;
-  wire                  force_start = case_force && !arr_forced_reg && park_free;
-  wire                  force_lost = case_force && !force_start;
+  // The flow of a forced release is named again at the move of its target,
+  // so that the held row of another flow can never reach its mask
+  wire                  force_own = force_reg && (force_flow_reg == arr_flow_reg);
 
-  assign store     = case_hold || case_slide || (force_start && !arr_taken);
-  assign park      = case_park || (force_start && arr_taken);
-  assign store_pos = arr_pos_reg;
-  assign dropped   = case_late || force_lost;
+  // Stale copy whose twin is released, held or parked
+  wire                  arr_own_held = arr_taken && !force_mask_reg[arr_pos_reg];
+  wire                  arr_twin_kept = arr_forced_reg ? (arr_parked || arr_own_held) : arr_taken;
+  wire                  arr_dup = arr_stale && (arr_behind || (arr_in_win && arr_twin_kept));
+  wire                  arr_keep = arr_good && !arr_dup;
+
+  // Cases of a kept cell. A move with no held cell below the target needs
+  // no forced release, whatever the flow holds above it. A cell beyond the
+  // window of a forced release moves its target again. The store has one
+  // entry per position, so a cell whose position is taken and parked on
+  // already is dropped.
+  wire                  case_late = arr_keep && arr_behind;
+  wire                  case_clash = arr_keep && !arr_behind && arr_taken && arr_parked;
+  wire                  case_park = arr_keep && arr_in_win && arr_forced_taken && !arr_parked;
+  wire                  case_hold = arr_keep && arr_in_win && !arr_forced_taken;
+  wire                  case_slide = arr_keep && !arr_forced_reg && !arr_low && arr_beyond;
+  wire                  case_force = arr_keep && (arr_forced_reg || arr_low) && arr_beyond;
+  wire                  force_start = case_force && !arr_forced_reg && park_free;
+  wire                  force_extend = case_force && arr_forced_reg && !case_clash && force_own;
+  wire                  force_move = force_start || force_extend;
+  wire                  force_lost = (case_force && !force_move) || case_clash;
+
+  assign store      = case_hold || case_slide || (force_move && !arr_taken);
+  assign park       = case_park || (force_move && arr_taken);
+  assign store_pos  = arr_pos_reg;
+  assign dropped    = case_late || force_lost;
+  assign stale_elim = arr_good && arr_dup;
 
   // ==========================================================================
   // Arrival lookup
@@ -223,8 +248,11 @@ module atq_rsq_flow #(
   // cell is handled, when no step of that flow is taken. A move of the same
   // flow handled in the lookup cycle is forwarded, and so is a restore. The
   // cells below the target of a move are marked by their distance from the
-  // expected number. Every candidate base is compared in parallel, so that
-  // the case of the cell handled in the lookup cycle only selects.
+  // expected number, or from the current target for the flow of a forced
+  // release, whose held cells at or above that target and parked cells all
+  // lie in the window above it. Every candidate base is compared in
+  // parallel, so that the case of the cell handled in the lookup cycle only
+  // selects.
   function [SEQ_WINDOW-1:0] below_mask;
     input [SEQ_W-1:0] target;
     input [SEQ_W-1:0] expected;
@@ -254,6 +282,7 @@ module atq_rsq_flow #(
   wire [SEQ_WINDOW-1:0] below_exp = below_mask(lookup_target, lookup_exp);
   wire [SEQ_WINDOW-1:0] below_slide = below_mask(lookup_target, arr_slide_reg);
   wire [SEQ_WINDOW-1:0] below_zero = below_mask(lookup_target, {SEQ_W{1'b0}});
+  wire [SEQ_WINDOW-1:0] below_target = below_mask(lookup_target, force_target_reg);
 
   reg  [     SEQ_W-1:0] dist_next;
   reg                   forced_next;
@@ -261,14 +290,15 @@ module atq_rsq_flow #(
 
   always @* begin
     dist_next   = lookup_forced ? dist_target : dist_exp;
-    below_next  = below_exp;
+    below_next  = lookup_forced ? below_target : below_exp;
     forced_next = lookup_forced;
     if (lookup_same && case_slide) begin
       dist_next   = dist_slide;
       below_next  = below_slide;
       forced_next = 1'b0;
-    end else if (lookup_same && force_start) begin
+    end else if (lookup_same && force_move) begin
       dist_next   = dist_slide;
+      below_next  = below_slide;
       forced_next = 1'b1;
     end
     if (flush_restore) begin
@@ -378,7 +408,7 @@ module atq_rsq_flow #(
   // table. The forced release ends at a pick with no cell below the target
   // left, during a flush too, so that the flush can discard the placed cells.
   wire rel_place = rel_go && rel_forced && park_reg[rel_pos];
-  wire rel_settle = rel_pick && rel_forced && !force_left;
+  wire rel_settle = rel_pick && rel_forced && !force_left && !pend_left;
   wire settle_skip = rel_exp != force_target_reg;
   wire settle_ready = rel_row[force_target_reg[WIN_W-1:0]]
                    || (place_reg && (place_pos_reg == force_target_reg[WIN_W-1:0]));
@@ -465,6 +495,7 @@ module atq_rsq_flow #(
     force_target_next = force_target_reg;
     force_mask_next   = force_mask_reg;
     park_next         = park_reg;
+    pend_next         = pend_reg;
     scan_next         = scan_reg + 1'b1;
     lost_base         = {LOST_W{1'b0}};
     lost_sum          = {(LOST_W + 1) {1'b0}};
@@ -541,6 +572,11 @@ module atq_rsq_flow #(
       force_target_next = arr_slide_reg;
       force_mask_next   = arr_held & arr_below_reg & ~rel_taken;
     end
+    if (force_extend) begin
+      force_target_next = arr_slide_reg;
+      force_mask_next   = force_mask_reg | (arr_held & arr_below_reg & ~rel_taken);
+      pend_next         = pend_reg | (park_reg & arr_below_reg);
+    end
 
     // Release, written through the one-hot pick
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
@@ -569,6 +605,8 @@ module atq_rsq_flow #(
     if (place_reg) begin
       held_next[force_flow_reg][place_pos_reg] = 1'b1;
       park_next[place_pos_reg]                 = 1'b0;
+      pend_next[place_pos_reg]                 = 1'b0;
+      force_mask_next[place_pos_reg]           = pend_reg[place_pos_reg];
     end
     if (rel_settle) begin
       force_next = 1'b0;
@@ -597,6 +635,7 @@ module atq_rsq_flow #(
       force_next      = 1'b0;
       force_mask_next = {SEQ_WINDOW{1'b0}};
       park_next       = {SEQ_WINDOW{1'b0}};
+      pend_next       = {SEQ_WINDOW{1'b0}};
     end
   end
 
@@ -619,6 +658,7 @@ module atq_rsq_flow #(
       force_target_reg <= {SEQ_W{1'b0}};
       force_mask_reg   <= {SEQ_WINDOW{1'b0}};
       park_reg         <= {SEQ_WINDOW{1'b0}};
+      pend_reg         <= {SEQ_WINDOW{1'b0}};
       place_reg        <= 1'b0;
       place_pos_reg    <= {WIN_W{1'b0}};
       scan_reg         <= {FLOW_W{1'b0}};
@@ -639,6 +679,7 @@ module atq_rsq_flow #(
       force_target_reg <= force_target_next;
       force_mask_reg <= force_mask_next;
       park_reg <= park_next;
+      pend_reg <= pend_next;
       place_reg <= rel_place && !flush_restore;
       place_pos_reg <= rel_pos;
       scan_reg <= scan_next;

@@ -195,6 +195,7 @@ module atq_top #(
   // Outlet tags, plane 0 links in the low half
   wire [               2*N-1:0] tw_out_valid;
   wire [               2*N-1:0] tw_out_elim;
+  wire [               2*N-1:0] tw_out_stale;
   wire [               2*N-1:0] tw_out_sole;
 
   // --------------------------------------------------------------------------
@@ -561,6 +562,7 @@ module atq_top #(
       .s_p1_data         (out_p1_data),
       .tw_out_valid      (tw_out_valid),
       .tw_out_elim       (tw_out_elim),
+      .tw_out_stale      (tw_out_stale),
       .tw_out_sole       (tw_out_sole),
       .tw_credit_valid   (tw_credit_valid),
       .tw_credit_dest    (tw_credit_dest),
@@ -680,9 +682,11 @@ module atq_top #(
           .chk_p1_sb_unc      (chk_sb_unc[LINK1]),
           .tw_p0_out_valid    (tw_out_valid[LINK0]),
           .tw_p0_out_elim     (tw_out_elim[LINK0]),
+          .tw_p0_out_stale    (tw_out_stale[LINK0]),
           .tw_p0_out_sole     (tw_out_sole[LINK0]),
           .tw_p1_out_valid    (tw_out_valid[LINK1]),
           .tw_p1_out_elim     (tw_out_elim[LINK1]),
+          .tw_p1_out_stale    (tw_out_stale[LINK1]),
           .tw_p1_out_sole     (tw_out_sole[LINK1]),
           .flush_active       (flush_active[port]),
           .flush_restore_early(flush_restore_early[port]),

@@ -70,6 +70,7 @@ module atq_twin #(
     // Outlet tags to atq_rsq
     output wire [2*N_PORTS-1:0] tw_out_valid,
     output wire [2*N_PORTS-1:0] tw_out_elim,
+    output wire [2*N_PORTS-1:0] tw_out_stale,
     output wire [2*N_PORTS-1:0] tw_out_sole,
 
     // Credit returns and events, per ingress
@@ -355,10 +356,12 @@ module atq_twin #(
   // --------------------------------------------------------------------------
   // Outlet tags
   // --------------------------------------------------------------------------
-  // A good copy with no live record is stale. A failed copy that names no
-  // live record is treated as the only copy.
+  // A good copy with no live record is stale, and the egress decides on it
+  // by its sequence number. A failed copy that names no live record is
+  // treated as the only copy.
   reg  [LINKS-1:0] out_valid_reg;
   reg  [LINKS-1:0] out_elim_reg;
+  reg  [LINKS-1:0] out_stale_reg;
   reg  [LINKS-1:0] out_sole_reg;
 
   wire [LINKS-1:0] matched = matched_acc[N_PORTS];
@@ -368,16 +371,19 @@ module atq_twin #(
     if (rst) begin
       out_valid_reg <= {LINKS{1'b0}};
       out_elim_reg  <= {LINKS{1'b0}};
+      out_stale_reg <= {LINKS{1'b0}};
       out_sole_reg  <= {LINKS{1'b0}};
     end else begin
       out_valid_reg <= chk_valid;
-      out_elim_reg  <= chk_valid & outlet_good & paired & (~matched | elim_acc[N_PORTS]);
+      out_elim_reg  <= chk_valid & outlet_good & paired & matched & elim_acc[N_PORTS];
+      out_stale_reg <= chk_valid & outlet_good & paired & ~matched;
       out_sole_reg  <= chk_valid & ~outlet_good & (~paired | ~matched | sole_acc[N_PORTS]);
     end
   end
 
   assign tw_out_valid = out_valid_reg;
   assign tw_out_elim  = out_elim_reg;
+  assign tw_out_stale = out_stale_reg;
   assign tw_out_sole  = out_sole_reg;
 
   // --------------------------------------------------------------------------

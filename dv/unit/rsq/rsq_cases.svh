@@ -375,20 +375,22 @@ endtask
 
 // The cells after a forced move arrive one per slot on plane 0. The release
 // of three held cells ends at phase 3 of the next slot, so the first of them
-// is a second forcing cell and dropped, and the second moves the window again.
+// is a second forcing cell and moves the target of the forced release, and
+// the second moves the window again. No cell is dropped.
 task automatic case_settle_arrival();
+  int late_before;
   send(0, 11, 2, 0, V_CRC);
   send(1, 11, 2, 1);
   send(1, 11, 2, 2);
   send(1, 11, 2, 3);
   wait_idle(4000, 0);
-  ref_store_drop[key_of(flow_of(11, 2), SEQ_WINDOW+7)] = 1;
+  late_before = got_late;
   send(0, 11, 2, SEQ_WINDOW + 6);
   send(0, 11, 2, SEQ_WINDOW + 7);
   send(0, 11, 2, SEQ_WINDOW + 8);
   finish_case("settle_arrival");
-  if (ref_store_drop.size() != 0) begin
-    $display("ERROR: settle_arrival: %0d cells never sent", ref_store_drop.size());
+  if (got_late != late_before) begin
+    $display("ERROR: settle_arrival: %0d cells late", got_late - late_before);
     errors++;
   end
 endtask
@@ -433,20 +435,22 @@ task automatic case_forced_stream();
 endtask
 
 // Second forcing cells during a long forced release: one in the slot of the
-// forcing cell on plane 1, one three slots later, and a forcing cell of
-// another flow of the egress while the store is taken. Each is dropped,
-// counted late and lost. A flow with nothing held moves its window in the
-// same time, because that needs no store.
+// forcing cell on plane 1 and one three slots later. Each moves the target
+// of the forced release and is held. A forcing cell of another flow of the
+// egress while the store is taken is dropped, counted late and lost, and a
+// flow with nothing held moves its window in the same time, because that
+// needs no store. The missing cells of the first flow then arrive and every
+// cell of it is released.
 task automatic case_forced_beyond();
+  int flow = flow_of(8, 3);
   int force_before = force_count;
+  int extend_before = extend_count;
   int k = SEQ_WINDOW * 5 / 8;
   int s = SEQ_WINDOW + k;
   for (int seq = 1; seq <= k; seq++) send(seq % 2, 8, 3, seq);
   send(1, 7, 2, 1);
   send(1, 7, 2, 2);
   wait_idle(8000, 0);
-  ref_store_drop[key_of(flow_of(8, 3), s+3)]          = 1;
-  ref_store_drop[key_of(flow_of(8, 3), s+5)]          = 1;
   ref_store_drop[key_of(flow_of(7, 2), SEQ_WINDOW+5)] = 1;
   send(0, 8, 3, s);
   send(1, 8, 3, s + 3);
@@ -456,10 +460,17 @@ task automatic case_forced_beyond();
   send(1, 6, 2, SEQ_WINDOW + 9);
   wait_idle(8000, 0);
   send(0, 8, 3, s + 9);
+  wait_slots(2);
+  for (int seq = k + 10; seq < s + 9; seq++) begin
+    if (seq != s && seq != s + 3 && seq != s + 5) send(seq % 2, 8, 3, seq);
+  end
   finish_case("forced_beyond", 8000);
-  if (ref_store_drop.size() != 0 || force_count < force_before + 1) begin
-    $display("ERROR: forced_beyond: %0d cells never sent, %0d moves", ref_store_drop.size(),
-             force_count - force_before);
+  if (ref_store_drop.size() != 0 || force_count != force_before + 1
+      || extend_count != extend_before + 2 || any_held(
+          flow
+      )) begin
+    $display("ERROR: forced_beyond: %0d cells never sent, %0d moves, %0d target moves",
+             ref_store_drop.size(), force_count - force_before, extend_count - extend_before);
     errors++;
   end
 endtask
@@ -624,8 +635,8 @@ endtask
 // A forced move against one to three held cells, with the next cells of the
 // flow in the following slots on plane 0, or one slot later. The release of
 // two or three held cells ends after phase 1 of the next slot, so a cell in
-// that slot is a second forcing cell. In the later variants cell 0 is never
-// sent, so the flow has no lost cell.
+// that slot is a second forcing cell and moves the target. In the later
+// variants cell 0 is never sent, so the flow has no lost cell.
 task automatic case_settle_lookup();
   for (int held = 1; held <= 3; held++) begin
     for (int later = 0; later <= 1; later++) begin
@@ -633,9 +644,6 @@ task automatic case_settle_lookup();
       if (later == 0) send(0, src, later, 0, V_CRC);
       for (int seq = 1; seq <= held; seq++) send(1, src, later, seq);
       wait_slots(held + 3);
-      if (later == 0 && held >= 2) begin
-        ref_store_drop[key_of(flow_of(src, later), SEQ_WINDOW+held+1)] = 1;
-      end
       send(0, src, later, SEQ_WINDOW + held);
       if (later != 0) send(0, 1, 3, held - 1);
       send(0, src, later, SEQ_WINDOW + held + 1);
@@ -644,10 +652,6 @@ task automatic case_settle_lookup();
     end
   end
   finish_case("settle_lookup");
-  if (ref_store_drop.size() != 0) begin
-    $display("ERROR: settle_lookup: %0d cells never sent", ref_store_drop.size());
-    errors++;
-  end
 endtask
 
 // A window slide on plane 0 and a held cell of the same flow on plane 1 in
@@ -683,6 +687,179 @@ task automatic case_settle_skip();
   wait_slots(8);
   for (int seq = SEQ_WINDOW; seq < SEQ_WINDOW + 5; seq++) send(seq % 2, 6, 1, seq);
   finish_case("settle_skip", 8000);
+endtask
+
+// ==========================================================================
+// Stale copies
+// ==========================================================================
+// The first copy of each pair is stale and arrives a slot before its twin,
+// which is eliminated by its record. Cell 0 is released at once, cell 2 is
+// held until cell 1 arrives, and neither is eliminated.
+task automatic case_stale_first();
+  int flow = flow_of(2, 0);
+  int elim_before = exp_elim;
+  idle_slot[1] = 1;
+  send_stale_pair(2, 0, 1, 0, 0, 1);
+  send_stale_pair(2, 2, 1, 0, 0, 1);
+  wait_slots(4);
+  idle_slot[1] = 0;
+  wait_slots(4);
+  send(0, 2, 0, 1);
+  finish_case("stale_first");
+  if (released[flow] != 3 || exp_elim != elim_before + 2) begin
+    $display("ERROR: stale_first: %0d released, %0d eliminated", released[flow],
+             exp_elim - elim_before);
+    errors++;
+  end
+endtask
+
+// A stale copy whose twin was released is behind the expected number and is
+// eliminated, not counted late
+task automatic case_stale_released();
+  int late_before = got_late;
+  idle_slot[1] = 1;
+  for (int seq = 0; seq < 3; seq++) send_stale_pair(3, seq, 0, 1);
+  wait_idle(4000, 0);
+  idle_slot[1] = 0;
+  send(0, 3, 0, 3);
+  finish_case("stale_released");
+  if (got_late != late_before || released[flow_of(3, 0)] != 4) begin
+    $display("ERROR: stale_released: %0d late, %0d released", got_late - late_before,
+             released[flow_of(3, 0)]);
+    errors++;
+  end
+endtask
+
+// A stale copy whose twin is held finds its number held and is eliminated.
+// The held twin is released once when the missing cell arrives.
+task automatic case_stale_held();
+  int flow = flow_of(4, 0);
+  idle_slot[1] = 1;
+  send_stale_pair(4, 2, 0, 1);
+  send_stale_pair(4, 3, 0, 1);
+  wait_slots(4);
+  idle_slot[1] = 0;
+  wait_idle(4000, 0);
+  send(0, 4, 0, 0);
+  send(0, 4, 0, 1);
+  finish_case("stale_held");
+  if (released[flow] != 4) begin
+    $display("ERROR: stale_held: %0d released", released[flow]);
+    errors++;
+  end
+endtask
+
+// Both copies stale: in one cycle, in different slots with each plane first,
+// and ahead of the expected number. The first copy delivers the cell, the
+// other is eliminated, and the flow goes on without a gap.
+task automatic case_both_stale();
+  int flow = flow_of(5, 0);
+  int elim_before = exp_elim;
+  int gaps_before = got_gaps;
+  send_stale_pair(5, 0, 1, 1);
+  idle_slot[1] = 1;
+  send_stale_pair(5, 1, 1, 1);
+  wait_slots(3);
+  idle_slot[1] = 0;
+  wait_idle(4000, 0);
+  idle_slot[0] = 1;
+  send_stale_pair(5, 2, 1, 1);
+  wait_slots(3);
+  idle_slot[0] = 0;
+  wait_idle(4000, 0);
+  send_stale_pair(5, 4, 1, 1);
+  send_stale_pair(5, 5, 1, 1);
+  wait_slots(4);
+  send(0, 5, 0, 3);
+  finish_case("both_stale");
+  if (released[flow] != 6 || exp_elim != elim_before + 5 || got_gaps != gaps_before) begin
+    $display("ERROR: both_stale: %0d released, %0d eliminated, %0d gaps", released[flow],
+             exp_elim - elim_before, got_gaps - gaps_before);
+    errors++;
+  end
+endtask
+
+// Stale copies behind the expected number, just behind it and after a
+// window move, are eliminated and never late. A stale copy beyond the
+// window with nothing held moves the window like any good cell.
+task automatic case_stale_behind();
+  int late_before;
+  for (int seq = 0; seq < 4; seq++) send(seq % 2, 6, 0, seq);
+  wait_idle(4000, 0);
+  late_before = got_late;
+  send_stale_pair(6, 2, 1, 0, 0, 1);
+  send_stale_pair(6, 4, 0, 1);
+  wait_idle(4000, 0);
+  send_stale_pair(6, SEQ_WINDOW + 8, 1, 1);
+  wait_idle(4000, 0);
+  send_stale_pair(6, 5, 1, 0, 0, 1);
+  send(0, 6, 0, SEQ_WINDOW + 9);
+  finish_case("stale_behind");
+  if (got_late != late_before) begin
+    $display("ERROR: stale_behind: %0d late", got_late - late_before);
+    errors++;
+  end
+endtask
+
+// A stale copy of a parked cell during a forced release finds its number
+// parked and is eliminated
+task automatic case_stale_parked();
+  int k = SEQ_WINDOW * 5 / 8;
+  int s = SEQ_WINDOW + k;
+  int parked_before = parked_count;
+  for (int seq = 1; seq <= k; seq++) send(seq % 2, 7, 0, seq);
+  wait_idle(8000, 0);
+  send_stale_pair(7, s, 1, 1);
+  finish_case("stale_parked", 8000);
+  if (parked_count != parked_before + 1) begin
+    $display("ERROR: stale_parked: %0d cells parked", parked_count - parked_before);
+    errors++;
+  end
+endtask
+
+// ==========================================================================
+// Two forcing cells of one flow in one slot
+// ==========================================================================
+// Cells 100 and 105 are lost and 101 to 100 + SEQ_WINDOW - 1 are held except
+// 105. Two cells above the window arrive in one slot, once in each plane
+// order: 100 + SEQ_WINDOW and the one after it, which moves the target
+// again, and in the second pair of runs the two after those, so that the
+// first of them already needs a forced release. Every good cell is
+// delivered, none is late, and the flow then waits for its timed gap at 105.
+task automatic dr30_run(int src, int cls, int offset, bit high_first);
+  int flow = flow_of(src, cls);
+  int base = 100;
+  int late_before;
+  for (int seq = 0; seq < base; seq += 2) begin
+    send(0, src, cls, seq);
+    send(1, src, cls, seq + 1);
+    while (plane_queue[0].size() > 2) @(posedge clk);
+  end
+  for (int seq = base + 1; seq < base + SEQ_WINDOW; seq++) begin
+    if (seq != base + 5) send(seq % 2, src, cls, seq);
+  end
+  wait_idle(20000, 0);
+  late_before = got_late;
+  send(0, src, cls, base, V_CRC);
+  send(1, src, cls, base + 5, V_CRC);
+  wait_slots(2);
+  send(high_first ? 1 : 0, src, cls, base + SEQ_WINDOW + offset);
+  send(high_first ? 0 : 1, src, cls, base + SEQ_WINDOW + offset + 1);
+  finish_case($sformatf("forced_dr30_%0d_%0d", offset, high_first), 8000);
+  if (got_late != late_before || released[flow] != base + SEQ_WINDOW) begin
+    $display("ERROR: forced_dr30: %0d late, %0d released", got_late - late_before, released[flow]);
+    errors++;
+  end
+endtask
+
+task automatic case_forced_dr30();
+  dr30_run(9, 1, 0, 0);
+  do_reset(4);
+  dr30_run(9, 1, 0, 1);
+  do_reset(4);
+  dr30_run(9, 2, 1, 0);
+  do_reset(4);
+  dr30_run(9, 2, 1, 1);
 endtask
 
 task automatic run_cases();
@@ -751,4 +928,18 @@ task automatic run_cases();
   case_move_keeps_lost();
   do_reset(4);
   case_settle_skip();
+  do_reset(4);
+  case_stale_first();
+  do_reset(4);
+  case_stale_released();
+  do_reset(4);
+  case_stale_held();
+  do_reset(4);
+  case_both_stale();
+  do_reset(4);
+  case_stale_behind();
+  do_reset(4);
+  case_stale_parked();
+  do_reset(4);
+  case_forced_dr30();
 endtask

@@ -67,6 +67,7 @@ module tb_rsq;
   logic                      arm_in_extra;
   logic                      tw_valid            [2];
   logic                      tw_elim             [2];
+  logic                      tw_stale            [2];
   logic                      tw_sole             [2];
   logic                      flush_active;
   logic                      flush_restore;
@@ -129,9 +130,11 @@ module tb_rsq;
       .chk_p1_sb_unc      (chk_sb_unc[1]),
       .tw_p0_out_valid    (tw_valid[0]),
       .tw_p0_out_elim     (tw_elim[0]),
+      .tw_p0_out_stale    (tw_stale[0]),
       .tw_p0_out_sole     (tw_sole[0]),
       .tw_p1_out_valid    (tw_valid[1]),
       .tw_p1_out_elim     (tw_elim[1]),
+      .tw_p1_out_stale    (tw_stale[1]),
       .tw_p1_out_sole     (tw_sole[1]),
       .gap_arm_all_in     (gap_arm_all_out || arm_in_extra),
       .gap_arm_all_out    (gap_arm_all_out),
@@ -176,6 +179,7 @@ module tb_rsq;
     int                     seq;
     int                     verdict;
     bit                     elim;
+    bit                     stale;
     bit                     sole;
     logic [`ATQ_CELL_W-1:0] bits;
   } cell_t;
@@ -199,6 +203,7 @@ module tb_rsq;
     c.seq                   = seq & 16'hFFFF;
     c.verdict               = verdict;
     c.elim                  = 0;
+    c.stale                 = 0;
     c.sole                  = 1;
     index                   = c.seq % 24;
     hdr                     = '0;
@@ -245,9 +250,9 @@ module tb_rsq;
   // Cells that a case sends beyond the window while the park store is taken
   bit     ref_store_drop[int];
 
-  // A forced release ends within this many slots of its forcing cell, so
-  // the gap timer of its flow may start that much later
-  localparam int FORCE_SLOTS = SEQ_WINDOW / 2 + 2;
+  // A forced release ends within this many slots of its last forcing cell,
+  // so the gap timer of its flow may start that much later
+  localparam int FORCE_SLOTS = 3 * SEQ_WINDOW / 4 + 2;
   int ref_force_until       [  FLOWS];
 
   int exp_failed;
@@ -377,6 +382,17 @@ module tb_rsq;
       failed[flow]++;
       exp_credit[c.src][1]++;
       return;
+    end
+    // A stale copy is eliminated behind the expected number or when its
+    // number is already held, and is otherwise a good cell
+    if (c.stale) begin
+      d = seq_dist(c.seq, ref_exp[flow]);
+      if (d >= 32768 || (d < SEQ_WINDOW && ref_held[flow].exists(c.seq))) begin
+        exp_elim++;
+        failed[flow]++;
+        exp_credit[c.src][1]++;
+        return;
+      end
     end
     if (ref_store_drop.exists(key_of(flow, c.seq))) begin
       ref_store_drop.delete(key_of(flow, c.seq));
@@ -578,6 +594,7 @@ module tb_rsq;
       for (int p = 0; p < 2; p++) begin
         tw_valid[p] <= (next_phase == 3'd1) && answer_due[p];
         tw_elim[p]  <= answer_cell[p].elim;
+        tw_stale[p] <= answer_cell[p].stale;
         tw_sole[p]  <= answer_cell[p].sole;
         if (next_phase == 3'd1) answer_due[p] = 0;
       end
@@ -777,6 +794,7 @@ module tb_rsq;
 
   int placed_count = 0;
   int force_count = 0;
+  int extend_count = 0;
   int force_cycles = 0;
   int force_longest = 0;
 
@@ -784,6 +802,7 @@ module tb_rsq;
     if (!rst && u_dut.u_flow.park) parked_count++;
     if (!rst && u_dut.u_flow.place_reg) placed_count++;
     if (!rst && u_dut.u_flow.force_start) force_count++;
+    if (!rst && u_dut.u_flow.force_extend) extend_count++;
     if (!rst && u_dut.u_flow.force_reg) begin
       force_cycles++;
       if (force_cycles > force_longest) force_longest = force_cycles;
@@ -860,17 +879,25 @@ module tb_rsq;
 
   // Both copies of a replicated cell, the same bits on each plane
   task automatic send_pair(int src, int seq, int verdict0, int verdict1, bit elim0, bit elim1,
-                           bit sole0 = 1, bit sole1 = 1);
+                           bit sole0 = 1, bit sole1 = 1, bit stale0 = 0, bit stale1 = 0);
     cell_t c = make_cell(src, 0, seq, V_GOOD);
     c.bits[`ATQ_HDR_PAIRED] = 1'b1;
     c.verdict               = verdict0;
     c.elim                  = elim0;
+    c.stale                 = stale0;
     c.sole                  = sole0;
     plane_queue[0].push_back(c);
     c.verdict = verdict1;
     c.elim    = elim1;
+    c.stale   = stale1;
     c.sole    = sole1;
     plane_queue[1].push_back(c);
+  endtask
+
+  // Good copies of a pair whose twin record is gone, on both planes
+  task automatic send_stale_pair(int src, int seq, bit stale0, bit stale1, bit elim0 = 0,
+                                 bit elim1 = 0);
+    send_pair(src, seq, V_GOOD, V_GOOD, elim0, elim1, 1, 1, stale0, stale1);
   endtask
 
   // The flush starts at a phase with no verdict in flight
