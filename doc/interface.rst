@@ -285,20 +285,58 @@ its reason.
      - VOQ threshold
      - Queued cells of the VOQ plus the packet's cells exceed VOQ_THRESH.
 
-Queued cells are cells admitted and not yet sent into a plane. A dropped
-packet's places are free again from the cycle after ``tlast``. An admitted
-packet is appended to its VOQ (egress, class) in arrival order.
+An admitted packet is appended to its VOQ (egress, class) in arrival order.
+Its cells are queued from the admission until each is taken for sending,
+in the slot its schedule entry is taken (6.5). The two thresholds count
+queued cells only. The decision is made in the cycle after ``tlast`` and
+sees every cell admitted or taken before that cycle. Every cell also holds
+a place in the cell buffer, from its first beat until the place is freed.
+
+A cell of a pair grant is taken twice. It stops being queued when its first
+copy is taken, and it is then half sent until its second copy is taken.
+A half-sent cell keeps its place, but it no longer counts against either
+threshold, and its second copy never does. An ingress holds at most 24
+half-sent cells.
+
+The following table gives the event at which a cell stops counting against
+the thresholds and the event that frees its place.
+
+.. list-table:: End of a cell's count
+   :header-rows: 1
+
+   * - Cell
+     - VOQ_THRESH and CLASS_THRESH
+     - Place in the cell buffer
+   * - Cell of a dropped packet
+     - Never counted
+     - Freed from the cycle after ``tlast``
+   * - Single cell (classes 1 to 3, or class 0 granted single)
+     - Taken
+     - Freed when taken
+   * - Cell of a pair grant
+     - First copy taken
+     - Freed when the second copy is taken, whether that copy is then sent
+       or cancelled (7.5)
+   * - Ungranted cell discarded by an ingress or egress flush (8.4)
+     - Discarded
+     - Freed when discarded
+   * - Granted cell of an egress under flush, not yet taken
+     - Taken
+     - Freed when taken, also with the pair flag
+   * - Half-sent cell of an egress under flush
+     - Not counted
+     - Freed when its second copy is taken
 
 The thresholds keep a congested egress from taking the buffer space of the
 other egresses. Software must keep the following rule at every ingress when
 it changes VOQ_THRESH or CLASS_THRESH. The sum over the four classes of the
 smaller of VOQ_THRESH and CLASS_THRESH of the class must not exceed 256
 cells, a quarter of the cell buffer, so the four VOQs of one egress never
-hold more than 256 cells and at least 768 cells stay open to the other
-egresses. VOQ_THRESH and every CLASS_THRESH must also be at least 24, the
-cells of a 1536-byte packet, or such a packet can never be admitted. The
-reset values of section 9.1 keep the rule. The registers accept values
-that break it.
+hold more than 256 queued cells. With the half-sent cells, one egress holds
+at most 280 places and at least 744 stay open to the other egresses.
+VOQ_THRESH and every CLASS_THRESH must also be at least 24, the cells of a
+1536-byte packet, or such a packet can never be admitted. The reset values
+of section 9.1 keep the rule. The registers accept values that break it.
 
 5.2 Ingress rate
 ----------------

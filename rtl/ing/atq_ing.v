@@ -78,82 +78,81 @@ module atq_ing #(
   // --------------------------------------------------------------------------
   // Interconnect
   // --------------------------------------------------------------------------
-  wire                             alloc_valid;
-  wire [               ADDR_W-1:0] alloc_addr;
-  wire                             alloc_wait;
-  wire                             alloc_take;
-  wire                             write_ready;
-  wire                             cell_free_room;
-  wire                             cell_write_valid;
-  wire [               ADDR_W-1:0] cell_write_addr;
-  wire [       `ATQ_PAYLOAD_W-1:0] cell_write_data;
+  wire                            alloc_valid;
+  wire [              ADDR_W-1:0] alloc_addr;
+  wire                            alloc_wait;
+  wire                            alloc_take;
+  wire                            write_ready;
+  wire                            cell_free_room;
+  wire                            cell_write_valid;
+  wire [              ADDR_W-1:0] cell_write_addr;
+  wire [      `ATQ_PAYLOAD_W-1:0] cell_write_data;
 
-  wire                             pkt_valid;
-  wire [           `ATQ_VOQ_W-1:0] pkt_voq;
-  wire [            `ATQ_VOQS-1:0] pkt_select;
-  wire [           `ATQ_INDEX_W:0] pkt_cells;
-  wire [           `ATQ_LEN_W-1:0] pkt_len;
-  wire [               ADDR_W-1:0] pkt_head;
-  wire [               ADDR_W-1:0] pkt_tail;
-  wire                             pkt_drop;
-  wire [          `ATQ_DROP_W-1:0] pkt_reason;
+  wire                            pkt_valid;
+  wire [          `ATQ_VOQ_W-1:0] pkt_voq;
+  wire [           `ATQ_VOQS-1:0] pkt_select;
+  wire [          `ATQ_INDEX_W:0] pkt_cells;
+  wire [          `ATQ_LEN_W-1:0] pkt_len;
+  wire [              ADDR_W-1:0] pkt_head;
+  wire [              ADDR_W-1:0] pkt_tail;
+  wire                            pkt_drop;
+  wire [         `ATQ_DROP_W-1:0] pkt_reason;
 
-  wire                             flush_busy;
-  wire                             fetch_new;
-  wire                             fetch_flush;
-  wire [               ADDR_W-1:0] fetch_addr;
-  wire [         `ATQ_INDEX_W-1:0] fetch_index;
-  wire [           `ATQ_LEN_W-1:0] fetch_len;
-  wire [               ADDR_W-1:0] grant_addr;
-  wire [`ATQ_MAX_PORTS*KEPT_W-1:0] kept_voq_flat;
-  wire [                 ADDR_W:0] kept_class;
-  wire                             kept_hit;
-  wire                             keep_now;
-  wire [           KEPT_CELLS-1:0] kept_valid;
-  wire                             read_pair;
-  wire                             read_valid;
-  wire [               ADDR_W-1:0] read_addr;
-  wire                             read_first;
-  wire                             read_last;
-  wire [         `ATQ_INDEX_W-1:0] read_index;
-  wire [         `ATQ_BYTES_W-1:0] read_bytes;
-  wire [           `ATQ_LEN_W-1:0] read_len;
+  wire                            flush_busy;
+  wire                            fetch_new;
+  wire                            fetch_flush;
+  wire [              ADDR_W-1:0] fetch_addr;
+  wire [        `ATQ_INDEX_W-1:0] fetch_index;
+  wire [          `ATQ_LEN_W-1:0] fetch_len;
+  wire [              ADDR_W-1:0] grant_addr;
+  wire                            kept_hit;
+  wire                            keep_now;
+  wire [          KEPT_CELLS-1:0] kept_valid;
+  wire                            read_pair;
+  wire                            read_valid;
+  wire [              ADDR_W-1:0] read_addr;
+  wire                            read_first;
+  wire                            read_last;
+  wire [        `ATQ_INDEX_W-1:0] read_index;
+  wire [        `ATQ_BYTES_W-1:0] read_bytes;
+  wire [          `ATQ_LEN_W-1:0] read_len;
 
-  wire                             chain_valid;
-  wire [               ADDR_W-1:0] chain_head;
-  wire [               ADDR_W-1:0] chain_tail;
-  wire [                 ADDR_W:0] chain_cells;
-  wire                             cell_free_valid;
-  wire [               ADDR_W-1:0] cell_free_addr;
-  wire [                 ADDR_W:0] free_cells;
-  wire [    `ATQ_VOQS*COUNT_W-1:0] queued_flat;
-  wire [    `ATQ_VOQS*COUNT_W-1:0] ungranted_flat;
+  wire                            chain_valid;
+  wire [              ADDR_W-1:0] chain_head;
+  wire [              ADDR_W-1:0] chain_tail;
+  wire [                ADDR_W:0] chain_cells;
+  wire                            cell_free_valid;
+  wire [              ADDR_W-1:0] cell_free_addr;
+  wire [                ADDR_W:0] free_cells;
+  wire [   `ATQ_VOQS*COUNT_W-1:0] queued_flat;
+  wire [   `ATQ_VOQS*COUNT_W-1:0] ungranted_flat;
+  wire [`ATQ_CLASSES*COUNT_W-1:0] class_flat;
 
-  wire                             seg_link_we;
-  wire [               ADDR_W-1:0] seg_link_addr;
-  wire [               ADDR_W-1:0] seg_link_next;
-  wire                             voq_link_we;
-  wire [               ADDR_W-1:0] voq_link_addr;
-  wire [               LINK_W-1:0] voq_link_wdata;
-  wire                             free_link_we;
-  wire [               ADDR_W-1:0] free_link_addr;
-  wire [               LINK_W-1:0] free_link_wdata;
-  wire                             grant_ren;
-  wire [               ADDR_W-1:0] grant_raddr;
-  wire [               LINK_W-1:0] grant_rdata;
-  wire                             fetch_ren;
-  wire [               ADDR_W-1:0] fetch_raddr;
-  wire [               LINK_W-1:0] fetch_rdata;
-  wire                             free_ren;
-  wire [               ADDR_W-1:0] free_raddr;
-  wire [               LINK_W-1:0] free_rdata;
+  wire                            seg_link_we;
+  wire [              ADDR_W-1:0] seg_link_addr;
+  wire [              ADDR_W-1:0] seg_link_next;
+  wire                            voq_link_we;
+  wire [              ADDR_W-1:0] voq_link_addr;
+  wire [              LINK_W-1:0] voq_link_wdata;
+  wire                            free_link_we;
+  wire [              ADDR_W-1:0] free_link_addr;
+  wire [              LINK_W-1:0] free_link_wdata;
+  wire                            grant_ren;
+  wire [              ADDR_W-1:0] grant_raddr;
+  wire [              LINK_W-1:0] grant_rdata;
+  wire                            fetch_ren;
+  wire [              ADDR_W-1:0] fetch_raddr;
+  wire [              LINK_W-1:0] fetch_rdata;
+  wire                            free_ren;
+  wire [              ADDR_W-1:0] free_raddr;
+  wire [              LINK_W-1:0] free_rdata;
 
-  wire [         `ATQ_CLASSES-1:0] ev_admit;
-  wire [                      8:0] ev_drop;
-  wire                             ev_rx;
-  wire                             ev_flush;
-  wire                             ev_corrected;
-  wire                             ev_uncorrectable;
+  wire [        `ATQ_CLASSES-1:0] ev_admit;
+  wire [                     8:0] ev_drop;
+  wire                            ev_rx;
+  wire                            ev_flush;
+  wire                            ev_corrected;
+  wire                            ev_uncorrectable;
 
   // --------------------------------------------------------------------------
   // Segmentation
@@ -234,8 +233,7 @@ module atq_ing #(
   atq_ing_voq #(
       .N_PORTS(N_PORTS),
       .ADDR_W (ADDR_W),
-      .LINK_W (LINK_W),
-      .KEPT_W (KEPT_W)
+      .LINK_W (LINK_W)
   ) u_voq (
       .clk             (clk),
       .rst             (rst),
@@ -255,8 +253,6 @@ module atq_ing #(
       .flush_busy      (flush_busy),
       .in_flush_done   (in_flush_done),
       .ing_flush_busy  (ing_flush_busy),
-      .kept_voq_flat   (kept_voq_flat),
-      .kept_class      (kept_class),
       .voq_pending     (voq_pending),
       .voq_head_last   (voq_head_last),
       .grant_valid     (grant_valid),
@@ -286,7 +282,8 @@ module atq_ing #(
       .ev_rx           (ev_rx),
       .ev_flush        (ev_flush),
       .queued_flat     (queued_flat),
-      .ungranted_flat  (ungranted_flat)
+      .ungranted_flat  (ungranted_flat),
+      .class_flat      (class_flat)
   );
 
   // --------------------------------------------------------------------------
@@ -326,8 +323,6 @@ module atq_ing #(
       .read_pair      (read_pair),
       .cell_free_valid(cell_free_valid),
       .cell_free_addr (cell_free_addr),
-      .kept_voq_flat  (kept_voq_flat),
-      .kept_class     (kept_class),
       .kept_hit       (kept_hit),
       .keep_now       (keep_now),
       .kept_valid     (kept_valid)
@@ -421,7 +416,7 @@ module atq_ing #(
   // Counter events
   // --------------------------------------------------------------------------
   // Observed by the bound checker only
-  wire unused_state = &{1'b0, free_cells, queued_flat, ungranted_flat, kept_hit, keep_now, kept_valid};
+  wire unused_state = &{1'b0, free_cells, queued_flat, ungranted_flat, class_flat, kept_hit, keep_now, kept_valid};
 
   assign ev = {
     5'd0, ev_flush, 2'd0, ev_rx, 16'd0, ev_uncorrectable, ev_corrected, ev_drop, ev_admit

@@ -40,10 +40,6 @@ module atq_ing_kept #(
     output wire              cell_free_valid,
     output wire [ADDR_W-1:0] cell_free_addr,
 
-    // Kept cells of each protected VOQ and of the class, a decision in flight included
-    output wire [`ATQ_MAX_PORTS*KEPT_W-1:0] kept_voq_flat,
-    output wire [                 ADDR_W:0] kept_class,
-
     // Checker view
     output wire                  kept_hit,
     output wire                  keep_now,
@@ -59,7 +55,6 @@ module atq_ing_kept #(
   localparam LEN_W = `ATQ_LEN_W;
   localparam BYTES_W = `ATQ_BYTES_W;
   localparam SLOT_W = (KEPT_CELLS > 1) ? $clog2(KEPT_CELLS) : 1;
-  localparam COUNT_W = ADDR_W + 1;
   localparam [KEPT_W-1:0] KEPT_ONE = {{(KEPT_W - 1) {1'b0}}, 1'b1};
 
   function [INDEX_W-1:0] cells_of;
@@ -106,8 +101,6 @@ module atq_ing_kept #(
   reg     [PORTS*KEPT_W-1:0] in_count_next;
   reg     [PORTS*KEPT_W-1:0] out_count_reg;
   reg     [PORTS*KEPT_W-1:0] out_count_next;
-  reg     [     COUNT_W-1:0] class_reg;
-  reg     [     COUNT_W-1:0] class_next;
 
   // Fetch in flight
   reg                        pend_valid_reg;
@@ -166,7 +159,6 @@ module atq_ing_kept #(
     valid_next     = valid_reg;
     in_count_next  = in_count_reg;
     out_count_next = out_count_reg;
-    class_next     = class_reg;
 
     if (fetch_kept) valid_next = valid_reg & ~match;
     for (port = 0; port < PORTS; port = port + 1) begin
@@ -179,9 +171,6 @@ module atq_ing_kept #(
       valid_next[free_slot]                         = 1'b1;
       in_count_next[pend_egress_reg*KEPT_W+:KEPT_W] = pend_in + KEPT_ONE;
     end
-
-    class_next = class_reg + {{(COUNT_W - 1) {1'b0}}, keep} -
-                 {{(COUNT_W - 1) {1'b0}}, fetch_kept && (match != {KEPT_CELLS{1'b0}})};
   end
 
   // --------------------------------------------------------------------------
@@ -192,14 +181,12 @@ module atq_ing_kept #(
       valid_reg      <= {KEPT_CELLS{1'b0}};
       in_count_reg   <= {(PORTS * KEPT_W) {1'b0}};
       out_count_reg  <= {(PORTS * KEPT_W) {1'b0}};
-      class_reg      <= {COUNT_W{1'b0}};
       pend_valid_reg <= 1'b0;
       pend_kept_reg  <= 1'b0;
     end else begin
       valid_reg      <= valid_next;
       in_count_reg   <= in_count_next;
       out_count_reg  <= out_count_next;
-      class_reg      <= class_next;
       pend_valid_reg <= fetch_valid;
       pend_kept_reg  <= fetch_kept;
     end
@@ -240,19 +227,8 @@ module atq_ing_kept #(
   assign cell_free_valid = pend_valid_reg && !keep;
   assign cell_free_addr = pend_addr_reg;
 
-  // A new fetch stays in the VOQ count until the cycle after it, which is
-  // when a kept cell enters these counts
-  genvar egress;
-  generate
-    for (egress = 0; egress < PORTS; egress = egress + 1) begin : g_kept_voq
-      assign kept_voq_flat[egress*KEPT_W+:KEPT_W] =
-          in_count_reg[egress*KEPT_W+:KEPT_W] - out_count_reg[egress*KEPT_W+:KEPT_W];
-    end
-  endgenerate
-
-  assign kept_class = class_reg;
-  assign kept_hit   = pend_hit_reg;
-  assign keep_now   = keep;
+  assign kept_hit = pend_hit_reg;
+  assign keep_now = keep;
   assign kept_valid = valid_reg;
 
 endmodule

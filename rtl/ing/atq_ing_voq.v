@@ -6,8 +6,7 @@
 module atq_ing_voq #(
     parameter N_PORTS = 16,
     parameter ADDR_W  = 10,
-    parameter LINK_W  = 21,
-    parameter KEPT_W  = 5
+    parameter LINK_W  = 21
 ) (
     input wire clk,
     input wire rst,
@@ -31,10 +30,6 @@ module atq_ing_voq #(
     output wire                    flush_busy,
     output wire                    in_flush_done,
     output wire                    ing_flush_busy,
-
-    // Kept cells, counted as queued until freed
-    input wire [`ATQ_MAX_PORTS*KEPT_W-1:0] kept_voq_flat,
-    input wire [                 ADDR_W:0] kept_class,
 
     // Scheduler
     output wire [ `ATQ_VOQS-1:0] voq_pending,
@@ -75,8 +70,9 @@ module atq_ing_voq #(
     output wire                    ev_flush,
 
     // Queue state, for the checker
-    output wire [`ATQ_VOQS*(ADDR_W+1)-1:0] queued_flat,
-    output wire [`ATQ_VOQS*(ADDR_W+1)-1:0] ungranted_flat
+    output wire [   `ATQ_VOQS*(ADDR_W+1)-1:0] queued_flat,
+    output wire [   `ATQ_VOQS*(ADDR_W+1)-1:0] ungranted_flat,
+    output wire [`ATQ_CLASSES*(ADDR_W+1)-1:0] class_flat
 );
 
   // --------------------------------------------------------------------------
@@ -258,21 +254,17 @@ module atq_ing_voq #(
     end
   end
 
-  // A fetch of the last cycle is still in listed_sel and class_reg. A
-  // protected one is also missing from the kept counts, which cancels it.
+  // A fetch of the last cycle is still in listed_sel and class_reg, so it
+  // raises the bound by one instead. A protected cell leaves both counts at
+  // its first fetch, and its second copy is never counted.
   wire [CLASS_W-1:0] pkt_class = pkt_voq[VOQ_W-1:PORT_W];
-  wire pkt_prot = pkt_class == `ATQ_PROT_CLASS;
-  wire listed_fetched = !pkt_prot && |(pkt_onehot & fetch_hit_reg);
+  wire listed_fetched = |(pkt_onehot & fetch_hit_reg);
   wire listed_empty = |(pkt_onehot & queued_empty);
-  wire class_fetched = !pkt_prot && fetch_pend_reg && (fetch_class_reg == pkt_class);
+  wire class_fetched = fetch_pend_reg && (fetch_class_reg == pkt_class);
 
   wire [COUNT_W-1:0] cells_wide = {{(COUNT_W - CELLS_W) {1'b0}}, pkt_cells};
-  wire [KEPT_W-1:0] kept_sel = pkt_prot ? kept_voq_flat[pkt_voq[PORT_W-1:0]*KEPT_W+:KEPT_W] :
-                                          {KEPT_W{1'b0}};
-  wire [COUNT_W-1:0] voq_sel = listed_sel + {{(COUNT_W - KEPT_W) {1'b0}}, kept_sel};
-  wire [COUNT_W-1:0] class_sel = class_reg[pkt_class*COUNT_W+:COUNT_W] +
-                                 (pkt_prot ? kept_class : {COUNT_W{1'b0}});
-  wire [SUM_W-1:0]   voq_sum      = {{(SUM_W - COUNT_W) {1'b0}}, voq_sel} +
+  wire [COUNT_W-1:0] class_sel = class_reg[pkt_class*COUNT_W+:COUNT_W];
+  wire [SUM_W-1:0]   voq_sum      = {{(SUM_W - COUNT_W) {1'b0}}, listed_sel} +
                                     {{(SUM_W - COUNT_W) {1'b0}}, cells_wide};
   wire [SUM_W-1:0]   class_sum    = {{(SUM_W - COUNT_W) {1'b0}}, class_sel} +
                                     {{(SUM_W - COUNT_W) {1'b0}}, cells_wide};
@@ -657,6 +649,14 @@ module atq_ing_voq #(
       assign voq_head_last[out_voq] = voq_pending[out_voq] && left_one[out_voq];
       assign queued_flat[out_voq*COUNT_W+:COUNT_W] = queued_now[out_voq];
       assign ungranted_flat[out_voq*COUNT_W+:COUNT_W] = ungranted_now[out_voq];
+    end
+  endgenerate
+
+  genvar out_class;
+  generate
+    for (out_class = 0; out_class < CLASSES; out_class = out_class + 1) begin : g_class_status
+      assign class_flat[out_class*COUNT_W+:COUNT_W] = class_reg[out_class*COUNT_W+:COUNT_W] -
+          {{(COUNT_W - 1) {1'b0}}, fetch_pend_reg && (fetch_class_reg == out_class)};
     end
   endgenerate
 
