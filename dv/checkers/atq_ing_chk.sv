@@ -9,60 +9,63 @@ module atq_ing_chk #(
     parameter ADDR_W     = 10,
     parameter KEPT_CELLS = 24
 ) (
-    input logic                            clk,
-    input logic                            rst,
-    input logic                            s_axis_tvalid,
-    input logic                            s_axis_tready,
-    input logic [         `ATQ_BEAT_W-1:0] s_axis_tdata,
-    input logic [         `ATQ_KEEP_W-1:0] s_axis_tkeep,
-    input logic                            s_axis_tlast,
-    input logic [        `ATQ_TUSER_W-1:0] s_axis_tuser,
-    input logic [           `ATQ_VOQS-1:0] voq_pending,
-    input logic [           `ATQ_VOQS-1:0] voq_head_last,
-    input logic                            grant_valid,
-    input logic [          `ATQ_VOQ_W-1:0] grant_voq,
-    input logic                            grant_pair,
-    input logic                            fetch_valid,
-    input logic [          `ATQ_VOQ_W-1:0] fetch_voq,
-    input logic                            fetch_mode,
-    input logic                            fetch_flush,
-    input logic                            keep_now,
-    input logic                            kept_hit,
-    input logic [          KEPT_CELLS-1:0] kept_valid,
-    input logic                            cell_pair,
-    input logic [             N_PORTS-1:0] cfg_out_flush,
-    input logic                            ing_flush_busy,
-    input logic                            cell_valid,
-    input logic [           `ATQ_EV_W-1:0] ev,
-    input logic                            alloc_take,
-    input logic [              ADDR_W-1:0] alloc_addr,
-    input logic                            admit,
-    input logic                            pkt_valid,
-    input logic [          `ATQ_VOQ_W-1:0] pkt_voq,
-    input logic [          `ATQ_INDEX_W:0] pkt_cells,
-    input logic                            flush_cut,
-    input logic [          `ATQ_VOQ_W-1:0] flush_voq,
-    input logic [                ADDR_W:0] chain_cells,
-    input logic                            cell_free_valid,
-    input logic [              ADDR_W-1:0] cell_free_addr,
-    input logic                            freed_room,
-    input logic                            cell_write_valid,
-    input logic                            write_ready,
-    input logic                            seg_link_we,
-    input logic                            voq_link_we,
-    input logic                            free_link_we,
-    input logic [                ADDR_W:0] free_cells,
-    input logic                            ram_write,
-    input logic [              ADDR_W-1:0] ram_write_addr,
-    input logic                            ram_read,
-    input logic [              ADDR_W-1:0] ram_read_addr,
-    input logic [`ATQ_VOQS*(ADDR_W+1)-1:0] queued_flat,
-    input logic [`ATQ_VOQS*(ADDR_W+1)-1:0] ungranted_flat,
-    input logic [           `ATQ_VOQS-1:0] pending
+    input logic                               clk,
+    input logic                               rst,
+    input logic                               s_axis_tvalid,
+    input logic                               s_axis_tready,
+    input logic [            `ATQ_BEAT_W-1:0] s_axis_tdata,
+    input logic [            `ATQ_KEEP_W-1:0] s_axis_tkeep,
+    input logic                               s_axis_tlast,
+    input logic [           `ATQ_TUSER_W-1:0] s_axis_tuser,
+    input logic [              `ATQ_VOQS-1:0] voq_pending,
+    input logic [              `ATQ_VOQS-1:0] voq_head_last,
+    input logic                               grant_valid,
+    input logic [             `ATQ_VOQ_W-1:0] grant_voq,
+    input logic                               grant_pair,
+    input logic                               fetch_valid,
+    input logic [             `ATQ_VOQ_W-1:0] fetch_voq,
+    input logic                               fetch_mode,
+    input logic                               fetch_flush,
+    input logic                               keep_now,
+    input logic                               kept_hit,
+    input logic [             KEPT_CELLS-1:0] kept_valid,
+    input logic                               cell_pair,
+    input logic [                N_PORTS-1:0] cfg_out_flush,
+    input logic                               ing_flush_busy,
+    input logic                               cell_valid,
+    input logic [              `ATQ_EV_W-1:0] ev,
+    input logic                               alloc_take,
+    input logic [                 ADDR_W-1:0] alloc_addr,
+    input logic                               admit,
+    input logic                               pkt_valid,
+    input logic [             `ATQ_VOQ_W-1:0] pkt_voq,
+    input logic [             `ATQ_INDEX_W:0] pkt_cells,
+    input logic                               flush_cut,
+    input logic [             `ATQ_VOQ_W-1:0] flush_voq,
+    input logic [                   ADDR_W:0] chain_cells,
+    input logic                               cell_free_valid,
+    input logic [                 ADDR_W-1:0] cell_free_addr,
+    input logic                               freed_room,
+    input logic                               cell_write_valid,
+    input logic                               write_ready,
+    input logic                               seg_link_we,
+    input logic                               voq_link_we,
+    input logic                               free_link_we,
+    input logic [                   ADDR_W:0] free_cells,
+    input logic                               ram_write,
+    input logic [                 ADDR_W-1:0] ram_write_addr,
+    input logic                               ram_read,
+    input logic [                 ADDR_W-1:0] ram_read_addr,
+    input logic [   `ATQ_VOQS*(ADDR_W+1)-1:0] queued_flat,
+    input logic [   `ATQ_VOQS*(ADDR_W+1)-1:0] ungranted_flat,
+    input logic [`ATQ_CLASSES*(ADDR_W+1)-1:0] class_flat,
+    input logic [              `ATQ_VOQS-1:0] pending
 );
 
   localparam COUNT_W = ADDR_W + 1;
   localparam VOQS = `ATQ_VOQS;
+  localparam CLASSES = `ATQ_CLASSES;
+  localparam PORTS = `ATQ_MAX_PORTS;
 
   // --------------------------------------------------------------------------
   // Stream handshake
@@ -205,15 +208,15 @@ module atq_ing_chk #(
   // The shadow is a testbench model updated in order within the cycle, so it
   // uses blocking assignments.
   /* verilator lint_off BLKSEQ */
-  bit          owned       [CELL_DEPTH];
-  bit          written     [CELL_DEPTH];
+  bit          owned          [CELL_DEPTH];
+  bit          written        [CELL_DEPTH];
   int          owned_count;
-  int unsigned open_cells  [         $];
-  int unsigned staged      [         $];
-  int unsigned voq_cells   [      VOQS] [$];
-  int unsigned kept_cells  [      VOQS] [$];
-  int          granted     [      VOQS];
-  bit          pair_flag   [CELL_DEPTH];
+  int unsigned open_cells     [         $];
+  int unsigned staged         [         $];
+  int unsigned voq_cells      [      VOQS] [$];
+  int unsigned kept_cells     [      VOQS] [$];
+  int          granted        [      VOQS];
+  bit          pair_flag      [CELL_DEPTH];
   int unsigned place;
   bit          pend_valid;
   bit          pend_new;
@@ -221,6 +224,9 @@ module atq_ing_chk #(
   bit          pend_flush;
   int unsigned pend_voq;
   int unsigned pend_place;
+  int          listed_cells   [      VOQS];
+  int          ungranted_cells[      VOQS];
+  int          kept_total;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -232,6 +238,9 @@ module atq_ing_chk #(
       foreach (voq_cells[index]) voq_cells[index].delete();
       foreach (kept_cells[index]) kept_cells[index].delete();
       foreach (granted[index]) granted[index] = 0;
+      foreach (listed_cells[index]) listed_cells[index] = 0;
+      foreach (ungranted_cells[index]) ungranted_cells[index] = 0;
+      kept_total = 0;
       pend_valid = 1'b0;
     end else begin
       // A fetch reads only a cell written since its allocation
@@ -353,6 +362,14 @@ module atq_ing_chk #(
         staged = open_cells;
         open_cells.delete();
       end
+
+      // Shadow counts for the invariants below
+      kept_total = 0;
+      for (int voq = 0; voq < VOQS; voq++) begin
+        listed_cells[voq]    = voq_cells[voq].size();
+        ungranted_cells[voq] = voq_cells[voq].size() - granted[voq];
+        kept_total += kept_cells[voq].size();
+      end
     end
   end
 
@@ -360,6 +377,50 @@ module atq_ing_chk #(
 
   a_cells_conserved :
   assert property (@(posedge clk) disable iff (rst) int'(free_cells) + owned_count == CELL_DEPTH);
+
+  // --------------------------------------------------------------------------
+  // Admission counts
+  // --------------------------------------------------------------------------
+  // A count that drifts from the cells it stands for fails here on the first
+  // cycle, long before the drift could turn into drops.
+  logic [   VOQS-1:0] queued_agree;
+  logic [   VOQS-1:0] ungranted_agree;
+  logic [   VOQS-1:0] voq_empty;
+  logic [CLASSES-1:0] class_agree;
+  logic [CLASSES-1:0] class_empty;
+  int                 class_total     [CLASSES];
+
+  always_comb begin
+    for (int cls = 0; cls < CLASSES; cls++) class_total[cls] = 0;
+    for (int voq = 0; voq < VOQS; voq++) begin
+      queued_agree[voq] = int'(queued_flat[voq*COUNT_W+:COUNT_W]) == listed_cells[voq];
+      ungranted_agree[voq] = int'(ungranted_flat[voq*COUNT_W+:COUNT_W]) == ungranted_cells[voq];
+      voq_empty[voq] = queued_flat[voq*COUNT_W+:COUNT_W] == '0 &&
+                       ungranted_flat[voq*COUNT_W+:COUNT_W] == '0;
+      class_total[voq/PORTS] += int'(queued_flat[voq*COUNT_W+:COUNT_W]);
+    end
+    for (int cls = 0; cls < CLASSES; cls++) begin
+      class_agree[cls] = int'(class_flat[cls*COUNT_W+:COUNT_W]) == class_total[cls];
+      class_empty[cls] = class_flat[cls*COUNT_W+:COUNT_W] == '0;
+    end
+  end
+
+  a_queued_listed :
+  assert property (@(posedge clk) disable iff (rst) &queued_agree);
+
+  a_ungranted_listed :
+  assert property (@(posedge clk) disable iff (rst) &ungranted_agree);
+
+  a_class_sum :
+  assert property (@(posedge clk) disable iff (rst) &class_agree);
+
+  a_kept_listed :
+  assert property (@(posedge clk) disable iff (rst) $countones(kept_valid) == kept_total);
+
+  // An ingress that holds no cell has every count at zero
+  a_idle_counts_zero :
+  assert property (@(posedge clk) disable iff (rst)
+      int'(free_cells) == CELL_DEPTH |-> &voq_empty && &class_empty && kept_valid == '0);
 
 endmodule
 
@@ -418,5 +479,6 @@ bind atq_ing atq_ing_chk #(
     .ram_read_addr   (read_addr),
     .queued_flat     (queued_flat),
     .ungranted_flat  (ungranted_flat),
+    .class_flat      (class_flat),
     .pending         (u_voq.pending_reg)
 );

@@ -20,6 +20,7 @@ module ing_env #(
   /* verilator lint_off UNUSEDSIGNAL */
 
   localparam int VOQS = 64;
+  localparam int COUNT_W = $clog2(CELL_DEPTH) + 1;
   localparam int MAX_BEATS = 96;
   // A send slot is at least three slots after its grant
   localparam int FETCH_DELAY = 12;
@@ -220,7 +221,6 @@ module ing_env #(
 
   cell_t          voq_q            [VOQS] [$];
   cell_t          kept_q           [VOQS] [$];
-  int             deferred_voq     [   $];
   bit             in_pend          [VOQS];
   bit             in_flush_model;
   bit             out_flush_seen   [  16];
@@ -301,7 +301,6 @@ module ing_env #(
     model_free     = CELL_DEPTH;
     in_flush_model = 0;
     foreach (out_flush_seen[e]) out_flush_seen[e] = 0;
-    deferred_voq.delete();
     answers.delete();
     ev_expect.delete();
     bytes.delete();
@@ -439,8 +438,9 @@ module ing_env #(
         if (cur_beats < MAX_BEATS) cur_beats++;
       end
 
-      // Fetch seen by the DUT in this cycle. A new protected fetch stays
-      // counted for one more cycle, until its pair flag is read.
+      // Fetch seen by the DUT in this cycle. A new fetch ends the cell's
+      // count against the thresholds, and a kept cell holds its place until
+      // the kept fetch.
       if (fetch_valid) begin
         automatic int      v = int'(fetch_voq);
         automatic answer_t answer;
@@ -452,15 +452,10 @@ module ing_env #(
             answer.entry = voq_q[v].pop_front();
             answers.push_back(answer);
             granted[v]--;
-            if (answer.entry.pair && !cfg_out_flush[v%16]) begin
-              kept_q[v].push_back(answer.entry);
-            end else if (v / 16 == 0) begin
-              deferred_voq.push_back(v);
-            end else begin
-              queued[v]--;
-              class_queued[v/16]--;
-              model_free++;
-            end
+            queued[v]--;
+            class_queued[v/16]--;
+            if (answer.entry.pair && !cfg_out_flush[v%16]) kept_q[v].push_back(answer.entry);
+            else model_free++;
           end
         end else begin
           if (kept_q[v].size() == 0) begin
@@ -469,21 +464,12 @@ module ing_env #(
             answer.entry = kept_q[v].pop_front();
             answers.push_back(answer);
             kept_fetches++;
-            queued[v]--;
-            class_queued[v/16]--;
             model_free++;
           end
         end
       end
 
       if (s_axis_tvalid && s_axis_tready && s_axis_tlast) packet_end(s_axis_tkeep);
-
-      while (deferred_voq.size() != 0) begin
-        automatic int v = deferred_voq.pop_front();
-        queued[v]--;
-        class_queued[v/16]--;
-        model_free++;
-      end
 
       // Grant seen by the DUT in this cycle
       if (grant_valid) begin
@@ -657,7 +643,7 @@ module ing_env #(
     wait_cycles(4);
   endtask
 
-  // Grant and fetch everything that is queued
+  // Grant and fetch everything that is queued or kept
   task automatic drain();
     int total;
     grant_enable  = 1;
@@ -667,11 +653,34 @@ module ing_env #(
     do begin
       @(posedge clk);
       total = 0;
-      for (int v = 0; v < VOQS; v++) total += queued[v];
+      for (int v = 0; v < VOQS; v++) total += queued[v] + kept_q[v].size();
     end while (total != 0 || answers.size() != 0);
     grant_enable = 0;
     fetch_enable = 0;
     wait_cycles(4);
+    check_idle();
+  endtask
+
+  // Once drained, every count of the DUT reads zero and every place is free
+  task automatic check_idle();
+    int counts;
+    int free_place;
+    wait_cycles(8);
+    counts = 0;
+    for (int v = 0; v < VOQS; v++) begin
+      counts += int'(dut.queued_flat[COUNT_W*v+:COUNT_W] != 0) + int'(dut.ungranted_flat[COUNT_W*v+:COUNT_W] != 0);
+      counts += int'(dut.u_voq.pending_reg[v]);
+    end
+    for (int c = 0; c < 4; c++) counts += int'(dut.class_flat[COUNT_W*c+:COUNT_W] != 0);
+    counts += $countones(dut.kept_valid);
+    free_place = int'(dut.free_cells);
+    if (counts != 0 || free_place != CELL_DEPTH)
+      fail($sformatf(
+           "drained ingress holds %0d nonzero counts and %0d of %0d places free",
+           counts,
+           free_place,
+           CELL_DEPTH
+           ));
   endtask
 
   task automatic set_defaults();
@@ -864,27 +873,37 @@ module ing_env #(
     drain();
   endtask
 
-  // Pair flags: kept cells stay queued for the thresholds until freed
+  // Pair flags: a kept cell leaves the thresholds at its first fetch but
+  // holds its place in the buffer until the kept fetch
   task automatic test_pairs();
     int v;
     int drops_before;
+    int admits_before;
     v = 2 % N_PORTS;
-    cfg_voq_thresh <= 11'd12;
+    cfg_voq_thresh   <= 11'd12;
+    cfg_class_thresh <= {11'd512, 11'd512, 11'd512, 11'd12};
     queue_packet(v, 0, 512);
     wait_sent();
     grant_only(v, 8, 100);
     fetch_only(v, 8, 0);
     if (kept_q[v].size() != 8) fail($sformatf("%0d cells kept, expected 8", kept_q[v].size()));
-    drops_before = reason_count[0];
-    queue_packet(v, 0, 320);
-    queue_packet(v, 0, 256);
+    if (int'(dut.free_cells) != CELL_DEPTH - 8)
+      fail($sformatf("%0d places free with 8 cells kept", dut.free_cells));
+    admits_before = admit_count[0];
+    queue_packet(v, 0, 768);
     wait_sent();
-    if (reason_count[0] != drops_before + 1) fail("kept cells not counted by the VOQ threshold");
+    if (admit_count[0] != admits_before + 1) fail("kept cells counted against a threshold");
+    drops_before = reason_count[0] + reason_count[1];
+    queue_packet(v, 0, 64);
+    wait_sent();
+    if (reason_count[0] + reason_count[1] != drops_before + 1)
+      fail("a VOQ at its threshold admitted another cell");
     fetch_only(v, 8, 1);
-    grant_only(v, 4, 50);
-    fetch_only(v, 4, 0);
+    grant_only(v, 12, 50);
+    fetch_only(v, 12, 0);
     drain();
-    cfg_voq_thresh <= 11'd256;
+    cfg_voq_thresh   <= 11'd256;
+    cfg_class_thresh <= {4{11'd512}};
   endtask
 
   // Egress flush: ungranted cells discarded, granted ones fetched and freed
