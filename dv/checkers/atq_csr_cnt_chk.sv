@@ -17,6 +17,9 @@ module atq_csr_cnt_chk #(
     input wire [       INDEX_W-1:0] scan_word,
     input wire [       N_PORTS-1:0] scan_port_sel,
     input wire [     `ATQ_EV_W-1:0] scan_j_sel,
+    input wire [       N_PORTS-1:0] pick_port_sel,
+    input wire [     `ATQ_EV_W-1:0] pick_j_sel,
+    input wire [       INDEX_W-1:0] rd_index,
     input wire                      rd_req,
     input wire                      rd_start,
     input wire                      flush_valid,
@@ -56,6 +59,17 @@ module atq_csr_cnt_chk #(
   assert property (@(posedge clk) disable iff (rst)
     scan_j_sel == (`ATQ_EV_W'(1) << scan_word[J_W-1:0]));
 
+  // The shared select names the scanned counter except in the cycle after
+  // a read starts, where it names the counter read
+  a_pick_scan :
+  assert property (@(posedge clk) disable iff (rst)
+    !rd_start |-> pick_port_sel == scan_port_sel && pick_j_sel == scan_j_sel);
+
+  a_pick_read :
+  assert property (@(posedge clk) disable iff (rst)
+    rd_start |-> pick_port_sel == (N_PORTS'(1) << rd_index[INDEX_W-1:J_W]) &&
+                 pick_j_sel == (`ATQ_EV_W'(1) << rd_index[J_W-1:0]));
+
   a_one_clear :
   assert property (@(posedge clk) disable iff (rst) $onehot0(clear));
 
@@ -85,6 +99,9 @@ bind atq_csr_cnt atq_csr_cnt_chk #(
     .scan_word    (scan_reg),
     .scan_port_sel(scan_port_sel_reg),
     .scan_j_sel   (scan_j_sel_reg),
+    .pick_port_sel(pick_port_sel_reg),
+    .pick_j_sel   (pick_j_sel_reg),
+    .rd_index     (rd_index_reg),
     .rd_req       (rd_req),
     .rd_start     (rd_start_reg),
     .flush_valid  (flush_valid_reg),

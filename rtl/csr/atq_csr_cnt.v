@@ -24,6 +24,9 @@ module atq_csr_cnt #(
   // once every 2 * COUNTERS cycles and its pre-counter never holds more than
   // 2 * COUNTERS events (1,280 with 16 ports, within 11 bits).
   //
+  // The flush and the APB read share one select over the pre-counters, because
+  // the read takes it only in the cycle that the scan skips.
+  //
   // Counter j of port k is RAM word k * 64 + j. The scan visits only the
   // words below ATQ_EV_W of each port, because a walk over all 64 would
   // double the flush period past what 11 bits hold.
@@ -61,10 +64,12 @@ module atq_csr_cnt #(
   reg  [              63:0] flush_base_next;
   reg                       written_all_reg;
   reg                       written_all_next;
+  reg  [       N_PORTS-1:0] pick_port_sel_reg;
+  reg  [       N_PORTS-1:0] pick_port_sel_next;
+  reg  [           EVW-1:0] pick_j_sel_reg;
+  reg  [           EVW-1:0] pick_j_sel_next;
   reg                       rd_start_reg;
   reg  [       INDEX_W-1:0] rd_index_reg;
-  reg  [       N_PORTS-1:0] rd_port_sel_reg;
-  reg  [           EVW-1:0] rd_j_sel_reg;
   reg                       rd_data_valid_reg;
   reg                       rd_word_valid_reg;
   reg                       rd_word_valid_next;
@@ -89,13 +94,13 @@ module atq_csr_cnt #(
   // Counter selection
   // --------------------------------------------------------------------------
   // Counters are picked by a one-hot port and a one-hot index rather than a
-  // binary mux, so that no select net drives all COUNTERS counters.
-  wire [ N_PORTS*PRE_W-1:0] scan_group;
-  wire [ N_PORTS*PRE_W-1:0] rd_group;
+  // binary mux, so that no select net drives all COUNTERS counters. The pick
+  // selects name the scanned counter, or the APB counter in the cycle after
+  // rd_req.
+  wire [ N_PORTS*PRE_W-1:0] pick_group;
   wire [       N_PORTS-1:0] port_take = scan_port_sel_reg & {N_PORTS{take}};
   wire [      COUNTERS-1:0] clear;
-  wire [         PRE_W-1:0] scan_pick;
-  wire [         PRE_W-1:0] rd_pick;
+  wire [         PRE_W-1:0] pick;
 
   genvar port;
   genvar index;
@@ -113,22 +118,18 @@ module atq_csr_cnt #(
           assign column[index] = pre_reg[(port*EVW+index)*PRE_W+bit_index];
         end
 
-        assign scan_group[port*PRE_W+bit_index] = |(column & scan_j_sel_reg);
-        assign rd_group[port*PRE_W+bit_index]   = |(column & rd_j_sel_reg);
+        assign pick_group[port*PRE_W+bit_index] = |(column & pick_j_sel_reg);
       end
     end
 
     for (bit_index = 0; bit_index < PRE_W; bit_index = bit_index + 1) begin : g_pick
-      wire [N_PORTS-1:0] scan_column;
-      wire [N_PORTS-1:0] rd_column;
+      wire [N_PORTS-1:0] pick_column;
 
       for (port = 0; port < N_PORTS; port = port + 1) begin : g_column
-        assign scan_column[port] = scan_group[port*PRE_W+bit_index];
-        assign rd_column[port]   = rd_group[port*PRE_W+bit_index];
+        assign pick_column[port] = pick_group[port*PRE_W+bit_index];
       end
 
-      assign scan_pick[bit_index] = |(scan_column & scan_port_sel_reg);
-      assign rd_pick[bit_index]   = |(rd_column & rd_port_sel_reg);
+      assign pick[bit_index] = |(pick_column & pick_port_sel_reg);
     end
   endgenerate
 
@@ -182,6 +183,20 @@ module atq_csr_cnt #(
     end
   end
 
+  // Shared select
+  wire    [PORT_W-1:0] rd_port = rd_index[INDEX_W-1:J_W];
+  wire    [   J_W-1:0] rd_j = rd_index[J_W-1:0];
+  integer              k;
+
+  always @* begin
+    pick_port_sel_next = scan_port_sel_next;
+    pick_j_sel_next    = scan_j_sel_next;
+    if (rd_req) begin
+      for (k = 0; k < N_PORTS; k = k + 1) pick_port_sel_next[k] = rd_port == k[PORT_W-1:0];
+      for (k = 0; k < EVW; k = k + 1) pick_j_sel_next[k] = rd_j == k[J_W-1:0];
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Read pipeline
   // --------------------------------------------------------------------------
@@ -190,11 +205,8 @@ module atq_csr_cnt #(
   // write data, because the RAM macro has no read-during-write logic. A word
   // fetched but not yet written adds its count, and during the first pass
   // only the words below the oldest flush in flight hold a value.
-  wire [PORT_W-1:0] rd_port = rd_index[INDEX_W-1:J_W];
-  wire [J_W-1:0] rd_j = rd_index[J_W-1:0];
   wire [INDEX_W-1:0] written_limit = flush_valid_reg ? flush_index_reg :
                                      fetch_valid_reg ? fetch_index_reg : scan_reg;
-  integer k;
 
   always @* begin
     rd_word_valid_next = rd_word_valid_reg;
@@ -212,7 +224,7 @@ module atq_csr_cnt #(
       rd_forward_next = flush_wdata;
       rd_bypass_next     = (fetch_valid_reg && (fetch_index_reg == rd_index_reg)) ?
                            fetch_count_reg : {PRE_W{1'b0}};
-      rd_live_next = rd_pick;
+      rd_live_next = pick;
     end
 
     // RAM word and small sum registered
@@ -237,6 +249,8 @@ module atq_csr_cnt #(
       scan_reg          <= {INDEX_W{1'b0}};
       scan_port_sel_reg <= {{(N_PORTS - 1) {1'b0}}, 1'b1};
       scan_j_sel_reg    <= {{(EVW - 1) {1'b0}}, 1'b1};
+      pick_port_sel_reg <= {{(N_PORTS - 1) {1'b0}}, 1'b1};
+      pick_j_sel_reg    <= {{(EVW - 1) {1'b0}}, 1'b1};
       scan_wrapped_reg  <= 1'b0;
       fetch_valid_reg   <= 1'b0;
       fetch_index_reg   <= {INDEX_W{1'b0}};
@@ -249,8 +263,6 @@ module atq_csr_cnt #(
       written_all_reg   <= 1'b0;
       rd_start_reg      <= 1'b0;
       rd_index_reg      <= {INDEX_W{1'b0}};
-      rd_port_sel_reg   <= {N_PORTS{1'b0}};
-      rd_j_sel_reg      <= {EVW{1'b0}};
       rd_data_valid_reg <= 1'b0;
       rd_word_valid_reg <= 1'b0;
       rd_collide_reg    <= 1'b0;
@@ -265,10 +277,12 @@ module atq_csr_cnt #(
       scan_reg          <= scan_next;
       scan_port_sel_reg <= scan_port_sel_next;
       scan_j_sel_reg    <= scan_j_sel_next;
+      pick_port_sel_reg <= pick_port_sel_next;
+      pick_j_sel_reg    <= pick_j_sel_next;
       scan_wrapped_reg  <= scan_wrapped_next;
       fetch_valid_reg   <= take;
       fetch_index_reg   <= scan_reg;
-      fetch_count_reg   <= scan_pick;
+      fetch_count_reg   <= pick;
       fetch_fresh_reg   <= !scan_wrapped_reg;
       flush_valid_reg   <= fetch_valid_reg;
       flush_index_reg   <= fetch_index_reg;
@@ -285,12 +299,7 @@ module atq_csr_cnt #(
       rd_sum_valid_reg  <= rd_data_valid_reg;
       rd_base_reg       <= rd_base_next;
       rd_small_reg      <= rd_small_next;
-
-      if (rd_req) begin
-        rd_index_reg <= rd_index;
-        for (k = 0; k < N_PORTS; k = k + 1) rd_port_sel_reg[k] <= (rd_port == k[PORT_W-1:0]);
-        for (k = 0; k < EVW; k = k + 1) rd_j_sel_reg[k] <= (rd_j == k[J_W-1:0]);
-      end
+      if (rd_req) rd_index_reg <= rd_index;
     end
   end
 
