@@ -678,6 +678,7 @@ typedef struct {
   long long      steps_hi;
   long long      p1_slot;
   int            p1_good;
+  long long      release_end;
   long long      delivered_end;
   int            out_pkt;
   int            out_cells;
@@ -693,6 +694,19 @@ typedef struct {
   long long      gaps;
   long long      parked;
   long long      behind;
+  long long      timed_gaps;
+  long long      second_kept;
+
+  /* Gap timer: lost cells not yet covered by a timed gap, and the outlet
+   * cycles between which the running timer declares its gap. Numbers from
+   * doubt_lo below doubt_hi were skipped by a move that a timed gap may
+   * have come before, so an arrival among them cannot be decided. */
+  long long      lost_count;
+  int            timer_on;
+  long long      gap_lo;
+  long long      gap_hi;
+  long long      doubt_lo;
+  long long      doubt_hi;
 } rsq_flow_t;
 
 /* One park store per egress, taken by the flow whose forced release runs,
@@ -707,7 +721,11 @@ typedef struct {
 } rsq_store_t;
 
 static rsq_flow_t  *rsq_flows[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
+static rsq_flow_t  *rsq_tracked[REF_MAX_PORTS * REF_MAX_PORTS * REF_CLASSES];
+static int          rsq_n_tracked;
 static rsq_store_t  rsq_stores[REF_MAX_PORTS];
+static long long    rsq_gap_age = 256;
+static long long    rsq_now;
 static int          rsq_unsure;
 static char         rsq_msg[256];
 static char         rsq_meet_msg[256];
@@ -734,7 +752,10 @@ static void rsq_reset(void) {
     }
   }
   memset(rsq_stores, 0, sizeof(rsq_stores));
-  rsq_unsure = 0;
+  rsq_n_tracked = 0;
+  rsq_now       = 0;
+  rsq_gap_age   = 256;
+  rsq_unsure    = 0;
   rsq_msg[0] = 0;
   rsq_meet_msg[0] = 0;
 }
@@ -794,8 +815,11 @@ static void rsq_lose(rsq_flow_t *flow, int index) {
   }
 }
 
+static void rsq_arm(rsq_flow_t *flow);
+
 static void rsq_lose_cell(rsq_flow_t *flow, long long seq) {
   flow->lost_cells++;
+  rsq_arm(flow);
   rsq_lose(flow, rsq_find(flow, seq));
 }
 
@@ -875,12 +899,137 @@ static void rsq_release_chain(rsq_flow_t *flow, long long seq) {
   }
 }
 
+/* --------------------------------------------------------------------------
+ * Gap timer
+ * -------------------------------------------------------------------------- */
+
+/* The outlet probe reports a cell at its header, and the egress handles it
+ * after its last beat, so timer starts are taken this much later at most. */
+#define RSQ_HANDLE_CYCLES 12
+
+static long long rsq_gap_span(void) {
+  return RSQ_SLOT_CYCLES * rsq_gap_age;
+}
+
+static long long rsq_gap_late(long long start) {
+  return start + rsq_gap_span() + 8 * n_ports + RSQ_HANDLE_CYCLES;
+}
+
+/* Timer started between outlet cycles lo and hi. It runs only while lost
+ * cells are not covered by a timed gap. */
+static void rsq_timer_start(rsq_flow_t *flow, long long lo, long long hi) {
+  flow->timer_on = flow->lost_count > 0;
+  flow->gap_lo   = lo + rsq_gap_span();
+  flow->gap_hi   = rsq_gap_late(hi);
+}
+
+/* Whether a further loss restarts a running timer is not stated, so the
+ * gap may come as late as a restart would make it. */
+static void rsq_arm(rsq_flow_t *flow) {
+  flow->lost_count++;
+  if (!flow->timer_on) {
+    rsq_timer_start(flow, rsq_now, rsq_now);
+  } else if (rsq_gap_late(rsq_now) > flow->gap_hi) {
+    flow->gap_hi = rsq_gap_late(rsq_now);
+  }
+}
+
+static long long rsq_lowest_held(rsq_flow_t *flow) {
+  long long v;
+  if (flow->held == 0) {
+    return RSQ_NONE;
+  }
+  for (v = flow->expected; v < flow->expected + 2 * rsq_window(); v++) {
+    if (*rsq_state(flow, v) & RSQ_HELD) {
+      return v;
+    }
+  }
+  return RSQ_NONE;
+}
+
+static void rsq_release_chain(rsq_flow_t *flow, long long seq);
+
+/* Timed gap to the lowest held cell. The skipped numbers come off the lost
+ * count, and the timer restarts at the gap. */
+static void rsq_gap(rsq_flow_t *flow) {
+  long long low = rsq_lowest_held(flow);
+  long long v;
+  long long start_lo = flow->gap_lo;
+  long long start_hi = flow->gap_hi;
+
+  if (low == RSQ_NONE) {
+    flow->timer_on = 0;
+    return;
+  }
+  for (v = flow->expected; v < low; v++) {
+    rsq_lose(flow, rsq_find(flow, v));
+  }
+  flow->lost_count -= low - flow->expected;
+  if (flow->lost_count < 0) {
+    flow->lost_count = 0;
+  }
+  flow->timed_gaps++;
+  flow->expected = low;
+  rsq_release_chain(flow, low);
+  rsq_timer_start(flow, start_lo, start_hi);
+}
+
+/* An expiry with nothing held declares nothing, and the timer waits for
+ * the next held cell */
+static void rsq_timer_due(rsq_flow_t *flow, long long cycle) {
+  while (flow->timer_on && cycle > flow->gap_hi) {
+    if (flow->held > 0) {
+      rsq_gap(flow);
+    } else {
+      flow->timer_on = 0;
+    }
+  }
+}
+
 static void rsq_hold(rsq_flow_t *flow, long long seq, int parked) {
   unsigned char *state = rsq_state(flow, seq);
   if (!(*state & RSQ_HELD)) {
+    if (flow->lost_count > 0 && !flow->timer_on) {
+      rsq_timer_start(flow, rsq_now, rsq_now);
+    } else if (flow->timer_on && flow->held == 0 && rsq_now >= flow->gap_lo &&
+               rsq_gap_late(rsq_now) > flow->gap_hi) {
+      flow->gap_hi = rsq_gap_late(rsq_now);
+    }
     flow->held++;
   }
   *state |= RSQ_HELD | (parked ? RSQ_PARKED : 0);
+}
+
+/* An arrival of an armed flow between the earliest and the latest cycle of
+ * its timed gap, whose outcome depends on the order of the two. A cell
+ * below the lowest held cell is kept before the gap and late after it. A
+ * move to a cell a window ahead keeps every cell when the gap could only
+ * have taken the window to the same number, and otherwise the numbers that
+ * the move skips and the gap would not have (doubt_lo to doubt_hi) are
+ * left undecided. */
+static int rsq_gap_doubt(rsq_flow_t *flow, long long seq, long long cycle) {
+  long long low;
+  long long base = seq - rsq_window() + 1;
+
+  if (seq >= flow->doubt_lo && seq < flow->doubt_hi) {
+    return 1;
+  }
+  if (!flow->timer_on || cycle < flow->gap_lo || flow->held == 0) {
+    return 0;
+  }
+  low = rsq_lowest_held(flow);
+  if (seq < low) {
+    return 1;
+  }
+  if (seq - flow->expected < rsq_window()) {
+    return 0;
+  }
+  if (base > low) {
+    return 1;
+  }
+  flow->doubt_lo = base;
+  flow->doubt_hi = low;
+  return 0;
 }
 
 /* Steps of a forced release up to the start of slot j after the forcing
@@ -989,6 +1138,7 @@ static int rsq_place(rsq_flow_t *flow, long long seq, int parked) {
   }
   if (seq == flow->expected) {
     rsq_release_chain(flow, seq);
+    rsq_timer_start(flow, rsq_now, flow->release_end > rsq_now ? flow->release_end : rsq_now);
     return parked ? REF_RSQ_PARKED : REF_RSQ_RELEASED;
   }
   rsq_hold(flow, seq, parked);
@@ -1043,6 +1193,12 @@ static void rsq_force_start(rsq_flow_t *flow, long long seq, long long base, int
   flow->p1_good     = 0;
   flow->releasing   = owed > 0;
   flow->quick_cycle = -1;
+
+  /* The timer restarts at every step of a forced release, so it runs from
+   * the last step, at most 5 * (owed + 1) / 2 + 3 cycles after the forcing
+   * cell is handled */
+  flow->release_end = cycle + (owed > 0 ? RSQ_SLOT_CYCLES * (owed + 2) / 2 + 3 + RSQ_HANDLE_CYCLES : 0);
+  rsq_timer_start(flow, cycle, flow->release_end);
   if (flow->releasing) {
     rsq_stores[flow->egress].owner = flow;
   }
@@ -1095,6 +1251,13 @@ static int rsq_quick_again(rsq_flow_t *flow, long long seq, int plane, long long
       base > flow->expected) {
     return REF_RSQ_UNTRACKED;
   }
+
+  /* A second forcing cell that fits the window left by the first move is
+   * kept (design review DR-30) */
+  if (seq - flow->expected < rsq_window()) {
+    flow->second_kept++;
+    return rsq_place(flow, seq, 0);
+  }
   taken = rsq_store_taken(flow->egress, cycle);
   if (taken == REF_YES) {
     return rsq_drop(flow, seq);
@@ -1118,12 +1281,21 @@ static int rsq_good(rsq_flow_t *flow, long long seq, int plane, long long cycle)
   if (seq < flow->expected) {
     return rsq_late(flow, seq);
   }
+  if (rsq_gap_doubt(flow, seq, cycle)) {
+    return rsq_unsure_case(flow, seq, "arrives while its timed gap may be declared");
+  }
 
   /* Arrivals during a forced release of this flow. A second forcing cell
-   * is dropped. */
+   * is dropped, unless it comes on plane 1 in the slot of the first and
+   * fits the window that the forced release leaves (design review DR-30). */
   if (during != REF_NO) {
     if (seq <= flow->force_seq) {
       flow->parked += during == REF_YES;
+      return rsq_place(flow, seq, 1);
+    }
+    if (plane == 1 && flow->force_plane == 0 && cycle == flow->force_cycle &&
+        seq - flow->expected < window) {
+      flow->second_kept++;
       return rsq_place(flow, seq, 1);
     }
     if (during == REF_YES) {
@@ -1169,7 +1341,10 @@ void ref_rsq_track(int ingress, int egress, int cls) {
   flow->quick_cycle   = -1;
   flow->open          = RSQ_NONE;
   flow->discarding    = RSQ_NONE;
+  flow->doubt_lo      = -1;
+  flow->doubt_hi      = -1;
   rsq_flows[ingress][egress][cls] = flow;
+  rsq_tracked[rsq_n_tracked++]    = flow;
 }
 
 /* Packets of a tracked flow take sequence numbers in admission order */
@@ -1209,6 +1384,12 @@ static int rsq_delivered(int i, int e, int c, ref_pkt_t *pkt) {
       flow->scan    = k;
       if (end > flow->delivered_end) {
         flow->delivered_end = end;
+      }
+
+      /* A packet completed by a timed gap that may already have come */
+      if (flow->pkts[k].fate == RSQ_FATE_OPEN && flow->timer_on && rsq_now >= flow->gap_lo &&
+          flow->held > 0) {
+        rsq_gap(flow);
       }
       return flow->pkts[k].fate == RSQ_FATE_SENT;
     }
@@ -1282,7 +1463,8 @@ int ref_rsq_arrive(int egress, int src, int cls, int seq, int good, int paired, 
       !rsq_flows[src][egress][cls]) {
     return REF_RSQ_UNTRACKED;
   }
-  flow    = rsq_flows[src][egress][cls];
+  flow = rsq_flows[src][egress][cls];
+  ref_rsq_tick(cycle);
   outcome = rsq_arrive(flow, rsq_unwrap(flow, seq), good, paired, plane, cycle);
   if (plane == 1) {
     rsq_note_plane1(flow, cycle, outcome != REF_RSQ_FAILED && outcome != REF_RSQ_ELIM);
@@ -1312,6 +1494,9 @@ static long long rsq_sum(int egress, int what) {
         case 5:  n += flow->parked; break;
         case 6:  n += flow->force_held; break;
         case 8:  n += flow->behind; break;
+        case 9:  n += flow->timed_gaps; break;
+        case 10: n += flow->second_kept; break;
+        case 11: n += flow->lost_count; break;
         default: n += flow->held; break;
       }
     }
@@ -1328,6 +1513,25 @@ long long ref_rsq_parked(int egress)  { return rsq_sum(egress, 5); }
 long long ref_rsq_force_held(int egress) { return rsq_sum(egress, 6); }
 long long ref_rsq_held(int egress)    { return rsq_sum(egress, 7); }
 long long ref_rsq_behind(int egress)  { return rsq_sum(egress, 8); }
+long long ref_rsq_gaps(int egress)    { return rsq_sum(egress, 9); }
+long long ref_rsq_second_kept(int egress) { return rsq_sum(egress, 10); }
+long long ref_rsq_lost_open(int egress) { return rsq_sum(egress, 11); }
+
+void ref_rsq_set_gap_age(int slots) {
+  if (slots > 0) {
+    rsq_gap_age = slots;
+  }
+}
+
+void ref_rsq_tick(long long cycle) {
+  int k;
+  if (cycle > rsq_now) {
+    rsq_now = cycle;
+  }
+  for (k = 0; k < rsq_n_tracked; k++) {
+    rsq_timer_due(rsq_tracked[k], cycle);
+  }
+}
 
 long long ref_rsq_expected(int ingress, int egress, int cls) {
   if (!valid_port(ingress) || !valid_port(egress) || cls < 0 || cls >= REF_CLASSES ||

@@ -123,13 +123,16 @@ void        ref_counter_allow(int port, int index, long long lo,
  * missing is one too. A packet of the flow that leaves the egress before
  * the model completed it is reported as unexpected.
  *
- * The gap timer is not modelled, so GAP_AGE must be long enough that no
- * timed gap is declared. Releases outside a forced release are taken at
- * once, except that a plane 1 cell in the slot of a move that took effect
- * at once is compared with the expected number that the move set. A forced release ends within bounds set by its
- * release steps (two to three a slot), and an outcome that depends on its
- * end inside those bounds is counted in ref_rsq_unsure instead of being
- * guessed.
+ * Releases outside a forced release are taken at once, except that a
+ * plane 1 cell in the slot of a move that took effect at once is compared
+ * with the expected number that the move set. A forced release ends within
+ * bounds set by its release steps (two to three a slot), and a timed gap
+ * falls between GAP_AGE slots and GAP_AGE slots plus 8N cycles after its
+ * timer starts. An outcome that depends on either inside those bounds is
+ * counted in ref_rsq_unsure instead of being guessed. The testbench calls
+ * ref_rsq_tick every cycle, so that a timed gap is declared with no cell
+ * arriving, and reports every GAP_AGE write. A failed cell of unknown flow
+ * is not modelled.
  * -------------------------------------------------------------------------- */
 #define REF_RSQ_RELEASED  0
 #define REF_RSQ_HELD      1
@@ -160,6 +163,14 @@ long long   ref_rsq_parked(int egress);
 long long   ref_rsq_force_held(int egress);
 long long   ref_rsq_held(int egress);
 long long   ref_rsq_behind(int egress);
+
+/* Timed gaps declared, second forcing cells kept (design review DR-30),
+ * and lost cells not yet covered by a timed gap */
+long long   ref_rsq_gaps(int egress);
+long long   ref_rsq_second_kept(int egress);
+long long   ref_rsq_lost_open(int egress);
+void        ref_rsq_set_gap_age(int slots);
+void        ref_rsq_tick(long long cycle);
 
 /* Window moves of two flows of one egress in one slot, both flows with
  * cells held. Only a move with a held cell below its new expected number

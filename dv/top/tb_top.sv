@@ -385,7 +385,10 @@ module tb_top;
   // --------------------------------------------------------------------------
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
     apb.write_expect(addr, data, 1'b0);
-    if (addr == `ATQ_REG_GAP_AGE && data[15:0] != 16'd0) gap_age_slots = int'(data[15:0]);
+    if (addr == `ATQ_REG_GAP_AGE && data[15:0] != 16'd0) begin
+      gap_age_slots = int'(data[15:0]);
+      ref_rsq_set_gap_age(gap_age_slots);
+    end
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
