@@ -1009,3 +1009,177 @@ task automatic wait_sources_idle_port(int port, longint limit);
   while (!src[port].idle() && cycle - start < limit) cycles(1);
   if (!src[port].idle()) fail($sformatf("source %0d still busy", port));
 endtask
+
+// --------------------------------------------------------------------------
+// stale_pair: copies in flight outlive their twin records
+// --------------------------------------------------------------------------
+// Four ingresses send protected packets to egress e while the other
+// ingresses load the planes with singles. While pairs are in the planes,
+// the record timer tick of atq_twin is forced high for a few cycles, which
+// releases every record whose copies have all been sent, so the copies
+// still in a plane reach their outlets stale. A stale copy is handled by
+// its sequence number, so every packet is delivered once and in order, no
+// gap is declared, and RSQ_ELIM counts the second good copy of every pair
+// as the model finds it at the outlets.
+task automatic force_record_release(int ticks);
+  // Assertions are off while the tick is forced, because the checkers
+  // hold the records to the real timer.
+  $assertoff;
+  force u_dut.u_twin.timer_tick = 1'b1;
+  cycles(ticks);
+  release u_dut.u_twin.timer_tick;
+  cycles(2);
+  $asserton;
+endtask
+
+task automatic test_stale_pair();
+  int            e = 1;
+  int            packets = 10;
+  int            forces = 3;
+  int            forced = 0;
+  logic   [15:0] prot_mask = 16'h0;
+  longint        gaps;
+  longint        elim;
+  longint        start;
+
+  for (int k = 0; k < 4; k++) prot_mask[(2*k)%N] = 1'b1;
+  for (int i = 0; i < N; i++) begin
+    if (!prot_mask[i]) continue;
+    set_voq_thresh(i, 1023);
+    set_class_thresh(i, 0, 1023);
+    ref_rsq_track(i, e, 0);
+  end
+  rsq_start();
+  pair_track = 1'b1;
+
+  traffic(all_ports() & ~prot_mask, 12000, 0.6, 0, 0);
+  for (int k = 0; k < packets; k++)
+    for (int i = 0; i < N; i++) if (prot_mask[i]) send(i, e, 0, 512, gap_for(512, 0.5));
+
+  // Forced ticks while pairs are in flight
+  start = cycle;
+  while (forced < forces && cycle - start < 20000 && total_errors() == 0) begin
+    int in_plane = 0;
+    foreach (pairs_in_plane[i]) if (i < N && prot_mask[i]) in_plane += pairs_in_plane[i];
+    if (in_plane >= 2) begin
+      $display("stale_pair: record tick forced at cycle %0d with %0d pairs in the planes", cycle,
+               in_plane);
+      force_record_release(4);
+      forced++;
+      cycles(600);
+    end else cycles(1);
+  end
+  if (forced < forces)
+    fail($sformatf(
+         "stale_pair: pairs were in the planes for only %0d of %0d forced ticks", forced, forces));
+
+  drain(40000);
+  rsq_stop();
+  pair_track = 1'b0;
+  rsq_expect_counters(e);
+  check_counters();
+  check_copies("stale_pair", 1'b1);
+  expect_no_fabric_loss("stale_pair");
+  rsq_report("stale_pair", e);
+
+  read_count(e, `ATQ_EV_RSQ_GAP, gaps);
+  read_count(e, `ATQ_EV_RSQ_ELIM, elim);
+  $display("stale_pair: %0d forced ticks, RSQ_ELIM %0d against %0d from the model, RSQ_GAP %0d",
+           forced, elim, ref_rsq_elim(e), gaps);
+  if (gaps != 0 || ref_rsq_gaps(e) != 0)
+    fail($sformatf(
+         "stale_pair: RSQ_GAP %0d, model gaps %0d, with no cell lost", gaps, ref_rsq_gaps(e)));
+
+  for (int i = 0; i < N; i++) begin
+    if (!prot_mask[i]) continue;
+    set_voq_thresh(i, 64);
+    set_class_thresh(i, 0, 256);
+  end
+endtask
+
+// --------------------------------------------------------------------------
+// aging_worst: pairs held in the planes at the largest AGING
+// --------------------------------------------------------------------------
+// The twin_exhaust stimulus at AGING 16: the sinks of four hot egresses
+// are held while every other ingress floods them with singles, and
+// ingress 0, with weight 1, sends protected packets to them. LAG 7 keeps
+// every copy to its outlet. The outlet probe gives the model every copy,
+// and RSQ_ELIM of each hot egress must equal the copies that the model
+// finds eliminated by a twin that passed before them. The inlet and outlet
+// probes give the longest time from the first copy of a pair entering its
+// plane to a copy of it leaving, which must stay below 8,192 slots, the
+// shortest record timer release, so that no copy was stale.
+task automatic test_aging_worst();
+  int            first = 4;
+  int            hot_count = 4;
+  int            weight = 15;
+  int            packets = 6;
+  int            aging = 16;
+  int            prot0 = quota_prot_default();
+  int            other;
+  int            fill;
+  logic   [31:0] weights_lo;
+  logic   [31:0] weights_hi;
+  longint        hold_cycles = duration_or(6000);
+  longint        elim;
+  longint        peak_slots;
+
+  void'($value$plusargs("aw_aging=%d", aging));
+  other = (1024 - prot0 - 24) / (N - 1) - 25;
+  if (other > 1024 / N) other = 1024 / N;
+  fill = (other + 23) / 24 + 1;
+
+  reg_write(`ATQ_REG_AGING, 32'(aging));
+  reg_write(`ATQ_REG_LAG, 32'd7);
+  weights_lo = 32'h0;
+  weights_hi = 32'h0;
+  for (int i = 0; i < 8; i++) weights_lo |= 32'(i == 0 ? 1 : weight) << (4 * i);
+  for (int i = 8; i < 16; i++) weights_hi |= 32'(weight) << (4 * (i - 8));
+  for (int e = first; e < first + hot_count; e++) begin
+    for (int i = 1; i < N; i++) set_quota(i, e, 25, quota_other_default());
+    set_quota(0, e, prot0, 24);
+    for (int i = 1; i < N; i++) set_quota(i, e, 25, other);
+    reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_LO), weights_lo);
+    if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), weights_hi);
+    sink[e].hold = 1'b1;
+    ref_rsq_track(0, e, 0);
+  end
+  rsq_start();
+  pair_track = 1'b1;
+
+  // Singles beyond every other quota of the hot egresses, then the pairs
+  for (int i = 1; i < N; i++)
+    for (int k = 0; k < fill; k++)
+      for (int e = first; e < first + hot_count; e++) send(i, e, 1 + (i + k + e) % 3, 1536, 0);
+  cycles(300);
+  for (int k = 0; k < packets; k++)
+    for (int e = first; e < first + hot_count; e++) send(0, e, 0, 512, 0);
+
+  cycles(hold_cycles);
+  for (int e = first; e < first + hot_count; e++) sink[e].hold = 1'b0;
+
+  drain();
+  rsq_stop();
+  pair_track = 1'b0;
+  for (int e = first; e < first + hot_count; e++) rsq_expect_counters(e);
+  check_counters();
+  expect_no_fabric_loss("aging_worst");
+  check_copies("aging_worst", 1'b1);
+
+  peak_slots = pair_residence_peak / `ATQ_SLOT_CYCLES;
+  for (int e = first; e < first + hot_count; e++) begin
+    read_count(e, `ATQ_EV_RSQ_ELIM, elim);
+    $display("aging_worst: egress %0d RSQ_ELIM %0d, eliminated by a passed twin %0d", e, elim,
+             ref_rsq_elim(e));
+  end
+  $display(
+      "aging_worst: AGING %0d, longest pair residence %0d slots (ingress %0d pair %0d cell %0d), at most %0d pairs of ingress 0 in the planes",
+      aging, peak_slots, pair_residence_key >> 24, (pair_residence_key >> 16) & 255,
+      pair_residence_key & 65535, pairs_in_plane_peak[0]);
+  if (peak_slots >= 8192)
+    fail($sformatf(
+         "aging_worst: a copy stayed %0d slots in its plane, past the record timer", peak_slots));
+
+  reg_write(`ATQ_REG_AGING, 32'd16);
+  reg_write(`ATQ_REG_LAG, 32'd2);
+endtask

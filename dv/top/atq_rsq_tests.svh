@@ -15,6 +15,13 @@ int rsq_flip_owner[$];
 longint rsq_outcomes[RSQ_OUTCOMES];
 longint rsq_distinct;
 
+// Outlet cycle and plane of one watched cell per source, at egress
+// rsq_watch_dest
+int rsq_watch_dest = -1;
+int rsq_watch_seq[16];
+longint rsq_watch_cycle[16];
+int rsq_watch_plane[16];
+
 // Cells flipped on a last-stage link fail their outlet check. A flip armed
 // by rsq_arm_flow names its source in rsq_flip_owner, and the others
 // belong to rsq_fail_src.
@@ -35,10 +42,16 @@ task automatic rsq_follow();
   int            outcome;
   while (rsq_follow_on) begin
     @(posedge clk);
+    ref_rsq_tick(cycle - 2);
     while (outlet_log.size() > 0) begin
-      outlet = outlet_log.pop_front();
+      outlet   = outlet_log.pop_front();
       src_port = int'(outlet.sb[`ATQ_SB_SRC]);
-      cls = int'(outlet.sb[`ATQ_SB_CLASS]);
+      cls      = int'(outlet.sb[`ATQ_SB_CLASS]);
+      if (outlet.egress == rsq_watch_dest && src_port < 16 && outlet.seq == rsq_watch_seq[src_port])
+      begin
+        rsq_watch_cycle[src_port] = outlet.cycle;
+        rsq_watch_plane[src_port] = outlet.plane;
+      end
       outcome = ref_rsq_arrive(
           outlet.egress,
           src_port,
@@ -385,13 +398,22 @@ endtask
 // --------------------------------------------------------------------------
 // Flows (a, e, 1) and (b, e, 1) have an OTHER quota of SEQ_WINDOW and send
 // one-cell packets. Each round fails one cell of each flow and fills each
-// window behind its lost cell, so the cell one window ahead moves it while
-// cells are held, none of them below the new expected number. Such a move
-// takes effect at once and needs no park store. One-cell packets leave no
-// open packet behind a lost cell, so the held cells alone take the credits
-// and the forcing cell can always be sent. Rounds go on until the model
-// has seen both flows move in one slot, one cell on each plane, and
-// neither forcing cell may be dropped then. The model follows every outlet
+// window behind it, so that the cell one window ahead moves it with cells
+// held and none below the new expected number. Such a move takes effect at
+// once and needs no park store, so neither forcing cell may be dropped.
+//
+// Both forcing cells must leave in one send slot, on different planes. A
+// grant of ingress i in slot t is sent in slot t + CRI_i(t) + 3, so each
+// forcing cell is placed by the slot count from slot0_cycle. Ingress b
+// sends a filler cell to egress e ^ N/2 just before its forcing cell, and
+// when the two are granted in one slot the filler takes plane 0 and the
+// forcing cell plane 1, while the forcing cell of a goes alone on plane 0.
+// The filler leaves the path of a at the first stage, so in the idle
+// fabric both forcing cells reach their outlets in one slot. The delay
+// from a last beat to the first pick is not specified, so each round
+// drops the candidate delays that disagree with the slot difference seen
+// at the outlets, and the phase of the sends moves on when the two cells
+// of b were granted in different slots. The model follows every outlet
 // cell of both flows and gives the delivered packets and RSQ_LATE, which
 // must stay 0.
 function automatic int rsq_last_flip(int src_port);
@@ -411,13 +433,43 @@ task automatic rsq_arm_flow(int src_port, int e);
   arm_flip(src_port, e, 1'b0, 22'h0, 128'h100);
 endtask
 
+// Send slot of a grant made in a slot, at the reset ring step
+function automatic longint ring_send_slot(int ingress, longint slot);
+  return slot + (longint'(ingress) + 2 * slot) % N + 3;
+endfunction
+
+task automatic wait_slot_phase(longint slot, int phase);
+  while (cycle - slot0_cycle < slot * `ATQ_SLOT_CYCLES + phase) cycles(1);
+endtask
+
+// One lost cell of a flow
+task automatic rsq_lose_next(int src_port, int e, inout int seq_number, input string what);
+  int flipped = flip_done;
+  rsq_arm_flow(src_port, e);
+  send(src_port, e, 1, 64, 0);
+  seq_number++;
+  wait_flip(flipped + 1, 20000, what);
+endtask
+
+task automatic rsq_wait_held(int e, longint count, string what);
+  longint start = cycle;
+  while (ref_rsq_held(e) < count && cycle - start < 50000) cycles(10);
+  if (ref_rsq_held(e) != count)
+    fail($sformatf("%s: %0d cells held, expected %0d", what, ref_rsq_held(e), count));
+endtask
+
 task automatic test_forced_dr29();
   int            a = 2;
   int            b = 7;
   int            e = 4;
+  int            filler = e ^ (N / 2);
   int            window = 1024 / N;
   int            rounds = 0;
-  int            round_limit = 4 * N + 2;
+  int            round_limit = 12;
+  int            phase = 0;
+  int            seq_a = 0;
+  int            seq_b = 0;
+  bit            candidate                            [5];
   logic   [15:0] pair_mask = 16'((1 << a) | (1 << b));
   longint        late = 0;
 
@@ -431,62 +483,69 @@ task automatic test_forced_dr29();
     ref_rsq_track(i, e, 1);
   end
   allow_fault_counters(e);
-  rsq_fail_dest = e;
+  rsq_fail_dest  = e;
+  rsq_watch_dest = e;
+  foreach (candidate[u]) candidate[u] = 1'b1;
   rsq_start();
 
-  // Rounds with nothing else in the fabric. Each flow loses one cell and
-  // fills its window up to one cell below its forcing cell. The forcing
-  // cell of a goes alone and takes plane 0. The forcing cell of b follows
-  // one more cell of b in a two-cell packet, so the two leave in one slot
-  // and the forcing cell takes plane 1. The start of b is shifted against
-  // a by a different number of slots in every round until both forcing
-  // cells reach the egress in one slot. RSQ_LATE is read as the round
-  // ends, because a good cell that the switch drops would keep the round
-  // waiting.
   while (ref_rsq_meetings(
       e
   ) == 0 && rounds < round_limit && total_errors() == 0) begin
-    int     shift = rounds % (2 * N + 1) - N;
+    int     delay = -1;
+    int     slot_a = 0;
+    int     slot_b = 0;
+    longint first;
     longint round_start;
+    longint seen;
 
-    for (int f = 0; f < 2; f++) begin
-      int flow_src = (f == 0) ? a : b;
-      int flipped = flip_done;
-      rsq_arm_flow(flow_src, e);
-      send(flow_src, e, 1, 64, 0);
-      wait_flip(flipped + 1, 20000, "forced_dr29");
-    end
-
-    for (int k = 0; k < window - 2; k++) begin
+    // Lost cells, then full windows
+    rsq_lose_next(a, e, seq_a, "forced_dr29");
+    rsq_lose_next(b, e, seq_b, "forced_dr29");
+    for (int k = 0; k < window - 1; k++) begin
       send(a, e, 1, 64, 0);
       send(b, e, 1, 64, 0);
     end
-    send(a, e, 1, 64, 0);
-    round_start = cycle;
-    while (ref_rsq_held(e) < 2 * window - 3 && cycle - round_start < 50000) cycles(10);
-    if (ref_rsq_held(e) != 2 * window - 3) begin
-      fail($sformatf(
-           "forced_dr29: %0d cells held before the forcing cells, expected %0d",
-           ref_rsq_held(
-               e
-           ),
-           2 * window - 3
-           ));
-      break;
+    seq_a += window - 1;
+    seq_b += window - 1;
+    rsq_wait_held(e, 2 * (window - 1), "forced_dr29");
+    if (total_errors() > 0) break;
+
+    // Send slots of both forcing cells for the first delay still possible
+    foreach (candidate[u]) if (candidate[u] && delay < 0) delay = u;
+    if (delay < 0) begin
+      foreach (candidate[u]) candidate[u] = 1'b1;
+      phase = (phase + 2) % `ATQ_SLOT_CYCLES;
+      delay = 0;
+    end
+    first = current_slot() + 4;
+    for (int span = 0; span <= 4 * N && slot_a == slot_b; span++)
+    for (int da = 0; da <= span; da++) begin
+      int db = span - da;
+      if (ring_send_slot(a, first + da + delay) == ring_send_slot(b, first + db + delay)) begin
+        slot_a = da;
+        slot_b = db;
+        break;
+      end
     end
 
-    if (shift < 0) begin
-      send(a, e, 1, 64, 0);
-      cycles(-shift * `ATQ_SLOT_CYCLES);
-      send(b, e, 1, 128, 0);
-    end else begin
-      send(b, e, 1, 128, 0);
-      cycles(shift * `ATQ_SLOT_CYCLES);
-      send(a, e, 1, 64, 0);
+    rsq_watch_seq[a]   = seq_a;
+    rsq_watch_seq[b]   = seq_b;
+    rsq_watch_cycle[a] = -1;
+    rsq_watch_cycle[b] = -1;
+    for (int k = 0; k <= 4 * N; k++) begin
+      wait_slot_phase(first + k, phase);
+      if (k == slot_a) send(a, e, 1, 16, 0);
+      if (k == slot_b) begin
+        send(b, filler, 1, 16, 0);
+        send(b, e, 1, 16, 0);
+      end
+      if (k >= slot_a && k >= slot_b) break;
     end
+    seq_a++;
+    seq_b++;
 
     round_start = cycle;
-    while ((!rsq_moved_past(
+    while ((rsq_watch_cycle[a] < 0 || rsq_watch_cycle[b] < 0 || !rsq_moved_past(
         a, b, e
     ) || ref_flow_pending(
         a, e, 1
@@ -494,6 +553,25 @@ task automatic test_forced_dr29();
         b, e, 1
     ) > 0) && cycle - round_start < 20000)
     cycles(10);
+    if (cycle - round_start >= 20000) begin
+      fail($sformatf("forced_dr29: round %0d still owes packets at cycle %0d", rounds, cycle));
+      break;
+    end
+
+    // Outlet slots of the two forcing cells against each candidate delay
+    seen = (rsq_watch_cycle[a] - rsq_watch_cycle[b]) / `ATQ_SLOT_CYCLES;
+    $display(
+        "forced_dr29: round %0d, phase %0d, delay %0d, sends %0d and %0d slots on, outlet slots apart %0d, planes %0d and %0d",
+        rounds, phase, delay, slot_a, slot_b, seen, rsq_watch_plane[a], rsq_watch_plane[b]);
+    if (rsq_watch_plane[a] == rsq_watch_plane[b]) begin
+      foreach (candidate[u]) candidate[u] = 1'b1;
+      phase = (phase + 1) % `ATQ_SLOT_CYCLES;
+    end else begin
+      foreach (candidate[u])
+      if (ring_send_slot(a, first + slot_a + u) - ring_send_slot(b, first + slot_b + u) != seen)
+        candidate[u] = 1'b0;
+    end
+
     read_count(e, `ATQ_EV_RSQ_LATE, late);
     if (late > ref_rsq_late(e)) begin
       fail($sformatf(
@@ -509,13 +587,10 @@ task automatic test_forced_dr29();
       rsq_stop();
       return;
     end
-    if (cycle - round_start >= 20000) begin
-      fail($sformatf("forced_dr29: round %0d still owes packets at cycle %0d", rounds, cycle));
-      break;
-    end
     rounds++;
   end
-  flip_armed = 1'b0;
+  flip_armed     = 1'b0;
+  rsq_watch_dest = -1;
   if (!rsq_moved_past(a, b, e))
     fail($sformatf(
          "forced_dr29: expected numbers %0d and %0d after the last failed cells %0d and %0d",
@@ -541,8 +616,8 @@ task automatic test_forced_dr29();
 
   read_count(e, `ATQ_EV_RSQ_LATE, late);
   $display(
-      "forced_dr29: %0d rounds, %0d failed cells, %0d moves, %0d moves of both flows in one slot, RSQ_LATE %0d",
-      rounds, flip_done, ref_rsq_forced(e), ref_rsq_meetings(e), late);
+      "forced_dr29: %0d rounds, %0d failed cells, %0d moves, %0d moves of both flows in one slot (%s), RSQ_LATE %0d",
+      rounds, flip_done, ref_rsq_forced(e), ref_rsq_meetings(e), ref_rsq_meet_msg(), late);
   if (ref_rsq_meetings(e) == 0)
     fail($sformatf("forced_dr29: the two flows never moved in one slot in %0d rounds", rounds));
   if (ref_rsq_late(e) != 0 || late != 0)
@@ -557,6 +632,122 @@ task automatic test_forced_dr29();
     set_voq_thresh(i, 64);
   end
   restore_quotas(pair_mask, e);
+endtask
+
+// --------------------------------------------------------------------------
+// forced_dr30: a second forcing cell in the slot of the first
+// --------------------------------------------------------------------------
+// Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW and sends one-cell
+// packets. Each round loses cells x and x + 5 and fills the window behind
+// them up to x + SEQ_WINDOW - 1. Cells x + SEQ_WINDOW and x + SEQ_WINDOW
+// + 1 then go as one two-cell packet, whose cells are granted at both
+// picks of one slot and leave on the two planes in one slot. The first
+// moves the window to x + 1 at once, and the second lies a window beyond
+// that but fits once x + 1 to x + 4 are released, so it must be kept. A
+// timed gap then skips x + 5 and the flow delivers everything else in
+// order. Rounds repeat until the two cells reach the egress in one slot,
+// plane 0 first.
+task automatic test_forced_dr30();
+  int     a = 5 % N;
+  int     e = 3;
+  int     window = 1024 / N;
+  int     rounds = 0;
+  int     round_limit = 4;
+  int     seq_a = 0;
+  bit     met = 1'b0;
+  longint late = 0;
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd400);
+  rsq_keep_planes(1'b1);
+  raise_quotas(16'(1 << a), e, window);
+  set_class_thresh(a, 1, 1023);
+  set_voq_thresh(a, 1023);
+  ref_rsq_track(a, e, 1);
+  allow_fault_counters(e);
+  rsq_fail_dest  = e;
+  rsq_watch_dest = e;
+  rsq_start();
+
+  while (!met && rounds < round_limit && total_errors() == 0) begin
+    int     first_lost = seq_a;
+    longint round_start;
+
+    // Cells x to x + 5, two of them lost
+    rsq_lose_next(a, e, seq_a, "forced_dr30");
+    for (int k = 0; k < 4; k++) send(a, e, 1, 64, 0);
+    seq_a += 4;
+    rsq_wait_held(e, 4, "forced_dr30");
+    rsq_lose_next(a, e, seq_a, "forced_dr30");
+
+    // The rest of the window, then the two forcing cells
+    for (int k = 6; k < window; k++) send(a, e, 1, 64, 0);
+    seq_a += window - 6;
+    rsq_wait_held(e, window - 2, "forced_dr30");
+    if (total_errors() > 0) break;
+    rsq_watch_seq[a]   = seq_a;
+    rsq_watch_cycle[a] = -1;
+    send(a, e, 1, 128, 0);
+    seq_a += 2;
+
+    round_start = cycle;
+    while ((rsq_watch_cycle[a] < 0 || ref_rsq_expected(
+        a, e, 1
+    ) < seq_a || ref_flow_pending(
+        a, e, 1
+    ) > 0) && total_errors() == 0 && cycle - round_start < 20000 + 5 * gap_age_slots)
+    cycles(10);
+    if (ref_rsq_expected(a, e, 1) < seq_a) begin
+      fail($sformatf(
+           "forced_dr30: round %0d, expected number %0d at cycle %0d, cells up to %0d sent",
+           rounds,
+           ref_rsq_expected(
+               a, e, 1
+           ),
+           cycle,
+           seq_a - 1
+           ));
+      break;
+    end
+
+    met = ref_rsq_second_kept(e) > 0;
+    read_count(e, `ATQ_EV_RSQ_LATE, late);
+    $display(
+        "forced_dr30: round %0d, cells %0d and %0d lost, second forcing cells kept by the model %0d, RSQ_LATE %0d",
+        rounds, first_lost, first_lost + 5, ref_rsq_second_kept(e), late);
+    if (late != ref_rsq_late(e)) begin
+      fail($sformatf(
+           "forced_dr30: RSQ_LATE %0d in round %0d, the model drops %0d good cells",
+           late,
+           rounds,
+           ref_rsq_late(
+               e
+           )
+           ));
+      break;
+    end
+    rounds++;
+  end
+  flip_armed     = 1'b0;
+  rsq_watch_dest = -1;
+
+  drain();
+  rsq_stop();
+  rsq_expect_counters(e);
+  check_counters();
+  rsq_report("forced_dr30", e);
+  $display("forced_dr30: %0d rounds, %0d timed gaps, %0d second forcing cells kept", rounds,
+           ref_rsq_gaps(e), ref_rsq_second_kept(e));
+  if (!met)
+    fail($sformatf(
+         "forced_dr30: the two forcing cells never reached the egress in one slot in %0d rounds",
+         rounds
+         ));
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+  rsq_keep_planes(1'b0);
+  set_class_thresh(a, 1, 256);
+  set_voq_thresh(a, 64);
+  restore_quotas(16'(1 << a), e);
 endtask
 
 // --------------------------------------------------------------------------

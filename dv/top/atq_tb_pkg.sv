@@ -93,14 +93,30 @@ package atq_tb_pkg;
   int pairs_in_plane[16];
   int pairs_in_plane_peak[16];
 
+  // Cycles from the first copy of a pair entering its plane to each copy
+  // leaving one, the longest seen, and the cell that had it
+  longint pair_first_enter[longint];
+  longint pair_residence_peak;
+  longint pair_residence_key;
+
   function automatic void pair_event(int src, int pair, int seq, bit enter);
     longint key = (longint'(src) << 24) | (longint'(pair) << 16) | longint'(seq);
     int     entered = pair_entered.exists(key) ? pair_entered[key] : 0;
     int     left = pair_left.exists(key) ? pair_left[key] : 0;
     bit     in_plane = entered > left;
     if (!pair_track || src >= 16) return;
-    if (enter) pair_entered[key] = ++entered;
-    else pair_left[key] = ++left;
+    if (enter) begin
+      if (entered <= left) pair_first_enter[key] = now_cycle;
+      pair_entered[key] = ++entered;
+    end else begin
+      pair_left[key] = ++left;
+      if (pair_first_enter.exists(
+              key
+          ) && now_cycle - pair_first_enter[key] > pair_residence_peak) begin
+        pair_residence_peak = now_cycle - pair_first_enter[key];
+        pair_residence_key  = key;
+      end
+    end
     if (!in_plane && entered > left) pairs_in_plane[src]++;
     if (in_plane && entered <= left) pairs_in_plane[src]--;
     if (pairs_in_plane[src] > pairs_in_plane_peak[src])
@@ -151,6 +167,9 @@ package atq_tb_pkg;
     pair_track = 1'b0;
     pair_entered.delete();
     pair_left.delete();
+    pair_first_enter.delete();
+    pair_residence_peak = 0;
+    pair_residence_key  = -1;
     foreach (pairs_in_plane[k]) begin
       pairs_in_plane[k]      = 0;
       pairs_in_plane_peak[k] = 0;
