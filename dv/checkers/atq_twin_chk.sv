@@ -27,6 +27,7 @@ module atq_twin_chk #(
     input logic [                    2*N_PORTS-1:0] chk_sb_ok,
     input logic [                    2*N_PORTS-1:0] tw_out_valid,
     input logic [                    2*N_PORTS-1:0] tw_out_elim,
+    input logic [                    2*N_PORTS-1:0] tw_out_stale,
     input logic [                    2*N_PORTS-1:0] tw_out_sole,
     input logic [             STAGES*N_PORTS*2-1:0] p0_tw_offer_paired,
     input logic [           STAGES*N_PORTS*2*8-1:0] p0_tw_offer_id,
@@ -299,7 +300,8 @@ module atq_twin_chk #(
     ));
   end
 
-  // Both twins good at one egress in one cycle: the copy on plane 1 goes
+  // Both twins good at one egress in one cycle: the copy on plane 1 goes,
+  // unless both are stale, when the egress decides by sequence number
   logic [N_PORTS-1:0] same_cell_good;
 
   always_comb begin
@@ -315,7 +317,8 @@ module atq_twin_chk #(
   for (genvar port = 0; port < N_PORTS; port++) begin : g_pair_outlets
     a_plane1_twin_eliminated :
     assert property (@(posedge clk) disable iff (rst)
-        same_cell_good[port] |=> tw_out_elim[N_PORTS+port])
+        same_cell_good[port] |=> tw_out_elim[N_PORTS+port] ||
+        (tw_out_stale[port] && tw_out_stale[N_PORTS+port]))
     else $error("egress %0d: both twins kept in one cycle", port);
   end
 
@@ -368,6 +371,7 @@ bind atq_twin atq_twin_chk #(
     .chk_sb_ok         (chk_sb_ok),
     .tw_out_valid      (tw_out_valid),
     .tw_out_elim       (tw_out_elim),
+    .tw_out_stale      (tw_out_stale),
     .tw_out_sole       (tw_out_sole),
     .p0_tw_offer_paired(p0_tw_offer_paired),
     .p0_tw_offer_id    (p0_tw_offer_id),
