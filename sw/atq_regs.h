@@ -131,6 +131,7 @@
 #define ATQ_PLANE_STAT_QUAR_MASK     0x00000300u
 
 #define ATQ_AGING_MASK               0x000000FFu
+#define ATQ_AGING_MAX                20u
 #define ATQ_LAG_MASK                 0x00000007u
 #define ATQ_GAP_AGE_MASK             0x0000FFFFu
 

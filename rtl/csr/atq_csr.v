@@ -495,6 +495,11 @@ module atq_csr #(
   // --------------------------------------------------------------------------
   // Next state
   // --------------------------------------------------------------------------
+  // AGING above its maximum is written as the maximum, because the twin
+  // record timer has no tick period for a larger value.
+  wire [`ATQ_AGE_W-1:0] aging_clamped = (s_apb_pwdata[7:0] > `ATQ_AGING_MAX) ?
+      `ATQ_AGING_MAX : s_apb_pwdata[7:0];
+
   always @* begin
     sched_en_next     = wr_ctrl ? s_apb_pwdata[0] : sched_en_reg;
     tau_next          = wr_tau ? s_apb_pwdata[3:0] : tau_reg;
@@ -502,7 +507,7 @@ module atq_csr #(
     class_wt_next     = wr_class_wt ? s_apb_pwdata[15:0] : class_wt_reg;
     plane_enable_next = wr_plane_ctrl ? s_apb_pwdata[1:0] : plane_enable_reg;
     plane_write_next  = wr_plane_ctrl;
-    aging_next        = wr_aging ? s_apb_pwdata[7:0] : aging_reg;
+    aging_next        = wr_aging ? aging_clamped : aging_reg;
     lag_next          = wr_lag ? s_apb_pwdata[2:0] : lag_reg;
     gap_age_next      = wr_gap_age ? s_apb_pwdata[15:0] : gap_age_reg;
     inj_bit_next      = wr_inj_bit ? s_apb_pwdata[8:0] : inj_bit_reg;

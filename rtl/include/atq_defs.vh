@@ -107,6 +107,7 @@
 `define ATQ_QUOTA_MAX 1024
 `define ATQ_TWIN_RECORDS 16
 `define ATQ_AGE_W 8
+`define ATQ_AGING_MAX 8'd20
 `define ATQ_TAU_W 4
 `define ATQ_DEPTH_W 5
 `define ATQ_WEIGHT_W 4

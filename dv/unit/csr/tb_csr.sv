@@ -409,7 +409,7 @@ module tb_csr;
     wr(PLANE_CTRL, 32'hFFFF_FFFE);
     rd(PLANE_CTRL, 32'h2);
     wr(AGING, 32'hFFFF_FF80);
-    rd(AGING, 32'h80);
+    rd(AGING, 32'd20);
     wr(LAG, 32'hFFFF_FFFD);
     rd(LAG, 32'd5);
     wr(GAP_AGE, 32'hFFFF_0001);
@@ -441,7 +441,19 @@ module tb_csr;
     // Strobes
     wr(AGING, 32'h0000_0022, 1'b1, 4'hE);
     wr(AGING, 32'h0000_0022, 1'b1, 4'h1);
-    rd(AGING, 32'h80);
+    rd(AGING, 32'd20);
+
+    // AGING clamped to its maximum
+    wr(AGING, 32'd21);
+    rd(AGING, 32'd20);
+    wr(AGING, 32'd255);
+    rd(AGING, 32'd20);
+    wr(AGING, 32'd19);
+    rd(AGING, 32'd19);
+    wr(AGING, 32'd1);
+    rd(AGING, 32'd1);
+    wr(AGING, 32'd20);
+    rd(AGING, 32'd20);
 
     // Unmapped words
     rd(16'h003C, 32'h0, 1'b1);
@@ -529,7 +541,7 @@ module tb_csr;
     wr(PMON_WINDOW, 32'd1);
     rd(PMON_WINDOW, 32'd1);
     wr(AGING, 32'd255);
-    rd(AGING, 32'd255);
+    rd(AGING, 32'd20);
     wr(LAG, 32'd7);
     rd(LAG, 32'd7);
 
@@ -916,10 +928,10 @@ module tb_csr;
     first_cycle_access(counter_reg(3, 5), 32'h0);
 
     // Accesses held over reset complete in the first cycle after it
-    wr(AGING, 32'd40);
+    wr(AGING, 32'd18);
     held_over_reset(AGING, 1'b0, 32'h0, 1'b0, 32'd16);
-    held_over_reset(AGING, 1'b1, 32'd33, 1'b0, 32'h0);
-    rd(AGING, 32'd33);
+    held_over_reset(AGING, 1'b1, 32'd13, 1'b0, 32'h0);
+    rd(AGING, 32'd13);
     held_over_reset(ID, 1'b0, 32'h0, 1'b0, 32'h41545153);
     held_over_reset(ID, 1'b1, 32'h0, 1'b1, 32'h0);
     held_over_reset(TAU, 1'b1, 32'd3, 1'b1, 32'h0);
