@@ -13,6 +13,10 @@ module atq_twin_chk #(
     input logic [                 `ATQ_PHASE_W-1:0] slot_phase,
     input logic                                     slot_start,
     input logic                                     start_copy,
+    input logic [                   `ATQ_AGE_W-1:0] cfg_aging,
+    input logic [                   `ATQ_AGE_W-1:0] timer_aging,
+    input logic [                             19:0] timer_last,
+    input logic                                     timer_tick,
     input logic [PHASE_COPIES*`ATQ_SLOT_CYCLES-1:0] phase_copies,
     input logic [                      N_PORTS-1:0] tw_free_valid,
     input logic [                    N_PORTS*4-1:0] tw_free_pair,
@@ -80,6 +84,8 @@ module atq_twin_chk #(
   logic [      ALL-1:0][        1:0] owed;
   logic [      ALL-1:0][        1:0] timer;
   logic [      ALL-1:0][        3:0] egress;
+  logic [      ALL-1:0][        1:0] plane;
+  logic [      ALL-1:0][       15:0] seq;
   logic [      ALL-1:0]              take;
   logic [2*N_PORTS-1:0]              header_paired;
   logic [2*N_PORTS-1:0][        7:0] header_id;
@@ -98,6 +104,8 @@ module atq_twin_chk #(
       assign owed[R]     = g_ingress[ingress].u_ingress.g_record[index].u_record.owed_reg;
       assign timer[R]    = g_ingress[ingress].u_ingress.g_record[index].u_record.timer_reg;
       assign egress[R]   = g_ingress[ingress].u_ingress.g_record[index].u_record.egress_reg;
+      assign plane[R]    = g_ingress[ingress].u_ingress.g_record[index].u_record.plane_reg;
+      assign seq[R]      = g_ingress[ingress].u_ingress.g_record[index].u_record.seq_reg;
       assign take[R]     = g_ingress[ingress].u_ingress.g_record[index].u_record.take;
     end
   end
@@ -187,6 +195,169 @@ module atq_twin_chk #(
     ) |-> (original[r] ? pos1 >= pos0 : pos0 >= pos1))
     else
       $error("record %0d original %0d behind its replica (%0d, %0d)", r, original[r], pos0, pos1);
+  end
+
+  // --------------------------------------------------------------------------
+  // Record timer
+  // --------------------------------------------------------------------------
+  // A test that forces the tick to release records early turns these checks
+  // off with +twin_timer_forced.
+  bit timer_checks;
+
+  initial timer_checks = !$test$plusargs("twin_timer_forced");
+
+  // Plane residence bound in slots, from the element wait bound
+  function automatic longint residence(int aging);
+    longint m = longint'(aging < 1 ? 1 : aging) + 1;
+    longint hold = 1;
+    longint sum = 1;
+    for (int stage = STAGES - 2; stage >= 0; stage--) begin
+      hold = m * hold + 2;
+      sum += hold;
+    end
+    return 4 * m * sum + 1;
+  endfunction
+
+  logic [`ATQ_AGE_W-1:0] aging_past_reg;
+  logic [`ATQ_AGE_W-1:0] timer_aging_past_reg;
+  logic [          19:0] timer_last_past_reg;
+  int                    stable_slots_reg;
+  int                    tick_slots_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aging_past_reg       <= '0;
+      timer_aging_past_reg <= '0;
+      timer_last_past_reg  <= '0;
+      stable_slots_reg     <= 0;
+      tick_slots_reg       <= 0;
+    end else begin
+      aging_past_reg       <= cfg_aging;
+      timer_aging_past_reg <= timer_aging;
+      timer_last_past_reg  <= timer_last;
+      if (cfg_aging != aging_past_reg) stable_slots_reg <= 0;
+      else if (slot_start) stable_slots_reg <= stable_slots_reg + 1;
+      if (timer_tick) tick_slots_reg <= 0;
+      else if (slot_start) tick_slots_reg <= tick_slots_reg + 1;
+    end
+  end
+
+  a_aging_legal :
+  assert property (@(posedge clk) disable iff (rst)
+      cfg_aging >= 8'd1 && cfg_aging <= `ATQ_AGING_MAX)
+  else $error("AGING %0d outside 1 to %0d", cfg_aging, `ATQ_AGING_MAX);
+
+  a_period_covers_residence :
+  assert property (@(posedge clk) disable iff (rst) longint'(timer_last) + 1 >= residence(
+      int'(timer_aging)
+  ))
+  else
+    $error(
+        "tick period %0d below the residence bound %0d at AGING %0d",
+        longint'(timer_last) + 1,
+        residence(
+            int'(timer_aging)
+        ),
+        timer_aging
+    );
+
+  a_aging_applied_at_once :
+  assert property (@(posedge clk) disable iff (rst || !timer_checks) !$past(
+      rst
+  ) |-> timer_aging >= aging_past_reg)
+  else $error("timer AGING %0d below AGING %0d", timer_aging, aging_past_reg);
+
+  a_aging_lowered_after_period :
+  assert property (@(posedge clk) disable iff (rst || !timer_checks)
+      timer_aging < timer_aging_past_reg |->
+      timer_aging == aging_past_reg && stable_slots_reg >= int'(timer_last_past_reg) + 1)
+  else
+    $error(
+        "timer AGING lowered from %0d to %0d after %0d stable slots",
+        timer_aging_past_reg,
+        timer_aging,
+        stable_slots_reg
+    );
+
+  a_tick_spacing :
+  assert property (@(posedge clk) disable iff (rst || !timer_checks)
+      timer_tick |-> tick_slots_reg >= int'(timer_last))
+  else
+    $error(
+        "timer tick %0d slots after the last one, period %0d", tick_slots_reg, int'(timer_last) + 1
+    );
+
+  // A copy is in its plane from its send until a cell with its header
+  // leaves the outlet of its egress on that plane, or it is dropped for lag.
+  logic [ALL-1:0][1:0] in_plane_reg;
+  logic [ALL-1:0][5:0] state_past_reg;
+  logic [ALL-1:0]      busy_past_reg;
+
+  // Longest stay of a copy in its plane and releases by the timer, for the
+  // tests to read
+  int                  stay_reg           [ALL][2];
+  int                  stay_max_reg;
+  int                  timer_releases_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stay_max_reg       <= 0;
+      timer_releases_reg <= 0;
+    end else begin
+      for (int r = 0; r < ALL; r++) begin
+        for (int side = 0; side < 2; side++) begin
+          if (in_plane_reg[r][side] && stay_reg[r][side] > stay_max_reg)
+            stay_max_reg <= stay_reg[r][side];
+        end
+        if (busy_past_reg[r] && !tw_busy[r] && timer[r] == 2'd2)
+          timer_releases_reg <= timer_releases_reg + 1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < ALL; r++) begin : g_in_plane
+    localparam logic [7:0] ID = 8'(r);
+    logic [1:0] entered;
+    logic [1:0] left;
+
+    always_comb begin
+      entered = 2'b00;
+      left    = 2'b00;
+      for (int copy = 0; copy < 2; copy++) begin
+        if (state[r][copy*3+:3] == FLIGHT && state_past_reg[r][copy*3+:3] != FLIGHT)
+          entered[plane[r][copy]] = 1'b1;
+        if (state[r][copy*3+:3] == DROPPED && state_past_reg[r][copy*3+:3] == FLIGHT)
+          left[plane[r][copy]] = 1'b1;
+      end
+      for (int side = 0; side < 2; side++) begin
+        automatic int link = side * N_PORTS + int'(egress[r]);
+        if (chk_valid[link] && header_paired[link] && header_id[link] == ID &&
+            header_seq[link] == seq[r])
+          left[side] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        in_plane_reg[r]   <= 2'b00;
+        state_past_reg[r] <= '0;
+        busy_past_reg[r]  <= 1'b0;
+        stay_reg[r]       <= '{0, 0};
+      end else begin
+        in_plane_reg[r]   <= take[r] ? 2'b00 : (in_plane_reg[r] & ~left) | entered;
+        state_past_reg[r] <= state[r];
+        busy_past_reg[r]  <= tw_busy[r];
+        for (int side = 0; side < 2; side++) begin
+          if (entered[side]) stay_reg[r][side] <= 0;
+          else if (in_plane_reg[r][side] && slot_start) stay_reg[r][side] <= stay_reg[r][side] + 1;
+        end
+      end
+    end
+
+    a_no_release_in_plane :
+    assert property (@(posedge clk) disable iff (rst || !timer_checks)
+        busy_past_reg[r] && !tw_busy[r] |-> in_plane_reg[r] == 2'b00)
+    else $error("record %0d released with a copy in plane %b", r, in_plane_reg[r]);
   end
 
   // --------------------------------------------------------------------------
@@ -354,6 +525,10 @@ bind atq_twin atq_twin_chk #(
     .slot_phase        (slot_phase),
     .slot_start        (slot_start),
     .start_copy        (start_reg),
+    .cfg_aging         (cfg_aging),
+    .timer_aging       (timer_aging_reg),
+    .timer_last        (timer_last_reg),
+    .timer_tick        (timer_tick),
     .phase_copies      ({lookup_phase_reg, ingress_phase_reg, outlet_phase_reg}),
     .tw_free_valid     (tw_free_valid),
     .tw_free_pair      (tw_free_pair),

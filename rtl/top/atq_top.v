@@ -519,6 +519,7 @@ module atq_top #(
       .slot_phase        (slot_phase),
       .slot_start        (slot_start),
       .cfg_lag           (cfg_lag),
+      .cfg_aging         (cfg_aging),
       .tw_free_valid     (tw_free_valid),
       .tw_free_pair      (tw_free_pair),
       .tw_take_valid     (tw_take_valid),

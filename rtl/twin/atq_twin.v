@@ -4,18 +4,17 @@
 `include "atq_defs.vh"
 
 module atq_twin #(
-    parameter N_PORTS     = 16,
-    // Record timer period in slots, a power of two
-    parameter TIMER_SLOTS = 8192,
+    parameter N_PORTS  = 16,
     // Derived, not to be overridden
-    parameter STAGES      = $clog2(N_PORTS),
-    parameter SE_COUNT    = STAGES * N_PORTS / 2
+    parameter STAGES   = $clog2(N_PORTS),
+    parameter SE_COUNT = STAGES * N_PORTS / 2
 ) (
     input wire                    clk,
     input wire                    rst,
     input wire [`ATQ_PHASE_W-1:0] slot_phase,
     input wire                    slot_start,
     input wire [  `ATQ_LAG_W-1:0] cfg_lag,
+    input wire [  `ATQ_AGE_W-1:0] cfg_aging,
 
     // Record requests of atq_dc, per ingress
     output wire [              N_PORTS-1:0] tw_free_valid,
@@ -146,21 +145,86 @@ module atq_twin #(
   // --------------------------------------------------------------------------
   // The timer is not GAP_AGE, because a small GAP_AGE is legal and the
   // record timer runs for every pair, not only after a loss.
-  localparam [15:0] TIMER_LAST = TIMER_SLOTS - 1;
+  localparam AGE_W = `ATQ_AGE_W;
+  localparam TIMER_W = 20;
+  localparam WIDE = N_PORTS > 8;
 
-  reg  [15:0] age_slot_reg;
-  reg  [15:0] age_slot_next;
-  wire        age_wrap = age_slot_reg == TIMER_LAST;
-  wire        timer_tick = phase_start && age_wrap;
+  // Tick period exponent by AGING, for 16 and 8 ports. Each period is the
+  // smallest power of two, at least 8,192 slots, that covers the plane
+  // residence bound at that AGING. Smaller builds take the 8-port column.
+  function [4:0] period_shift;
+    input [AGE_W-1:0] aging;
+    reg [9:0] shifts;
+    begin
+      case (aging)
+        8'd0, 8'd1, 8'd2, 8'd3, 8'd4: shifts = {5'd13, 5'd13};
+        8'd5, 8'd6:                   shifts = {5'd14, 5'd13};
+        8'd7:                         shifts = {5'd15, 5'd13};
+        8'd8, 8'd9:                   shifts = {5'd16, 5'd13};
+        8'd10:                        shifts = {5'd17, 5'd13};
+        8'd11:                        shifts = {5'd17, 5'd14};
+        8'd12, 8'd13:                 shifts = {5'd18, 5'd14};
+        8'd14:                        shifts = {5'd18, 5'd15};
+        8'd15, 8'd16, 8'd17:          shifts = {5'd19, 5'd15};
+        8'd18:                        shifts = {5'd20, 5'd15};
+        default:                      shifts = {5'd20, 5'd16};
+      endcase
+      period_shift = WIDE ? shifts[9:5] : shifts[4:0];
+    end
+  endfunction
 
+  function [TIMER_W-1:0] period_last;
+    input [AGE_W-1:0] aging;
+    begin
+      period_last = {TIMER_W{1'b1}} >> (TIMER_W - period_shift(aging));
+    end
+  endfunction
+
+  // AGING as applied to the timer. It resets to zero, so that the
+  // configured value is taken as a raise in the first cycle after reset.
+  reg  [  AGE_W-1:0] timer_aging_reg;
+  reg  [  AGE_W-1:0] timer_aging_next;
+  reg  [  AGE_W-1:0] aging_seen_reg;
+  reg  [TIMER_W-1:0] timer_last_reg;
+  reg  [TIMER_W-1:0] age_slot_reg;
+  reg  [TIMER_W-1:0] age_slot_next;
+
+  wire               aging_raised = cfg_aging > timer_aging_reg;
+  wire               aging_lowered = cfg_aging < timer_aging_reg;
+  wire               aging_changed = cfg_aging != aging_seen_reg;
+  wire               age_wrap = age_slot_reg == timer_last_reg;
+  wire               timer_tick = phase_start && age_wrap;
+
+  // A larger AGING applies at once and restarts the period. A smaller one
+  // applies at a tick that ends a whole period with AGING unchanged, so
+  // copies sent under the larger value have left the planes by then.
   always @* begin
-    age_slot_next = age_slot_reg;
-    if (phase_start) age_slot_next = age_wrap ? 16'd0 : age_slot_reg + 16'd1;
+    timer_aging_next = timer_aging_reg;
+    age_slot_next    = age_slot_reg;
+    if (phase_start) age_slot_next = age_wrap ? {TIMER_W{1'b0}} : age_slot_reg + 1'b1;
+
+    if (aging_raised) begin
+      timer_aging_next = cfg_aging;
+      age_slot_next    = {TIMER_W{1'b0}};
+    end else if (aging_changed && aging_lowered) begin
+      age_slot_next = {TIMER_W{1'b0}};
+    end else if (timer_tick && aging_lowered) begin
+      timer_aging_next = cfg_aging;
+    end
   end
 
   always @(posedge clk) begin
-    if (rst) age_slot_reg <= 16'd0;
-    else age_slot_reg <= age_slot_next;
+    if (rst) begin
+      timer_aging_reg <= {AGE_W{1'b0}};
+      aging_seen_reg  <= {AGE_W{1'b0}};
+      timer_last_reg  <= period_last({AGE_W{1'b0}});
+      age_slot_reg    <= {TIMER_W{1'b0}};
+    end else begin
+      timer_aging_reg <= timer_aging_next;
+      aging_seen_reg  <= cfg_aging;
+      timer_last_reg  <= period_last(timer_aging_next);
+      age_slot_reg    <= age_slot_next;
+    end
   end
 
   // --------------------------------------------------------------------------

@@ -143,6 +143,7 @@ module twin_pair_env #(
       .slot_phase        (slot_phase),
       .slot_start        (slot_start),
       .cfg_lag           (LAG),
+      .cfg_aging         (AGING),
       .tw_free_valid     (free_valid),
       .tw_free_pair      (free_pair),
       .tw_take_valid     (take_valid),

@@ -13,8 +13,8 @@ module tb_twin_smoke;
   localparam int RECORDS = `ATQ_TWIN_RECORDS;
   localparam int BEAT_W = `ATQ_BEAT_W;
   localparam int EV_W = `ATQ_EV_W;
-  localparam int GAP_AGE = 8;
   localparam int LAG = 2;
+  localparam int TIMER_SLOTS = 8192;
 
   localparam int SINGLE = 0;
   localparam int ORIGINAL = 1;
@@ -82,14 +82,14 @@ module tb_twin_smoke;
   logic [N_PORTS*RECORDS-1:0]                     busy;
 
   atq_twin #(
-      .N_PORTS    (N_PORTS),
-      .TIMER_SLOTS(GAP_AGE)
+      .N_PORTS(N_PORTS)
   ) u_twin (
       .clk               (clk),
       .rst               (rst),
       .slot_phase        (slot_phase),
       .slot_start        (slot_start),
       .cfg_lag           (3'(LAG)),
+      .cfg_aging         (8'd1),
       .tw_free_valid     (free_valid),
       .tw_free_pair      (free_pair),
       .tw_take_valid     (take_valid),
@@ -139,6 +139,96 @@ module tb_twin_smoke;
       .ev                (ev),
       .tw_busy           (busy)
   );
+
+  // --------------------------------------------------------------------------
+  // 8-port unit for the record timer
+  // --------------------------------------------------------------------------
+  localparam int WIDE_PORTS = 8;
+  localparam int WIDE_STAGES = 3;
+  localparam int WIDE_SE = WIDE_STAGES * WIDE_PORTS / 2;
+
+  logic [                   7:0]                        wide_aging;
+  logic [        WIDE_PORTS-1:0]                        wide_free_valid;
+  logic [      WIDE_PORTS*4-1:0]                        wide_free_pair;
+  logic [        WIDE_PORTS-1:0]                        wide_take_valid;
+  logic [      WIDE_PORTS*4-1:0]                        wide_take_dest;
+  logic [     WIDE_PORTS*16-1:0]                        wide_take_seq;
+  logic [      2*WIDE_PORTS-1:0]                        wide_sent_valid;
+  logic [    2*WIDE_PORTS*4-1:0]                        wide_sent_pair;
+  logic [      2*WIDE_PORTS-1:0]                        wide_sent_second;
+  logic [                   1:0][       WIDE_PORTS-1:0] wide_outlet_valid;
+  logic [                   1:0][WIDE_PORTS*BEAT_W-1:0] wide_outlet_data;
+  logic [      2*WIDE_PORTS-1:0]                        wide_chk_valid;
+  logic [      2*WIDE_PORTS-1:0]                        wide_chk_good;
+  logic [      2*WIDE_PORTS-1:0]                        wide_chk_unc;
+  logic [   2*WIDE_PORTS*16-1:0]                        wide_chk_sb_id;
+  logic [WIDE_PORTS*RECORDS-1:0]                        wide_busy;
+  logic [                   1:0][        WIDE_SE*2-1:0] wide_move_valid;
+  logic [                   1:0][       WIDE_SE*16-1:0] wide_move_id;
+
+  atq_twin #(
+      .N_PORTS(WIDE_PORTS)
+  ) u_wide (
+      .clk               (clk),
+      .rst               (rst),
+      .slot_phase        (slot_phase),
+      .slot_start        (slot_start),
+      .cfg_lag           (3'(LAG)),
+      .cfg_aging         (wide_aging),
+      .tw_free_valid     (wide_free_valid),
+      .tw_free_pair      (wide_free_pair),
+      .tw_take_valid     (wide_take_valid),
+      .tw_take_dest      (wide_take_dest),
+      .tw_take_seq       (wide_take_seq),
+      .tw_sent_valid     (wide_sent_valid),
+      .tw_sent_pair      (wide_sent_pair),
+      .tw_sent_second    (wide_sent_second),
+      .tw_cancel_valid   ('0),
+      .tw_cancel_pair    ('0),
+      .tw_query_pair     ('0),
+      .tw_query_passed   (),
+      .tw_query_failed   (),
+      .p0_tw_offer_paired('0),
+      .p0_tw_offer_id    ('0),
+      .p0_tw_offer_role  (),
+      .p0_tw_offer_dist  (),
+      .p0_tw_offer_lag   (),
+      .p0_tw_move_valid  (wide_move_valid[0]),
+      .p0_tw_move_id     (wide_move_id[0]),
+      .p0_tw_drop_valid  ('0),
+      .p0_tw_drop_id     ('0),
+      .p1_tw_offer_paired('0),
+      .p1_tw_offer_id    ('0),
+      .p1_tw_offer_role  (),
+      .p1_tw_offer_dist  (),
+      .p1_tw_offer_lag   (),
+      .p1_tw_move_valid  (wide_move_valid[1]),
+      .p1_tw_move_id     (wide_move_id[1]),
+      .p1_tw_drop_valid  ('0),
+      .p1_tw_drop_id     ('0),
+      .s_p0_valid        (wide_outlet_valid[0]),
+      .s_p0_data         (wide_outlet_data[0]),
+      .s_p1_valid        (wide_outlet_valid[1]),
+      .s_p1_data         (wide_outlet_data[1]),
+      .chk_valid         (wide_chk_valid),
+      .chk_crc_ok        (wide_chk_good),
+      .chk_sb_ok         (wide_chk_good),
+      .chk_sb_id         (wide_chk_sb_id),
+      .chk_sb_unc        (wide_chk_unc),
+      .tw_out_valid      (),
+      .tw_out_elim       (),
+      .tw_out_sole       (),
+      .tw_credit_valid   (),
+      .tw_credit_dest    (),
+      .tw_credit_lag     (),
+      .ev                (),
+      .tw_busy           (wide_busy)
+  );
+
+  // Record timer ticks of the 8-port unit
+  int wide_ticks = 0;
+
+  always @(posedge clk) if (!rst && u_wide.timer_tick) wide_ticks++;
 
   // --------------------------------------------------------------------------
   // Checking
@@ -397,32 +487,136 @@ module tb_twin_smoke;
   int pair_b;
   int pair_c;
   int pair_d;
+  int held;
+  int start_slot;
+  int ticks_before;
+
+  // Slots counted from the end of reset
+  int slot_count = 0;
+
+  always @(posedge clk) if (!rst && slot_phase == 3'd4) slot_count++;
+
+  task automatic wide_take(input int ingress, input int dest, input int seq, output int pair);
+    end_of(2);
+    wide_take_valid[ingress]      <= 1'b1;
+    wide_take_dest[ingress*4+:4]  <= 4'(dest);
+    wide_take_seq[ingress*16+:16] <= 16'(seq);
+    end_of(3);
+    pair = int'(wide_free_pair[ingress*4+:4]);
+    expect_eq("free record of the 8-port unit", int'(wide_free_valid[ingress]), 1);
+    wide_take_valid <= '0;
+  endtask
+
+  // A copy enters its plane at phase 0 of the next slot
+  task automatic wide_sent(input int ingress, input int pair, input int plane, input int second);
+    int port = ingress * 2 + plane;
+    end_of(4);
+    wide_sent_valid[port]     <= 1'b1;
+    wide_sent_pair[port*4+:4] <= 4'(pair);
+    wide_sent_second[port]    <= 1'(second);
+    end_of(0);
+    wide_sent_valid <= '0;
+  endtask
+
+  // A copy moves through the stages of its plane, one per slot, reported
+  // by an element that its ingress reaches
+  task automatic wide_cross(input int plane, input int src, input int pair);
+    for (int stage = 0; stage < WIDE_STAGES - 1; stage++) begin
+      int report = (stage * WIDE_PORTS / 2 + (src >> (stage + 1))) * 2;
+      end_of(4);
+      wide_move_valid[plane][report]   <= 1'b1;
+      wide_move_id[plane][report*8+:8] <= {4'(src), 4'(pair)};
+      end_of(0);
+      wide_move_valid <= '0;
+    end
+  endtask
+
+  // A copy leaves its outlet in the next slot and is judged a slot later,
+  // good or with no identity
+  task automatic wide_outlet(input int plane, input int port, input int src, input int pair,
+                             input int seq, input bit good);
+    logic [BEAT_W-1:0] beat = '0;
+    int                link = plane * WIDE_PORTS + port;
+    beat[`ATQ_HDR_DEST]   = 4'(port);
+    beat[`ATQ_HDR_SRC]    = 4'(src);
+    beat[`ATQ_HDR_PAIRED] = 1'b1;
+    beat[`ATQ_HDR_PAIR]   = 4'(pair);
+    beat[`ATQ_HDR_SEQ]    = 16'(seq);
+    end_of(4);
+    wide_outlet_valid[plane][port]               <= 1'b1;
+    wide_outlet_data[plane][port*BEAT_W+:BEAT_W] <= beat;
+    end_of(0);
+    wide_outlet_valid <= '0;
+    end_of(4);
+    wide_chk_valid[link]        <= 1'b1;
+    wide_chk_good[link]         <= good;
+    wide_chk_unc[link]          <= !good;
+    wide_chk_sb_id[link*16+:16] <= {1'b1, 4'(pair), 1'b1, 2'd0, 4'(src), 4'(port)};
+    end_of(0);
+    wide_chk_valid <= '0;
+  endtask
+
+  // Run slots while a record of the 8-port unit stays busy
+  task automatic wide_hold(input int ingress, input int pair, input int slots, output int count);
+    count = 0;
+    while (count < slots && wide_busy[ingress*RECORDS+pair]) begin
+      end_of(4);
+      count++;
+    end
+  endtask
+
+  // Run idle slots while record pair_c of ingress 3 stays busy
+  task automatic hold_slots(input int slots, output int count);
+    count = 0;
+    while (count < slots && record_busy(
+        3, pair_c
+    ) == 1) begin
+      prepare();
+      run_slot();
+      count++;
+    end
+  endtask
 
   initial begin
-    rst          = 1'b1;
-    take_valid   = '0;
-    take_dest    = '0;
-    take_seq     = '0;
-    sent_valid   = '0;
-    sent_pair    = '0;
-    sent_second  = '0;
-    cancel_valid = '0;
-    cancel_pair  = '0;
-    query_pair   = '0;
-    offer_paired = '0;
-    offer_id     = '0;
-    move_valid   = '0;
-    move_id      = '0;
-    drop_valid   = '0;
-    drop_id      = '0;
-    outlet_valid = '0;
-    outlet_data  = '0;
-    chk_valid    = '0;
-    chk_crc_ok   = '0;
-    chk_sb_ok    = '0;
-    chk_sb_id    = '0;
-    chk_sb_unc   = '0;
-    lag_events   = 0;
+    rst               = 1'b1;
+    take_valid        = '0;
+    take_dest         = '0;
+    take_seq          = '0;
+    sent_valid        = '0;
+    sent_pair         = '0;
+    sent_second       = '0;
+    cancel_valid      = '0;
+    cancel_pair       = '0;
+    query_pair        = '0;
+    offer_paired      = '0;
+    offer_id          = '0;
+    move_valid        = '0;
+    move_id           = '0;
+    drop_valid        = '0;
+    drop_id           = '0;
+    outlet_valid      = '0;
+    outlet_data       = '0;
+    chk_valid         = '0;
+    chk_crc_ok        = '0;
+    chk_sb_ok         = '0;
+    chk_sb_id         = '0;
+    chk_sb_unc        = '0;
+    lag_events        = 0;
+    wide_aging        = 8'd11;
+    wide_take_valid   = '0;
+    wide_take_dest    = '0;
+    wide_take_seq     = '0;
+    wide_sent_valid   = '0;
+    wide_sent_pair    = '0;
+    wide_sent_second  = '0;
+    wide_outlet_valid = '0;
+    wide_outlet_data  = '0;
+    wide_chk_valid    = '0;
+    wide_chk_good     = '0;
+    wide_chk_unc      = '0;
+    wide_chk_sb_id    = '0;
+    wide_move_valid   = '0;
+    wide_move_id      = '0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
 
@@ -557,15 +751,9 @@ module tb_twin_smoke;
     prepare();
     verdict(0, 0, 3, pair_c, 2, 0, 1);
     run_slot();
-    for (int slot = 0; slot < GAP_AGE - 2; slot++) begin
-      expect_eq("record held while its timer runs", record_busy(3, pair_c), 1);
-      prepare();
-      run_slot();
-    end
-    for (int slot = 0; slot < GAP_AGE + 2 && record_busy(3, pair_c) == 1; slot++) begin
-      prepare();
-      run_slot();
-    end
+    hold_slots(TIMER_SLOTS - 2, held);
+    expect_eq("slots held while the timer runs", held, TIMER_SLOTS - 2);
+    hold_slots(TIMER_SLOTS + 2, held);
     expect_eq("record released by its timer", record_busy(3, pair_c), 0);
 
     // Two credits owed in one cycle come back lowest record first
@@ -690,6 +878,47 @@ module tb_twin_smoke;
     expect_eq("lag events", lag_events, 3);
     expect_eq("records free at the end", int'(busy != '0), 0);
 
+    // 8 ports, AGING 11: both copies lost with no identity are released by
+    // the second tick of a 16,384-slot period
+    wide_take(2, 6, 500, pair_a);
+    wide_sent(2, pair_a, 0, 0);
+    wide_sent(2, pair_a, 1, 1);
+    start_slot = slot_count;
+    wide_outlet(0, 6, 2, pair_a, 500, 1'b0);
+    wide_outlet(1, 6, 2, pair_a, 500, 1'b0);
+    wide_hold(2, pair_a, 16384 - (slot_count - start_slot), held);
+    expect_eq("AGING 11 record held for a period", int'(wide_busy[2*RECORDS+pair_a]), 1);
+    wide_hold(2, pair_a, 16384 + 2, held);
+    expect_eq("AGING 11 record released by its timer", int'(wide_busy[2*RECORDS+pair_a]), 0);
+    expect_eq("AGING 11 release within two periods", int'(slot_count - start_slot <= 2 * 16384 + 1),
+              1);
+
+    // 8 ports, AGING 20: a copy held in its plane past two 8,192-slot
+    // periods keeps its record. AGING is lowered to 1 while the copy waits,
+    // which the timer takes only after a whole period of AGING 20.
+    wide_aging <= 8'd20;
+    wide_take(5, 3, 600, pair_b);
+    wide_sent(5, pair_b, 1, 0);
+    wide_sent(5, pair_b, 0, 1);
+    wide_cross(1, 5, pair_b);
+    wide_outlet(1, 3, 5, pair_b, 600, 1'b1);
+    @(posedge clk);
+    expect_eq("first copy passed", int'(u_wide.g_ingress[5].u_ingress.passed[pair_b]), 1);
+    ticks_before = wide_ticks;
+    wide_hold(5, pair_b, 64, held);
+    wide_aging <= 8'd1;
+    wide_hold(5, pair_b, 2 * 8192 + 64, held);
+    expect_eq("slots held with a copy in flight", held, 2 * 8192 + 64);
+    expect_eq("no timer tick at AGING 20", wide_ticks - ticks_before, 0);
+    wide_cross(0, 5, pair_b);
+    wide_outlet(0, 3, 5, pair_b, 600, 1'b1);
+    repeat (2) @(posedge clk);
+    expect_eq("record released after the late copy", int'(wide_busy[5*RECORDS+pair_b]), 0);
+    expect_eq("8-port records free at the end", int'(wide_busy != '0), 0);
+    expect_eq("longest stay past two 8,192-slot periods",
+              int'(u_wide.u_twin_chk.stay_max_reg > 2 * 8192), 1);
+    expect_eq("records released by the 8-port timer", u_wide.u_twin_chk.timer_releases_reg, 1);
+
     repeat (10) @(posedge clk);
     $display("%0d checks", checks);
     if (errors != 0) begin
@@ -701,7 +930,7 @@ module tb_twin_smoke;
   end
 
   initial begin
-    #2000000;
+    #8000000;
     $display("TEST FAILED watchdog");
     $fatal(1);
   end
