@@ -846,9 +846,13 @@ therefore counted exactly once, at most 16 cycles after it.
 
 A record is released at the clock edge that accounts for its last copy or,
 with credits owed, at the edge that takes the last of them for return. The
-record timer counts the ticks of a slot counter that wraps every
-``TIMER_SLOTS`` slots (parameter, 8,192), once both copies have been sent or
-cancelled, and releases the record at its second tick.
+record timer counts the ticks (``timer_tick``) of a slot counter, once both
+copies have been sent or cancelled, and releases the record at its second
+tick. The counter wraps at the period that a constant table gives for the
+timer's own copy of AGING (interface specification, section 7.5). That copy
+follows a raise of AGING at once and restarts the counter. A lowering
+restarts the counter too, and the copy takes the lower value at the next
+tick if AGING has not changed again by then.
 
 The remaining ports of ``atq_twin`` are listed in the following table.
 

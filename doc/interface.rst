@@ -648,6 +648,9 @@ the longest residence that traffic can produce may be shorter.
    * - 5
      - 8,665
      - 1,417
+   * - 8
+     - 36,865
+     - 4,069
    * - 10
      - 77,265
      - 6,997
@@ -657,21 +660,15 @@ the longest residence that traffic can produce may be shorter.
    * - 16 (reset value)
      - 399,297
      - 23,461
-   * - 255
-     - about 1.7 * 10^10
-     - 67,900,417
+   * - 18
+     - 611,345
+     - 32,149
+   * - 20 (maximum)
+     - 898,465
+     - 42,757
 
-The record timer of 7.5 releases a record no earlier than 8,192 slots after
-the later of its two sends. The bound stays below that for AGING up to 4 on
-the 16-port build and up to 10 on the 8-port build. For larger settings,
-the reset value included, the wait bound does not keep a copy in its plane
-for less than the timer. A copy that is still in its plane when the timer
-releases its record is stale at its outlet and is eliminated even when it
-is good (7.5), and while it waits its offers are looked up in the record as
-it then is, free or held by a later pair. When both copies of a pair are
-held that long, the cell is lost. An eliminated copy arms no gap timer, so
-the later cells of its flow are then held until a failed cell of the flow
-arms the timer or a cell beyond SEQ_WINDOW forces a gap (8.1).
+The twin record timer of 7.5 takes its period from this bound, so a copy
+leaves its plane before the timer can release its record.
 
 7.2 Sideband
 ------------
@@ -750,11 +747,71 @@ that plane, and its second copy then follows the same rule.
 A record is released when both copies are accounted for and any credit that
 ``atq_twin`` owes for them has been returned. A copy lost with no identity
 (7.3) is never accounted for, so a record whose two copies have both been
-sent or cancelled is also released at the second tick of a record timer that
-ticks every 8,192 slots, that is between 8,192 and 16,384 slots later. The
-timer is not GAP_AGE, which can be small, because it runs for every pair and
-not only after a loss. A copy still in a plane when its record is released
-is stale at its outlet.
+sent or cancelled is also released at the second tick of a record timer,
+that is between one and two tick periods after the later of its two sends.
+The timer is not GAP_AGE, which can be small, because it runs for every pair
+and not only after a loss.
+
+The tick period depends on AGING and the port count. It is the smallest
+power of two of at least 8,192 slots that is not below the plane residence
+bound of 7.1 for that AGING, as given in the following table. No legal
+configuration therefore lets a copy stay in its plane after its record has
+been released.
+
+.. list-table:: Record timer tick period in slots
+   :header-rows: 1
+
+   * - AGING
+     - 16 ports
+     - 8 ports
+   * - 1 to 4
+     - 8,192
+     - 8,192
+   * - 5 and 6
+     - 16,384
+     - 8,192
+   * - 7
+     - 32,768
+     - 8,192
+   * - 8 and 9
+     - 65,536
+     - 8,192
+   * - 10
+     - 131,072
+     - 8,192
+   * - 11
+     - 131,072
+     - 16,384
+   * - 12 and 13
+     - 262,144
+     - 16,384
+   * - 14
+     - 262,144
+     - 32,768
+   * - 15 to 17
+     - 524,288
+     - 32,768
+   * - 18
+     - 1,048,576
+     - 32,768
+   * - 19 and 20
+     - 1,048,576
+     - 65,536
+
+A record leaked by a loss with no identity is held for at most two periods.
+At the maximum AGING of 20 that is 2,097,152 slots (131 ms) on the 16-port
+build and 131,072 slots (8.2 ms) on the 8-port build, and at the reset value
+of 16 it is 1,048,576 slots (66 ms) and 65,536 slots (4.1 ms). The maximum
+of AGING is set by this hold time, because a leaked record is one of the 16
+records of its ingress.
+
+The timer uses its own copy of AGING. A write that raises AGING applies to
+the timer at once and starts a new period. A write that lowers AGING applies
+at the first tick that ends a whole period of the larger value with no
+further change of AGING, because copies sent under the larger value can
+still be in the planes until then. The period therefore always covers the
+largest AGING that a copy in a plane has seen, on the premise that such a
+copy stays no longer than the bound of 7.1 for that largest value.
 
 8 Egress
 ========
@@ -1084,7 +1141,7 @@ one to set. Reset values marked N-dependent are given for N = 16 and N = 8.
      - AGING
      - RW
      - 16
-     - 7:0 switch-element aging limit, 1 to 255.
+     - 7:0 switch-element aging limit, 1 to 20. A write above 20 sets 20.
    * - 0x0024
      - LAG
      - RW
