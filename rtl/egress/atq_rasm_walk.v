@@ -48,27 +48,52 @@ module atq_rasm_walk #(
   localparam LEVEL_W = PTR_W + 1;
 
   // --------------------------------------------------------------------------
+  // Discard inputs
+  // --------------------------------------------------------------------------
+  // The discards are registered before they enter the queue, because the
+  // release checks of atq_rasm_ctx decide them late in the cycle and the
+  // queue write decodes the pointer from them.
+  reg               disc_a_valid_reg;
+  reg               disc_b_valid_reg;
+  reg [ENTRY_W-1:0] entry_a_reg;
+  reg [ENTRY_W-1:0] entry_b_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      disc_a_valid_reg <= 1'b0;
+      disc_b_valid_reg <= 1'b0;
+    end else begin
+      disc_a_valid_reg <= disc_a_valid;
+      disc_b_valid_reg <= disc_b_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_a_reg <= {disc_a_flush, disc_a_head, disc_a_cells, disc_a_ctx};
+    entry_b_reg <= {disc_b_flush, disc_b_head, disc_b_cells, disc_b_ctx};
+  end
+
+  // --------------------------------------------------------------------------
   // Discard queue, two pushes per cycle
   // --------------------------------------------------------------------------
-  reg [ENTRY_W-1:0] entry_reg[0:DISC_DEPTH-1];
-  reg [PTR_W-1:0] wr_ptr_reg;
-  reg [PTR_W-1:0] wr_ptr_next;
-  reg [PTR_W-1:0] rd_ptr_reg;
-  reg [PTR_W-1:0] rd_ptr_next;
-  reg [LEVEL_W-1:0] level_reg;
-  reg [LEVEL_W-1:0] level_next;
+  reg  [ENTRY_W-1:0] entry_reg                                                    [0:DISC_DEPTH-1];
+  reg  [  PTR_W-1:0] wr_ptr_reg;
+  reg  [  PTR_W-1:0] wr_ptr_next;
+  reg  [  PTR_W-1:0] rd_ptr_reg;
+  reg  [  PTR_W-1:0] rd_ptr_next;
+  reg  [LEVEL_W-1:0] level_reg;
+  reg  [LEVEL_W-1:0] level_next;
 
-  wire [ENTRY_W-1:0] entry_a = {disc_a_flush, disc_a_head, disc_a_cells, disc_a_ctx};
-  wire [ENTRY_W-1:0] entry_b = {disc_b_flush, disc_b_head, disc_b_cells, disc_b_ctx};
-  wire [PTR_W-1:0] wr_ptr_b = disc_a_valid ? wr_ptr_reg + 1'b1 : wr_ptr_reg;
-  wire [1:0] pushes = {1'b0, disc_a_valid} + {1'b0, disc_b_valid};
-  wire queued = level_reg != {LEVEL_W{1'b0}};
+  wire [  PTR_W-1:0] wr_ptr_b = disc_a_valid_reg ? wr_ptr_reg + 1'b1 : wr_ptr_reg;
+  wire [        1:0] pushes = {1'b0, disc_a_valid_reg} + {1'b0, disc_b_valid_reg};
+  wire               queued = level_reg != {LEVEL_W{1'b0}};
   wire [ENTRY_W-1:0] head_entry = entry_reg[rd_ptr_reg];
 
   assign overflow = ({1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, pushes}) > DISC_DEPTH[LEVEL_W:0];
 
-  // Room for the two pushes a cycle can bring
-  assign room     = {1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, 2'd2} <= DISC_DEPTH[LEVEL_W:0];
+  // Room for the registered pushes and the two that a cycle can bring
+  assign room = {1'b0, level_reg} + {{(LEVEL_W - 1) {1'b0}}, pushes} +
+      {{(LEVEL_W - 1) {1'b0}}, 2'd2} <= DISC_DEPTH[LEVEL_W:0];
 
   // --------------------------------------------------------------------------
   // Walker
@@ -105,7 +130,7 @@ module atq_rasm_walk #(
 
   assign free_valid = step;
   assign flush_free = step && flush_reg;
-  assign idle       = !busy_reg && !queued && !credit_valid_reg;
+  assign idle       = !busy_reg && !queued && pushes == 2'd0 && !credit_valid_reg;
   assign free_addr  = walk_addr;
   assign link_ren   = step && !walk_last;
   assign link_raddr = walk_addr;
@@ -146,8 +171,8 @@ module atq_rasm_walk #(
   end
 
   always @* begin
-    wr_ptr_next = wr_ptr_reg + {{(PTR_W - 1) {1'b0}}, disc_a_valid} +
-                  {{(PTR_W - 1) {1'b0}}, disc_b_valid};
+    wr_ptr_next = wr_ptr_reg + {{(PTR_W - 1) {1'b0}}, disc_a_valid_reg} +
+                  {{(PTR_W - 1) {1'b0}}, disc_b_valid_reg};
     rd_ptr_next = pop ? rd_ptr_reg + 1'b1 : rd_ptr_reg;
     level_next = level_reg + {{(LEVEL_W - 2) {1'b0}}, pushes} - {{(LEVEL_W - 1) {1'b0}}, pop};
   end
@@ -178,11 +203,11 @@ module atq_rasm_walk #(
     flush_reg        <= flush_next;
     credit_ctx_reg   <= credit_ctx_next;
     credit_cells_reg <= credit_cells_next;
-    if (disc_a_valid) begin
-      entry_reg[wr_ptr_reg] <= entry_a;
+    if (disc_a_valid_reg) begin
+      entry_reg[wr_ptr_reg] <= entry_a_reg;
     end
-    if (disc_b_valid) begin
-      entry_reg[wr_ptr_b] <= entry_b;
+    if (disc_b_valid_reg) begin
+      entry_reg[wr_ptr_b] <= entry_b_reg;
     end
   end
 
