@@ -330,8 +330,8 @@ module atq_plane_props #(
   // Every stage, element, queue and place keeps its own copy of the phase
   wire [`ATQ_SLOT_CYCLES-1:0] phase_hot = {{(`ATQ_SLOT_CYCLES - 1) {1'b0}}, 1'b1} << slot_phase;
   wire phase_ok = slot_phase <= LAST_PHASE && se_phase_ok == {SE_COUNT{1'b1}} &&
-      u_plane.stage_phase_reg == {STAGES{slot_phase}} &&
-      u_plane.stage_start_reg == {STAGES{slot_start}};
+      u_plane.stage_phase == {STAGES{slot_phase}} &&
+      u_plane.stage_start == {STAGES{slot_start}};
 
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage_inv

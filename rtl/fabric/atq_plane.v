@@ -62,20 +62,33 @@ module atq_plane #(
   // slot_start is implied by the phase and is kept for the bound checks
   wire unused_slot_start = &{1'b0, slot_start};
 
-  reg [STAGES*PHASE_W-1:0] stage_phase_reg;
-  reg [STAGES-1:0] stage_start_reg;
+  wire [STAGES*PHASE_W-1:0] stage_phase;
+  wire [STAGES-1:0] stage_start;
 
-  // Kept, because synthesis would merge equal copies into one register
-  (* keep *) always
-    @(posedge clk) begin
-      if (rst) begin
-        stage_phase_reg <= {STAGES * PHASE_W{1'b0}};
-        stage_start_reg <= {STAGES{1'b1}};
-      end else begin
-        stage_phase_reg <= {STAGES{phase_ahead}};
-        stage_start_reg <= {STAGES{start_ahead}};
-      end
+  // Each copy is a register of its own, because synthesis merges the equal
+  // bits of one vector register whatever its attributes.
+  genvar copy;
+  generate
+    for (copy = 0; copy < STAGES; copy = copy + 1) begin : g_phase
+      reg [PHASE_W-1:0] phase_reg;
+      reg               start_reg;
+
+      // Kept, because synthesis would merge equal copies into one register
+      (* keep *) always
+        @(posedge clk) begin
+          if (rst) begin
+            phase_reg <= {PHASE_W{1'b0}};
+            start_reg <= 1'b1;
+          end else begin
+            phase_reg <= phase_ahead;
+            start_reg <= start_ahead;
+          end
+        end
+
+      assign stage_phase[copy*PHASE_W+:PHASE_W] = phase_reg;
+      assign stage_start[copy]                  = start_reg;
     end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Inter-stage wiring
@@ -137,8 +150,8 @@ module atq_plane #(
         ) u_se (
             .clk            (clk),
             .rst            (rst),
-            .slot_phase     (stage_phase_reg[stage*PHASE_W+:PHASE_W]),
-            .slot_start     (stage_start_reg[stage]),
+            .slot_phase     (stage_phase[stage*PHASE_W+:PHASE_W]),
+            .slot_start     (stage_start[stage]),
             .s0_valid       (link_valid[IN0]),
             .s0_data        (link_data[IN0*BEAT_W+:BEAT_W]),
             .s0_sb          (link_sb[IN0*SB_W+:SB_W]),
