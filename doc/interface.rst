@@ -959,14 +959,15 @@ When requests meet on one flow or resource, the outcome is as follows:
 
 The egress takes at most one release step per cycle, and a step releases at
 most one cell. A flow is not stepped in the cycle in which one of its cells
-is handled, nor in the cycle before it, which is its lookup cycle. Plane 0's cell is handled at phase 1
-and plane 1's at phase 2, so a flow with a cell on both outlets in every
-slot can still be stepped at phases 3 and 4. A forced release never takes
-phases 0 and 1, which are left to the other flows. A flow receives at most
-two cells per slot and, at the ingress port rate, at most 1.25 cells per
-slot on average. A protected flow, whose two copies carry one cell, receives
-at most one cell per slot. Two steps per slot therefore drain any backlog of
-held cells, and the flow does not fall behind.
+is handled, nor in the cycle before it, which is its lookup cycle. Plane 0's
+cell is handled at phase 1 and plane 1's at phase 2, so a flow with a cell
+on both outlets in every slot can still be stepped at phases 3 and 4. A
+forced release never takes phases 0 and 1, which are left to the other
+flows. A flow receives at most two cells per slot and, at the ingress port
+rate, at most 1.25 cells per slot on average. A protected flow, whose two
+copies carry one cell, receives at most one cell per slot. Two steps per
+slot therefore drain any backlog of held cells, and the flow does not fall
+behind.
 
 A failed cell whose identity names another egress, or a source of N or
 above, is treated as of unknown flow.

@@ -557,6 +557,33 @@ module atq_rsq_props #(
       (!(u_rsq.u_pick.pick_forced_reg && u_rsq.u_arrive.v1_valid_reg) ||
        u_rsq.u_flow.arr_flow_reg != u_rsq.u_flow.force_flow_reg);
 
+  // The row of an arriving flow is read in its lookup cycle. The lookup and
+  // arrival flows are also kept one-hot, and the flow of a cell waiting for
+  // its lookup is blocked from the pick that steps in the lookup cycle, so
+  // that the row is still that of the flow when its cell is handled.
+  localparam [FLOWS-1:0] ONE_FLOW = 1;
+
+  wire [FLOWS-1:0] lookup_one = ONE_FLOW << u_rsq.lookup_flow;
+  wire [FLOWS-1:0] arrival_one = ONE_FLOW << u_rsq.u_flow.arr_flow_reg;
+  wire [FLOWS-1:0] soft_one = ONE_FLOW << u_rsq.u_arrive.soft_flow_reg;
+  wire soft_valid = u_rsq.u_arrive.soft_valid_reg;
+  wire lookup_now = (slot_phase == 0 && verdict[0]) || u_rsq.u_arrive.wait1_valid_reg;
+  wire picked_lookup = u_rsq.u_pick.pick_valid_reg &&
+      (u_rsq.u_pick.pick_flow_reg == u_rsq.lookup_flow);
+
+  wire [`ATQ_CELL_BEATS-1:0] beat_one = {{(`ATQ_CELL_BEATS - 1) {1'b0}}, 1'b1} << slot_phase;
+
+  wire rows_ok = u_rsq.u_arrive.lookup_sel_reg == lookup_one &&
+      u_rsq.u_arrive.beat_sel_reg == beat_one &&
+      u_rsq.u_flow.arr_sel_reg == arrival_one &&
+      (!(u_rsq.u_arrive.v0_valid_reg || u_rsq.u_arrive.v1_valid_reg) ||
+       u_rsq.u_flow.arr_row_reg == u_rsq.u_flow.held_reg[u_rsq.u_flow.arr_flow_reg]) &&
+      (!lookup_now || !picked_lookup) &&
+      (slot_phase != 4 || (soft_valid == link_busy_reg[0] &&
+                           (!soft_valid || soft_one == (ONE_FLOW << u_rsq.u_arrive.flow0)))) &&
+      (slot_phase != 0 || (soft_valid == verdict_reg[1] &&
+                           (!soft_valid || soft_one == (ONE_FLOW << u_rsq.u_arrive.flow1))));
+
   wire arrivals_ok = (!u_rsq.u_arrive.v0_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.wait1_valid_reg || slot_phase == 1) &&
       (!u_rsq.u_arrive.v1_valid_reg || slot_phase == 2) &&
@@ -570,6 +597,7 @@ module atq_rsq_props #(
       a_places : assert (places_ok);
       a_arrivals : assert (arrivals_ok);
       a_blocks : assert (blocks_ok);
+      a_rows : assert (rows_ok);
       a_force : assert (force_ok);
       a_clear : assert (clear_ok);
     end

@@ -52,6 +52,8 @@ module atq_rsq_chk #(
     input logic [                   2:0] flush_backlog,
     input logic                          arr_good,
     input logic [            FLOW_W-1:0] arr_flow,
+    input logic [             FLOWS-1:0] arr_sel,
+    input logic [        SEQ_WINDOW-1:0] arr_row,
     input logic                          store,
     input logic                          park,
     input logic [       `ATQ_ADDR_W-1:0] store_addr,
@@ -209,6 +211,14 @@ module atq_rsq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       arr_valid && !flush_active
       |-> arr_dist == arr_seq - (arr_forced ? force_target : expected_view[arr_flow]));
+
+  // The row read in the lookup cycle is the row of the flow when its cell
+  // is handled, and the one-hot flow names the same flow
+  a_row_current :
+  assert property (@(posedge clk) disable iff (rst) arr_valid |-> arr_row == held[arr_flow]);
+
+  a_sel_flow :
+  assert property (@(posedge clk) disable iff (rst) arr_valid |-> arr_sel == FLOWS'(1) << arr_flow);
 
   a_settle_empty :
   assert property (@(posedge clk) disable iff (rst) rel_settle |-> force_mask == '0);
@@ -518,6 +528,8 @@ bind atq_rsq atq_rsq_chk #(
     .flush_backlog   (flush_pend_reg),
     .arr_good        (arr_good),
     .arr_flow        (arr_flow),
+    .arr_sel         (u_flow.arr_sel_reg),
+    .arr_row         (u_flow.arr_row_reg),
     .store           (store),
     .park            (park),
     .store_addr      (alloc_addr),

@@ -97,6 +97,7 @@ module atq_rsq #(
   // ==========================================================================
   wire                   staged;
   wire [     FLOW_W-1:0] lookup_flow;
+  wire [      FLOWS-1:0] lookup_sel;
   wire [      SEQ_W-1:0] lookup_seq;
   wire                   hard_valid;
   wire [     FLOW_W-1:0] hard_flow;
@@ -144,6 +145,7 @@ module atq_rsq #(
       .tw_p1_out_sole (tw_p1_out_sole),
       .staged         (staged),
       .lookup_flow    (lookup_flow),
+      .lookup_sel     (lookup_sel),
       .lookup_seq     (lookup_seq),
       .hard_valid     (hard_valid),
       .hard_flow      (hard_flow),
@@ -240,6 +242,7 @@ module atq_rsq #(
       .flush_restore_early(flush_restore_early),
       .gap_arm_all_in     (gap_arm_all_in),
       .lookup_flow        (lookup_flow),
+      .lookup_sel         (lookup_sel),
       .lookup_seq         (lookup_seq),
       .arr_good           (arr_good),
       .arr_stale          (arr_stale),

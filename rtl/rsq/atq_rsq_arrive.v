@@ -36,6 +36,7 @@ module atq_rsq_arrive #(
     input  wire                    tw_p1_out_sole,
     output wire                    staged,
     output wire [      FLOW_W-1:0] lookup_flow,
+    output wire [       FLOWS-1:0] lookup_sel,
     output wire [  `ATQ_SEQ_W-1:0] lookup_seq,
     output wire                    hard_valid,
     output wire [      FLOW_W-1:0] hard_flow,
@@ -188,18 +189,28 @@ module atq_rsq_arrive #(
   wire [     FLOW_W-1:0] flow1 = {src1[SRC_W-1:0], cell1_reg[`ATQ_HDR_CLASS]};
   reg  [      KEY_W-1:0] lookup_reg;
 
+  // The flow is also kept one-hot, so that its row is read without a flow
+  // index driving every table
+  reg  [      FLOWS-1:0] lookup_sel_reg;
+  wire [      FLOWS-1:0] flow0_sel = {{(FLOWS - 1) {1'b0}}, 1'b1} << flow0;
+  wire [      FLOWS-1:0] flow1_sel = {{(FLOWS - 1) {1'b0}}, 1'b1} << flow1;
+
   always @(posedge clk) begin
     if (rst) begin
-      lookup_reg <= {KEY_W{1'b0}};
+      lookup_reg     <= {KEY_W{1'b0}};
+      lookup_sel_reg <= {{(FLOWS - 1) {1'b0}}, 1'b1};
     end else if (slot_phase == 3'd4) begin
-      lookup_reg <= {flow0, cell0_reg[`ATQ_HDR_SEQ]};
+      lookup_reg     <= {flow0, cell0_reg[`ATQ_HDR_SEQ]};
+      lookup_sel_reg <= flow0_sel;
     end else if (slot_phase == 3'd0) begin
-      lookup_reg <= {flow1, cell1_reg[`ATQ_HDR_SEQ]};
+      lookup_reg     <= {flow1, cell1_reg[`ATQ_HDR_SEQ]};
+      lookup_sel_reg <= flow1_sel;
     end
   end
 
   assign lookup_flow = lookup_reg[KEY_W-1:SEQ_W];
   assign lookup_seq  = lookup_reg[SEQ_W-1:0];
+  assign lookup_sel  = lookup_sel_reg;
 
   // ==========================================================================
   // Release blocks

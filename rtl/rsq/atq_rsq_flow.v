@@ -18,6 +18,7 @@ module atq_rsq_flow #(
     input  wire                   flush_restore_early,
     input  wire                   gap_arm_all_in,
     input  wire [     FLOW_W-1:0] lookup_flow,
+    input  wire [      FLOWS-1:0] lookup_sel,
     input  wire [ `ATQ_SEQ_W-1:0] lookup_seq,
     input  wire                   arr_good,
     input  wire                   arr_stale,
@@ -133,8 +134,7 @@ module atq_rsq_flow #(
   reg                      place_reg;
   reg     [     WIN_W-1:0] place_pos_reg;
 
-  reg     [    FLOW_W-1:0] scan_reg;
-  reg     [    FLOW_W-1:0] scan_next;
+  reg     [     FLOWS-1:0] scan_sel_reg;
 
   // The expected number and ready flag that a release step computes are
   // written one cycle later, so that the search does not also drive the
@@ -191,15 +191,19 @@ module atq_rsq_flow #(
   // ==========================================================================
   // The flow of a forced release measures from its target. A position is
   // taken when the flow holds a cell there, which for an arrival inside the
-  // window is a cell below the target, or for a stale copy its own twin.
+  // window is a cell below the target, or for a stale copy its own twin. The
+  // held row of the flow was read in the lookup cycle, and the writes below
+  // go through the one-hot flow, so that no flow index drives the tables.
   reg  [    FLOW_W-1:0] arr_flow_reg;
   reg  [     WIN_W-1:0] arr_pos_reg;
   reg  [     SEQ_W-1:0] arr_dist_reg;
   reg  [     SEQ_W-1:0] arr_slide_reg;
   reg                   arr_forced_reg;
   reg  [SEQ_WINDOW-1:0] arr_below_reg;
+  reg  [     FLOWS-1:0] arr_sel_reg;
+  reg  [SEQ_WINDOW-1:0] arr_row_reg;
 
-  wire [SEQ_WINDOW-1:0] arr_held = held_reg[arr_flow_reg];
+  wire [SEQ_WINDOW-1:0] arr_held = arr_row_reg;
   wire                  arr_low = |(arr_held & arr_below_reg);
   wire                  arr_taken = arr_held[arr_pos_reg];
   wire                  arr_forced_taken = arr_forced_reg && arr_taken;
@@ -269,10 +273,26 @@ module atq_rsq_flow #(
     end
   endfunction
 
+  // Row of the arriving flow, read through its one-hot lookup
+  reg     [     SEQ_W-1:0] lookup_exp_read;
+  reg     [SEQ_WINDOW-1:0] lookup_row_read;
+  integer                  read_index;
+
+  always @* begin
+    lookup_exp_read = {SEQ_W{1'b0}};
+    lookup_row_read = {SEQ_WINDOW{1'b0}};
+    for (read_index = 0; read_index < FLOWS; read_index = read_index + 1) begin
+      lookup_exp_read = lookup_exp_read | ({SEQ_W{lookup_sel[read_index]}} & exp_reg[read_index]);
+      lookup_row_read = lookup_row_read
+                      | ({SEQ_WINDOW{lookup_sel[read_index]}} & held_reg[read_index]);
+    end
+  end
+
   wire                  lookup_forced = force_reg && (force_flow_reg == lookup_flow);
   wire                  lookup_step = step_valid_reg && (step_flow_reg == lookup_flow);
-  wire [     SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : exp_reg[lookup_flow];
+  wire [     SEQ_W-1:0] lookup_exp = lookup_step ? step_exp_reg : lookup_exp_read;
   wire                  lookup_same = arr_flow_reg == lookup_flow;
+  wire                  lookup_placed = place_reg && |(lookup_sel & force_sel_reg);
   wire [     SEQ_W-1:0] lookup_target = lookup_seq - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
 
   // Candidates
@@ -287,11 +307,24 @@ module atq_rsq_flow #(
   reg  [     SEQ_W-1:0] dist_next;
   reg                   forced_next;
   reg  [SEQ_WINDOW-1:0] below_next;
+  reg  [SEQ_WINDOW-1:0] row_next;
+
+  // The row takes the store of this cycle's arrival and the placement of a
+  // parked cell, the only writes that can meet a lookup of the same flow
+  wire [SEQ_WINDOW-1:0] store_bit = {{(SEQ_WINDOW - 1) {1'b0}}, 1'b1} << arr_pos_reg;
+  wire [SEQ_WINDOW-1:0] place_bit = {{(SEQ_WINDOW - 1) {1'b0}}, 1'b1} << place_pos_reg;
 
   always @* begin
     dist_next   = lookup_forced ? dist_target : dist_exp;
     below_next  = lookup_forced ? below_target : below_exp;
     forced_next = lookup_forced;
+    row_next    = lookup_row_read;
+    if (lookup_same && store) begin
+      row_next = row_next | store_bit;
+    end
+    if (lookup_placed) begin
+      row_next = row_next | place_bit;
+    end
     if (lookup_same && case_slide) begin
       dist_next   = dist_slide;
       below_next  = below_slide;
@@ -305,6 +338,7 @@ module atq_rsq_flow #(
       dist_next   = lookup_seq;
       below_next  = below_zero;
       forced_next = 1'b0;
+      row_next    = {SEQ_WINDOW{1'b0}};
     end
   end
 
@@ -316,6 +350,8 @@ module atq_rsq_flow #(
       arr_slide_reg  <= {SEQ_W{1'b0}};
       arr_forced_reg <= 1'b0;
       arr_below_reg  <= {SEQ_WINDOW{1'b0}};
+      arr_sel_reg    <= {{(FLOWS - 1) {1'b0}}, 1'b1};
+      arr_row_reg    <= {SEQ_WINDOW{1'b0}};
     end else begin
       arr_flow_reg   <= lookup_flow;
       arr_pos_reg    <= lookup_seq[WIN_W-1:0];
@@ -323,6 +359,8 @@ module atq_rsq_flow #(
       arr_slide_reg  <= lookup_target;
       arr_forced_reg <= forced_next;
       arr_below_reg  <= below_next;
+      arr_sel_reg    <= lookup_sel;
+      arr_row_reg    <= row_next;
     end
   end
 
@@ -340,15 +378,38 @@ module atq_rsq_flow #(
   // step finds it from the one-hot pick, off the fanout of the pick flow.
   wire                     rel_forced = |(pick_sel & force_sel_reg);
   wire                     rel_pick = pick_valid && (pick_forced || !rel_forced);
-  wire    [SEQ_WINDOW-1:0] rel_row = held_reg[rel_flow];
+  // Row of the picked flow, read through the one-hot pick
+  reg     [SEQ_WINDOW-1:0] rel_row;
+  reg     [     SEQ_W-1:0] rel_exp_read;
+  reg                      rel_any_read;
+  reg                      rel_ready;
+  reg                      rel_pend;
+  reg                      rel_gap_read;
+  integer                  pick_index;
+
+  always @* begin
+    rel_row      = {SEQ_WINDOW{1'b0}};
+    rel_exp_read = {SEQ_W{1'b0}};
+    rel_any_read = 1'b0;
+    rel_ready    = 1'b0;
+    rel_pend     = 1'b0;
+    rel_gap_read = 1'b0;
+    for (pick_index = 0; pick_index < FLOWS; pick_index = pick_index + 1) begin
+      rel_row      = rel_row | ({SEQ_WINDOW{pick_sel[pick_index]}} & held_reg[pick_index]);
+      rel_exp_read = rel_exp_read | ({SEQ_W{pick_sel[pick_index]}} & exp_reg[pick_index]);
+      rel_any_read = rel_any_read || (pick_sel[pick_index] && held_any[pick_index]);
+      rel_ready    = rel_ready || (pick_sel[pick_index] && ready_view[pick_index]);
+      rel_pend     = rel_pend || (pick_sel[pick_index] && pend_any[pick_index]);
+      rel_gap_read = rel_gap_read || (pick_sel[pick_index] && gap_next_reg[pick_index]);
+    end
+  end
+
   wire    [SEQ_WINDOW-1:0] rel_held = rel_forced ? force_mask_reg : rel_row;
   wire                     rel_step = step_valid_reg && (step_flow_reg == rel_flow);
-  wire    [     SEQ_W-1:0] rel_exp = rel_step ? step_exp_reg : exp_reg[rel_flow];
+  wire    [     SEQ_W-1:0] rel_exp = rel_step ? step_exp_reg : rel_exp_read;
   wire    [     WIN_W-1:0] rel_base = rel_exp[WIN_W-1:0];
   wire    [    HIGH_W-1:0] rel_high = rel_exp[SEQ_W-1:WIN_W];
-  wire                     rel_any = rel_forced ? force_left : held_any[rel_flow];
-  wire                     rel_ready = ready_view[rel_flow];
-  wire                     rel_pend = timer_reg[rel_flow] == T_PEND;
+  wire                     rel_any = rel_forced ? force_left : rel_any_read;
 
   reg     [SEQ_WINDOW-1:0] rel_upper;
   integer                  bit_index;
@@ -397,7 +458,7 @@ module atq_rsq_flow #(
 
   assign rel_flow = pick_flow;
   assign rel_pos = upper_found ? upper_pos : lower_pos;
-  assign rel_gap = gap_next_reg[rel_flow] || rel_skip;
+  assign rel_gap = rel_gap_read || rel_skip;
 
   // A flush discards held cells only in the steps that flush_step allows
   assign rel_go  = rel_pick && rel_any
@@ -465,9 +526,25 @@ module atq_rsq_flow #(
   // Timer scan
   // ==========================================================================
   // One flow is compared per cycle, so an expiry is seen at most FLOWS
-  // cycles after the gap age is reached.
-  wire    [ SEQ_W-1:0] scan_age = slot_count - start_reg[scan_reg];
-  wire                 scan_expired = (timer_reg[scan_reg] == T_RUN) && (scan_age >= cfg_gap_age);
+  // cycles after the gap age is reached. The flow is kept one-hot.
+  reg     [SEQ_W-1:0] scan_start;
+  reg                 scan_run;
+  reg                 scan_held;
+  integer             scan_index;
+
+  always @* begin
+    scan_start = {SEQ_W{1'b0}};
+    scan_run   = 1'b0;
+    scan_held  = 1'b0;
+    for (scan_index = 0; scan_index < FLOWS; scan_index = scan_index + 1) begin
+      scan_start = scan_start | ({SEQ_W{scan_sel_reg[scan_index]}} & start_reg[scan_index]);
+      scan_run   = scan_run || (scan_sel_reg[scan_index] && (timer_reg[scan_index] == T_RUN));
+      scan_held  = scan_held || (scan_sel_reg[scan_index] && held_any[scan_index]);
+    end
+  end
+
+  wire    [ SEQ_W-1:0] scan_age = slot_count - scan_start;
+  wire                 scan_expired = scan_run && (scan_age >= cfg_gap_age);
 
   // ==========================================================================
   // Flow state update
@@ -496,7 +573,6 @@ module atq_rsq_flow #(
     force_mask_next   = force_mask_reg;
     park_next         = park_reg;
     pend_next         = pend_reg;
-    scan_next         = scan_reg + 1'b1;
     lost_base         = {LOST_W{1'b0}};
     lost_sum          = {(LOST_W + 1) {1'b0}};
     lost_count        = 2'd0;
@@ -511,8 +587,10 @@ module atq_rsq_flow #(
     end
 
     // Expiry found by the scan
-    if (scan_expired) begin
-      timer_next[scan_reg] = held_any[scan_reg] ? T_PEND : T_WAIT;
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      if (scan_expired && scan_sel_reg[flow]) begin
+        timer_next[flow] = scan_held ? T_PEND : T_WAIT;
+      end
     end
 
     // Lost cells: the cover of the last step, a sole-copy failure of known
@@ -528,7 +606,7 @@ module atq_rsq_flow #(
       end
       lost_count = {1'b0, gap_arm_all_in}
                  + {1'b0, fail_arm && (fail_flow == flow[FLOW_W-1:0])}
-                 + {1'b0, force_lost && (arr_flow == flow[FLOW_W-1:0])};
+                 + {1'b0, force_lost && arr_sel_reg[flow]};
       lost_add = lost_count != 2'd0;
       lost_sum = {1'b0, lost_base} + {{(LOST_W - 1) {1'b0}}, lost_count};
       lost_next[flow] = lost_sum[LOST_W] ? {LOST_W{1'b1}} : lost_sum[LOST_W-1:0];
@@ -544,23 +622,25 @@ module atq_rsq_flow #(
                              && (lost_reg[flow] <= {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})));
     end
 
-    // Arrival
-    if (store) begin
-      held_next[arr_flow][store_pos] = 1'b1;
-      if (case_hold && arr_on_time) begin
-        ready_next[arr_flow] = 1'b1;
-      end
-      if (case_slide) begin
-        exp_next[arr_flow]      = arr_slide_reg;
-        ready_next[arr_flow]    = arr_held[arr_slide_reg[WIN_W-1:0]];
-        gap_next_next[arr_flow] = 1'b1;
-      end
-      if (case_slide && (lost_reg[arr_flow] != {LOST_W{1'b0}})) begin
-        timer_next[arr_flow] = T_RUN;
-        start_next[arr_flow] = slot_count;
-      end else if (!arr_on_time && timer_reg[arr_flow] == T_WAIT) begin
-        timer_next[arr_flow] = T_RUN;
-        start_next[arr_flow] = slot_count;
+    // Arrival, written through the one-hot flow
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      if (store && arr_sel_reg[flow]) begin
+        held_next[flow][store_pos] = 1'b1;
+        if (case_hold && arr_on_time) begin
+          ready_next[flow] = 1'b1;
+        end
+        if (case_slide) begin
+          exp_next[flow]      = arr_slide_reg;
+          ready_next[flow]    = arr_held[arr_slide_reg[WIN_W-1:0]];
+          gap_next_next[flow] = 1'b1;
+        end
+        if (case_slide && (lost_reg[flow] != {LOST_W{1'b0}})) begin
+          timer_next[flow] = T_RUN;
+          start_next[flow] = slot_count;
+        end else if (!arr_on_time && timer_reg[flow] == T_WAIT) begin
+          timer_next[flow] = T_RUN;
+          start_next[flow] = slot_count;
+        end
       end
     end
     if (park) begin
@@ -602,11 +682,15 @@ module atq_rsq_flow #(
     if (rel_go && rel_forced) begin
       force_mask_next[rel_pos] = 1'b0;
     end
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      if (place_reg && force_sel_reg[flow]) begin
+        held_next[flow][place_pos_reg] = 1'b1;
+      end
+    end
     if (place_reg) begin
-      held_next[force_flow_reg][place_pos_reg] = 1'b1;
-      park_next[place_pos_reg]                 = 1'b0;
-      pend_next[place_pos_reg]                 = 1'b0;
-      force_mask_next[place_pos_reg]           = pend_reg[place_pos_reg];
+      park_next[place_pos_reg]       = 1'b0;
+      pend_next[place_pos_reg]       = 1'b0;
+      force_mask_next[place_pos_reg] = pend_reg[place_pos_reg];
     end
     if (rel_settle) begin
       force_next = 1'b0;
@@ -661,7 +745,7 @@ module atq_rsq_flow #(
       pend_reg         <= {SEQ_WINDOW{1'b0}};
       place_reg        <= 1'b0;
       place_pos_reg    <= {WIN_W{1'b0}};
-      scan_reg         <= {FLOW_W{1'b0}};
+      scan_sel_reg     <= {{(FLOWS - 1) {1'b0}}, 1'b1};
     end else begin
       for (reg_index = 0; reg_index < FLOWS; reg_index = reg_index + 1) begin
         exp_reg[reg_index]   <= exp_next[reg_index];
@@ -682,7 +766,7 @@ module atq_rsq_flow #(
       pend_reg <= pend_next;
       place_reg <= rel_place && !flush_restore;
       place_pos_reg <= rel_pos;
-      scan_reg <= scan_next;
+      scan_sel_reg <= {scan_sel_reg[FLOWS-2:0], scan_sel_reg[FLOWS-1]};
     end
   end
 
