@@ -147,11 +147,12 @@ static int bits_set(int mask) {
 }
 
 /* Bounds on the cells queued in one VOQ. Queued cells are admitted cells not
- * yet sent into a plane, and the send instant is internal. Every cell that
- * has left the egress was sent, so admitted minus out is an upper bound.
- * Sent cells that have not left hold a credit, so at most the group's quota
- * of them exist, which gives the lower bound. Two cells of slack cover the
- * pipeline between a beat on the wire and the internal decision. */
+ * yet taken for sending (a cell of a pair grant at the take of its first
+ * copy), and the take is internal. Every cell that has left the egress was
+ * taken, so admitted minus out is an upper bound. Taken cells that have not
+ * left hold a credit, so at most the group's quota of them exist, which
+ * gives the lower bound. Two cells of slack cover the pipeline between a
+ * beat on the wire and the internal decision. */
 static void voq_bounds(int i, int e, int c, int *lo, int *hi) {
   int quota = (c == 0) ? quota_prot[i][e] : quota_other[i][e];
   int upper = adm_hi[i][e][c] - cells_out[i][e][c];
@@ -336,11 +337,18 @@ int ref_pkt_in(int ingress, int dest, int cls, int len, int keep_bad,
       int e;
       int blo = 0;
       int bhi = 0;
+      int half = 0;
       for (e = 0; e < n_ports; e++) {
         buffer_bounds(ingress, e, &lo, &hi);
         blo += lo;
         bhi += hi;
+        half += cells_out[ingress][e][0];
       }
+
+      /* A cell of a pair grant holds its place until its second copy is
+       * taken, which can be after its first copy has left the egress. An
+       * ingress holds at most REF_HALF_SENT such cells. */
+      bhi += half < REF_HALF_SENT ? half : REF_HALF_SENT;
       conds[2] = exceeds(blo, bhi, cells, REF_BUFFER_CELLS);
       class_bounds(ingress, cls, &lo, &hi);
       conds[1] = exceeds(lo, hi, cells, class_thresh[ingress][cls]);

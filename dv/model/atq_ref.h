@@ -20,6 +20,7 @@ extern "C" {
 #define REF_BUFFER_CELLS  1024
 #define REF_MAX_PKT_BYTES 1536
 #define REF_CELL_BYTES    64
+#define REF_HALF_SENT     24
 
 /* Admission outcome mask returned by ref_pkt_in: bit r for drop reason r
  * (interface specification, section 5.1), REF_ADMIT when admission is
