@@ -356,6 +356,8 @@ task automatic test_forced_dr26();
     end
     if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 6) send(a, e, 1, 1536, 0);
     if (!flip_armed && ref_rsq_forced(e) >= flip_done && ref_rsq_behind(e) == 0) begin
+      $display("forced_dr26: round %0d at cycle %0d, %0d moves, %0d timed gaps, %0d failed cells",
+               rounds, cycle, ref_rsq_forced(e), ref_rsq_gaps(e), flip_done);
       rounds++;
       if (rounds < round_limit) rsq_arm_loss(a, e);
     end

@@ -1041,6 +1041,58 @@ task automatic test_m_single();
 endtask
 
 // --------------------------------------------------------------------------
+// half_sent: protected cells half sent against the VOQ threshold
+// --------------------------------------------------------------------------
+// Ingress 0 keeps up to VOQ_THRESH - 1 one-cell protected packets to egress
+// e pending, with VOQ_THRESH at 8, while the other ingresses flood e with
+// singles at a high weight. Replica picks for e then wait for table room,
+// so first copies leave the egress before their second copies are taken.
+// A cell of a pair grant stops counting as queued when its first copy is
+// taken (interface 5.1), so admitted cells less cells out bound the VOQ
+// and every packet of ingress 0 is admitted for certain.
+task automatic test_half_sent();
+  int            e = 3;
+  int            thresh = 8;
+  int            weight = 15;
+  int            sent = 0;
+  logic   [31:0] weights_lo;
+  logic   [31:0] weights_hi;
+  longint        span = duration_or(20000);
+  longint        start;
+  longint        drops;
+
+  weights_lo = 32'h0;
+  weights_hi = 32'h0;
+  for (int i = 0; i < 8; i++) weights_lo |= 32'(i == 0 ? 1 : weight) << (4 * i);
+  for (int i = 8; i < 16; i++) weights_hi |= 32'(weight) << (4 * (i - 8));
+  reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_LO), weights_lo);
+  if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), weights_hi);
+  set_voq_thresh(0, thresh);
+
+  traffic(all_ports() & ~16'h1, span, 0.9, 0, 0, -1, 0, e);
+  start = cycle;
+  while (cycle - start < span && total_errors() == 0) begin
+    if (src[0].idle() && ref_flow_pending(0, e, 0) < thresh) begin
+      send(0, e, 0, 64, 0);
+      sent++;
+    end
+    cycles(1);
+  end
+
+  drain();
+  check_counters();
+  read_count(0, `ATQ_EV_DROP_BASE + `ATQ_DROP_VOQ, drops);
+  $display("half_sent: %0d protected packets from ingress 0, %0d VOQ threshold drops there", sent,
+           drops);
+  if (drops != 0)
+    fail($sformatf("half_sent: ingress 0 dropped %0d packets for its VOQ threshold", drops));
+
+  set_voq_thresh(0, 64);
+  reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_LO), 32'h11111111);
+  if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), 32'h11111111);
+endtask
+
+// --------------------------------------------------------------------------
 // Dispatch
 // --------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -1086,6 +1138,7 @@ task automatic run_test(string name);
     "forced_dr30":         test_forced_dr30();
     "stale_pair":          test_stale_pair();
     "aging_worst":         test_aging_worst();
+    "half_sent":           test_half_sent();
     "late_cell":           test_late_cell();
     "prot_twin_rate":      test_prot_twin_rate();
     default:               fail($sformatf("unknown test %s", name));
