@@ -430,9 +430,10 @@ candidates are taken from the counts R and the table at the start of the
 cycle, so a pair grant made at pick A is replicated at the earliest at pick A
 of the next slot.
 
-Each ingress counts its outstanding pair sends: two for every pair grant,
-less one for every cell of a pair grant or replica pick that ``atq_dc``
-takes from the send schedule. A class 0 VOQ is a candidate for a pair grant
+Each ingress counts its outstanding pair sends. A pair grant adds two, and
+every send-schedule cell of a pair grant or replica pick subtracts one when
+``atq_dc`` takes it, whether the cell is then sent, discarded by a flush or
+used as a void send slot (8.4). A class 0 VOQ is a candidate for a pair grant
 only while this count is at most 12. The limit keeps at most 15 protected
 cells half sent when a first copy waits for a twin record, so at least one
 of the 16 records belongs to a pair with both copies in the planes and will
@@ -982,15 +983,20 @@ are dropped at admission with reason 8. Every ingress discards its queued
 cells for e that have no grant, and the cells already granted are discarded
 at their send slot instead of being sent. The egress discards the cells for
 e that arrive from the planes, the cells in its buffer and its reassembly
-contexts. At the send slot of a protected cell of e whose first copy has
-been sent, its second copy is cancelled (7.5). A fetch of a new cell of e
-frees it even when it carries the pair flag, and the ingress then owes one
-void send slot for e. A later class 0 send slot of e that finds no half-sent
-cell uses an owed void slot, without a fetch, before it fetches a new cell. A packet on the wire is cut short: its next beat carries ``tlast``
-and the error bit. Every discarded cell counts once, in the flush counter of
-the unit that discards it: FLUSH_ING or FLUSH_DC of the ingress, FLUSH_RSQ or
-FLUSH_RASM of egress e.
-Credit returns for e are ignored while the flush runs.
+contexts. A packet on the wire is cut short, and its next beat carries
+``tlast`` and the error bit. Every discarded cell counts once, in the flush
+counter of the unit that discards it (FLUSH_ING or FLUSH_DC of the ingress,
+FLUSH_RSQ or FLUSH_RASM of egress e). Credit returns for e are ignored while
+the flush runs.
+
+At the send slot of a protected cell of e whose first copy has been sent,
+its second copy is cancelled (7.5). A fetch of a new cell of e frees it even
+when it carries the pair flag, and the ingress then owes one void send slot
+for e. A later class 0 send slot of e that finds no half-sent cell uses an
+owed void slot, without a fetch, before it fetches a new cell. The void slot
+is taken from the send schedule and reported on ``void_valid`` in the same
+way as a discarded cell, so it lowers both the pair-send count of 6.2 and
+the flush count below.
 
 At the egress, a beat already presented when the flush starts is held until
 it is accepted (2.3). If its packet is still open after it, the next beat is
@@ -1005,16 +1011,20 @@ resequencer. A cell of unknown identity still arms every flow (8.1), because
 it may belong to another egress.
 
 The flush completes in three steps. It waits until no cell for e remains in
-any send schedule, either plane or the egress, counted by cells granted for e
-less cells that left an outlet of e, were dropped for lag, were cancelled or
-were discarded at the send slot, and until no replica pick for e is owed.
-It also waits until the resequencer of e holds no cell and has no forced
-release in progress, that is until its park store is free (8.1). It then
-sets every credit counter of e to its quota and clears the sequence state
-of every flow to e at both ends (sequence numbers, expected numbers, lost
-counts and gap timers). Its OUT_FLUSH bit clears and status bit 8 is set
-in the next cycle. Completion does not wait for credits, so a credit lost
-with a cell of no identity (7.3) is recovered by a flush of its egress.
+any send schedule, either plane or the egress, and until no replica pick for
+e is owed. The count of e rises by one for every table grant for e, replica
+picks included, and falls by one for every cell that leaves an outlet of e,
+is dropped for lag, is cancelled or is discarded at its send slot, and for
+every void send slot of e. A pair grant therefore adds two, and a pair
+whose cell is discarded at its first fetch is removed by that discard and by
+the void slot of its replica pick. The flush also waits until the
+resequencer of e holds no cell and has no forced release in progress, that
+is until its park store is free (8.1). It then sets every credit counter of
+e to its quota and clears the sequence state of every flow to e at both ends
+(sequence numbers, expected numbers, lost counts and gap timers). Its
+OUT_FLUSH bit clears and status bit 8 is set in the next cycle. Completion
+does not wait for credits, so a credit lost with a cell of no identity (7.3)
+is recovered by a flush of its egress.
 
 9 Registers
 ===========

@@ -17,6 +17,8 @@ module atq_dc_chk #(
 
     input logic                    sched_valid,
     input logic                    sched_pop,
+    input logic                    decide,
+    input logic                    take_phantom,
     input logic                    fetch_valid,
     input logic [ `ATQ_PORT_W-1:0] fetch_egress,
     input logic [  `ATQ_VOQ_W-1:0] fetch_voq,
@@ -125,6 +127,14 @@ module atq_dc_chk #(
   // --------------------------------------------------------------------------
   a_pop_when_offered :
   assert property (@(posedge clk) disable iff (rst) sched_pop |-> sched_valid);
+
+  // A void send slot is taken like any other schedule cell, so the pair-send
+  // count and the flush count both see it, but it reads no cell.
+  a_void_slot_no_fetch :
+  assert property (@(posedge clk) disable iff (rst) decide && take_phantom |-> !fetch_valid);
+
+  a_void_slot_reported :
+  assert property (@(posedge clk) disable iff (rst) decide && take_phantom |=> void_valid);
 
   a_fetch_spacing :
   assert property (@(posedge clk) disable iff (rst) fetch_valid |=> !fetch_valid);
@@ -310,6 +320,8 @@ bind atq_dc atq_dc_chk #(
     .phase            (phase_reg),
     .sched_valid      (sched_valid),
     .sched_pop        (sched_pop),
+    .decide           (decide),
+    .take_phantom     (take_phantom),
     .fetch_valid      (fetch_valid),
     .fetch_egress     (fetch_voq[`ATQ_PORT_W-1:0]),
     .fetch_voq        (fetch_voq),

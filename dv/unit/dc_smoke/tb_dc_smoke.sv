@@ -201,12 +201,15 @@ module tb_dc_smoke;
   typedef struct {
     int voq;
     int slot;
+    bit pair;
   } token_t;
 
   typedef struct {
     logic       two;
     logic [5:0] voq_a;
     logic [5:0] voq_b;
+    bit         pair_a;
+    bit         pair_b;
   } entry_t;
 
   // A copy leaving the buffer: the cell and whether it is the second copy
@@ -282,6 +285,11 @@ module tb_dc_smoke;
   int            two_copies_seen = 0;
   int            two_seconds_seen = 0;
 
+  // Outstanding pair sends as the scheduler counts them, and send slots per
+  // egress not yet taken, sent, cancelled or void
+  int            pair_sends = 0;
+  int            slots_open                                                     [     16];
+
   task automatic fail(input string message);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d slot %0d: %s", cycle, slot_count, message);
@@ -322,21 +330,34 @@ module tb_dc_smoke;
     c.record           = -1;
     cells.push_back(c);
     granted[voq].push_back(cells.size() - 1);
-    tokens.push_back('{voq, now + 3});
-    if (pair) tokens.push_back('{voq, now + 3 + 1 + int'($urandom % replica_spread)});
+    tokens.push_back('{voq, now + 3, pair});
+    slots_open[voq%16]++;
+    if (pair) begin
+      tokens.push_back('{voq, now + 3 + 1 + int'($urandom % replica_spread), 1'b1});
+      slots_open[voq%16]++;
+      pair_sends += 2;
+    end
   endtask
 
   // Tokens due in this slot become send-schedule entries of two cells
   task automatic schedule_due();
-    automatic int now = int'(slot_count);
-    automatic int ready                  [$];
+    automatic int     now = int'(slot_count);
+    automatic token_t ready                  [$];
     tokens.sort() with (item.slot);
-    while (tokens.size() != 0 && tokens[0].slot <= now) ready.push_back(tokens.pop_front().voq);
+    while (tokens.size() != 0 && tokens[0].slot <= now) ready.push_back(tokens.pop_front());
     while (ready.size() != 0) begin
       automatic entry_t entry;
-      entry.voq_a = 6'(ready.pop_front());
-      entry.two   = ready.size() != 0;
-      entry.voq_b = entry.two ? 6'(ready.pop_front()) : 6'd0;
+      automatic token_t token = ready.pop_front();
+      entry.voq_a  = 6'(token.voq);
+      entry.pair_a = token.pair;
+      entry.two    = ready.size() != 0;
+      entry.voq_b  = 6'd0;
+      entry.pair_b = 1'b0;
+      if (entry.two) begin
+        token        = ready.pop_front();
+        entry.voq_b  = 6'(token.voq);
+        entry.pair_b = token.pair;
+      end
       due.push_back(entry);
     end
   endtask
@@ -351,6 +372,8 @@ module tb_dc_smoke;
       foreach (cells[index]) if (!cells[index].freed) cells[index].voided = 1;
       tokens.delete();
       due.delete();
+      pair_sends = 0;
+      foreach (slots_open[egress]) slots_open[egress] = 0;
       buffer_q.delete();
       answer_pipe <= '0;
       cell_valid  <= 1'b0;
@@ -367,8 +390,10 @@ module tb_dc_smoke;
 
       // Pop and fetch
       if (sched_pop) begin
+        automatic entry_t taken;
         if (!sched_valid) fail("pop without offer");
-        void'(due.pop_front());
+        taken = due.pop_front();
+        pair_sends -= int'(taken.pair_a) + int'(taken.two && taken.pair_b);
         pop_slot_pending = slot_count;
       end
       if (fetch_valid) begin
@@ -613,7 +638,10 @@ module tb_dc_smoke;
   always @(posedge clk) begin
     if (!rst) begin
       if (inj_done) inj_pulses++;
-      if (void_valid) voids_seen++;
+      if (void_valid) begin
+        voids_seen++;
+        slots_open[void_dest]--;
+      end
       if (ev[`ATQ_EV_DC_FLUSH]) flush_events++;
       if (ev[`ATQ_EV_TWIN_WAIT]) wait_events++;
       if (ev[`ATQ_EV_TWIN_CANCEL] != tw_cancel_valid) fail("TWIN_CANCEL event without cancel");
@@ -659,6 +687,7 @@ module tb_dc_smoke;
             automatic bit            older = count == 1 || position[plane] < position[1-plane];
             automatic bit            single = !c.pair;
 
+            slots_open[c.voq%16]--;
             if (position[plane] > 1) fail("copy sent past two older ones");
             if (!planes_in_service[plane]) fail("send on a plane out of service");
             if (slot_count < 16'(copy.pop_slot + 2)) fail("sent before its send slot");
@@ -767,6 +796,7 @@ module tb_dc_smoke;
           if (buffer_q[position].second && cells[buffer_q[position].id].record ==
               int'(tw_cancel_pair)) begin
             if (position != 0) fail("cancel of a copy behind the oldest");
+            slots_open[cells[buffer_q[position].id].voq%16]--;
             buffer_q.delete(position);
             break;
           end
@@ -1136,6 +1166,73 @@ module tb_dc_smoke;
     audit("service and credit");
   endtask
 
+  // A flush of one egress between each pair grant and its first fetch,
+  // sixteen times. The first fetch discards the cell and the replica's send
+  // slot is void, so both schedule entries are taken and every send slot is
+  // accounted for. Protected pairs to that egress then go on both planes.
+  task automatic test_flush_pairs();
+    int e;
+    int voids;
+    int phantoms;
+    int start;
+    e               = 5;
+    class_low       = 0;
+    class_high      = 0;
+    pair_rate       = 100;
+    replica_spread  = 3;
+    egress_mask     = 1 << e;
+    pass_delay_low  = 1000;
+    pass_delay_high = 1000;
+    voids           = voids_seen;
+    phantoms        = phantoms_expected;
+    for (int round = 0; round < 16; round++) begin
+      @(posedge clk);
+      while (slot_phase != 3'd1) @(posedge clk);
+      grant_cell(e, 1'b1);
+      flush_active[e] <= 1'b1;
+      settle(40);
+      if (slots_open[e] != 0)
+        fail($sformatf(
+             "round %0d: %0d send slots of egress %0d unaccounted", round, slots_open[e], e));
+      if (pair_sends != 0)
+        fail($sformatf("round %0d: %0d pair sends outstanding", round, pair_sends));
+      @(posedge clk);
+      flush_restore[e] <= 1'b1;
+      flush_active[e]  <= 1'b0;
+      @(posedge clk);
+      flush_restore[e] <= 1'b0;
+      foreach (next_seq[voq]) if (voq % 16 == e) next_seq[voq] = '0;
+    end
+    $display("flush pairs: %0d voids, %0d void replica slots", voids_seen - voids,
+             phantoms_expected - phantoms);
+    if (voids_seen - voids != 32) fail($sformatf("%0d voids in 16 rounds", voids_seen - voids));
+    if (phantoms_expected - phantoms != 16)
+      fail($sformatf("%0d void replica slots in 16 rounds", phantoms_expected - phantoms));
+
+    start = cells.size();
+    for (int id = 0; id < 12; id++) begin
+      @(posedge clk);
+      while (slot_phase != 3'd1) @(posedge clk);
+      grant_cell(e, 1'b1);
+    end
+    settle(200);
+    for (int index = start; index < cells.size(); index++) begin
+      if (!cells[index].first_sent || !cells[index].second_sent)
+        fail($sformatf(
+             "pair cell %0d after the flushes sent %b %b",
+             index,
+             cells[index].first_sent,
+             cells[index].second_sent
+             ));
+    end
+    if (slots_open[e] != 0) fail($sformatf("%0d send slots unaccounted at the end", slots_open[e]));
+    if (pair_sends != 0) fail($sformatf("%0d pair sends outstanding at the end", pair_sends));
+    pass_delay_low  = 4;
+    pass_delay_high = 20;
+    egress_mask     = 16'h0FFF;
+    audit("flush pairs");
+  endtask
+
   initial begin
     repeat (5) @(posedge clk);
     rst <= 1'b0;
@@ -1171,6 +1268,8 @@ module tb_dc_smoke;
     test_service(300);
     $display("cycle %0d test_service_credit", cycle);
     test_service_credit(2000);
+    $display("cycle %0d test_flush_pairs", cycle);
+    test_flush_pairs();
 
     if (inj_pulses != cells_injected)
       fail($sformatf("inj_done %0d, injected %0d", inj_pulses, cells_injected));

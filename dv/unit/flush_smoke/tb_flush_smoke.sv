@@ -116,6 +116,7 @@ module tb_flush_smoke;
   int forced_pick_egress = -1;
   int forced_retire_egress = -1;
   int single_pick_egress = -1;
+  int single_void_egress = -1;
 
   always @(negedge clk) begin
     automatic int available[N];
@@ -129,6 +130,10 @@ module tb_flush_smoke;
       if (single_pick_egress >= 0) begin
         pick_valid[0]    <= 1'b1;
         pick_dest[0+:PW] <= PW'(single_pick_egress);
+      end
+      if (single_void_egress >= 0) begin
+        void_valid[0]    <= 1'b1;
+        void_dest[0+:PW] <= PW'(single_void_egress);
       end
       for (int i = 0; i < N; i++) begin
         egress = (forced_pick_egress >= 0) ? forced_pick_egress : int'($urandom % N);
@@ -431,6 +436,43 @@ module tb_flush_smoke;
     flush_req <= '0;
     expect_active(7, 1'b1, "request on done");
     wait_done(7, 40, "request on done");
+
+    // A pair grant whose cell the flush discards at its first fetch, sixteen
+    // times on one ingress. The replica pick comes after the discard, and the
+    // flush holds until the replica's void send slot is reported.
+    restores_before = restores[6];
+    retire_percent  = 30;
+    wait (outstanding[6] == 0);
+    retire_percent = 0;
+    cycles(4);
+    for (int round = 0; round < 16; round++) begin
+      single_pick_egress = 6;
+      replica_owed[6]    = 1'b1;
+      @(negedge clk);
+      single_pick_egress = -1;
+      request(N'(1) << 6);
+      cycles(10);
+      single_void_egress = 6;
+      @(negedge clk);
+      single_void_egress = -1;
+      cycles(20);
+      single_pick_egress = 6;
+      replica_owed[6]    = 1'b0;
+      @(negedge clk);
+      single_pick_egress = -1;
+      cycles(30);
+      if (!model_active[6])
+        fail($sformatf("round %0d: flush completed before the void slot", round));
+      single_void_egress = 6;
+      @(negedge clk);
+      single_void_egress = -1;
+      wait_done(6, 20, $sformatf("void slot round %0d", round));
+      cycles(2);
+      if (u_dut.count_reg[6*u_dut.COUNT_W+:u_dut.COUNT_W] != '0)
+        fail($sformatf("round %0d: egress 6 count not zero after restore", round));
+    end
+    if (restores[6] != restores_before + 16)
+      fail($sformatf("void slot rounds restored %0d times", restores[6] - restores_before));
 
     // Reset in mid-flush with cells outstanding
     pick_percent      = 40;
