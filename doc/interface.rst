@@ -398,9 +398,8 @@ The following details are part of the rule:
   unchanged. A search depth of 0 grants nothing. The turn class uses the VOQ
   state of the pick cycle, and a flush restore leaves the turn pointers
   unchanged.
-- Tau and the search depth must only change while SCHED_EN has been clear for
-  at least N slots, because counts already in the tables would otherwise move
-  to other target slots.
+- A new search depth is used from the cycle after its write. It changes no
+  table count, so it needs no wait beyond the DEPTH rule of 9.1.
 
 A grant increments the table's count for e, takes one credit of (i, e) for the
 class group, decrements the allowance of (i, e), and sets or clears the
@@ -429,6 +428,17 @@ credits, is decided from the planes in service in the pick cycle. The replica
 candidates are taken from the counts R and the table at the start of the
 cycle, so a pair grant made at pick A is replicated at the earliest at pick A
 of the next slot.
+
+A TAU write is accepted only while SCHED_IDLE (CTRL bit 1) is set.
+SCHED_IDLE follows, one cycle later, the condition that SCHED_EN is clear,
+every replica count R is zero and at least N slot starts have passed since
+the last pick of any kind. A table keeps its counts until the first reserver
+clears it, at most N slots after its last pick, so with SCHED_IDLE set every
+table is empty and no pick is made until SCHED_EN is set again. A new ring
+step then moves no count to another target slot. Waiting a fixed time after
+SCHED_EN clears is not enough, because replica picks go on without SCHED_EN.
+To change tau, software clears SCHED_EN, waits for SCHED_IDLE, writes TAU,
+reads it back and sets SCHED_EN.
 
 Each ingress counts its outstanding pair sends. A pair grant adds two, and
 every send-schedule cell of a pair grant or replica pick subtracts one when
@@ -1059,12 +1069,13 @@ one to set. Reset values marked N-dependent are given for N = 16 and N = 8.
      - RW
      - 0x1
      - 0 SCHED_EN. Clearing it stops new grants. Cells already granted are
-       sent.
+       sent. 1 SCHED_IDLE, read-only, set while no table holds a count and
+       none can be added (6.2).
    * - 0x000C
      - TAU
      - RW
      - 2
-     - 3:0 ring step tau. Rejected while SCHED_EN is set and for a value
+     - 3:0 ring step tau. Rejected while SCHED_IDLE is clear and for a value
        that is odd, zero or at least N.
    * - 0x0010
      - DEPTH
