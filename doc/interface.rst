@@ -436,9 +436,8 @@ The following details are part of the rule:
   unchanged. A search depth of 0 grants nothing. The turn class uses the VOQ
   state of the pick cycle, and a flush restore leaves the turn pointers
   unchanged.
-- Tau and the search depth must only change while SCHED_EN has been clear for
-  at least N slots, because counts already in the tables would otherwise move
-  to other target slots.
+- A new search depth is used from the cycle after its write. It changes no
+  table count, so it needs no wait beyond the DEPTH rule of 9.1.
 
 A grant increments the table's count for e, takes one credit of (i, e) for the
 class group, decrements the allowance of (i, e), and sets or clears the
@@ -468,9 +467,21 @@ candidates are taken from the counts R and the table at the start of the
 cycle, so a pair grant made at pick A is replicated at the earliest at pick A
 of the next slot.
 
-Each ingress counts its outstanding pair sends: two for every pair grant,
-less one for every cell of a pair grant or replica pick that ``atq_dc``
-takes from the send schedule. A class 0 VOQ is a candidate for a pair grant
+A TAU write is accepted only while SCHED_IDLE (CTRL bit 1) is set.
+SCHED_IDLE follows, one cycle later, the condition that SCHED_EN is clear,
+every replica count R is zero and at least N slot starts have passed since
+the last pick of any kind. A table keeps its counts until the first reserver
+clears it, at most N slots after its last pick, so with SCHED_IDLE set every
+table is empty and no pick is made until SCHED_EN is set again. A new ring
+step then moves no count to another target slot. Waiting a fixed time after
+SCHED_EN clears is not enough, because replica picks go on without SCHED_EN.
+To change tau, software clears SCHED_EN, waits for SCHED_IDLE, writes TAU,
+reads it back and sets SCHED_EN.
+
+Each ingress counts its outstanding pair sends. A pair grant adds two, and
+every send-schedule cell of a pair grant or replica pick subtracts one when
+``atq_dc`` takes it, whether the cell is then sent, discarded by a flush or
+used as a void send slot (8.4). A class 0 VOQ is a candidate for a pair grant
 only while this count is at most 12. The limit keeps at most 15 protected
 cells half sent when a first copy waits for a twin record, so at least one
 of the 16 records belongs to a pair with both copies in the planes and will
@@ -1123,15 +1134,20 @@ are dropped at admission with reason 8. Every ingress discards its queued
 cells for e that have no grant, and the cells already granted are discarded
 at their send slot instead of being sent. The egress discards the cells for
 e that arrive from the planes, the cells in its buffer and its reassembly
-contexts. At the send slot of a protected cell of e whose first copy has
-been sent, its second copy is cancelled (7.5). A fetch of a new cell of e
-frees it even when it carries the pair flag, and the ingress then owes one
-void send slot for e. A later class 0 send slot of e that finds no half-sent
-cell uses an owed void slot, without a fetch, before it fetches a new cell. A packet on the wire is cut short: its next beat carries ``tlast``
-and the error bit. Every discarded cell counts once, in the flush counter of
-the unit that discards it: FLUSH_ING or FLUSH_DC of the ingress, FLUSH_RSQ or
-FLUSH_RASM of egress e.
-Credit returns for e are ignored while the flush runs.
+contexts. A packet on the wire is cut short, and its next beat carries
+``tlast`` and the error bit. Every discarded cell counts once, in the flush
+counter of the unit that discards it (FLUSH_ING or FLUSH_DC of the ingress,
+FLUSH_RSQ or FLUSH_RASM of egress e). Credit returns for e are ignored while
+the flush runs.
+
+At the send slot of a protected cell of e whose first copy has been sent,
+its second copy is cancelled (7.5). A fetch of a new cell of e frees it even
+when it carries the pair flag, and the ingress then owes one void send slot
+for e. A later class 0 send slot of e that finds no half-sent cell uses an
+owed void slot, without a fetch, before it fetches a new cell. The void slot
+is taken from the send schedule and reported on ``void_valid`` in the same
+way as a discarded cell, so it lowers both the pair-send count of 6.2 and
+the flush count below.
 
 At the egress, a beat already presented when the flush starts is held until
 it is accepted (2.3). If its packet is still open after it, the next beat is
@@ -1146,16 +1162,20 @@ resequencer. A cell of unknown identity still arms every flow (8.1), because
 it may belong to another egress.
 
 The flush completes in three steps. It waits until no cell for e remains in
-any send schedule, either plane or the egress, counted by cells granted for e
-less cells that left an outlet of e, were dropped for lag, were cancelled or
-were discarded at the send slot, and until no replica pick for e is owed.
-It also waits until the resequencer of e holds no cell and has no forced
-release in progress, that is until its park store is free (8.1). It then
-sets every credit counter of e to its quota and clears the sequence state
-of every flow to e at both ends (sequence numbers, expected numbers, lost
-counts and gap timers). Its OUT_FLUSH bit clears and status bit 8 is set
-in the next cycle. Completion does not wait for credits, so a credit lost
-with a cell of no identity (7.3) is recovered by a flush of its egress.
+any send schedule, either plane or the egress, and until no replica pick for
+e is owed. The count of e rises by one for every table grant for e, replica
+picks included, and falls by one for every cell that leaves an outlet of e,
+is dropped for lag, is cancelled or is discarded at its send slot, and for
+every void send slot of e. A pair grant therefore adds two, and a pair
+whose cell is discarded at its first fetch is removed by that discard and by
+the void slot of its replica pick. The flush also waits until the
+resequencer of e holds no cell and has no forced release in progress, that
+is until its park store is free (8.1). It then sets every credit counter of
+e to its quota and clears the sequence state of every flow to e at both ends
+(sequence numbers, expected numbers, lost counts and gap timers). Its
+OUT_FLUSH bit clears and status bit 8 is set in the next cycle. Completion
+does not wait for credits, so a credit lost with a cell of no identity (7.3)
+is recovered by a flush of its egress.
 
 9 Registers
 ===========
@@ -1190,12 +1210,13 @@ one to set. Reset values marked N-dependent are given for N = 16 and N = 8.
      - RW
      - 0x1
      - 0 SCHED_EN. Clearing it stops new grants. Cells already granted are
-       sent.
+       sent. 1 SCHED_IDLE, read-only, set while no table holds a count and
+       none can be added (6.2).
    * - 0x000C
      - TAU
      - RW
      - 2
-     - 3:0 ring step tau. Rejected while SCHED_EN is set and for a value
+     - 3:0 ring step tau. Rejected while SCHED_IDLE is clear and for a value
        that is odd, zero or at least N.
    * - 0x0010
      - DEPTH
