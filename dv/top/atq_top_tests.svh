@@ -359,8 +359,10 @@ task automatic test_regs();
   apb.read_expect(`ATQ_REG_AGING, 32'd16);
 
   // Writable fields and unlisted bits
+  apb.write_expect(`ATQ_REG_AGING, 32'hFFFFFF13, 1'b0);
+  apb.read_expect(`ATQ_REG_AGING, 32'h13);
   apb.write_expect(`ATQ_REG_AGING, 32'hFFFFFF80, 1'b0);
-  apb.read_expect(`ATQ_REG_AGING, 32'h80);
+  apb.read_expect(`ATQ_REG_AGING, 32'd20);
   apb.write_expect(`ATQ_REG_LAG, 32'hFFFFFFF5, 1'b0);
   apb.read_expect(`ATQ_REG_LAG, 32'h5);
   apb.write_expect(`ATQ_REG_GAP_AGE, 32'hFFFF1234, 1'b0);
@@ -549,9 +551,9 @@ task automatic reset_with_first_access(int length, bit apb_write);
   fork
     begin
       if (apb_write) begin
-        apb.write(`ATQ_REG_AGING, 32'd21, slverr);
+        apb.write(`ATQ_REG_AGING, 32'd19, slverr);
         if (slverr) fail("pslverr on the first write after reset");
-        apb.read_expect(`ATQ_REG_AGING, 32'd21);
+        apb.read_expect(`ATQ_REG_AGING, 32'd19);
         apb.write_expect(`ATQ_REG_AGING, 32'd16, 1'b0);
       end else begin
         apb.read(`ATQ_REG_ID, data, slverr);
