@@ -21,7 +21,11 @@ VFLAGS      := --cc --exe --main --timing --assert -Wall -Wno-fatal \
 
 # The generated model code is compiled at -O1 rather than Verilator's -Os,
 # which builds several times faster on the large functions and runs as fast.
+# The unit testbenches of QUICK_UNITS run for seconds and are compiled at
+# -O0, where their build would cost far more than their run.
 VMAKEFLAGS  := OPT_FAST=-O1
+QUICK_FLAGS := OPT_FAST=-O0
+QUICK_UNITS ?= dc_smoke egress_smoke flush_smoke plane_smoke
 RUNFLAGS    := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # The compiler cache, where installed, shares the Verilator runtime objects
@@ -52,16 +56,21 @@ RESULTS     := $(BUILD)/results.txt
 all: lint test elab
 
 # The checks of continuous integration share the job slots of one make, so
-# that the builds and runs overlap. The two top-level builds come first, as
-# they take longest. Coverage is read from the data that the unit and 8-port
-# runs leave, once every run has ended. The verdict lines of every test,
-# proof and coverage check are counted once at the end.
+# that the builds and runs overlap. Make starts the goals in the order given.
+# The two top-level builds come first, as they take longest, and the mutant
+# copies follow them, because each set runs as a chain of copies after its
+# builds. Lint, elaboration and the proofs of mutants fill the last slots.
+# Coverage is read from the data that the unit and 8-port runs leave, once
+# every run has ended. The verdict lines of every test, proof and coverage
+# check are counted once at the end.
+CI_GOALS := test-top16 top-build-8 mutants mutants-top8 test-top8 test-units formal-ci \
+            mutant-equiv lint elab
+
 ci: | $(BUILD)
 	@rm -f $(RESULTS)
 	@rm -rf $(COV_DATA)
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) test-top16 test-top8 formal-ci test-units lint elab \
-	  mutants mutants-top8 mutant-equiv || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_GOALS) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	echo "ci: $$(($$(date +%s) - start)) s wall, $$(awk -v tick="$$(getconf CLK_TCK)" \
 	  '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat) s processor on $$(nproc) cores"; \
@@ -71,10 +80,11 @@ ci: | $(BUILD)
 # ----------------------------------------------------------------------------
 # Model builds
 # ----------------------------------------------------------------------------
-# $(1) model directory, $(2) top module, $(3) Verilator arguments. The log is
-# $(1).build.log, and a failed build leaves no sim behind. The wall and
-# processor times of each step are printed, to find the long steps of a CI
-# run. Processor time is read from the child times of the recipe's shell.
+# $(1) model directory, $(2) top module, $(3) Verilator arguments, $(4) C++
+# make flags in place of VMAKEFLAGS. The log is $(1).build.log, and a failed
+# build leaves no sim behind. The wall and processor times of each step are
+# printed, to find the long steps of a CI run. Processor time is read from
+# the child times of the recipe's shell.
 define model_build
 	@rm -rf $(1)/sim
 	@mkdir -p $(1)
@@ -83,7 +93,7 @@ define model_build
 	$(VERILATOR) $(3) --top-module $(2) -Mdir $(1) -o sim > $(1).build.log 2>&1 && \
 	  dv/scripts/cold_initial.sh $(1) V$(2) >> $(1).build.log && \
 	  verilated=$$(date +%s) && verilator_cpu=$$(cpu) && \
-	  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(VMAKEFLAGS) $(CXXCACHE) \
+	  $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(if $(4),$(4),$(VMAKEFLAGS)) $(CXXCACHE) \
 	    $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS)) >> $(1).build.log 2>&1 && \
 	  echo "built $(1): Verilator $$((verilated - start)) s ($$verilator_cpu s processor)," \
 	    "C++ $$(($$(date +%s) - verilated)) s ($$(($$(cpu) - verilator_cpu)) s processor)" || \
@@ -101,8 +111,10 @@ test: | $(BUILD)
 
 test-units: $(addprefix unit-run-,$(UNITS))
 
+unit_cxx = $(if $(filter $(1),$(QUICK_UNITS)),$(QUICK_FLAGS),$(VMAKEFLAGS))
+
 unit-build-%: FORCE | $(BUILD)
-	$(call model_build,$(BUILD)/unit_$*,tb_$*,$(UNIT_VFLAGS) -f dv/unit/$*/files.f)
+	$(call model_build,$(BUILD)/unit_$*,tb_$*,$(UNIT_VFLAGS) -f dv/unit/$*/files.f,$(call unit_cxx,$*))
 
 unit-run-%: unit-build-%
 	@if [ -x $(BUILD)/unit_$*/sim ]; then \
@@ -119,7 +131,7 @@ unit-run-%: unit-build-%
 # ----------------------------------------------------------------------------
 unit: | $(BUILD)
 	@test -n "$(NAME)" || { echo "usage: make unit NAME=<name>"; exit 2; }
-	$(call model_build,$(BUILD)/unit_$(NAME),tb_$(NAME),$(UNIT_VFLAGS) -f dv/unit/$(NAME)/files.f)
+	$(call model_build,$(BUILD)/unit_$(NAME),tb_$(NAME),$(UNIT_VFLAGS) -f dv/unit/$(NAME)/files.f,$(call unit_cxx,$(NAME)))
 	@test -x $(BUILD)/unit_$(NAME)/sim
 	$(BUILD)/unit_$(NAME)/sim $(RUNFLAGS) +verilator+coverage+file+$(BUILD)/unit_$(NAME).dat $(ARGS)
 
@@ -266,10 +278,14 @@ clean:
 # Mutation runs: deliberate test bugs applied to copies, never to the product
 # ----------------------------------------------------------------------------
 MUTANT_TESTS ?= ^unit_
-MUTANT_JOBS  ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+
+# The C++ compiles of a copy take job slots of the calling make, but its
+# Verilator step and its run do not. At least two copies run side by side,
+# so that a set of copies keeps two cores busy when little else is left.
+MUTANT_JOBS  ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 2 ] && echo $$n || echo 2)
 
 # An 8-port copy takes about 1.1 GB while it is verilated
-MUTANT_TOP_JOBS ?= $(shell [ $(MUTANT_JOBS) -ge 2 ] && echo 2 || echo 1)
+MUTANT_TOP_JOBS ?= 2
 
 # $(1) verdict name, $(2) pattern of the rows' tests, $(3) work folder,
 # $(4) mutants side by side
