@@ -141,6 +141,73 @@ kills it or an equivalence proof by a tool, and at most two rows may be
 waived on an argument alone. The rows, their proofs and their history are
 given in section 9.
 
+Every model build prints the wall and processor time of its Verilator step
+and of its C++ compile, every run prints its own, and ``make ci`` ends with
+a ``ci:`` line that gives its wall time and processor time. Processor time
+is read from the child times of the calling shell, so it counts every
+process that was waited for. The 8-port build that runs the CI set is the
+build that carries coverage, and the copies of the top-level mutants start
+from it, so there is no separate coverage build.
+
+The generated C++ is compiled at ``-O1``. The unit testbenches named in
+``QUICK_UNITS`` (dc_smoke, egress_smoke, flush_smoke and plane_smoke) run
+for a few seconds and are compiled at ``-O0``. The plane testbench is the
+largest of them. It holds planes of 16, 8 and 4 ports, two element benches
+and pair benches at 4 and 8 ports, and Verilator elaborates and inlines each
+of the seven with its own parameters, bound checkers and line coverage. Its
+model is therefore 186 MB of C++ with 67,848 coverage points, for a run of
+about 6 processor seconds at ``-O1``.
+
+``make ci`` starts its goals in the order of ``CI_GOALS``: the 16-port and
+8-port builds, the unit builds and the two mutant sets, the top-level and
+unit runs, the proofs, and then lint and elaboration. Each mutant set runs
+at least two copies side by side, and the C++ compiles of every copy take
+job slots of the same make. A copy compiles only the generated files that
+its mutant changes, because the compiler cache of the run already holds the
+others. M02 changes one and M39 two of the 257 generated files of the 8-port
+model. One of the 165 compiles of the M44 copy missed the cache, and its C++
+took 12 processor seconds against 501 for the whole plane testbench, so a
+copy costs mostly its Verilator step and its run.
+
+The builds and runs that were measured at both optimization levels are
+listed in the following table. They were taken in one session, on a cold
+build folder and an empty compiler cache, one model at a time with one or
+two compile jobs, on 8 cores at a load average from 7 to 23. The C++ figures
+include the Verilator runtime files, which are compiled with the same options
+at both levels and are shared by the compiler cache between the models of
+one CI run.
+
+.. list-table:: Processor seconds of the changed steps
+   :header-rows: 1
+
+   * - Step
+     - At ``-O1``
+     - At ``-O0``
+   * - plane_smoke, Verilator and C++
+     - 565
+     - 447
+   * - plane_smoke, run
+     - 6
+     - 17
+   * - egress_smoke, Verilator and C++
+     - 68
+     - 34
+   * - dc_smoke, Verilator and C++
+     - 31
+     - 23
+   * - flush_smoke, Verilator and C++
+     - 32
+     - 22
+   * - ing, Verilator and C++ (kept at ``-O1``)
+     - 146
+     - 90
+   * - ing, run (kept at ``-O1``)
+     - 6
+     - 23
+   * - csr, run (kept at ``-O1``)
+     - 2
+     - 34
+
 3 Features and tests
 ====================
 
@@ -977,6 +1044,16 @@ mutants-top8`` the rows whose test is an 8-port top-level test. Both run in
 selects, so every row runs in CI. A row is killed only by a failed check, an
 assertion or the cycle watchdog of its test. A build error, a crash, a
 wall-clock time-out or a run without a verdict fails the mutant run.
+
+``dv/mutants/run.sh`` copies ``rtl/``, ``dv/``, ``syn/`` and the Makefile
+into a folder of the row, writes the mutant there and runs ``make unit
+NAME=<unit>`` or ``make test-top TOP_PORTS=8 TOP_TESTS=<test>`` in the copy
+with seed 1, under a limit of 1,800 s of wall time. The copy builds with
+the Verilator and C++ options of the CI build that it replaces, so it uses
+the compiler cache of that build. ``make mutants`` and ``make
+mutants-top8`` start only after those builds, and each runs at least two
+copies side by side (``MUTANT_JOBS`` and ``MUTANT_TOP_JOBS``). The copy is
+removed once its verdict is written.
 
 A survivor is counted as proved equivalent when ``dv/mutants/equivalent.tsv``
 names its proof, and as waived when ``dv/mutants/waived.tsv`` holds its
