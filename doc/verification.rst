@@ -208,6 +208,25 @@ one CI run.
      - 2
      - 34
 
+A cold run of ``.ci/run`` before these changes, on a clean clone with an
+empty HOME and an empty compiler cache, took 2,905 s of wall time and 21,462
+processor seconds on 8 cores, and gave 105 passed and 0 failed. Its model
+builds took about 8,600 processor seconds (top16 3,090, top8 1,673,
+plane_smoke 1,151, rsv and rsv_smoke about 400 each) and its runs about
+5,400. The first run of the same release had taken 11,063 processor
+seconds. The plane testbench build that took 1,151 s in the later run took
+565 s in the session of the table above, the same ratio of about two, so
+processor time on this shared virtual machine depends on the load of its
+host. Figures are therefore compared only within one session.
+
+No cold run of ``.ci/run`` has been made with these changes. The time on
+two cores is estimated as half the processor time of a cold run, which
+holds while make keeps both job slots busy. The changes save about 120
+processor seconds at the scale of the table above, about 1 percent of a
+run. The estimate is 91 minutes at the scale of the first run and
+177 minutes at the scale of the later one, so the limit of 90 minutes is
+not shown to be met.
+
 3 Features and tests
 ====================
 
