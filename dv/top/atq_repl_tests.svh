@@ -382,10 +382,22 @@ endtask
 // bits and one payload bit flipped on a last-stage link, so its outlet
 // check finds no identity and the copy is never accounted for. Its twin
 // delivers the cell, and the record stays busy until the record timer
-// frees it, 8,192 to 16,384 slots later. The next pair of a must then
+// frees it, one to two tick periods later. The next pair of a must then
 // wait for a record, exactly once, and still be delivered. PMON_THRESH is
 // raised so that the 16 failures quarantine no plane.
+//
+// The tick period at the reset AGING is 32,768 slots on 8 ports and
+// 524,288 on 16, too long for this run, so the tick is forced for one
+// cycle every 8,192 slots, the period of AGING 1 to 4. The period taken
+// from AGING is checked in the twin unit testbench.
 localparam int RECORD_TICK = 8192;
+
+task automatic pulse_record_tick(longint until_cycle);
+  while (cycle < until_cycle) begin
+    cycles(5 * RECORD_TICK);
+    force_record_release(1);
+  end
+endtask
 
 task automatic test_twin_unid();
   int            a = 1;
@@ -420,8 +432,12 @@ task automatic test_twin_unid();
   // The next pair waits for the record timer
   start = cycle;
   send(a, hot[0], 0, 64, 0);
+  fork
+    pulse_record_tick(cycle + 20 * RECORD_TICK);
+  join_none
   wait_sources_idle(20000);
   wait_flow_empty(a, hot[0], 0, 20 * RECORD_TICK, "twin_unid");
+  disable fork;
   $display("twin_unid: pair after %0d held records delivered in %0d cycles, %0d after the first",
            records, cycle - start, cycle - first);
   if (cycle - first < 5 * RECORD_TICK)
