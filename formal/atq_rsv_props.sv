@@ -417,8 +417,13 @@ module atq_rsv_props #(
             u_rsv.egress_voq_ok[egress*N_PORTS*`ATQ_CLASSES+:N_PORTS*`ATQ_CLASSES] == 0;
       end
 
+      // A registered restore always comes with the registered flush, which
+      // keeps every pick away from the egress that it restores
+      wire [N_PORTS-1:0] restore_ok = ~restore_seen | flush_seen;
+
       always @* begin
         if (!rst) begin
+          a_restore_in_flush : assert (restore_ok == {N_PORTS{1'b1}});
           a_credit_negative_after_cut : assert (negative_ok == {COUNTERS{1'b1}});
           a_credit_matches : assert (matches_ok == {COUNTERS{1'b1}});
           a_held_in_quota : assert (held_ok == {COUNTERS{1'b1}});
