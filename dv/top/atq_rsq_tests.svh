@@ -311,9 +311,11 @@ endtask
 // forced_dr26: a forcing cell overtakes the cell below it
 // --------------------------------------------------------------------------
 // Flow (a, e, 1) has an OTHER quota of SEQ_WINDOW and a backlog of
-// full-size packets. Each round fails one cell x of the flow, so that the
+// one-cell packets. Each round fails one cell x of the flow, so that the
 // window fills with x + 1 to x + SEQ_WINDOW - 1 and cell x + SEQ_WINDOW
-// moves it. Loaded planes let that cell overtake x + SEQ_WINDOW - 1, which
+// moves it. A lost cell inside a longer packet would leave the cells
+// before it open in reassembly, and their credits would stop the flow one
+// cell short of the forcing cell until a timed gap. Loaded planes let that cell overtake x + SEQ_WINDOW - 1, which
 // arrives behind the forcing cell and must be placed, not dropped. Rounds
 // go on until the model has seen such a cell. The model follows every outlet
 // cell of the flow and gives the delivered packets and RSQ_LATE.
@@ -340,8 +342,7 @@ task automatic test_forced_dr26();
   rsq_start();
 
   // Rounds of one loss each, under background load. The flow goes on
-  // until the window has moved past its last failed cell, because the gap
-  // timer is not modelled.
+  // until the window has moved past its last failed cell.
   start      = cycle;
   next_chunk = cycle;
   rsq_arm_loss(a, e);
@@ -354,7 +355,7 @@ task automatic test_forced_dr26();
       rsq_background(a, e, chunk, 0.5, 20);
       next_chunk = cycle + chunk;
     end
-    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 6) send(a, e, 1, 1536, 0);
+    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < window + 8) send(a, e, 1, 64, 0);
     if (!flip_armed && ref_rsq_forced(e) >= flip_done && ref_rsq_behind(e) == 0) begin
       $display("forced_dr26: round %0d at cycle %0d, %0d moves, %0d timed gaps, %0d failed cells",
                rounds, cycle, ref_rsq_forced(e), ref_rsq_gaps(e), flip_done);
@@ -367,7 +368,7 @@ task automatic test_forced_dr26();
   while (ref_rsq_forced(
       e
   ) < flip_done && total_errors() == 0 && cycle - start < 400000) begin
-    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < 6) send(a, e, 1, 1536, 0);
+    if (src[a].backlog() < 2 && ref_flow_pending(a, e, 1) < window + 8) send(a, e, 1, 64, 0);
     cycles(1);
   end
   if (ref_rsq_forced(e) < flip_done)
