@@ -326,18 +326,36 @@ with seed 1.
    * - late_window, forced_stream
      - top level, forced window moves after lost cells, against the
        model's resequencer
-     - late_window passes on both builds; forced_stream passes on 8 ports
-       and fails on 16 ports, where the flow waits for a timed gap that the
-       model does not follow (known issue, section 8)
+     - pass on both builds, with the model following the gap timer of the
+       interface specification (8.1)
    * - forced_dr26
      - top level, a forcing cell ahead of the cell below it, which is
        kept, against the model's resequencer
      - pass on both builds
    * - forced_dr29
      - top level, two flows of one egress move their windows in one slot,
-       each with cells held and none below its new expected number
-     - fails on both builds, because the two forcing cells have not reached
-       the egress in one slot (known issue, section 8)
+       each with cells held and none below its new expected number, the
+       two forcing cells placed in one send slot by the ring arithmetic
+     - pass on both builds, the forcing cells meeting in the second round on
+       8 ports and the first on 16 ports
+   * - forced_dr30
+     - top level, a second forcing cell on plane 1 in the slot of a window
+       move on plane 0, which is kept, then a timed gap over the other lost
+       cell
+     - pass on both builds, the second forcing cell kept
+   * - stale_pair
+     - top level, the twin record tick forced while pairs are in flight,
+       so copies reach their outlets stale
+     - fails on both builds (known issue, section 8)
+   * - aging_worst
+     - top level, pairs behind floods of singles at AGING 16, longest plane
+       residence of a pair against the record timer
+     - pass on both builds, longest residence 180 slots on 8 ports and 234
+       on 16 ports
+   * - half_sent
+     - top level, protected cells whose first copy has left the egress
+       before their second copy is taken, against VOQ_THRESH
+     - @HALF@
    * - late_cell
      - top level, a timed gap skips a slow cell, which arrives late
      - passes on both builds
@@ -379,6 +397,12 @@ forced_dr29 listed. The failure was ``make mutants``, in which M18 survived.
 The atq_rsq unit case settle_skip was added after that run and kills M18
 (section 9). The second run of ``.ci/run``, with that case, gave 105 passed
 and 0 failed with the same listed tests.
+
+The states of forced_stream, forced_dr29, forced_dr30, stale_pair,
+aging_worst and half_sent come from runs of those tests alone (seed 1) after
+the model gained the gap timer, not from ``.ci/run``. stale_pair needs the
+stale-copy rule of design review DR-32, and its known-issue lines give what
+it does on RTL without it.
 
 Three test faults were found and fixed in the previous release. The failover bound
 on failed outlet checks did not allow for COUNT of INJ_CTRL passing zero
