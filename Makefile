@@ -11,12 +11,19 @@ SEED        ?= 1
 JOBS        ?= $(shell nproc)
 CCACHE      ?= $(shell command -v ccache 2>/dev/null)
 
+# Functions of the generated code are cut at CFUNC_SPLIT statements rather
+# than at about 20,000, as the compile time of a function grows faster than
+# its size. The 8-port build compiles 15 percent faster that way and its
+# tests run as fast.
+CFUNC_SPLIT ?= 3000
+
 # Models are verilated here and compiled by a recursive make, so that every
 # C++ compile takes a job slot of the calling make. A make started without
 # job slots compiles with JOBS jobs.
 VFLAGS      := --cc --exe --main --timing --assert -Wall -Wno-fatal \
                --x-assign unique --x-initial unique --timescale 1ns/1ps \
                -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Wno-PINCONNECTEMPTY \
+               --output-split-cfuncs $(CFUNC_SPLIT) \
                +incdir+rtl/include +incdir+dv/include
 
 # The generated model code is compiled at -O1 rather than Verilator's -Os,
