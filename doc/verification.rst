@@ -208,6 +208,27 @@ one CI run.
      - 2
      - 34
 
+Verilator cuts a generated function at ``CFUNC_SPLIT`` statements (3,000)
+instead of about 20,000. Two cold 8-port builds with coverage were made side
+by side in the same session, one compile job each, and three tests were run
+on each, as listed in the following table.
+
+.. list-table:: Processor seconds of the 8-port build by function size
+   :header-rows: 1
+
+   * - Step
+     - About 20,000
+     - 3,000
+   * - Verilator
+     - 159
+     - 155
+   * - C++
+     - 473
+     - 404
+   * - smoke, uniform and regs, runs
+     - 3, 6 and 4
+     - 3, 6 and 4
+
 A cold run of ``.ci/run`` before these changes, on a clean clone with an
 empty HOME and an empty compiler cache, took 2,905 s of wall time and 21,462
 processor seconds on 8 cores, and gave 105 passed and 0 failed. Its model
@@ -219,13 +240,13 @@ seconds. The plane testbench build that took 1,151 s in the later run took
 processor time on this shared virtual machine depends on the load of its
 host. Figures are therefore compared only within one session.
 
-No cold run of ``.ci/run`` has been made with these changes. The time on
-two cores is estimated as half the processor time of a cold run, which
-holds while make keeps both job slots busy. The changes save about 120
-processor seconds at the scale of the table above, about 1 percent of a
-run. The estimate is 91 minutes at the scale of the first run and
-177 minutes at the scale of the later one, so the limit of 90 minutes is
-not shown to be met.
+No cold run of ``.ci/run`` has been made with these changes, and the
+16-port build was not measured with them. The time on two cores is
+estimated as half the processor time of a cold run, which holds while make
+keeps both job slots busy. The measured changes save about 190 processor
+seconds at the scale of the tables above, under 2 percent of a run. The
+estimate is 91 minutes at the scale of the first run and 176 minutes at the
+scale of the later one, so the limit of 90 minutes is not shown to be met.
 
 3 Features and tests
 ====================
