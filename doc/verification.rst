@@ -235,8 +235,8 @@ processor seconds on 8 cores, and gave 105 passed and 0 failed. Its model
 builds took about 8,600 processor seconds (top16 3,090, top8 1,673,
 plane_smoke 1,151, rsv and rsv_smoke about 400 each) and its runs about
 5,400. The first run of the same release had taken 11,063 processor
-seconds. The plane testbench build that took 1,151 s in the later run took
-565 s in the session of the table above, the same ratio of about two, so
+seconds. The plane testbench build took 1,151 s in the later run and 565 s
+in the session of the tables above, about the ratio of the two runs, so
 processor time on this shared virtual machine depends on the load of its
 host. Figures are therefore compared only within one session.
 
@@ -1089,8 +1089,8 @@ wall-clock time-out or a run without a verdict fails the mutant run.
 into a folder of the row, writes the mutant there and runs ``make unit
 NAME=<unit>`` or ``make test-top TOP_PORTS=8 TOP_TESTS=<test>`` in the copy
 with seed 1, under a limit of 1,800 s of wall time. The copy builds with
-the Verilator and C++ options of the CI build that it replaces, so it uses
-the compiler cache of that build. ``make mutants`` and ``make
+the Verilator and C++ options of the CI build of its unit or of the 8-port
+build, so it uses the compiler cache of that build. ``make mutants`` and ``make
 mutants-top8`` start only after those builds, and each runs at least two
 copies side by side (``MUTANT_JOBS`` and ``MUTANT_TOP_JOBS``). The copy is
 removed once its verdict is written.
