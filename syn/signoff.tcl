@@ -21,6 +21,13 @@ foreach corner $::env(CORNERS) {
 }
 
 # ----------------------------------------------------------------------------
+# SRAM macro hold
+# ----------------------------------------------------------------------------
+source [file join [file dirname [info script]] macro_hold.tcl]
+atq_macro_hold_report routed $::env(REPORTS_DIR)/atq_macro_hold.rpt \
+  $::env(REPORTS_DIR)/atq_macro_hold_paths.rpt
+
+# ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 # Every data port must keep a minimum and a maximum delay. They are read from
