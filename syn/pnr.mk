@@ -147,3 +147,19 @@ gate-top-reset: gate-top-netlist $(GATE_BUILD)/sg13g2_stdcell.v
 	@echo "gate-top-reset: compiled in $$(cat $(GATE_BUILD)/top_reset.time)"
 	@dv/scripts/run_test.sh $(GATE_BUILD)/results.txt gate_top_reset $(GATE_BUILD)/top_reset.log \
 	  /usr/bin/time -f '%e s %M KB' vvp -n $(GATE_BUILD)/top_reset.vvp
+
+# ----------------------------------------------------------------------------
+# Module statistics (outside CI)
+# ----------------------------------------------------------------------------
+# Word-level and quickly mapped statistics of one module, for the area
+# account of a unit, for example
+#   make synth-stat STAT_MODULE=atq_twin_lookup STAT_PARAMS="STAGE=3 SPAN=16"
+STAT_MODULE ?= atq_twin_lookup
+STAT_PARAMS ?=
+STAT_SPACE  := $(subst ,, )
+STAT_LABEL  ?= $(STAT_MODULE)$(subst $(STAT_SPACE),,$(addprefix _,$(subst =,,$(STAT_PARAMS))))
+STAT_BUILD  := $(abspath $(BUILD))/stat
+
+.PHONY: synth-stat
+synth-stat:
+	@syn/module_stat.sh $(STAT_BUILD) $(STAT_LABEL) $(STAT_MODULE) $(STAT_PARAMS)
