@@ -115,6 +115,7 @@
 #define ATQ_CONFIG_VERSION_MASK      0x0000FF00u
 
 #define ATQ_CTRL_SCHED_EN            0x00000001u
+#define ATQ_CTRL_SCHED_IDLE          0x00000002u
 
 #define ATQ_TAU_MASK                 0x0000000Fu
 #define ATQ_DEPTH_MASK               0x0000001Fu

@@ -29,6 +29,7 @@ module atq_rsv_chk #(
     input logic                           cfg_sched_en,
     input logic [                    3:0] cfg_tau,
     input logic [  N_PORTS*N_PORTS*2-1:0] table_count_reg,
+    input logic                           sched_idle,
     input logic [          N_PORTS*2-1:0] table_cap_reg,
     input logic [          N_PORTS*5-1:0] pair_send_reg
 );
@@ -63,8 +64,8 @@ module atq_rsv_chk #(
   // --------------------------------------------------------------------------
   // Cells per egress of every target slot, kept apart from the RTL tables
   // --------------------------------------------------------------------------
-  // A table keeps its target slot only while tau is constant, so a tau change
-  // with tables not yet cleared can trip a_target_cap and a_target_planes.
+  // A table keeps its target slot only while tau is constant. A tau change
+  // is accepted only while sched_idle is set, when every table is empty.
   logic [        1:0] target_cells      [ENTRIES] [N_PORTS];
   logic [        1:0] target_cap        [ENTRIES];
   logic [        1:0] slot_picks        [N_PORTS];
@@ -286,6 +287,15 @@ module atq_rsv_chk #(
         "ingresses 0x%0h made more picks in slot %0d than planes in service", picks_over, slot_count
     );
 
+  a_idle_tables_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      sched_idle |-> table_count_reg == '0 && replica_owed == '0)
+  else $error("scheduler idle with a table count or a replica owed");
+
+  a_tau_change_idle :
+  assert property (@(posedge clk) disable iff (rst) $changed(cfg_tau) |-> $past(sched_idle))
+  else $error("tau changed while the scheduler was not idle");
+
   a_target_cap :
   assert property (@(posedge clk) disable iff (rst) grant_over_cap == '0)
   else $error("ingresses 0x%0h granted past the cap of their target slot", grant_over_cap);
@@ -361,6 +371,7 @@ bind atq_rsv atq_rsv_chk #(
     .cfg_sched_en     (cfg_sched_en),
     .cfg_tau          (cfg_tau),
     .table_count_reg  (table_count_reg),
+    .sched_idle       (sched_idle),
     .table_cap_reg    (table_cap_reg),
     .pair_send_reg    (pair_send_reg)
 );

@@ -319,7 +319,7 @@ task automatic test_twin_exhaust();
 
   if (tau != 2) begin
     reg_write(`ATQ_REG_CTRL, 32'h0);
-    cycles(5 * N + 20);
+    wait_sched_idle();
     reg_write(`ATQ_REG_TAU, 32'(tau));
     reg_write(`ATQ_REG_CTRL, 32'h1);
   end
@@ -369,7 +369,7 @@ task automatic test_twin_exhaust();
   reg_write(`ATQ_REG_LAG, 32'd2);
   if (tau != 2) begin
     reg_write(`ATQ_REG_CTRL, 32'h0);
-    cycles(5 * N + 20);
+    wait_sched_idle();
     reg_write(`ATQ_REG_TAU, 32'd2);
     reg_write(`ATQ_REG_CTRL, 32'h1);
   end
@@ -707,7 +707,7 @@ task automatic test_dr14();
   bit          seen;
 
   reg_write(`ATQ_REG_CTRL, 32'h0);
-  cycles(5 * N + 20);
+  wait_sched_idle();
   reg_write(`ATQ_REG_TAU, 32'(N - 2));
   reg_write(`ATQ_REG_CTRL, 32'h1);
   reg_write(`ATQ_REG_PMON_THRESH, 32'd1);
@@ -768,7 +768,7 @@ task automatic test_dr14();
   check_counters();
   reg_write(`ATQ_REG_PMON_THRESH, 32'd4);
   reg_write(`ATQ_REG_CTRL, 32'h0);
-  cycles(5 * N + 20);
+  wait_sched_idle();
   reg_write(`ATQ_REG_TAU, 32'd2);
   reg_write(`ATQ_REG_CTRL, 32'h1);
 endtask

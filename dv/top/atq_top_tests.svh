@@ -36,6 +36,12 @@ task automatic poll_bits(logic [15:0] addr, logic [31:0] mask, logic [31:0] valu
   fail($sformatf("%s: %h & %h never read %h within %0d cycles", what, addr, mask, value, limit));
 endtask
 
+// A TAU write is accepted only once CTRL.SCHED_IDLE is set
+task automatic wait_sched_idle();
+  bit seen;
+  poll_bits(`ATQ_REG_CTRL, 32'h3, 32'h2, 200 * N, "scheduler idle", seen);
+endtask
+
 task automatic expect_reg(logic [15:0] addr, logic [31:0] value, string what);
   logic [31:0] data;
   reg_read(addr, data);

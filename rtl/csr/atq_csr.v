@@ -34,6 +34,7 @@ module atq_csr #(
     input wire [      `ATQ_PLANES-1:0] irq_plane_drained,
     input wire [          N_PORTS-1:0] inj_done,
     input wire [          N_PORTS-1:0] in_flush_done,
+    input wire                         sched_idle,
     input wire [      `ATQ_PLANES-1:0] plane_quarantined,
     input wire [          N_PORTS-1:0] unid_fail,
 
@@ -275,10 +276,11 @@ module atq_csr #(
         end
         `ATQ_REG_CTRL: begin
           rd_word[0] = sched_en_reg;
+          rd_word[1] = sched_idle;
         end
         `ATQ_REG_TAU: begin
           rd_word[3:0] = tau_reg;
-          value_bad = sched_en_reg || s_apb_pwdata[0] || (s_apb_pwdata[3:0] == 4'd0) ||
+          value_bad = sched_en_reg || !sched_idle || s_apb_pwdata[0] || (s_apb_pwdata[3:0] == 4'd0) ||
                       ({1'b0, s_apb_pwdata[3:0]} >= PORTS_5);
         end
         `ATQ_REG_DEPTH: begin

@@ -33,6 +33,7 @@ module atq_rsv #(
     output wire [                        N_PORTS-1:0] pick_valid,
     output wire [            N_PORTS*`ATQ_PORT_W-1:0] pick_dest,
     output wire [                        N_PORTS-1:0] replica_owed,
+    output wire                                       sched_idle,
     input  wire [                    `ATQ_PLANES-1:0] planes_in_service,
     input  wire                                       cfg_sched_en,
     input  wire [                                3:0] cfg_tau,
@@ -510,6 +511,32 @@ module atq_rsv #(
     end
   endgenerate
 
+  // --------------------------------------------------------------------------
+  // Idle for a tau change
+  // --------------------------------------------------------------------------
+  // A table is cleared at most N slot starts after its last pick, so with no
+  // pick for N slot starts, SCHED_EN clear and no replica owed every table is
+  // empty and stays empty. Only then may tau change.
+  localparam QUIET_W = RING_W + 1;
+  localparam [QUIET_W-1:0] QUIET_FULL = N_PORTS[QUIET_W-1:0];
+
+  reg  [QUIET_W-1:0] quiet_reg;
+  reg                sched_idle_reg;
+  wire               any_pick = |pick_valid_w;
+  wire               any_owed = |replica_owed_next || |replica_owed_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quiet_reg      <= {QUIET_W{1'b0}};
+      sched_idle_reg <= 1'b0;
+    end else begin
+      if (any_pick) quiet_reg <= {QUIET_W{1'b0}};
+      else if (slot_start && (quiet_reg != QUIET_FULL)) quiet_reg <= quiet_reg + 1'b1;
+      sched_idle_reg <= !cfg_sched_en && !any_owed && !any_pick && (quiet_reg == QUIET_FULL);
+    end
+  end
+
+  assign sched_idle   = sched_idle_reg;
   assign grant_valid  = grant_valid_reg;
   assign grant_voq    = grant_voq_reg;
   assign grant_pair   = grant_pair_reg;

@@ -89,6 +89,7 @@ module atq_top #(
   // Configuration and status
   // --------------------------------------------------------------------------
   wire                          cfg_sched_en;
+  wire                          sched_idle;
   wire [                   3:0] cfg_tau;
   wire [                   4:0] cfg_depth;
   wire [                  15:0] cfg_class_wt;
@@ -278,6 +279,7 @@ module atq_top #(
       .pick_valid       (pick_valid),
       .pick_dest        (pick_dest),
       .replica_owed     (replica_owed),
+      .sched_idle       (sched_idle),
       .sched_valid      (sched_valid),
       .sched_two        (sched_two),
       .sched_voq_a      (sched_voq_a),
@@ -858,6 +860,7 @@ module atq_top #(
       .irq_plane_drained(irq_plane_drained),
       .inj_done         (inj_done),
       .in_flush_done    (in_flush_done),
+      .sched_idle       (sched_idle),
       .plane_quarantined(plane_quarantined),
       .unid_fail        (unid_fail),
       .flush_req        (flush_req),

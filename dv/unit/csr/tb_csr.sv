@@ -99,6 +99,9 @@ module tb_csr;
   logic [         1:0] plane_drained_drive = '0;
   logic [       N-1:0] inj_done_drive = '0;
   logic [       N-1:0] in_flush_done = '0;
+  logic                sched_en_out;
+  logic                sched_busy = 1'b0;
+  wire                 sched_idle = !sched_en_out && !sched_busy;
   logic [       N-1:0] flush_done = '0;
   logic [       N-1:0] unid_drive = '0;
 
@@ -152,11 +155,12 @@ module tb_csr;
       .irq_plane_drained(plane_drained_drive),
       .inj_done         (inj_done),
       .in_flush_done    (in_flush_done),
+      .sched_idle       (sched_idle),
       .plane_quarantined(plane_quarantined),
       .unid_fail        (unid_fail),
       .flush_req        (flush_req),
       .flush_done       (flush_done),
-      .cfg_sched_en     (),
+      .cfg_sched_en     (sched_en_out),
       .cfg_tau          (),
       .cfg_depth        (),
       .cfg_class_wt     (),
@@ -399,7 +403,7 @@ module tb_csr;
   task automatic test_fields();
     // Global fields, with every unlisted bit written as one
     wr(CTRL, 32'hFFFF_FFFE);
-    rd(CTRL, 32'h0);
+    rd(CTRL, 32'h2);
     wr(TAU, 32'hFFFF_FFF6);
     rd(TAU, 32'd6);
     wr(DEPTH, 32'hFFFF_FFF0);
@@ -504,7 +508,12 @@ module tb_csr;
     // Tau and depth only while the scheduler is stopped
     reject(TAU, 32'd4, 32'd2);
     reject(DEPTH, 32'd8, 32'd4);
+    sched_busy = 1'b1;
     wr(CTRL, 32'h0);
+    rd(CTRL, 32'h0);
+    reject(TAU, 32'd4, 32'd2);
+    sched_busy = 1'b0;
+    rd(CTRL, 32'h2);
     reject(TAU, 32'd3, 32'd2);
     reject(TAU, 32'd0, 32'd2);
     reject(TAU, 32'd15, 32'd2);
@@ -922,7 +931,7 @@ module tb_csr;
     wr(CTRL, 32'h0);
     reset_during_access(CTRL, 1'b0, 32'h0, 1'b0, 1'b1, 32'h1);
     reset_during_access(CTRL, 1'b1, 32'h0, 1'b0, 1'b0, 32'h0);
-    rd(CTRL, 32'h0);
+    rd(CTRL, 32'h2);
     first_cycle_access(ID, 32'h41545153);
     first_cycle_access(CTRL, 32'h1);
     first_cycle_access(counter_reg(3, 5), 32'h0);
