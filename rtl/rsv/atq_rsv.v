@@ -496,12 +496,11 @@ module atq_rsv #(
     end else begin
       if (any_pick) quiet_reg <= {QUIET_W{1'b0}};
       else if (slot_start && (quiet_reg != QUIET_FULL)) quiet_reg <= quiet_reg + 1'b1;
-      sched_idle_reg <= !cfg_sched_en && !(|replica_owed) && !any_pick &&
-                        (quiet_reg == QUIET_FULL);
+      sched_idle_reg <= !cfg_sched_en && !(|replica_owed) && !any_pick && (quiet_reg == QUIET_FULL);
     end
   end
 
-  assign sched_idle = sched_idle_reg;
+  assign sched_idle  = sched_idle_reg;
 
   // Grants leave in the pick cycle itself, because the ingress must show
   // their effect two cycles later for the next pick.
