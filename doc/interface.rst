@@ -295,8 +295,9 @@ a place in the cell buffer, from its first beat until the place is freed.
 A cell of a pair grant is taken twice. It stops being queued when its first
 copy is taken, and it is then half sent until its second copy is taken.
 A half-sent cell keeps its place, but it no longer counts against either
-threshold, and its second copy never does. An ingress holds at most 24
-half-sent cells.
+threshold, and its second copy never does. An ingress holds at most 14
+half-sent cells, because each of them still owes one cell to the pair-send
+count of 6.2.
 
 The following table gives the event at which a cell stops counting against
 the thresholds and the event that frees its place.
@@ -333,7 +334,7 @@ it changes VOQ_THRESH or CLASS_THRESH. The sum over the four classes of the
 smaller of VOQ_THRESH and CLASS_THRESH of the class must not exceed 256
 cells, a quarter of the cell buffer, so the four VOQs of one egress never
 hold more than 256 queued cells. With the half-sent cells, one egress holds
-at most 280 places and at least 744 stay open to the other egresses.
+at most 270 places and at least 754 stay open to the other egresses.
 VOQ_THRESH and every CLASS_THRESH must also be at least 24, the cells of a
 1536-byte packet, or such a packet can never be admitted. The reset values
 of section 9.1 keep the rule. The registers accept values that break it.
@@ -482,8 +483,9 @@ Each ingress counts its outstanding pair sends. A pair grant adds two, and
 every send-schedule cell of a pair grant or replica pick subtracts one when
 ``atq_dc`` takes it, whether the cell is then sent, discarded by a flush or
 used as a void send slot (8.4). A class 0 VOQ is a candidate for a pair grant
-only while this count is at most 12. The limit keeps at most 15 protected
-cells half sent when a first copy waits for a twin record, so at least one
+only while this count is at most 12. The count therefore never exceeds 14,
+which keeps at most 14 protected cells half sent when a first copy waits
+for a twin record, so at least one
 of the 16 records belongs to a pair with both copies in the planes and will
 be released. Without it, a first copy waiting for a record could block the
 send slots of the second copies that hold every record.
