@@ -17,7 +17,15 @@ was built. Their fixes change the architecture, and cases DR-25 to DR-27
 were found by an independent review of those fixes, made from the
 requirements and the specification alone. Cases DR-28 to DR-34 were found
 by a second such review of the forced window move of the resequencer (DR-26
-and DR-27). Each fault, its fix and the test or run that
+and DR-27). Case DR-35 was found from a measurement, and DR-36 by working
+the plane residence bound against the twin record timer. Cases LR-1 to LR-4
+were found by an independent review of the direction of a redesign of the
+protected-class scheduling, and R1-1 to R1-10 by a review of that rule as
+written, together with the admission and flush rules, both made from the
+requirements and the specification alone. The rule is not in this release
+because of R1-1 to R1-3. Cases R2-1 to R2-11 were found by such a review of
+the twin record timer, the stale copy rule and the second forcing cell
+(DR-30, DR-32, DR-36). Each fault, its fix and the test or run that
 covers it are listed below. The status column says whether that test runs
 today.
 
@@ -342,16 +350,18 @@ The findings are listed in the following table.
        forced_dr29 has not yet brought the two forcing cells into one slot
        and is listed in the README
    * - DR-30
-     - Cells 100 and 105 of a flow are lost and 101 to 104 and 106 to 163
-       are held. Cell 164 on plane 0 forces a move to 101, and 165 on plane
-       1 in the same slot is a second forcing cell and is dropped, although
-       after the move it fits the window. In the other plane order both are
-       kept.
+     - Cells 100 and 105 of a flow are lost and 101 to 104 and 106 to 163 are
+       held. Cell 164 on plane 0 forces a move to 101, and 165 on plane 1 in
+       the same slot is a second forcing cell and is dropped, although after
+       the move it fits the window. In the other plane order both are kept.
      - medium
-     - Not fixed. A second forcing cell should wait in the store and be
-       handled again as an arrival when the forced release ends.
-     - None yet
-     - open, listed in the README
+     - A good cell of the forced flow beyond the window above the current
+       target moves the target, and the held and parked cells below the new
+       target are released in order (interface specification 8.1).
+     - atq_rsq unit case forced_dr30 in both plane orders; top-level
+       forced_dr30
+     - fixed; forced_dr30 passes (make unit NAME=rsq, 16 and 8 ports) and
+       top-level forced_dr30 passes on 8 ports (make test-top)
    * - DR-31
      - The completion count of an egress flush (interface 8.4) counts the
        cells granted and the cells that left an outlet, not the cells still
@@ -371,34 +381,326 @@ The findings are listed in the following table.
    * - DR-32
      - Both copies of a protected cell outlive the twin record timer and are
        eliminated as stale at their outlets. An eliminated copy arms no gap
-       timer, and under the default quotas (PROT 28) the flow can never send
-       a cell SEQ_WINDOW ahead, so its later cells stay held until an egress
-       flush. This needs a plane residence above 8,192 slots, which the
-       bound of interface 7.1 allows for AGING above 4 at 16 ports.
+       timer, and under the default quotas the flow can never send a cell
+       SEQ_WINDOW ahead, so its later cells stay held until an egress flush.
      - medium
-     - Not fixed. A stale elimination should arm the gap timer of its flow
-       as a failed cell does.
-     - None yet
-     - open, listed in the README
+     - A stale copy is decided by its sequence number. It is kept as a good
+       cell when it is at or ahead of the expected number and its number is
+       neither held nor parked, and eliminated otherwise, so the first stale
+       copy delivers the cell (interface specification 7.5, 8.1). The record
+       timer also takes its period from AGING (DR-36), so a copy becomes
+       stale only through a fault.
+     - atq_rsq unit cases stale_first, stale_released, stale_held,
+       both_stale, stale_behind and stale_parked; top-level stale_pair, which
+       forces the record timer tick with pairs in the planes
+     - fixed; the unit cases pass (make unit NAME=rsq, 16 and 8 ports) and
+       stale_pair passes on 8 ports (make test-top)
    * - DR-33
-     - Interface 8.1 says that a flow is not stepped in the cycle in which
-       one of its cells is handled, and also that a release step and an
-       arrival of the same flow in one cycle take the step first. The two
-       give different outcomes for a cell that a timed gap skips in that
-       cycle.
+     - Interface 8.1 said both that a flow is not stepped in the cycle in
+       which one of its cells is handled and that a release step and an
+       arrival of the same flow in one cycle take the step first.
      - low
-     - Not fixed. One of the two rules should be kept in the text, the one
-       that the RTL and the C model follow.
-     - None yet
-     - open
+     - The rule that the RTL follows is kept: a flow is not stepped in the
+       cycle in which its cell is handled or in its lookup cycle (interface
+       specification 8.1).
+     - atq_rsq checker assertions on the step and arrival cycles
+     - fixed in the text; the checker runs in the atq_rsq unit testbench
    * - DR-34
-     - The park store has no stated capacity or content, and RSQ_LATE also
-       counts good cells dropped ahead of the window (DR-29, DR-30), which
-       the register description does not say.
+     - The park store had no stated capacity or content, and RSQ_LATE also
+       counts good cells dropped ahead of the window, which the register
+       description did not say.
      - low
-     - Not fixed. Credits bound the store to 32 entries at 16 ports and 64
-       at 8 ports. Both facts should be stated in interface 8.1 and 9.1.
-     - None yet
+     - Interface 8.1 states the store's capacity (SEQ_WINDOW entries, at most
+       SEQ_WINDOW / 2 in use) and that RSQ_LATE includes good cells dropped
+       ahead of the window.
+     - none (text)
+     - fixed in the text
+   * - DR-35
+     - A cell of a pair grant whose first copy has left while its second copy
+       waits for a replica pick at a congested egress still counted against
+       VOQ_THRESH and CLASS_THRESH. m_hotspot (16 ports, seed 1) dropped a
+       packet at port 6 for the VOQ threshold that the model did not allow.
+     - medium
+     - Interface 5.1 states when every kind of cell stops counting and when
+       its place is freed. A cell of a pair grant stops counting when its
+       first copy is taken, and atq_ing follows it.
+     - atq_ing checker assertions a_queued_listed, a_ungranted_listed,
+       a_class_sum, a_kept_listed and a_idle_counts_zero in every unit and
+       top-level test; drained-count check of the atq_ing unit testbench;
+       top-level half_sent; m_hotspot
+     - fixed; the unit testbench, half_sent and m_hotspot on 8 ports pass.
+       m_hotspot has not been run again on 16 ports
+   * - DR-36
+     - The twin record timer released a record after 8,192 to 16,384 slots,
+       while the plane residence bound of interface 7.1 exceeds 8,192 slots
+       for AGING above 4 on 16 ports and above 10 on 8 ports. At the reset
+       AGING of 16 a copy could outlive its record and be looked up in a
+       record of a later pair.
+     - high
+     - The tick period is taken from AGING by a constant table, always above
+       the residence bound, and AGING is limited to 1 to 20 with larger
+       writes clamped. A raise applies to the timer at once and a lowering
+       after a whole period of the larger value (interface specification 7.1,
+       7.5, 9.1).
+     - twin_smoke cases on the period at the largest AGING; atq_twin checker
+       assertion that no record is released while one of its copies is in a
+       plane; top-level aging_worst
+     - fixed; twin_smoke, the checker and aging_worst pass on 8 ports
+   * - LR-1
+     - A protected allowance of its own starves the other parity. At 16 ports
+       and tau 2 the odd ingresses send only protected traffic to egress 0
+       and ingress 2 sends class 1 there. The odd ingresses exhaust and
+       reload their protected allowance together, no table reaches ingress 2
+       below the cap, its class 1 demand keeps the shared allowance of egress
+       0 from reloading, and classes 1 to 3 of every other ingress stop
+       there.
+     - high
+     - Class 0 is charged to the shared allowance and alone may overdraw it
+       to a programmable floor, and a reload adds the weight allowance,
+       capped, instead of setting it.
+     - atq_rsv unit testbench, this case on one plane and on two, with a
+       stated grant bound for every ingress and class with demand
+     - open; the protected-class rule is not in this release (R1-1 shows that
+       the overdraw rule as written starves classes 1 to 3 of the overdrawing
+       ingress)
+   * - LR-2
+     - The class round robin splits a protected packet's grants. With weights
+       8, 4, 2, 2 and three class 0 counts left, three pair grants go out,
+       classes 1 to 3 take the next eight picks, and the rest of the packet
+       follows four slots later. Two protected packets of one ingress to
+       different egresses alternate through the class 0 pointer.
+     - high
+     - Class 0 is charged once per packet in the round robin, and its VOQ
+       pointer is held on a packet until its last cell is granted.
+     - m_latency per-step figures (make sched-probe, make measure); atq_rsv
+       unit case with two protected packets to two egresses
+     - open; the protected-class rule is not in this release (R1-3 shows that
+       the hold as written delays protected traffic to idle egresses)
+   * - LR-3
+     - A lower integer cap for unprotected grants is a cap of 1 on two planes
+       and 0 on one. Two ingresses sending class 1 to one egress at 70
+       percent each get 80 percent of line rate, and a quarantine stops all
+       unprotected traffic.
+     - medium
+     - Fractional precedence, for example the last unit of an entry kept for
+       class 0 from the first N/2 reservers of a table, off with one plane.
+     - m_load85, m_hotspot and m_failover at full length on the final rule
+     - open; the protected-class rule is not in this release (R1-2 and R1-5
+       show faults in the precedence rule as written)
+   * - LR-4
+     - Wording the table invariant as planes in service contradicts DR-12. A
+       table cleared with cap 2 takes a pair, a plane is quarantined, the
+       next reserver grants a single, and the slot carries two cells with one
+       plane in service.
+     - low
+     - The invariant keeps the requirements' wording: no table grants more
+       cells to an egress than the cap set when it was cleared, and a
+       quarantine in the middle of a table's round leaves its cap.
+     - atq_rsv table proof (make formal) and the a_target_cap assertion of
+       the atq_rsv checker, with quarantine in mid-traffic (top-level
+       failover)
+     - fixed in the text of interface 6.1; the proof and the checker pass
+   * - R1-1
+     - Under the proposed overdraw rule a class 0 debt is never repaid while
+       another ingress keeps demand. At 8 ports and tau 2, ingress 1 sends
+       class 0 and class 1 to egress 2 and ingress 0 sends class 1 there.
+       After the first reload ingress 1's allowance cycles between 8 and -24
+       through class 0 alone, and its class 1 gets no grant in 4,000 slots.
+     - high
+     - While the allowance of (i, e) is at or below zero, class 0 of (i, e)
+       stays a candidate only while classes 1 to 3 of (i, e) have no demand.
+     - directed 8-port atq_rsv case against the model; assertion that no
+       allowance stays below zero across two reloads while classes 1 to 3
+       have demand
+     - open; the protected-class rule is not in this release
+   * - R1-2
+     - The proposed precedence rule locks an ingress's own classes 1 to 3 out
+       of the only table position where it finds room. At 16 ports, tau 2,
+       PROT_RESERVERS 8, the odd ingresses overload egress 5 with one-cell
+       protected packets and ingress 1 also sends class 1 there. Class 1 gets
+       no grant in 4,000 slots.
+     - high
+     - The room for classes 1 to 3 is not reduced while the ingress's own
+       class 0 VOQ for that egress is a candidate.
+     - directed 16-port atq_rsv case against the model
+     - open; the protected-class rule is not in this release
+   * - R1-3
+     - The proposed protected hold does not give way while its egress is
+       congested in the tables, so protected traffic of the same ingress to
+       an idle egress waits up to 187 slots.
+     - high
+     - The hold also gives way at any pick where its VOQ is a candidate but
+       the table's count for its egress is at the room.
+     - directed test of protected latency to the idle egress against a stated
+       bound
+     - open; the protected-class rule is not in this release
+   * - R1-4
+     - The admission thresholds let a stalled egress take the class space of
+       the others. With VOQ_THRESH 64 and CLASS_THRESH 64, a stalled egress 3
+       holds 48 queued class 1 cells, and every 24-cell class 1 packet to an
+       idle egress is dropped for the class threshold.
+     - medium
+     - Not fixed. Interface 5.1 should require every CLASS_THRESH to be at
+       least VOQ_THRESH + 24 and state how many stalled egresses a setting
+       tolerates.
+     - admission test with one and three stalled egresses and traffic of the
+       same class to another egress
+     - open
+   * - R1-5
+     - The unit count of the proposed precedence rule holds only when
+       gcd(tau, N) is 2. At 16 ports, tau 8 and PROT_RESERVERS 12, eight
+       ingresses are always first reservers and get 1 unit per slot, below
+       line rate.
+     - medium
+     - State the count as 2 - k/m with m = N / gcd(tau, N), and limit
+       PROT_RESERVERS.
+     - register test of the rejections; single-flow line-rate test for every
+       accepted tau
+     - open; the protected-class rule is not in this release
+   * - R1-6
+     - The class pointer rule "p stays on the chosen class" is ambiguous when
+       the class at p is not eligible, and the stated wait bound for a class
+       0 packet fails under one reading.
+     - medium
+     - Define p exactly and state the wait bound as 2(w1 + w2 + w3).
+     - model cross-check with classes made ineligible at random picks
+     - open; the present RTL and model agree bit-exactly, and the text is to
+       be made exact with the protected-class rule
+   * - R1-7
+     - An egress flush falls between a pair grant and its first fetch. The
+       replica's void send slot was named neither in the flush count of 8.4
+       nor in the pair-send count of 6.2, so OUT_FLUSH could stay set and the
+       pair-send count could keep one per such pair.
+     - medium
+     - The RTL already counts the void slot in both, and interface 6.2 and
+       8.4 now say so.
+     - flush_smoke and dc_smoke 16-round void-slot cases; atq_dc checker
+       assertions a_void_slot_no_fetch and a_void_slot_reported
+     - passes (make unit NAME=flush_smoke, make unit NAME=dc_smoke)
+   * - R1-8
+     - SCHED_EN is cleared while replicas are owed. Replica picks go on, and
+       a TAU write N slots later is accepted while tables still hold counts,
+       so three cells of one egress fall in one send slot.
+     - medium
+     - A TAU write is accepted only while CTRL.SCHED_IDLE is set, that is
+       SCHED_EN clear, no replica owed and N slot starts since the last pick
+       (interface specification 6.2, 9.1).
+     - atq_rsv checker assertions a_idle_tables_empty and a_tau_change_idle;
+       unit csr case with the scheduler busy; top-level tests that change tau
+       wait for SCHED_IDLE
+     - fixed; make unit NAME=csr passes, and the top-level tests that change
+       tau pass on 8 ports
+   * - R1-9
+     - The bound on half-sent cells was given as 24 in 5.1 and 15 in 6.2,
+       while the pair-send limit gives 14.
+     - low
+     - One bound of 14 is stated in 5.1 and 6.2, with the place figures 270
+       and 754.
+     - atq_ing checker assertion on the kept table
+     - fixed in the text
+   * - R1-10
+     - The order of a flush restore clearing the protected hold and a grant
+       setting it in the same cycle is not stated.
+     - low
+     - State that a hold written by a grant in the restore cycle is kept.
+     - directed test with a restore timed to a class 0 grant
+     - open; the protected-class rule is not in this release
+   * - R2-1
+     - A window move leaves the lost count unchanged (DR-28). In the DR-30
+       case the count stays at 1 after the gap at 105 is declared, so the
+       flow stays armed, and a later fault-free cell delayed beyond GAP_AGE
+       is skipped and dropped as late.
+     - medium
+     - Not fixed. At a move the count could become max(count - skipped,
+       min(count, free window positions below s)).
+     - DR-30 directed test that checks the lost count after each move and
+       gap, followed by a delayed fault-free cell
+     - open
+   * - R2-2
+     - The text gives no release for a move that takes effect at once when
+       the new expected number is already held.
+     - medium
+     - Not fixed. State that the run at the new expected number is released
+       in ordinary steps.
+     - single loss, full window, one forcing cell, then no traffic
+     - open; not checked against the RTL
+   * - R2-3
+     - A loss with no identity is not counted in any flow's lost count. Cell
+       100 is lost with no identity and 110 with a known identity, the gap at
+       100 takes the count to zero, and 110 never gets a timer.
+     - medium
+     - Not fixed. An unknown-flow failure could set a per-flow flag that
+       keeps the flow armed and absorbs the first number its next gap skips.
+     - directed test with a no-identity failure at 100 and a known failure at
+       110
+     - open
+   * - R2-4
+     - Both copies of a pair fail in one cycle, or the first copy fails in
+       the send slot of a second copy that is cancelled for a plane out of
+       service. If each event reads the record as it stood before the other,
+       neither arms the gap timer.
+     - medium
+     - Whichever event accounts for the last copy of a pair in which neither
+       copy passed makes it a sole-copy discard, once.
+     - twin_smoke cases for both orders
+     - see the status in the README known issues
+   * - R2-5
+     - A stale copy whose record was reused by a later pair updates that
+       pair's record through its moves and verdicts, which can lead to the
+       later pair's copy being dropped for lag or eliminated with no timer.
+     - medium
+     - Not fixed. Tag each copy with a generation bit and ignore updates with
+       a mismatched tag. With the record timer of DR-36 a copy becomes stale
+       only through a sideband fault that decodes to a live pair.
+     - top-level test with a sideband error that decodes to a live pair
+     - open
+   * - R2-6
+     - A third forcing cell arrives while a parked cell already waits for the
+       position it would be parked at, and the text allows two outcomes.
+     - low
+     - Not fixed. The drop as a lost cell should take precedence, with the
+       target still moved.
+     - directed atq_rsq case in both plane orders
+     - open
+   * - R2-7
+     - A stale duplicate that stays more than 32,768 slots in a plane looks
+       ahead of the window after the sequence wraps and is delivered again.
+       The residence bound allows this from AGING 8 on 16 ports.
+     - low
+     - Not fixed. Eliminate a stale copy whose timestamp is 2^15 or more
+       slots old.
+     - formal or directed test
+     - open
+   * - R2-8
+     - The only remaining copy of a cell, stale and behind the expected
+       number, counts in RSQ_ELIM, so the loss is not visible to software.
+     - low
+     - Not fixed. A counter of its own for eliminated stale copies.
+     - counter check in the stale tests
+     - open
+   * - R2-9
+     - A write of 0 to AGING was not covered by the record timer table.
+     - low
+     - A write of 0 sets 1.
+     - csr unit case writing 0, 21 and 255
+     - see the status in the README known issues
+   * - R2-10
+     - If a raise of AGING were compared with the register rather than the
+       timer's own copy, alternating writes of 19 and 20 would restart the
+       period each time and a leaked record would never be released.
+     - low
+     - A raise is compared with the timer's own copy of AGING.
+     - twin_smoke case with alternating writes
+     - see the status in the README known issues
+   * - R2-11
+     - A link that corrupts both CRC and sideband can leak all 16 records of
+       one ingress before its plane is quarantined, when PMON_THRESH is 16 or
+       more. Its protected pairs then wait for the record timer, up to 66 ms
+       at the reset AGING on 16 ports.
+     - medium
+     - Not fixed. When a plane out of service becomes empty, every copy still
+       recorded on it is treated as failed.
+     - plane monitor test that corrupts a link until quarantine
      - open
 
 3 Status
