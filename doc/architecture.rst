@@ -1134,10 +1134,18 @@ ports, seed 1).
        from reloading, which stops classes 1 to 3 of every other ingress
        there (design review DR-25).
 
-A protected class needs an allowance of its own, reloaded among the
-ingresses with class 0 demand, to keep the parity fairness that the shared
-allowance gives, and a bound on the picks it takes ahead of the other
-classes. Neither is built.
+An allowance of its own for class 0 was rejected before it was built
+(design review LR-1). A third rule was then written and built outside this
+release. Class 0 was charged to the shared allowance and could overdraw it
+to a floor, a protected packet held class 0 of its ingress until its last
+cell was granted, and classes 1 to 3 left the last unit of an egress to
+class 0 in the first reservers of a table. A scheduler-only run of the
+reference model under the m_latency traffic put its 99.9th percentile near
+550 cycles, about 500 with a packet admitted at its first cell, still above
+the target. An independent review then found that the overdraw, the
+precedence and the hold each starve a class or an egress (design review
+R1-1 to R1-3), so the rule was withdrawn, and the shipped rule is still that
+of the Interface Specification (6.2, 6.3).
 
 5 Sharing of a congested egress
 ===============================
