@@ -1140,9 +1140,9 @@ release. Class 0 was charged to the shared allowance and could overdraw it
 to a floor, a protected packet held class 0 of its ingress until its last
 cell was granted, and classes 1 to 3 left the last unit of an egress to
 class 0 in the first reservers of a table. A scheduler-only run of the
-reference model under the m_latency traffic put its 99.9th percentile near
-550 cycles, about 500 with a packet admitted at its first cell, still above
-the target. An independent review then found that the overdraw, the
+reference model under the m_latency traffic, a probe that is not part of
+this release, still put its 99.9th percentile well above the target, also
+with a packet admitted at its first cell. An independent review then found that the overdraw, the
 precedence and the hold each starve a class or an egress (design review
 R1-1 to R1-3), so the rule was withdrawn, and the shipped rule is still that
 of the Interface Specification (6.2, 6.3).
