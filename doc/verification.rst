@@ -229,6 +229,59 @@ on each, as listed in the following table.
      - 3, 6 and 4
      - 3, 6 and 4
 
+Every unit testbench was then built and run with both changes in one cold
+``make test-units JOBS=3`` of the same session, at a load average near 17,
+and all 13 passed. The builds took the processor seconds of the following
+table, against 932 s before for the seven units measured both ways (common,
+csr, dc_smoke, egress_smoke, flush_smoke, ing and plane_smoke), which took
+414 s after.
+
+.. list-table:: Processor seconds of the unit testbenches with both changes
+   :header-rows: 1
+
+   * - Unit
+     - Verilator and C++
+     - Run
+   * - common
+     - 13
+     - 0
+   * - csr
+     - 43
+     - 1
+   * - dc_smoke
+     - 20
+     - 0
+   * - egress_smoke
+     - 21
+     - 0
+   * - flush_smoke
+     - 12
+     - 0
+   * - ing
+     - 67
+     - 4
+   * - pmon_smoke
+     - 23
+     - 0
+   * - plane_smoke
+     - 238
+     - 7
+   * - rsq
+     - 77
+     - 11
+   * - rsv
+     - 122
+     - 14
+   * - rsv_smoke
+     - 127
+     - 10
+   * - se
+     - 16
+     - 0
+   * - twin_smoke
+     - 49
+     - 0
+
 A cold run of ``.ci/run`` before these changes, on a clean clone with an
 empty HOME and an empty compiler cache, took 2,905 s of wall time and 21,462
 processor seconds on 8 cores, and gave 105 passed and 0 failed. Its model
@@ -243,10 +296,13 @@ host. Figures are therefore compared only within one session.
 No cold run of ``.ci/run`` has been made with these changes, and the
 16-port build was not measured with them. The time on two cores is
 estimated as half the processor time of a cold run, which holds while make
-keeps both job slots busy. The measured changes save about 190 processor
-seconds at the scale of the tables above, under 2 percent of a run. The
-estimate is 91 minutes at the scale of the first run and 176 minutes at the
-scale of the later one, so the limit of 90 minutes is not shown to be met.
+keeps both job slots busy. The measured steps save about 590 processor
+seconds at the scale of the tables above (518 in the seven units and 69 in
+the 8-port build), and the first run was made at about that scale. The
+estimate is therefore 87 minutes on two cores, against 92 minutes before.
+At the scale of the later run it is 169 minutes. The limit of 90 minutes is
+met by the estimate only at the scale of the first run and has not been
+shown by a run.
 
 3 Features and tests
 ====================
