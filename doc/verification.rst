@@ -165,9 +165,11 @@ at least two copies side by side, and the C++ compiles of every copy take
 job slots of the same make. A copy compiles only the generated files that
 its mutant changes, because the compiler cache of the run already holds the
 others. M02 changes one and M39 two of the 257 generated files of the 8-port
-model. One of the 165 compiles of the M44 copy missed the cache, and its C++
-took 12 processor seconds against 501 for the whole plane testbench, so a
-copy costs mostly its Verilator step and its run.
+model. With the options below, 2 of the 300 compiles of the M39 copy missed
+the cache of its 8-port build, and its C++ took 8 processor seconds against
+101 for its Verilator step and 404 for the whole build. The copies of M04 and
+M44 missed the cache once each. A copy therefore costs mostly its Verilator
+step and its run.
 
 The builds and runs that were measured at both optimization levels are
 listed in the following table. They were taken in one session, on a cold
