@@ -165,9 +165,10 @@ at least two copies side by side, and the C++ compiles of every copy take
 job slots of the same make. A copy compiles only the generated files that
 its mutant changes, because the compiler cache of the run already holds the
 others. M02 changes one and M39 two of the 257 generated files of the 8-port
-model. With the options below, 2 of the 300 compiles of the M39 copy missed
-the cache of its 8-port build, and its C++ took 8 processor seconds against
-101 for its Verilator step and 404 for the whole build. The copies of M04 and
+model. With functions cut at 3,000 statements (below), 2 of the 300
+compiles of the M39 copy missed the cache of its 8-port build, and its C++
+took 8 processor seconds against 101 for its Verilator step and 404 for the
+whole build. The copies of M04 and
 M44 missed the cache once each. A copy therefore costs mostly its Verilator
 step and its run.
 
