@@ -64,14 +64,14 @@ all: lint test elab
 
 # The checks of continuous integration share the job slots of one make, so
 # that the builds and runs overlap. Make starts the goals in the order given.
-# The two top-level builds come first, as they take longest, and the mutant
-# copies follow them, because each set runs as a chain of copies after its
-# builds. Lint, elaboration and the proofs of mutants fill the last slots.
+# The two top-level builds come first, as they take longest, then the proofs,
+# some of which take several minutes each, and the mutant sets, each a chain
+# of copies after its builds. The short test runs fill the last slots.
 # Coverage is read from the data that the unit and 8-port runs leave, once
 # every run has ended. The verdict lines of every test, proof and coverage
 # check are counted once at the end.
-CI_GOALS := test-top16 top-build-8 mutants mutants-top8 test-top8 test-units formal-ci \
-            mutant-equiv lint elab
+CI_GOALS := test-top16 top-build-8 formal-ci mutants mutants-top8 mutant-equiv lint elab \
+            test-top8 test-units
 
 ci: | $(BUILD)
 	@rm -f $(RESULTS)

@@ -159,8 +159,9 @@ model is therefore 186 MB of C++ with 67,848 coverage points, for a run of
 about 6 processor seconds at ``-O1``.
 
 ``make ci`` starts its goals in the order of ``CI_GOALS``: the 16-port and
-8-port builds, the unit builds and the two mutant sets, the top-level and
-unit runs, the proofs, and then lint and elaboration. Each mutant set runs
+8-port builds, the proofs, the unit builds and the two mutant sets, lint and
+elaboration, and then the top-level and unit runs, which are short and fill
+the last job slots. Each mutant set runs
 at least two copies side by side, and the C++ compiles of every copy take
 job slots of the same make. A copy compiles only the generated files that
 its mutant changes, because the compiler cache of the run already holds the
