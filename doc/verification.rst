@@ -161,17 +161,16 @@ about 6 processor seconds at ``-O1``.
 ``make ci`` starts its goals in the order of ``CI_GOALS``: the 16-port and
 8-port builds, the proofs, the unit builds and the two mutant sets, lint and
 elaboration, and then the top-level and unit runs, which are short and fill
-the last job slots. Each mutant set runs
-at least two copies side by side, and the C++ compiles of every copy take
-job slots of the same make. A copy compiles only the generated files that
-its mutant changes, because the compiler cache of the run already holds the
-others. M02 changes one and M39 two of the 257 generated files of the 8-port
-model. With functions cut at 3,000 statements (below), 2 of the 300
-compiles of the M39 copy missed the cache of its 8-port build, and its C++
-took 8 processor seconds against 101 for its Verilator step and 404 for the
-whole build. The copies of M04 and
-M44 missed the cache once each. A copy therefore costs mostly its Verilator
-step and its run.
+the last job slots. Each mutant set runs at least two copies side by side,
+and the C++ compiles of every copy take job slots of the same make. A copy
+compiles only the generated files that its mutant changes, because the
+compiler cache of the run already holds the others. With functions cut at
+about 20,000 statements, M02 changes one and M39 two of the 257 generated
+files of the 8-port model. With functions cut at 3,000 statements (below),
+2 of the 300 compiles of the M39 copy missed the cache of its 8-port build,
+and its C++ took 8 processor seconds against 101 for its Verilator step and
+404 for the whole build. The copies of M04 and M44 missed the cache once
+each. A copy therefore costs mostly its Verilator step and its run.
 
 The builds and runs that were measured at both optimization levels are
 listed in the following table. They were taken in one session, on a cold
