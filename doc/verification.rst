@@ -285,6 +285,13 @@ csr, dc_smoke, egress_smoke, flush_smoke, ing and plane_smoke), which took
      - 49
      - 0
 
+With functions cut at 3,000 statements, the plane testbench build took 332
+processor seconds at ``-O1``, including the Verilator runtime files, and ran
+in 2 s. It took 238 s at ``-O0`` in the unit run above, where the runtime
+files came from the cache, and ran in 7 s. It stays at ``-O0``, because the
+build is made once per run and the testbench is run four times, once in the
+CI set and once for each of its three mutant rows.
+
 A cold run of ``.ci/run`` before these changes, on a clean clone with an
 empty HOME and an empty compiler cache, took 2,905 s of wall time and 21,462
 processor seconds on 8 cores, and gave 105 passed and 0 failed. Its model
