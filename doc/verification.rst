@@ -159,15 +159,18 @@ model is therefore 186 MB of C++ with 67,848 coverage points, for a run of
 about 6 processor seconds at ``-O1``.
 
 ``make ci`` starts its goals in the order of ``CI_GOALS``: the 16-port and
-8-port builds, the unit builds and the two mutant sets, the top-level and
-unit runs, the proofs, and then lint and elaboration. Each mutant set runs
-at least two copies side by side, and the C++ compiles of every copy take
-job slots of the same make. A copy compiles only the generated files that
-its mutant changes, because the compiler cache of the run already holds the
-others. M02 changes one and M39 two of the 257 generated files of the 8-port
-model. One of the 165 compiles of the M44 copy missed the cache, and its C++
-took 12 processor seconds against 501 for the whole plane testbench, so a
-copy costs mostly its Verilator step and its run.
+8-port builds, the proofs, the unit builds and the two mutant sets, lint and
+elaboration, and then the top-level and unit runs, which are short and fill
+the last job slots. Each mutant set runs at least two copies side by side,
+and the C++ compiles of every copy take job slots of the same make. A copy
+compiles only the generated files that its mutant changes, because the
+compiler cache of the run already holds the others. With functions cut at
+about 20,000 statements, M02 changes one and M39 two of the 257 generated
+files of the 8-port model. With functions cut at 3,000 statements (below),
+2 of the 300 compiles of the M39 copy missed the cache of its 8-port build,
+and its C++ took 8 processor seconds against 101 for its Verilator step and
+404 for the whole build. The copies of M04 and M44 missed the cache once
+each. A copy therefore costs mostly its Verilator step and its run.
 
 The builds and runs that were measured at both optimization levels are
 listed in the following table. They were taken in one session, on a cold
@@ -229,6 +232,66 @@ on each, as listed in the following table.
      - 3, 6 and 4
      - 3, 6 and 4
 
+Every unit testbench was then built and run with both changes in one cold
+``make test-units JOBS=3`` of the same session, at a load average near 17,
+and all 13 passed. The builds took the processor seconds of the following
+table, against 932 s before for the seven units measured both ways (common,
+csr, dc_smoke, egress_smoke, flush_smoke, ing and plane_smoke), which took
+414 s after.
+
+.. list-table:: Processor seconds of the unit testbenches with both changes
+   :header-rows: 1
+
+   * - Unit
+     - Verilator and C++
+     - Run
+   * - common
+     - 13
+     - 0
+   * - csr
+     - 43
+     - 1
+   * - dc_smoke
+     - 20
+     - 0
+   * - egress_smoke
+     - 21
+     - 0
+   * - flush_smoke
+     - 12
+     - 0
+   * - ing
+     - 67
+     - 4
+   * - pmon_smoke
+     - 23
+     - 0
+   * - plane_smoke
+     - 238
+     - 7
+   * - rsq
+     - 77
+     - 11
+   * - rsv
+     - 122
+     - 14
+   * - rsv_smoke
+     - 127
+     - 10
+   * - se
+     - 16
+     - 0
+   * - twin_smoke
+     - 49
+     - 0
+
+With functions cut at 3,000 statements, the plane testbench build took 332
+processor seconds at ``-O1``, including the Verilator runtime files, and ran
+in 2 s. It took 238 s at ``-O0`` in the unit run above, where the runtime
+files came from the cache, and ran in 7 s. It stays at ``-O0``, because the
+build is made once per run and the testbench is run four times, once in the
+CI set and once for each of its three mutant rows.
+
 A cold run of ``.ci/run`` before these changes, on a clean clone with an
 empty HOME and an empty compiler cache, took 2,905 s of wall time and 21,462
 processor seconds on 8 cores, and gave 105 passed and 0 failed. Its model
@@ -243,10 +306,13 @@ host. Figures are therefore compared only within one session.
 No cold run of ``.ci/run`` has been made with these changes, and the
 16-port build was not measured with them. The time on two cores is
 estimated as half the processor time of a cold run, which holds while make
-keeps both job slots busy. The measured changes save about 190 processor
-seconds at the scale of the tables above, under 2 percent of a run. The
-estimate is 91 minutes at the scale of the first run and 176 minutes at the
-scale of the later one, so the limit of 90 minutes is not shown to be met.
+keeps both job slots busy. The measured steps save about 590 processor
+seconds at the scale of the tables above (518 in the seven units and 69 in
+the 8-port build), and the first run was made at about that scale. The
+estimate is therefore 87 minutes on two cores, against 92 minutes before.
+At the scale of the later run it is 169 minutes. The limit of 90 minutes is
+met by the estimate only at the scale of the first run and has not been
+shown by a run.
 
 3 Features and tests
 ====================
