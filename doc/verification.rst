@@ -1263,6 +1263,16 @@ was updated to plant the same fault as before.
 * Sixteen rows from M02 to M35 were set to the present line of their text
   in this release. The faults that they plant are unchanged.
 
+The arrival of atq_rsq_flow now writes the flow tables through the one-hot
+select of the arriving flow, so the lines of M08, M20 and M23, which indexed
+the tables by ``arr_flow``, are gone. Each row was moved to the statement of
+the arrival loop that writes the same bit, with the same fault: M08 to the
+ready flag of an on-time held cell (line 630), M20 to the held bit of the
+stored cell (line 628) and M23 to the gap flag of a window slide (line 635).
+Run with ``dv/mutants/run.sh`` on the RTL of commit 8f491a9, seed 1, all
+three are killed by unit_rsq, M08 and M20 by ``a_ready_matches`` and M23 by
+``a_release_consecutive`` of the atq_rsq checker.
+
 The rows M33 to M39 were drawn with
 ``dv/mutants/draw.py --count 2 --unit atq_dc --unit atq_twin --unit
 atq_flush --unit atq_top``. atq_top holds no control line with an operator
