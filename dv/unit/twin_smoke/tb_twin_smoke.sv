@@ -74,6 +74,7 @@ module tb_twin_smoke;
   logic [      2*N_PORTS-1:0]                     chk_sb_unc;
   logic [      2*N_PORTS-1:0]                     out_valid;
   logic [      2*N_PORTS-1:0]                     out_elim;
+  logic [      2*N_PORTS-1:0]                     out_stale;
   logic [      2*N_PORTS-1:0]                     out_sole;
   logic [        N_PORTS-1:0]                     credit_valid;
   logic [      N_PORTS*4-1:0]                     credit_dest;
@@ -132,6 +133,7 @@ module tb_twin_smoke;
       .chk_sb_unc        (chk_sb_unc),
       .tw_out_valid      (out_valid),
       .tw_out_elim       (out_elim),
+      .tw_out_stale      (out_stale),
       .tw_out_sole       (out_sole),
       .tw_credit_valid   (credit_valid),
       .tw_credit_dest    (credit_dest),
@@ -217,6 +219,7 @@ module tb_twin_smoke;
       .chk_sb_unc        (wide_chk_unc),
       .tw_out_valid      (),
       .tw_out_elim       (),
+      .tw_out_stale      (),
       .tw_out_sole       (),
       .tw_credit_valid   (),
       .tw_credit_dest    (),
@@ -278,6 +281,7 @@ module tb_twin_smoke;
   typedef struct {
     int link;
     int elim;
+    int stale;
     int sole;
   } tag_t;
 
@@ -371,6 +375,7 @@ module tb_twin_smoke;
       item = tags[index];
       expect_eq($sformatf("tag valid of link %0d", item.link), int'(out_valid[item.link]), 1);
       expect_eq($sformatf("elim of link %0d", item.link), int'(out_elim[item.link]), item.elim);
+      expect_eq($sformatf("stale of link %0d", item.link), int'(out_stale[item.link]), item.stale);
       expect_eq($sformatf("sole of link %0d", item.link), int'(out_sole[item.link]), item.sole);
     end
     tags.delete();
@@ -441,7 +446,8 @@ module tb_twin_smoke;
 
   // Verdict of the header given in the slot before; kind 0 good, 1 failed
   // with a decoded sideband, 2 failed with no identity
-  task automatic verdict(int plane, int port, int src, int pair, int kind, int elim, int sole);
+  task automatic verdict(int plane, int port, int src, int pair, int kind, int elim, int sole,
+                         int stale = 0);
     int   link = plane * N_PORTS + port;
     tag_t item;
     n_chk_valid[link]        = 1'b1;
@@ -451,6 +457,7 @@ module tb_twin_smoke;
     n_chk_sb_id[link*16+:16] = {1'b1, 4'(pair), 1'b1, 2'd0, 4'(src), 4'(port)};
     item.link                = link;
     item.elim                = elim;
+    item.stale               = stale;
     item.sole                = sole;
     tags.push_back(item);
   endtask
@@ -688,7 +695,7 @@ module tb_twin_smoke;
     header(1, 3, 0, pair_b, 7, 1'b1);
     run_slot();
     prepare();
-    verdict(1, 3, 0, pair_b, 0, 1, 0);
+    verdict(1, 3, 0, pair_b, 0, 0, 0, 1);
     run_slot();
 
     // A copy whose record now holds another sequence number is stale
@@ -698,7 +705,7 @@ module tb_twin_smoke;
     header(0, 3, 0, pair_b, 7, 1'b1);
     run_slot();
     prepare();
-    verdict(0, 3, 0, pair_b, 0, 1, 0);
+    verdict(0, 3, 0, pair_b, 0, 0, 0, 1);
     move(0, 0, 1, 0, pair_b);
     run_slot();
     expect_eq("record kept after a stale copy", record_busy(0, pair_b), 1);
