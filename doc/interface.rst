@@ -785,7 +785,14 @@ give ``tw_out_elim``, which stays low, and the egress decides on the copy by
 its sequence number (8.1). A failed copy whose twin has passed, is in flight
 or is still to be sent arms no gap timer, because the twin will deliver the
 cell. A failed copy whose twin is failed, dropped or cancelled is a
-sole-copy discard, and so is a failed copy that names no live record.
+sole-copy discard, and so is a failed copy that names no live record. When
+both copies fail in one cycle, plane 0's verdict is taken first, so the copy
+on plane 1 is the sole-copy discard. A first copy that fails in the cycle
+that cancels its second copy is also a sole-copy discard. A pair in which
+neither copy passed therefore gives exactly one sole-copy discard. The
+exception is a second copy that an egress flush cancels after its first copy
+failed, which needs none because the flush clears the sequence state of the
+flow (8.4).
 
 At the send slot of a second copy, the copy is cancelled when its first copy
 has already passed the outlet check. With one plane in service it is also

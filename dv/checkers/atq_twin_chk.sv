@@ -88,6 +88,8 @@ module atq_twin_chk #(
   logic [      ALL-1:0][        1:0] plane;
   logic [      ALL-1:0][       15:0] seq;
   logic [      ALL-1:0]              take;
+  logic [      ALL-1:0]              cancel;
+  logic [      ALL-1:0][        1:0] sole;
   logic [2*N_PORTS-1:0]              header_paired;
   logic [2*N_PORTS-1:0][        7:0] header_id;
   logic [2*N_PORTS-1:0][       15:0] header_seq;
@@ -108,6 +110,8 @@ module atq_twin_chk #(
       assign plane[R]    = g_ingress[ingress].u_ingress.g_record[index].u_record.plane_reg;
       assign seq[R]      = g_ingress[ingress].u_ingress.g_record[index].u_record.seq_reg;
       assign take[R]     = g_ingress[ingress].u_ingress.g_record[index].u_record.take;
+      assign cancel[R]   = g_ingress[ingress].u_ingress.g_record[index].u_record.cancel;
+      assign sole[R]     = g_ingress[ingress].u_ingress.g_record[index].u_record.sole;
     end
   end
 
@@ -359,6 +363,47 @@ module atq_twin_chk #(
     assert property (@(posedge clk) disable iff (rst || !timer_checks)
         busy_past_reg[r] && !tw_busy[r] |-> in_plane_reg[r] == 2'b00)
     else $error("record %0d released with a copy in plane %b", r, in_plane_reg[r]);
+  end
+
+  // --------------------------------------------------------------------------
+  // One sole-copy discard per lost pair
+  // --------------------------------------------------------------------------
+  // A record whose copies are both accounted for with neither passed raised
+  // exactly one sole-copy discard. The exception is a second copy cancelled
+  // after its first copy failed, which only an egress flush does, and the
+  // flush clears the flow anyway.
+  logic [ALL-1:0][1:0] sole_count_reg;
+  logic [ALL-1:0]      late_cancel_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sole_count_reg  <= '0;
+      late_cancel_reg <= '0;
+    end else begin
+      for (int r = 0; r < ALL; r++) begin
+        if (take[r]) begin
+          sole_count_reg[r]  <= 2'd0;
+          late_cancel_reg[r] <= 1'b0;
+        end else begin
+          if (sole_count_reg[r] != 2'd3)
+            sole_count_reg[r] <= sole_count_reg[r] + 2'($countones(sole[r]));
+          if (cancel[r] && state[r][2:0] == FAILED) late_cancel_reg[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < ALL; r++) begin : g_sole
+    wire [2:0] state0 = state[r][2:0];
+    wire [2:0] state1 = state[r][5:3];
+    wire lost_pair = accounted(state0) && accounted(state1) && state0 != PASSED && state1 != PASSED;
+
+    a_one_sole_per_lost_pair :
+    assert property (@(posedge clk) disable iff (rst)
+        busy_past_reg[r] && !tw_busy[r] && lost_pair && !late_cancel_reg[r] |->
+        sole_count_reg[r] == 2'd1)
+    else
+      $error("record %0d released with both copies lost, %0d sole discards", r, sole_count_reg[r]);
   end
 
   // --------------------------------------------------------------------------

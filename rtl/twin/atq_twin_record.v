@@ -133,13 +133,19 @@ module atq_twin_record #(
   wire [1:0] good = {good1[port], good0[port]};
   wire [1:0] header = {header1[port], header0[port]};
 
-  assign match   = hit & present & (~header | seq_match_reg);
+  assign match = hit & present & (~header | seq_match_reg);
+
+  // A cancel in the cycle of a failed first copy counts as already lost, so
+  // that the failure still answers as the last copy of the pair.
+  wire [1:0] twin_cancelled = {cancel && !copy_of[1], cancel && !copy_of[0]};
 
   // Plane 1 sees the verdict of plane 0 in the same cycle
   assign elim[0] = match[0] && good[0] && twin_state0 == PASSED;
   assign elim[1] = match[1] && good[1] && (twin_state1 == PASSED || (match[0] && good[0]));
-  assign sole[0] = match[0] && !good[0] && lost(twin_state0);
-  assign sole[1] = match[1] && !good[1] && (lost(twin_state1) || (match[0] && !good[0]));
+  assign sole[0] = match[0] && !good[0] && (lost(twin_state0) || twin_cancelled[0]);
+  assign sole[1] = match[1] && !good[1] && (lost(
+      twin_state1
+  ) || twin_cancelled[1] || (match[0] && !good[0]));
 
   // The sequence number of the cell on each outlet of the egress is compared
   // a nibble per phase, from phase 1 to 4 of the slot of its header.

@@ -744,6 +744,45 @@ module tb_twin_smoke;
     run_slot();
     expect_eq("record released after both failed", record_busy(2, pair_c), 0);
 
+    // Plane 1 out of service: the first copy fails in the cycle that
+    // cancels its second copy, and the failure is the sole copy
+    take(1, 2, 70, pair_c);
+    prepare();
+    sent(1, pair_c, 0, 0);
+    run_slot();
+    prepare();
+    header(0, 2, 1, pair_c, 70, 1'b1);
+    run_slot();
+    prepare();
+    verdict(0, 2, 1, pair_c, 1, 0, 1);
+    cancel(1, pair_c);
+    run_slot();
+    expect_eq("cancel credit returns", credits.size(), 1);
+    if (credits.size() != 0) expect_eq("cancel credit", credits.pop_front(), 100 + 20 + 0);
+    expect_eq("record released after fail and cancel", record_busy(1, pair_c), 0);
+
+    // Both copies fail in one cycle, one on each plane, with either copy
+    // on plane 0. The copy on plane 1 is the sole copy.
+    for (int first_plane = 0; first_plane < 2; first_plane++) begin
+      take(0, 1, 80 + first_plane, pair_c);
+      prepare();
+      sent(0, pair_c, first_plane, 0);
+      run_slot();
+      prepare();
+      sent(0, pair_c, 1 - first_plane, 1);
+      run_slot();
+      prepare();
+      header(0, 1, 0, pair_c, 80 + first_plane, 1'b1);
+      header(1, 1, 0, pair_c, 80 + first_plane, 1'b1);
+      run_slot();
+      prepare();
+      verdict(0, 1, 0, pair_c, 1, 0, 0);
+      verdict(1, 1, 0, pair_c, 1, 0, 1);
+      run_slot();
+      expect_eq("record released after both failed in one cycle", record_busy(0, pair_c), 0);
+    end
+    expect_eq("no credit for failed copies", credits.size(), 0);
+
     // Both copies lost with no identity: the record timer releases the record
     take(3, 0, 9, pair_c);
     prepare();
