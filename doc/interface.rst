@@ -870,7 +870,9 @@ at the first tick that ends a whole period of the larger value with no
 further change of AGING, because copies sent under the larger value can
 still be in the planes until then. The period therefore always covers the
 largest AGING that a copy in a plane has seen, on the premise that such a
-copy stays no longer than the bound of 7.1 for that largest value.
+copy stays no longer than the bound of 7.1 for that largest value. A write
+that lowers AGING does not restart the period, so writes that raise and lower
+AGING in turn never stop the ticks.
 
 8 Egress
 ========

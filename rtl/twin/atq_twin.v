@@ -186,6 +186,8 @@ module atq_twin #(
   reg  [  AGE_W-1:0] timer_aging_reg;
   reg  [  AGE_W-1:0] timer_aging_next;
   reg  [  AGE_W-1:0] aging_seen_reg;
+  reg                aging_steady_reg;
+  reg                aging_steady_next;
   reg  [TIMER_W-1:0] timer_last_reg;
   reg  [TIMER_W-1:0] age_slot_reg;
   reg  [TIMER_W-1:0] age_slot_next;
@@ -198,33 +200,40 @@ module atq_twin #(
 
   // A larger AGING applies at once and restarts the period. A smaller one
   // applies at a tick that ends a whole period with AGING unchanged, so
-  // copies sent under the larger value have left the planes by then.
+  // copies sent under the larger value have left the planes by then. A
+  // lowering write does not restart the period, because writes that go up
+  // and down faster than a period would otherwise stop the ticks.
   always @* begin
-    timer_aging_next = timer_aging_reg;
-    age_slot_next    = age_slot_reg;
+    timer_aging_next  = timer_aging_reg;
+    age_slot_next     = age_slot_reg;
+    aging_steady_next = aging_steady_reg;
     if (phase_start) age_slot_next = age_wrap ? {TIMER_W{1'b0}} : age_slot_reg + 1'b1;
 
     if (aging_raised) begin
       timer_aging_next = cfg_aging;
       age_slot_next    = {TIMER_W{1'b0}};
-    end else if (aging_changed && aging_lowered) begin
-      age_slot_next = {TIMER_W{1'b0}};
-    end else if (timer_tick && aging_lowered) begin
+    end else if (timer_tick && aging_lowered && aging_steady_reg && !aging_changed) begin
       timer_aging_next = cfg_aging;
     end
+
+    // AGING unchanged since the last tick
+    if (aging_changed) aging_steady_next = 1'b0;
+    else if (timer_tick) aging_steady_next = 1'b1;
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      timer_aging_reg <= {AGE_W{1'b0}};
-      aging_seen_reg  <= {AGE_W{1'b0}};
-      timer_last_reg  <= period_last({AGE_W{1'b0}});
-      age_slot_reg    <= {TIMER_W{1'b0}};
+      timer_aging_reg  <= {AGE_W{1'b0}};
+      aging_seen_reg   <= {AGE_W{1'b0}};
+      aging_steady_reg <= 1'b0;
+      timer_last_reg   <= period_last({AGE_W{1'b0}});
+      age_slot_reg     <= {TIMER_W{1'b0}};
     end else begin
-      timer_aging_reg <= timer_aging_next;
-      aging_seen_reg  <= cfg_aging;
-      timer_last_reg  <= period_last(timer_aging_next);
-      age_slot_reg    <= age_slot_next;
+      timer_aging_reg  <= timer_aging_next;
+      aging_seen_reg   <= cfg_aging;
+      aging_steady_reg <= aging_steady_next;
+      timer_last_reg   <= period_last(timer_aging_next);
+      age_slot_reg     <= age_slot_next;
     end
   end
 

@@ -939,6 +939,25 @@ module tb_twin_smoke;
     expect_eq("AGING 11 release within two periods", int'(slot_count - start_slot <= 2 * 16384 + 1),
               1);
 
+    // 8 ports: AGING written 10 and 11 in turn, faster than a period. Only
+    // the raise restarts the period, so ticks go on at the 16,384 slots of
+    // AGING 11 and a record lost with no identity is still released.
+    wide_take(1, 4, 700, pair_c);
+    wide_sent(1, pair_c, 0, 0);
+    wide_sent(1, pair_c, 1, 1);
+    start_slot   = slot_count;
+    ticks_before = wide_ticks;
+    wide_outlet(0, 4, 1, pair_c, 700, 1'b0);
+    wide_outlet(1, 4, 1, pair_c, 700, 1'b0);
+    for (int turn = 0; turn < 40 && wide_busy[1*RECORDS+pair_c]; turn++) begin
+      wide_aging <= (turn % 2 == 0) ? 8'd10 : 8'd11;
+      wide_hold(1, pair_c, 1000, held);
+    end
+    expect_eq("record released while AGING alternates", int'(wide_busy[1*RECORDS+pair_c]), 0);
+    expect_eq("release within two periods of AGING 11",
+              int'(slot_count - start_slot <= 2 * 16384 + 1), 1);
+    expect_eq("timer ticks while AGING alternates", int'(wide_ticks - ticks_before >= 2), 1);
+
     // 8 ports, AGING 20: a copy held in its plane past two 8,192-slot
     // periods keeps its record. AGING is lowered to 1 while the copy waits,
     // which the timer takes only after a whole period of AGING 20.
@@ -963,7 +982,7 @@ module tb_twin_smoke;
     expect_eq("8-port records free at the end", int'(wide_busy != '0), 0);
     expect_eq("longest stay past two 8,192-slot periods",
               int'(u_wide.u_twin_chk.stay_max_reg > 2 * 8192), 1);
-    expect_eq("records released by the 8-port timer", u_wide.u_twin_chk.timer_releases_reg, 1);
+    expect_eq("records released by the 8-port timer", u_wide.u_twin_chk.timer_releases_reg, 2);
 
     repeat (10) @(posedge clk);
     $display("%0d checks", checks);
@@ -976,7 +995,7 @@ module tb_twin_smoke;
   end
 
   initial begin
-    #8000000;
+    #16000000;
     $display("TEST FAILED watchdog");
     $fatal(1);
   end
