@@ -864,15 +864,15 @@ of 16 it is 1,048,576 slots (66 ms) and 65,536 slots (4.1 ms). The maximum
 of AGING is set by this hold time, because a leaked record is one of the 16
 records of its ingress.
 
-The timer uses its own copy of AGING. A write that raises AGING applies to
-the timer at once and starts a new period. A write that lowers AGING applies
-at the first tick that ends a whole period of the larger value with no
-further change of AGING, because copies sent under the larger value can
-still be in the planes until then. The period therefore always covers the
-largest AGING that a copy in a plane has seen, on the premise that such a
-copy stays no longer than the bound of 7.1 for that largest value. A write
-that lowers AGING does not restart the period, so writes that raise and lower
-AGING in turn never stop the ticks.
+The timer uses its own copy of AGING. A value above that copy applies to the
+timer at once and starts a new period. A value below it applies at the first
+tick that ends a whole period of the larger value with no further change of
+AGING, because copies sent under the larger value can still be in the planes
+until then. Only a value above the copy restarts the period, so writes that
+raise and lower AGING in turn never stop the ticks. The period therefore
+always covers the largest AGING that a copy in a plane has seen, on the
+premise that such a copy stays no longer than the bound of 7.1 for that
+largest value.
 
 8 Egress
 ========
