@@ -138,14 +138,14 @@ module atq_twin_record #(
   // A cancel in the cycle of a failed first copy counts as already lost, so
   // that the failure still answers as the last copy of the pair.
   wire [1:0] twin_cancelled = {cancel && !copy_of[1], cancel && !copy_of[0]};
+  wire       twin_lost0 = lost(twin_state0) || twin_cancelled[0];
+  wire       twin_lost1 = lost(twin_state1) || twin_cancelled[1];
 
   // Plane 1 sees the verdict of plane 0 in the same cycle
   assign elim[0] = match[0] && good[0] && twin_state0 == PASSED;
   assign elim[1] = match[1] && good[1] && (twin_state1 == PASSED || (match[0] && good[0]));
-  assign sole[0] = match[0] && !good[0] && (lost(twin_state0) || twin_cancelled[0]);
-  assign sole[1] = match[1] && !good[1] && (lost(
-      twin_state1
-  ) || twin_cancelled[1] || (match[0] && !good[0]));
+  assign sole[0] = match[0] && !good[0] && twin_lost0;
+  assign sole[1] = match[1] && !good[1] && (twin_lost1 || (match[0] && !good[0]));
 
   // The sequence number of the cell on each outlet of the egress is compared
   // a nibble per phase, from phase 1 to 4 of the slot of its header.
