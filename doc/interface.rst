@@ -787,7 +787,14 @@ give ``tw_out_elim``, which stays low, and the egress decides on the copy by
 its sequence number (8.1). A failed copy whose twin has passed, is in flight
 or is still to be sent arms no gap timer, because the twin will deliver the
 cell. A failed copy whose twin is failed, dropped or cancelled is a
-sole-copy discard, and so is a failed copy that names no live record.
+sole-copy discard, and so is a failed copy that names no live record. When
+both copies fail in one cycle, plane 0's verdict is taken first, so the copy
+on plane 1 is the sole-copy discard. A first copy that fails in the cycle
+that cancels its second copy is also a sole-copy discard. A pair in which
+neither copy passed therefore gives exactly one sole-copy discard. The
+exception is a second copy that an egress flush cancels after its first copy
+failed, which needs none because the flush clears the sequence state of the
+flow (8.4).
 
 At the send slot of a second copy, the copy is cancelled when its first copy
 has already passed the outlet check. With one plane in service it is also
@@ -859,13 +866,15 @@ of 16 it is 1,048,576 slots (66 ms) and 65,536 slots (4.1 ms). The maximum
 of AGING is set by this hold time, because a leaked record is one of the 16
 records of its ingress.
 
-The timer uses its own copy of AGING. A write that raises AGING applies to
-the timer at once and starts a new period. A write that lowers AGING applies
-at the first tick that ends a whole period of the larger value with no
-further change of AGING, because copies sent under the larger value can
-still be in the planes until then. The period therefore always covers the
-largest AGING that a copy in a plane has seen, on the premise that such a
-copy stays no longer than the bound of 7.1 for that largest value.
+The timer uses its own copy of AGING. A value above that copy applies to the
+timer at once and starts a new period. A value below it applies at the first
+tick that ends a whole period of the larger value with no further change of
+AGING, because copies sent under the larger value can still be in the planes
+until then. Only a value above the copy restarts the period, so writes that
+raise and lower AGING in turn never stop the ticks. The period therefore
+always covers the largest AGING that a copy in a plane has seen, on the
+premise that such a copy stays no longer than the bound of 7.1 for that
+largest value.
 
 8 Egress
 ========

@@ -74,6 +74,7 @@ module tb_twin_smoke;
   logic [      2*N_PORTS-1:0]                     chk_sb_unc;
   logic [      2*N_PORTS-1:0]                     out_valid;
   logic [      2*N_PORTS-1:0]                     out_elim;
+  logic [      2*N_PORTS-1:0]                     out_stale;
   logic [      2*N_PORTS-1:0]                     out_sole;
   logic [        N_PORTS-1:0]                     credit_valid;
   logic [      N_PORTS*4-1:0]                     credit_dest;
@@ -132,6 +133,7 @@ module tb_twin_smoke;
       .chk_sb_unc        (chk_sb_unc),
       .tw_out_valid      (out_valid),
       .tw_out_elim       (out_elim),
+      .tw_out_stale      (out_stale),
       .tw_out_sole       (out_sole),
       .tw_credit_valid   (credit_valid),
       .tw_credit_dest    (credit_dest),
@@ -217,6 +219,7 @@ module tb_twin_smoke;
       .chk_sb_unc        (wide_chk_unc),
       .tw_out_valid      (),
       .tw_out_elim       (),
+      .tw_out_stale      (),
       .tw_out_sole       (),
       .tw_credit_valid   (),
       .tw_credit_dest    (),
@@ -278,6 +281,7 @@ module tb_twin_smoke;
   typedef struct {
     int link;
     int elim;
+    int stale;
     int sole;
   } tag_t;
 
@@ -371,6 +375,7 @@ module tb_twin_smoke;
       item = tags[index];
       expect_eq($sformatf("tag valid of link %0d", item.link), int'(out_valid[item.link]), 1);
       expect_eq($sformatf("elim of link %0d", item.link), int'(out_elim[item.link]), item.elim);
+      expect_eq($sformatf("stale of link %0d", item.link), int'(out_stale[item.link]), item.stale);
       expect_eq($sformatf("sole of link %0d", item.link), int'(out_sole[item.link]), item.sole);
     end
     tags.delete();
@@ -441,7 +446,8 @@ module tb_twin_smoke;
 
   // Verdict of the header given in the slot before; kind 0 good, 1 failed
   // with a decoded sideband, 2 failed with no identity
-  task automatic verdict(int plane, int port, int src, int pair, int kind, int elim, int sole);
+  task automatic verdict(int plane, int port, int src, int pair, int kind, int elim, int sole,
+                         int stale = 0);
     int   link = plane * N_PORTS + port;
     tag_t item;
     n_chk_valid[link]        = 1'b1;
@@ -451,6 +457,7 @@ module tb_twin_smoke;
     n_chk_sb_id[link*16+:16] = {1'b1, 4'(pair), 1'b1, 2'd0, 4'(src), 4'(port)};
     item.link                = link;
     item.elim                = elim;
+    item.stale               = stale;
     item.sole                = sole;
     tags.push_back(item);
   endtask
@@ -688,7 +695,7 @@ module tb_twin_smoke;
     header(1, 3, 0, pair_b, 7, 1'b1);
     run_slot();
     prepare();
-    verdict(1, 3, 0, pair_b, 0, 1, 0);
+    verdict(1, 3, 0, pair_b, 0, 0, 0, 1);
     run_slot();
 
     // A copy whose record now holds another sequence number is stale
@@ -698,7 +705,7 @@ module tb_twin_smoke;
     header(0, 3, 0, pair_b, 7, 1'b1);
     run_slot();
     prepare();
-    verdict(0, 3, 0, pair_b, 0, 1, 0);
+    verdict(0, 3, 0, pair_b, 0, 0, 0, 1);
     move(0, 0, 1, 0, pair_b);
     run_slot();
     expect_eq("record kept after a stale copy", record_busy(0, pair_b), 1);
@@ -736,6 +743,45 @@ module tb_twin_smoke;
     verdict(1, 1, 2, pair_c, 1, 0, 1);
     run_slot();
     expect_eq("record released after both failed", record_busy(2, pair_c), 0);
+
+    // Plane 1 out of service: the first copy fails in the cycle that
+    // cancels its second copy, and the failure is the sole copy
+    take(1, 2, 70, pair_c);
+    prepare();
+    sent(1, pair_c, 0, 0);
+    run_slot();
+    prepare();
+    header(0, 2, 1, pair_c, 70, 1'b1);
+    run_slot();
+    prepare();
+    verdict(0, 2, 1, pair_c, 1, 0, 1);
+    cancel(1, pair_c);
+    run_slot();
+    expect_eq("cancel credit returns", credits.size(), 1);
+    if (credits.size() != 0) expect_eq("cancel credit", credits.pop_front(), 100 + 20 + 0);
+    expect_eq("record released after fail and cancel", record_busy(1, pair_c), 0);
+
+    // Both copies fail in one cycle, one on each plane, with either copy
+    // on plane 0. The copy on plane 1 is the sole copy.
+    for (int first_plane = 0; first_plane < 2; first_plane++) begin
+      take(0, 1, 80 + first_plane, pair_c);
+      prepare();
+      sent(0, pair_c, first_plane, 0);
+      run_slot();
+      prepare();
+      sent(0, pair_c, 1 - first_plane, 1);
+      run_slot();
+      prepare();
+      header(0, 1, 0, pair_c, 80 + first_plane, 1'b1);
+      header(1, 1, 0, pair_c, 80 + first_plane, 1'b1);
+      run_slot();
+      prepare();
+      verdict(0, 1, 0, pair_c, 1, 0, 0);
+      verdict(1, 1, 0, pair_c, 1, 0, 1);
+      run_slot();
+      expect_eq("record released after both failed in one cycle", record_busy(0, pair_c), 0);
+    end
+    expect_eq("no credit for failed copies", credits.size(), 0);
 
     // Both copies lost with no identity: the record timer releases the record
     take(3, 0, 9, pair_c);
@@ -893,6 +939,25 @@ module tb_twin_smoke;
     expect_eq("AGING 11 release within two periods", int'(slot_count - start_slot <= 2 * 16384 + 1),
               1);
 
+    // 8 ports: AGING written 10 and 11 in turn, faster than a period. Only
+    // the raise restarts the period, so ticks go on at the 16,384 slots of
+    // AGING 11 and a record lost with no identity is still released.
+    wide_take(1, 4, 700, pair_c);
+    wide_sent(1, pair_c, 0, 0);
+    wide_sent(1, pair_c, 1, 1);
+    start_slot   = slot_count;
+    ticks_before = wide_ticks;
+    wide_outlet(0, 4, 1, pair_c, 700, 1'b0);
+    wide_outlet(1, 4, 1, pair_c, 700, 1'b0);
+    for (int turn = 0; turn < 40 && wide_busy[1*RECORDS+pair_c]; turn++) begin
+      wide_aging <= (turn % 2 == 0) ? 8'd10 : 8'd11;
+      wide_hold(1, pair_c, 1000, held);
+    end
+    expect_eq("record released while AGING alternates", int'(wide_busy[1*RECORDS+pair_c]), 0);
+    expect_eq("release within two periods of AGING 11",
+              int'(slot_count - start_slot <= 2 * 16384 + 1), 1);
+    expect_eq("timer ticks while AGING alternates", int'(wide_ticks - ticks_before >= 2), 1);
+
     // 8 ports, AGING 20: a copy held in its plane past two 8,192-slot
     // periods keeps its record. AGING is lowered to 1 while the copy waits,
     // which the timer takes only after a whole period of AGING 20.
@@ -917,7 +982,7 @@ module tb_twin_smoke;
     expect_eq("8-port records free at the end", int'(wide_busy != '0), 0);
     expect_eq("longest stay past two 8,192-slot periods",
               int'(u_wide.u_twin_chk.stay_max_reg > 2 * 8192), 1);
-    expect_eq("records released by the 8-port timer", u_wide.u_twin_chk.timer_releases_reg, 1);
+    expect_eq("records released by the 8-port timer", u_wide.u_twin_chk.timer_releases_reg, 2);
 
     repeat (10) @(posedge clk);
     $display("%0d checks", checks);
@@ -930,7 +995,7 @@ module tb_twin_smoke;
   end
 
   initial begin
-    #8000000;
+    #16000000;
     $display("TEST FAILED watchdog");
     $fatal(1);
   end
