@@ -640,10 +640,16 @@ The findings are listed in the following table.
        service. If each event reads the record as it stood before the other,
        neither arms the gap timer.
      - medium
-     - Whichever event accounts for the last copy of a pair in which neither
-       copy passed makes it a sole-copy discard, once.
-     - twin_smoke cases for both orders
-     - see the status in the README known issues
+     - Both copies failing in one cycle was already handled, because the
+       plane 1 copy takes the plane 0 failure of the same cycle. A cancel in
+       the cycle of its twin's failure now counts as a lost twin in the
+       record, so the failure is a sole-copy discard. In the switch the
+       outlet verdict at phase 0 comes before the send check at phases 1 to
+       3, so that case arises only at the record's own interface.
+     - twin_smoke cases for both orders; atq_twin checker assertion
+       a_one_sole_per_lost_pair
+     - fixed; twin_smoke passes (make unit NAME=twin_smoke). No top-level
+       case yet
    * - R2-5
      - A stale copy whose record was reused by a later pair updates that
        pair's record through its moves and verdicts, which can lead to the
@@ -681,17 +687,21 @@ The findings are listed in the following table.
    * - R2-9
      - A write of 0 to AGING was not covered by the record timer table.
      - low
-     - A write of 0 sets 1.
-     - csr unit case writing 0, 21 and 255
-     - see the status in the README known issues
+     - None needed. Interface 9.1 already refuses a write of 0 to AGING, and
+       the period table covers 1 to 20.
+     - csr unit case that refuses AGING 0
+     - passes (make unit NAME=csr)
    * - R2-10
      - If a raise of AGING were compared with the register rather than the
        timer's own copy, alternating writes of 19 and 20 would restart the
        period each time and a leaked record would never be released.
      - low
-     - A raise is compared with the timer's own copy of AGING.
-     - twin_smoke case with alternating writes
-     - see the status in the README known issues
+     - Raises were already compared with the timer's own copy, but every
+       lowering write restarted the period. Now only a value above the
+       timer's copy restarts it, and a lowering applies at a tick only when
+       AGING has not changed since the previous tick.
+     - twin_smoke case alternating AGING 10 and 11 on the 8-port unit
+     - fixed; twin_smoke passes
    * - R2-11
      - A link that corrupts both CRC and sideband can leak all 16 records of
        one ingress before its plane is quarantined, when PMON_THRESH is 16 or
