@@ -330,8 +330,9 @@ with seed 1.
        interface specification (8.1)
    * - forced_dr26
      - top level, a forcing cell ahead of the cell below it, which is
-       kept, against the model's resequencer
-     - pass on both builds
+       kept, against the model's resequencer, with one-cell packets
+     - passes on 8 ports; not rerun on 16 ports since it moved to one-cell
+       packets
    * - forced_dr29
      - top level, two flows of one egress move their windows in one slot,
        each with cells held and none below its new expected number, the
@@ -355,7 +356,7 @@ with seed 1.
    * - half_sent
      - top level, protected cells whose first copy has left the egress
        before their second copy is taken, against VOQ_THRESH
-     - @HALF@
+     - fails on 8 ports (known issue, section 8); not run on 16 ports
    * - late_cell
      - top level, a timed gap skips a slow cell, which arrives late
      - passes on both builds
@@ -398,8 +399,8 @@ The atq_rsq unit case settle_skip was added after that run and kills M18
 (section 9). The second run of ``.ci/run``, with that case, gave 105 passed
 and 0 failed with the same listed tests.
 
-The states of forced_stream, forced_dr29, forced_dr30, stale_pair,
-aging_worst and half_sent come from runs of those tests alone (seed 1) after
+The states of forced_stream, forced_dr26, forced_dr29, forced_dr30,
+stale_pair, aging_worst and half_sent come from runs of those tests alone (seed 1) after
 the model gained the gap timer, not from ``.ci/run``. stale_pair needs the
 stale-copy rule of design review DR-32, and its known-issue lines give what
 it does on RTL without it.

@@ -1046,7 +1046,9 @@ endtask
 // Ingress 0 keeps up to VOQ_THRESH - 1 one-cell protected packets to egress
 // e pending, with VOQ_THRESH at 8, while the other ingresses flood e with
 // singles at a high weight. Replica picks for e then wait for table room,
-// so first copies leave the egress before their second copies are taken.
+// and the ring step N - 2 sends a grant of the next slot up to N - 1 slots
+// later, so first copies can leave the egress before their second copies
+// are taken.
 // A cell of a pair grant stops counting as queued when its first copy is
 // taken (interface 5.1), so admitted cells less cells out bound the VOQ
 // and every packet of ingress 0 is admitted for certain.
@@ -1055,6 +1057,7 @@ task automatic test_half_sent();
   int            thresh = 8;
   int            weight = 15;
   int            sent = 0;
+  int            tau = N - 2;
   logic   [31:0] weights_lo;
   logic   [31:0] weights_hi;
   longint        span = duration_or(20000);
@@ -1065,6 +1068,11 @@ task automatic test_half_sent();
   weights_hi = 32'h0;
   for (int i = 0; i < 8; i++) weights_lo |= 32'(i == 0 ? 1 : weight) << (4 * i);
   for (int i = 8; i < 16; i++) weights_hi |= 32'(weight) << (4 * (i - 8));
+  void'($value$plusargs("hs_tau=%d", tau));
+  reg_write(`ATQ_REG_CTRL, 32'h0);
+  cycles(5 * N + 20);
+  reg_write(`ATQ_REG_TAU, 32'(tau));
+  reg_write(`ATQ_REG_CTRL, 32'h1);
   reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_LO), weights_lo);
   if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), weights_hi);
   set_voq_thresh(0, thresh);
@@ -1090,6 +1098,10 @@ task automatic test_half_sent();
   set_voq_thresh(0, 64);
   reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_LO), 32'h11111111);
   if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), 32'h11111111);
+  reg_write(`ATQ_REG_CTRL, 32'h0);
+  cycles(5 * N + 20);
+  reg_write(`ATQ_REG_TAU, 32'd2);
+  reg_write(`ATQ_REG_CTRL, 32'h1);
 endtask
 
 // --------------------------------------------------------------------------
