@@ -331,8 +331,7 @@ with seed 1.
    * - forced_dr26
      - top level, a forcing cell ahead of the cell below it, which is
        kept, against the model's resequencer, with one-cell packets
-     - passes on 8 ports; not rerun on 16 ports since it moved to one-cell
-       packets
+     - pass on both builds
    * - forced_dr29
      - top level, two flows of one egress move their windows in one slot,
        each with cells held and none below its new expected number, the
@@ -356,7 +355,9 @@ with seed 1.
    * - half_sent
      - top level, protected cells whose first copy has left the egress
        before their second copy is taken, against VOQ_THRESH
-     - fails on 8 ports (known issue, section 8); not run on 16 ports
+     - fails on 8 ports (known issue, section 8); passes on 16 ports,
+       where no first copy left the egress before its second copy was
+       taken at an admission
    * - late_cell
      - top level, a timed gap skips a slow cell, which arrives late
      - passes on both builds
