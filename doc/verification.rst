@@ -355,9 +355,8 @@ with seed 1.
    * - half_sent
      - top level, protected cells whose first copy has left the egress
        before their second copy is taken, against VOQ_THRESH
-     - fails on 8 ports (known issue, section 8); passes on 16 ports,
-       where no first copy left the egress before its second copy was
-       taken at an admission
+     - fails on 8 ports (known issue, section 8); passes on 16 ports at
+       the ring step 14, where no drop was provoked
    * - late_cell
      - top level, a timed gap skips a slow cell, which arrives late
      - passes on both builds
