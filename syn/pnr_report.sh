@@ -80,4 +80,12 @@ for run in "$@"; do
     "$util" "$setup_slow" "$hold_slow" "$setup_fast" "$hold_fast" "$drc" \
     "$([ "$routed" = 1 ] && echo yes || echo no)" "$missing" "$result"
 done
+
+# Macro hold slack after global routing and at sign-off, for runs with macros
+for run in "$@"; do
+  macro_report=$build/$run/reports/ihp-sg13g2/$run/base/atq_macro_hold.rpt
+  if [ -s "$macro_report" ]; then
+    sed "s/^macro /$run /" "$macro_report"
+  fi
+done
 exit $status
