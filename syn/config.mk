@@ -84,11 +84,12 @@ export CORE_UTILIZATION   = 40
 export HOLD_SLACK_MARGIN  = 0.1
 
 # The second atq_rasm layout, repaired to this margin, failed hold by up to
-# 0.152 ns at SRAM macro inputs once routed, far more than any register path
-# lost. The macro hold checks therefore carry 0.45 ns of uncertainty in the
-# repairs after clock tree synthesis and global routing, and the 0.10 ns of
-# the SDC again from detailed routing on. The macro hold slack is reported
-# after global routing and at sign-off (atq_macro_hold.rpt).
+# 0.152 ns at SRAM macro inputs once routed, while the register paths of
+# atq_egs and atq_flush lost at most 0.03 ns. The macro hold checks carry
+# 0.45 ns of uncertainty in the repairs after clock tree synthesis and
+# global routing, and the 0.10 ns of the SDC again from detailed routing on.
+# The macro hold slack is reported after global routing and at sign-off
+# (atq_macro_hold.rpt).
 export ATQ_MACRO_HOLD_UNCERTAINTY = 0.45
 export PRE_CTS_TCL                = $(ATQ_ROOT)/syn/hold_margin_set.tcl
 export POST_GLOBAL_ROUTE_TCL      = $(ATQ_ROOT)/syn/hold_margin_clear.tcl
