@@ -1416,3 +1416,348 @@ Until this release a copy of the RTL whose make failed without a test
 verdict was counted as a kill. That happened to every row once the
 Makefile included ``syn/pnr.mk``, which the copies did not take. The
 runner now copies ``syn/``.
+
+10 Synthesis and layout runs
+============================
+
+This section keeps the method and the history of the synthesis and layout
+runs. The summary tables of both are in the README.
+
+10.1 Synthesis
+--------------
+``make synth`` runs the OpenROAD flow for IHP SG13G2 through synthesis and the
+pre-placement timing estimate at 80 MHz (12.5 ns) on the slow corner (1.08
+V), with the cell RAMs and the counter RAM mapped to the PDK's SRAM macros
+through the RAM wrappers. ``syn/report.sh`` prints one row per run. The
+estimated slack is after the flow's buffering estimate, because the
+floorplan slack before buffering is dominated by unbuffered high-fanout
+nets. The rows of the README's synthesis table were measured by ``make synth``,
+and the runs with kept modules also by ``make synth-units``, each on the RTL
+named in its last column.
+
+The switch element keeps its storage with a write enable per place and beat
+and reads it through a beat select per place, shared by both outputs, and
+then a place select per output. Every unit that decodes the slot phase keeps
+registered copies of it, so that no slot-timing net is meant to drive more
+than about a hundred loads. Copies written as one vector can be merged by
+synthesis, as listed under Known issues.
+
+The plane, the twin unit and the whole switch are synthesized with their
+repeated modules kept, and every set of copies with equal content is mapped
+once (``syn/merge.tcl``), because the slang front end builds each instance as
+a module of its own. The copies are compared after elaboration
+(``syn/module_classes.py``), so copies that take different parameters stay
+apart. The 16-port plane maps its 32 elements as four modules, one per
+stage. The twin unit maps its 16 ingress blocks as one module, its lookups
+as one module per stage and its two event decoders as one module. In the
+whole switch, atq_dc and atq_rsq take the port index and are kept once per
+port, and their submodules are mapped once.
+
+The flow's buffering estimate did not end on the whole plane (stopped after
+35 minutes at 4.9 GB), so a netlist with kept modules is timed by `make
+synth-units SYNTH_UNIT_RUN=<run>`` (``syn/unit_timing.sh`). Every module that
+the top level instantiates is timed on its own with the port budgets of
+``syn/atq.sdc`` (``timing.tcl`` with ``ATQ_MODULE``) and written as a timing
+model. OpenSTA then times the top level with every instance in place, so a
+path that crosses a module boundary is timed through both modules. The
+top-level nets keep their synthesized fanout and ideal wires in that step,
+because the models have no layout view for the buffering estimate. The
+worst slack of a whole unit is the lower of the assembled figure and the
+figures of its modules alone, because the models hold only the paths that
+reach a module port.
+
+The figures of the two 16-port units are listed in the following table.
+Between modules means a path from a register of one module to a register of
+another or of the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Assembled worst slack (ns)
+     - Between modules (ns)
+     - Module runs
+     - Assembly
+   * - atq_plane
+     - +0.26
+     - +5.93 (stage 1 to stage 2 sideband)
+     - 4, 122 to 142 s and 0.3 to 0.4 GB each
+     - 4 s, 0.1 GB
+   * - atq_twin
+     - +2.73
+     - +6.18 (ingress block to the outlet register)
+     - 6, 15 to 370 s and 0.2 to 0.8 GB each
+     - 154 s, 1.8 GB
+
+
+The synthesis took 738 s at 0.4 GB for the plane and 1,417 s at 0.7 GB for
+the twin unit. The twin row differs from its earlier figure (747,575 cells,
+8,978,801 um2) because the event decoders are now kept, while the flops are
+unchanged. Before buffering, the whole plane gave +0.55 ns and the whole
+twin unit +4.21 ns.
+
+The first 8-port run, without merged copies, was stopped in Yosys's fine
+passes after 26 minutes. A second run with merged copies, on a loaded
+machine, was still in ABC after 106 minutes, where it spent 24 minutes on
+atq_rsq_flow, and was stopped. The third run (``make synth
+SYNTH_RUNS=atq_top_8 SYNTH_NETLIST=atq_top_8``), on the previous release's RTL, wrote
+the netlist in 2,510 s at 2.0 GB: 3,734,290 cells, 445,551 flops and 258
+SRAM macros. ``make synth-units SYNTH_UNIT_RUN=atq_top_8 SYNTH_UNIT_JOBS=3``
+then timed its 25 unit instances and the assembly in 1,737 s at 2.5 GB. The
+8-port build fails timing: atq_rsq alone gives -5.93 ns, the assembled
+top level -1.66 ns on the grant path from atq_rsv to atq_ing, where the
+scheduler's grant output arrives 7.51 ns after the clock and the ingress
+needs it 6.39 ns before the next, and atq_rasm alone -1.25 ns, although the
+16-port atq_rasm run passes with 0.91 ns. Every
+other unit passes in place.
+
+The scheduler keeps its credit block, pick, send schedule and replica
+modules, each mapped once. Each credit counter now holds the credits in
+use, so a QUOTA write changes only the applied quota and each counter has
+one adder. The first flat 16-port run was stopped after 88 minutes in ABC
+(546,496 nodes). With the kept modules the 16-port run took 4,580 s at 2.9
+GB, of which Yosys took under 6 minutes (ABC 240 s), the floorplan step 27
+minutes and the buffering estimate about 38 minutes. Its worst path fails by
+1.38 ns, and about 6.7 ns of it is spent in four nets of 11 to 64 loads that
+the estimate left unbuffered. The credit block is 18,742 cells for each
+egress. The 8-port run passes with 1.54 ns.
+
+The resequencer clears its flow tables through registered copies of the
+flush restore, one per pair of flows, each in its own always block, because
+Yosys merged the bits of a copy vector with equal inputs into one flop. The
+copies are loaded from the early restore of atq_flush, so the clear still
+takes effect in the cycle of the restore. The flow of a forced release is
+kept one-hot, and the lookup distances are formed for every candidate base
+in parallel. This took the 16-port worst slack from -19.25 ns to -7.30 ns.
+The worst path now starts at the arrival flow register, which drives about
+1,000 loads, and the run took 1,617 s at 0.8 GB.
+
+The cells, flops, SRAM macros and cell area of every unit at 16 ports are
+listed in the following table, with the number of instances of each unit
+in each build, from the rows above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances, 16-port build
+     - Instances, 8-port build
+     - Cells
+     - Flops
+     - Macros
+     - Area (um2)
+   * - atq_ing
+     - 16
+     - 8
+     - 144,175
+     - 11,288
+     - 12
+     - 4,934,867
+   * - atq_rsv
+     - 1
+     - 1
+     - 475,165
+     - 28,772
+     - 0
+     - 5,954,515
+   * - atq_dc
+     - 16
+     - 8
+     - 71,399
+     - 6,832
+     - 0
+     - 1,016,667
+   * - atq_plane
+     - 2
+     - 2
+     - 717,278
+     - 177,853
+     - 0
+     - 15,277,742
+   * - atq_pmon
+     - 1
+     - 1
+     - 130,039
+     - 2,950
+     - 0
+     - 1,384,721
+   * - atq_twin
+     - 1
+     - 1
+     - 693,596
+     - 28,275
+     - 0
+     - 8,962,195
+   * - atq_flush
+     - 1
+     - 1
+     - 11,727
+     - 624
+     - 0
+     - 138,462
+   * - atq_rsq
+     - 16
+     - 8
+     - 159,703
+     - 11,241
+     - 18
+     - 5,939,570
+   * - atq_rasm
+     - 16
+     - 8
+     - 94,511
+     - 9,287
+     - 2
+     - 1,751,407
+   * - atq_egs
+     - 16
+     - 8
+     - 11,212
+     - 1,462
+     - 0
+     - 189,050
+   * - atq_csr
+     - 1
+     - 1
+     - 194,245
+     - 16,925
+     - 2
+     - 2,878,255
+   * - 16-port build
+     - 
+     - 
+     - 10,635,328
+     - 1,075,012
+     - 514
+     - 271,178,608
+
+
+The units shrink with the port count, so the 8-port total cannot be formed
+from these rows. The whole 4-port switch, synthesized for the gate-level
+checks below, has 1,443,623 cells, 191,223 flops and 130 macros (53,993,463
+um2). Where a unit's logic is far above its state, a word-level Yosys ``stat``
+at 16 ports names the cause:
+
+* atq_plane: every storage flop of an element has its write multiplexer
+  (5,232 against 5,559 flops), and each output reads a 128-bit beat out of
+  20 stored beats. Flops are still 60 % of the plane's area.
+* atq_twin: each plane's event decoder turns 192 move and drop ports into
+  256 record hits, about 50,000 AND and 50,000 OR bits per plane.
+* atq_rsq: ``atq_rsq_flow`` keeps the state of all 64 flows (expected number,
+  held bitmap, lost count, timer) in flops, read through about 900 indexed
+  selects with a 16-bit sequence compare per flow.
+* atq_ing: ``atq_ing_voq`` keeps the pointers and counts of the 64 VOQs in
+  flops, read through 64-way selects for admission, grant, fetch and flush.
+* atq_csr: 640 event pre-counters, each with its own incrementer and clear,
+  and two 640-way read-out selects of 40-bit words.
+
+
+
+10.2 Layout
+-----------
+``make pnr`` runs the OpenROAD flow for IHP SG13G2 from ``syn/config.mk`` and
+``syn/atq.sdc`` through placement, clock tree, routing, fill and the final
+report, in its own folder under ``build/pnr``. ``syn/signoff.tcl`` then reads the
+routed design with its extracted parasitics and reports the worst setup and
+hold slack at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners, and
+``syn/pnr_report.sh`` prints one row per run. A run passes when every net is
+routed, the detailed router reports no DRC violation and no slack is negative
+at either corner. A run that stops before its final report fails and is listed
+with the last stage that it reached.
+
+The port budgets of ``syn/atq.sdc`` are listed in the following table. Each
+side of a unit boundary gets a fifth of the 12.5 ns period. The delays are
+counted from the clock at one register of the unit (the first register clock
+pin by name), because the registers of the neighbouring units are clocked
+from the same tree. Counted from the clock port, a port path would be charged
+the whole insertion delay of the unit's own tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Inputs
+     - Outputs
+   * - Maximum delay
+     - 2.50 ns
+     - 2.50 ns
+   * - Minimum delay
+     - 0.30 ns
+     - 0.10 ns
+   * - Drive or load
+     - ``sg13g2_buf_4``
+     - 10 fF
+
+
+Hold repair after clock tree synthesis stops 0.1 ns above zero
+(``HOLD_SLACK_MARGIN``), on top of the 0.1 ns hold uncertainty of the SDC. The
+sign-off script also fails a run in which a data port has lost its minimum or
+maximum delay.
+
+The 8-port build is not laid out whole. Its synthesis gives 3,734,290 cells,
+far past what routes in one working day here (about 30,000 cells an
+hour). ``make pnr`` lays out the 16-port
+build unit by unit. The units of about 11,000 cells (``atq_egs``, ``atq_flush``)
+are laid out whole at 16 ports, and every other unit at 4 ports, the
+smallest size that elaborates.
+
+The layout runs are listed in the following table. Each row was measured by
+``make pnr`` on the RTL named in its last column. The atq_egs, atq_flush and
+atq_csr runs were made with the delays counted from the clock port and a 0.2
+ns hold margin. The routed atq_egs and atq_flush results were timed again
+with the port check of the current sign-off script, which gave the same
+figures and no port without a delay.
+
+The other 4-port units (``atq_ing``, ``atq_rsv``, ``atq_dc``, ``atq_plane``,
+``atq_pmon``, ``atq_twin``, ``atq_rsq``) have not been laid out. Their sizes at 4
+ports are listed in the following table, from ``make synth`` on the previous release.
+``atq_dc`` keeps its full size at 4 ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, 4 ports
+     - Cells
+     - Flops
+     - Macros
+   * - atq_pmon
+     - 17,867
+     - 786
+     - 0
+   * - atq_rsv
+     - 39,373
+     - 2,005
+     - 0
+   * - atq_dc
+     - 70,685
+     - 6,832
+     - 0
+   * - atq_plane
+     - 89,214
+     - 22,231
+     - 0
+
+
+The whole switch is also simulated at gate level at 4 ports. The netlist was
+synthesized by ``make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4`` in the
+flow's hierarchical mode, which keeps every instance as a module of its own
+(1,443,623 cells, 191,223 flops, 130 SRAM macros; 86 minutes and 4.47 GB in
+Yosys), on the RTL of an earlier release, before the resequencer, flush
+and scheduler changes of the previous one. With the present ``syn/config.mk`` the same command merges equal copies
+instead. The netlist is simulated with the SRAM macros as in the product, read
+through the PDK's behavioural macro models. ``make gate-top-reset`` starts the
+netlist from unknown state in Icarus, holds ``rst_n`` low for 8 cycles, and
+checks that every ``tready``, ``tvalid``, ``pready``, ``pslverr`` and ``irq`` is known
+after the internal reset is released and stays known for 200 cycles. It passed
+on that netlist (compile 109 s at 13.7 GB, run 106 s at 4.8 GB) and was not
+run again on the previous release. 608 of the 644 data output
+bits stay unknown, as the data registers and RAMs have no reset. ``make
+gate-top`` runs tb_top with the C model on the same netlist in Verilator. It
+has not run: Verilator exceeded a 12 GB memory limit while reading the
+netlist. A 4-port run with merged copies (``make synth SYNTH_RUNS=atq_top_4
+SYNTH_NETLIST=atq_top_4``) was still in ABC after 106 minutes at 1.6 GB, with
+23 of its 40 modules mapped and 39 minutes spent on atq_rsq_flow, so ``make
+gate-top`` has not run on a merged netlist either. The bound checkers are left
+out of that build, because the netlist keeps none of the RTL names they bind
+to. ``make gate-test`` and ``make gate-reset`` pass on the atq_egs and atq_flush
+netlists.
