@@ -555,7 +555,9 @@ owner.
      - Cells sent.
    * - 21 to 24
      - atq_rsq
-     - Failed cells, late cells, gaps declared, eliminated twins.
+     - Failed cells, late cells (with good cells dropped ahead of the
+       window), gaps declared, eliminated copies (with stale copies behind
+       the expected number or already held).
    * - 25, 26
      - atq_rasm
      - Packets discarded, readout CRC errors.
