@@ -870,8 +870,10 @@ The timer uses its own copy of AGING. A value above that copy applies to the
 timer at once and starts a new period. A value below it applies at the first
 tick that ends a whole period of the larger value with no further change of
 AGING, because copies sent under the larger value can still be in the planes
-until then. Only a value above the copy restarts the period, so writes that
-raise and lower AGING in turn never stop the ticks. The period therefore
+until then. While no record has been held for two cycles, no copy of a pair
+is in a plane, so a value below the copy then applies at once and starts a
+new period. Otherwise only a value above the copy restarts the period, so
+writes that raise and lower AGING in turn never stop the ticks. The period therefore
 always covers the largest AGING that a copy in a plane has seen, on the
 premise that such a copy stays no longer than the bound of 7.1 for that
 largest value.

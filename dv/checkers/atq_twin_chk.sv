@@ -272,10 +272,20 @@ module atq_twin_chk #(
   ) |-> timer_aging >= aging_past_reg)
   else $error("timer AGING %0d below AGING %0d", timer_aging, aging_past_reg);
 
+  // Every record free in the two cycles before a lowering
+  logic idle_past_reg;
+  logic idle_past2_reg;
+
+  always_ff @(posedge clk) begin
+    idle_past_reg  <= !(|tw_busy);
+    idle_past2_reg <= idle_past_reg && !(|tw_busy);
+  end
+
   a_aging_lowered_after_period :
   assert property (@(posedge clk) disable iff (rst || !timer_checks)
       timer_aging < timer_aging_past_reg |->
-      timer_aging == aging_past_reg && stable_slots_reg >= int'(timer_last_past_reg) + 1)
+      timer_aging == aging_past_reg &&
+      (stable_slots_reg >= int'(timer_last_past_reg) + 1 || idle_past2_reg))
   else
     $error(
         "timer AGING lowered from %0d to %0d after %0d stable slots",

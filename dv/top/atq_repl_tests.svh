@@ -382,24 +382,12 @@ endtask
 // bits and one payload bit flipped on a last-stage link, so its outlet
 // check finds no identity and the copy is never accounted for. Its twin
 // delivers the cell, and the record stays busy until the record timer
-// frees it, one to two tick periods later. The next pair of a must then
+// frees it, 8,192 to 16,384 slots later. The next pair of a must then
 // wait for a record, exactly once, and still be delivered. PMON_THRESH is
-// raised so that the 16 failures quarantine no plane.
-//
-// The tick period at the reset AGING is 32,768 slots on 8 ports and
-// 524,288 on 16, too long for this run, so the tick is forced for one
-// cycle every 8,192 slots, the period of AGING 1 to 4, with the timer
-// checks of the atq_twin checker off. The period taken from AGING is
-// checked in the twin unit testbench.
+// raised so that the 16 failures quarantine no plane. AGING 4 gives the
+// timer its shortest period on both builds, and it applies at once because
+// no record is held when the test starts.
 localparam int RECORD_TICK = 8192;
-
-task automatic pulse_record_tick(longint until_cycle);
-  u_dut.u_twin.u_twin_chk.timer_checks = 1'b0;
-  while (cycle < until_cycle) begin
-    cycles(5 * RECORD_TICK);
-    force_record_release(1);
-  end
-endtask
 
 task automatic test_twin_unid();
   int            a = 1;
@@ -412,6 +400,7 @@ task automatic test_twin_unid();
   longint        start;
   longint        first;
 
+  reg_write(`ATQ_REG_AGING, 32'd4);
   reg_write(`ATQ_REG_PMON_THRESH, 32'd255);
   for (int p = 0; p < N; p++) allow_fault_counters(p);
   foreach (hot[h]) begin
@@ -434,12 +423,8 @@ task automatic test_twin_unid();
   // The next pair waits for the record timer
   start = cycle;
   send(a, hot[0], 0, 64, 0);
-  fork
-    pulse_record_tick(cycle + 20 * RECORD_TICK);
-  join_none
   wait_sources_idle(20000);
   wait_flow_empty(a, hot[0], 0, 20 * RECORD_TICK, "twin_unid");
-  disable fork;
   $display("twin_unid: pair after %0d held records delivered in %0d cycles, %0d after the first",
            records, cycle - start, cycle - first);
   if (cycle - first < 5 * RECORD_TICK)

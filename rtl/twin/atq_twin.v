@@ -202,7 +202,17 @@ module atq_twin #(
   // applies at a tick that ends a whole period with AGING unchanged, so
   // copies sent under the larger value have left the planes by then. A
   // lowering write does not restart the period, because writes that go up
-  // and down faster than a period would otherwise stop the ticks.
+  // and down faster than a period would otherwise stop the ticks. With no
+  // record held for two cycles no copy of a pair is in a plane, so a smaller
+  // AGING then applies at once.
+  reg                records_idle_reg;
+  wire               records_idle = records_idle_reg && !(|tw_busy);
+
+  always @(posedge clk) begin
+    if (rst) records_idle_reg <= 1'b0;
+    else records_idle_reg <= !(|tw_busy);
+  end
+
   always @* begin
     timer_aging_next  = timer_aging_reg;
     age_slot_next     = age_slot_reg;
@@ -210,6 +220,9 @@ module atq_twin #(
     if (phase_start) age_slot_next = age_wrap ? {TIMER_W{1'b0}} : age_slot_reg + 1'b1;
 
     if (aging_raised) begin
+      timer_aging_next = cfg_aging;
+      age_slot_next    = {TIMER_W{1'b0}};
+    end else if (aging_lowered && records_idle) begin
       timer_aging_next = cfg_aging;
       age_slot_next    = {TIMER_W{1'b0}};
     end else if (timer_tick && aging_lowered && aging_steady_reg && !aging_changed) begin
