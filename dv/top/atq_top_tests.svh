@@ -1078,7 +1078,7 @@ task automatic test_half_sent();
   for (int i = 8; i < 16; i++) weights_hi |= 32'(weight) << (4 * (i - 8));
   void'($value$plusargs("hs_tau=%d", tau));
   reg_write(`ATQ_REG_CTRL, 32'h0);
-  cycles(5 * N + 20);
+  wait_sched_idle();
   reg_write(`ATQ_REG_TAU, 32'(tau));
   reg_write(`ATQ_REG_CTRL, 32'h1);
   reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_LO), weights_lo);
@@ -1107,7 +1107,7 @@ task automatic test_half_sent();
   reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_LO), 32'h11111111);
   if (N == 16) reg_write(port_reg(e, `ATQ_P_IN_WEIGHT_HI), 32'h11111111);
   reg_write(`ATQ_REG_CTRL, 32'h0);
-  cycles(5 * N + 20);
+  wait_sched_idle();
   reg_write(`ATQ_REG_TAU, 32'd2);
   reg_write(`ATQ_REG_CTRL, 32'h1);
 endtask
