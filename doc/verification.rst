@@ -1761,3 +1761,65 @@ gate-top`` has not run on a merged netlist either. The bound checkers are left
 out of that build, because the netlist keeps none of the RTL names they bind
 to. ``make gate-test`` and ``make gate-reset`` pass on the atq_egs and atq_flush
 netlists.
+
+10.3 Area account
+-----------------
+
+The four largest units at 16 ports are accounted for in the following
+table. The structures and shares come from ``make synth-stat`` (Yosys
+``stat -width`` after ``proc``, and a quick ABC mapping to the typical
+library, whose cell counts are below the flow's and serve only to compare
+parts of a unit). The cell counts before and after come from ``make
+synth``. A saving marked measured was found by synthesizing a copy of the
+module with that logic removed, so it is an upper bound.
+
+.. list-table:: Area account of the largest units, 16 ports
+   :header-rows: 1
+
+   * - Unit
+     - Main structure
+     - Share of the quick mapping
+     - Cells before and after (``make synth``)
+     - Logic beyond what the throughput needs
+   * - atq_twin
+     - 64 element lookups with four offers each, every offer narrowing each
+       reachable ingress (2, 4, 8 or 16) from 16 records to a 6-bit view
+       (1,920 16-way selects, 11,520 flops); 256 records of 46 flops; two
+       event decoders of 23,040 decoded bits per plane
+     - lookups 46 percent, records 28 percent, decoders 17 percent
+     - 693,596, unchanged in this release
+     - The four offers of an element are looked up side by side in phases 1
+       to 3, while phases 0 and 4 have no lookup. One lookup per phase would
+       map to about a quarter of the cells (1,770 against 6,990 at stage 3),
+       about 160,000 quick-mapped cells and up to 11,520 flops in all. This
+       changes the slot timing of the lookups and was not built.
+   * - atq_rsv
+     - 16 credit blocks of 32 counters, each with one 12-bit add, four
+       12-bit subtracts and an 11-bit compare; send schedules, picks and
+       replica logic
+     - credit blocks 60 percent, schedules 18 percent, picks 15 percent
+     - 475,165, unchanged in this release
+     - An egress returns at most one credit per cycle, but every counter
+       has its own return subtract (1,845 cells per block, measured), and
+       the quota raise test runs on every counter in every cycle (2,805
+       cells per block, measured). About 24,000 and 45,000 quick-mapped
+       cells, not built.
+   * - atq_csr
+     - 640 pre-counters of 11 bits (7,040 flops), each with its own
+       incrementer, one 640-way select of 11-bit pre-counters, 16 port
+       blocks of 568 configuration flops
+     - pre-counters 48 percent
+     - 194,641 before and 185,324 after, because the counter RAM flush and
+       the APB read now share one select instead of two
+     - None left: every pre-counter can take an event in every cycle. About
+       99,000 of the reported cells are ABC buffers that the floorplan step
+       removes.
+   * - atq_rsq (per egress)
+     - ``atq_rsq_flow``, 64 flows of 114 bits of state in flops, read
+       through about twelve 64-way 16-bit selects
+     - flow module 82 percent
+     - 159,703 before and 169,124 after, because the arrival and release
+       rows are now read through one-hot selects to meet timing
+     - Each flow has its own lost-count subtract, add and compares, but only
+       a failure of unknown flow touches every flow at once: 5,908 cells per
+       egress (measured), about 86,000 for 16 egresses, not built.
