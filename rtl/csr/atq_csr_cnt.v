@@ -191,6 +191,7 @@ module atq_csr_cnt #(
   always @* begin
     pick_port_sel_next = scan_port_sel_next;
     pick_j_sel_next    = scan_j_sel_next;
+    k                  = 0;
     if (rd_req) begin
       for (k = 0; k < N_PORTS; k = k + 1) pick_port_sel_next[k] = rd_port == k[PORT_W-1:0];
       for (k = 0; k < EVW; k = k + 1) pick_j_sel_next[k] = rd_j == k[J_W-1:0];
