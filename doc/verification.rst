@@ -173,7 +173,7 @@ and its C++ took 8 processor seconds against 101 for its Verilator step and
 each. A copy therefore costs mostly its Verilator step and its run.
 
 The builds and runs that were measured at both optimization levels are
-listed in the following table. They were taken in one session, on a cold
+listed in the following table. They were taken in one series of runs, on a cold
 build folder and an empty compiler cache, one model at a time with one or
 two compile jobs, on 8 cores at a load average from 7 to 23. The C++ figures
 include the Verilator runtime files, which are compiled with the same options
@@ -213,7 +213,7 @@ one CI run.
 
 Verilator cuts a generated function at ``CFUNC_SPLIT`` statements (3,000)
 instead of about 20,000. Two cold 8-port builds with coverage were made side
-by side in the same session, one compile job each, and three tests were run
+by side in the same series, one compile job each, and three tests were run
 on each, as listed in the following table.
 
 .. list-table:: Processor seconds of the 8-port build by function size
@@ -233,7 +233,7 @@ on each, as listed in the following table.
      - 3, 6 and 4
 
 Every unit testbench was then built and run with both changes in one cold
-``make test-units JOBS=3`` of the same session, at a load average near 17,
+``make test-units JOBS=3`` of the same series, at a load average near 17,
 and all 13 passed. The builds took the processor seconds of the following
 table, against 932 s before for the seven units measured both ways (common,
 csr, dc_smoke, egress_smoke, flush_smoke, ing and plane_smoke), which took
@@ -299,9 +299,9 @@ builds took about 8,600 processor seconds (top16 3,090, top8 1,673,
 plane_smoke 1,151, rsv and rsv_smoke about 400 each) and its runs about
 5,400. The first run of the same release had taken 11,063 processor
 seconds. The plane testbench build took 1,151 s in the later run and 565 s
-in the session of the tables above, about the ratio of the two runs, so
+in the series of the tables above, about the ratio of the two runs, so
 processor time on this shared virtual machine depends on the load of its
-host. Figures are therefore compared only within one session.
+host. Figures are therefore compared only within one series of runs.
 
 No cold run of ``.ci/run`` has been made with these changes, and the
 16-port build was not measured with them. The time on two cores is
