@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/rsv
 -f rtl/common/common.f
 -f rtl/rsv/rsv.f
 -f dv/checkers/rsv_chk.f

@@ -1165,6 +1165,8 @@ module rsv_env #(
     endcase
   endtask
 
+  `include "rsv_bound_cases.svh"
+
   initial begin
     done   = 1'b0;
     errors = 0;
@@ -1185,6 +1187,7 @@ module rsv_env #(
       run_episode(kind == EP_RANDOM ? 1500 : 600);
       episode++;
     end
+    run_bound_cases();
     rst <= 1'b1;
     done = 1'b1;
   end
