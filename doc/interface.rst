@@ -504,6 +504,68 @@ egress under flush gives no demand. The allowance makes shares of a congested
 egress follow the weights rather than the table order, because with tau even
 the first reserver is always an ingress of the parity of N-1.
 
+The allowance also bounds how long a sender to a congested egress waits for
+a grant. The bound holds for an egress e at which every sender i offers
+exactly one VOQ (e, c_i) and no VOQ of another egress, while every sender
+keeps demand for e at every pick (the egress drains at line rate and returns
+every credit, and no pair-send count exceeds 12), SCHED_EN is set, every
+send-schedule entry is taken in its slot and the planes in service P do not
+change. Class 0 needs no lock and a lone class of 1 to 3 is always the turn
+class, so only the allowance and the table cap hold such a VOQ back. A class
+0 grant made with two planes in service takes two counts of the tables, its
+pair grant and its replica pick, and every other grant takes one, so sender
+j takes at most ``U_j = 8 * IN_WEIGHT[j] * u_j`` counts for e between two
+reloads, with u_j = 2 for a class 0 sender on two planes and 1 otherwise.
+The number of slots from one grant of VOQ (e, c_i) of ingress i to its next
+grant, or from the start of its demand to its first grant, is then at most
+``B_i = 2N + ceil((2 * (sum of U_j over j not i) + 2 * n_0) / P)``, with n_0
+the number of class 0 senders when two planes are in service and 0 with one
+plane.
+
+The bound follows from the ring and the reload rule. Every table visits every
+ingress once in its N slots, because 1 + tau is odd and N is a power of two,
+and a sender with allowance that finds room for e takes it. A wait contains
+at most one reload, because after a reload ingress i keeps demand and
+allowance until it is granted. Apart from the first N slots on each side of
+that reload, every table that passes ingress i is full, and the other senders
+fill those tables from at most two allowances each. The replica picks owed
+when the wait starts add at most two per class 0 sender, because a sender
+whose only traffic goes to e makes a pair grant at pick A only while it owes
+no replica. The bound does not depend on tau, DEPTH or CLASS_WT, because each
+sender has one eligible VOQ. Where an ingress also has eligible VOQs of other
+classes or egresses, the class round robin and the search window choose among
+them at a pick with room, and the bound does not apply.
+
+The largest B_i of each case at the reset registers (every IN_WEIGHT 1) is
+given in the following table. The largest figure, 288 slots for N = 16 and
+136 slots for N = 8, belongs to every ingress sending class 0 on two planes.
+
+.. list-table:: Grant wait bound at the reset registers (slots)
+   :header-rows: 1
+
+   * - Senders to egress e
+     - P
+     - N = 16
+     - N = 8
+   * - Every ingress, class 0
+     - 2
+     - 288
+     - 136
+   * - Every ingress, class 0
+     - 1
+     - 272
+     - 128
+   * - The N/2 ingresses of one parity, class 0, and one ingress of the other
+       parity, class 1
+     - 2
+     - 168
+     - 84
+   * - The N/2 ingresses of one parity, class 0, and one ingress of the other
+       parity, class 1
+     - 1
+     - 160
+     - 80
+
 6.4 Credits
 -----------
 
