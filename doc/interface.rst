@@ -504,14 +504,19 @@ egress under flush gives no demand. The allowance makes shares of a congested
 egress follow the weights rather than the table order, because with tau even
 the first reserver is always an ingress of the parity of N-1.
 
-The allowance also bounds how long a sender to a congested egress waits for
-a grant. The bound holds for an egress e at which every sender i offers
-exactly one VOQ (e, c_i) and no VOQ of another egress, while every sender
-keeps demand for e at every pick (the egress drains at line rate and returns
-every credit, and no pair-send count exceeds 12), SCHED_EN is set, every
-send-schedule entry is taken in its slot and the planes in service P do not
-change. Class 0 needs no lock and a lone class of 1 to 3 is always the turn
-class, so only the allowance and the table cap hold such a VOQ back. A class
+The allowance also bounds how long a sender to a congested egress e waits
+for a grant. The bound covers a wait during which all of the following hold:
+
+- every sender i of egress e offers exactly one VOQ (e, c_i) and no VOQ of
+  another egress;
+- every sender has the credit of its VOQ at every pick, as when the egress
+  drains at line rate and returns every credit;
+- no pair-send count exceeds 12;
+- SCHED_EN is set, every send-schedule entry is taken in its slot, and the
+  number of planes in service P does not change.
+
+Class 0 needs no lock and a lone class of 1 to 3 is always the turn class, so
+only the allowance and the table cap hold such a VOQ back. A class
 0 grant made with two planes in service takes two counts of the tables, its
 pair grant and its replica pick, and every other grant takes one, so sender
 j takes at most ``U_j = 8 * IN_WEIGHT[j] * u_j`` counts for e between two

@@ -110,7 +110,8 @@ task automatic bound_credit_check();
   end
 endtask
 
-// Returns come back from the egress line instead of the random delay
+// Every return, twin returns included, comes back from the egress line at line
+// rate instead of after the random delay
 task automatic bound_retime();
   for (int i = 0; i < np; i++) begin
     for (int k = 0; k < tw_q[i].size(); k++) begin
@@ -287,7 +288,7 @@ task automatic run_bound_case(int set, int plane_count, int ring_step, bit weigh
     if (bound_grants[i] > most) most = bound_grants[i];
   end
   $display(
-      "N=%0d bound case %0s: worst wait %0d slots (ingress %0d class %0d, bound %0d), largest bound %0d, worst with a sender short %0d, %0d to %0d grants per sender in %0d slots, cycles with a sender short of credit %0d, at the pair-send limit %0d",
+      "N=%0d bound case %0s: worst wait %0d slots (ingress %0d class %0d, bound %0d), largest bound %0d, worst %0d with the runs that had a sender short, %0d to %0d grants per sender in %0d slots, cycles with a sender short of credit %0d, at the pair-send limit %0d",
       N_PORTS, name, worst, worst_port, bound_class[worst_port], bound_limit[worst_port], limit,
       raw, fewest, most, BOUND_SLOTS, credit_cycles, limit_cycles);
   if (other >= 0) begin
@@ -317,7 +318,7 @@ task automatic run_bound_cases();
   end
   for (int k = 0; k < summary_count; k++) begin
     $display(
-        "N=%0d bound summary: %0s, worst wait %0d of bound %0d slots (%0d with a sender short)",
+        "N=%0d bound summary: %0s, worst wait %0d of bound %0d slots, %0d with the runs that had a sender short",
         N_PORTS, summary_name[k], summary_worst[k], summary_bound[k], summary_raw[k]);
   end
 endtask
