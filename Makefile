@@ -56,7 +56,7 @@ COV_LINE      := --coverage-line dv/coverage_exclude.vlt
 UNIT_VFLAGS   := $(VFLAGS) $(COV_LINE)
 COV_TOP_FLAGS := $(COV_LINE) --coverage-user -DATQ_TB_COVERAGE
 
-.PHONY: all ci lint format lint-format test elab unit test-units test-top test-top8 test-top16 measure formal model clean FORCE
+.PHONY: all ci lint format lint-format test elab unit test-units test-top test-top8 test-top16 measure formal model sched-probe clean FORCE
 
 RESULTS     := $(BUILD)/results.txt
 
@@ -147,6 +147,19 @@ $(BUILD):
 
 model:
 	$(MAKE) -C model
+
+# ----------------------------------------------------------------------------
+# Scheduler probe on the reference model, outside CI
+# ----------------------------------------------------------------------------
+# The reference model's scheduler under m_latency traffic at model speed. A
+# run of 400,000 cycles takes a few seconds and samples about 150,000
+# protected cells, against about 7,700 in m_latency.
+PROBE_ARGS ?= -span 400000
+
+sched-probe: | $(BUILD)
+	$(CC) -O2 -std=c99 -Wall -Wextra -Werror -Idv/model -o $(BUILD)/sched_probe \
+	  dv/model/atq_sched_probe.c dv/model/atq_ref.c
+	$(BUILD)/sched_probe $(PROBE_ARGS)
 
 # ----------------------------------------------------------------------------
 # Top-level tests and measurements
