@@ -24,8 +24,8 @@
  *   - the resequencer, the egress pipeline and the credit return are fixed
  *     delays, and the egress serves class 0 under its reset token bucket.
  * Lag drops, aging, twin records, plane backpressure, admission drops,
- * flushes and failover are left out. SEND (13) and EGRESS (17) match the
- * 8-port step means of the top-level latency probe. */
+ * flushes and failover are left out. SEND (13) and EGRESS (17) were set from
+ * the 8-port step means of the top-level latency probe. */
 
 #define SLOT           5
 #define BEATS_PER_CELL 4
@@ -256,13 +256,12 @@ static void add_kind(int i, double load, int egress, int cls, int pct, int bytes
 /* Scenarios of the hot egress:
  *   parity      odd ingresses class 0 to egress 0, ingress 2 class 1 at 70 %
  *   all         every ingress class 0 to egress 0
- *   debt        8 ports, ingress 1 classes 0 and 1 to egress 2, ingress 0
- *               class 1 there, both at line rate
+ *   debt        8 ports, ingress 1 classes 0 and 1 to egress 2 in packets
+ *               of 80 % and 20 %, ingress 0 class 1 there, both at line rate
  *   precedence  odd ingresses one-cell class 0 packets to egress 5 at 25 %,
  *               ingress 1 also 512-byte class 1 packets there
- *   hold        ingress 0 class 0 to egresses 1 and 2, egress 1 congested by
- *               class 0 of the other odd and class 1 of the other even
- *               ingresses
+ *   hold        ingress 0 class 0 to egresses 1 and 2 at 40 %, every other
+ *               ingress class 0 to egress 1 at 30 %
  * The class 0 senders of parity and all offer -hot-load each, by default
  * 1/8 and 1/N, a full egress together. */
 static void make_profiles(void) {
@@ -283,8 +282,8 @@ static void make_profiles(void) {
       }
       break;
     case SCENARIO_DEBT:
-      add_kind(1, 1.0, 2, 0, 50, cfg.bytes);
-      add_kind(1, 1.0, 2, 1, 50, cfg.bytes);
+      add_kind(1, 1.0, 2, 0, 80, cfg.bytes);
+      add_kind(1, 1.0, 2, 1, 20, cfg.bytes);
       add_kind(0, 1.0, 2, 1, 100, cfg.bytes);
       break;
     case SCENARIO_PRECEDENCE:
@@ -298,7 +297,7 @@ static void make_profiles(void) {
       add_kind(0, 0.4, 1, 0, 50, cfg.bytes);
       add_kind(0, 0.4, 2, 0, 50, cfg.bytes);
       for (i = 2; i < n; i++) {
-        add_kind(i, 0.3, 1, i % 2 ? 0 : 1, 100, cfg.bytes);
+        add_kind(i, 0.3, 1, 0, 100, cfg.bytes);
       }
       break;
     default:
