@@ -1141,13 +1141,451 @@ An allowance of its own for class 0 was rejected before it was built
 release. Class 0 was charged to the shared allowance and could overdraw it
 to a floor, a protected packet held class 0 of its ingress until its last
 cell was granted, and classes 1 to 3 left the last unit of an egress to
-class 0 in the first reservers of a table. A scheduler-only run of the
-reference model under the m_latency traffic, a probe that is not part of
-this release, still put its 99.9th percentile well above the target, also
-with a packet admitted at its first cell. An independent review then found that the overdraw, the
-precedence and the hold each starve a class or an egress (design review
-R1-1 to R1-3), so the rule was withdrawn, and the shipped rule is still that
-of the Interface Specification (6.2, 6.3).
+class 0 in the first reservers of a table. The scheduler probe (4.5), run
+on a copy of the reference model with that rule, still put its 99.9th
+percentile well above the target, also with a packet admitted at its first
+cell. An independent review then found that the overdraw, the precedence
+and the hold each starve a class or an egress (design review R1-1 to R1-3),
+so the rule was withdrawn. A second trial with the fixes of that review also
+misses the target (4.7), and the shipped rule is still that of the Interface
+Specification (6.2, 6.3).
+
+4.5 Scheduler probe
+-------------------
+
+``make sched-probe`` runs the scheduler of the reference model, which is
+bit-exact with ``atq_rsv``, at model speed under the traffic of
+``m_latency``. The packets are 512 bytes long, each ingress offers 80
+percent load with the idle gaps of the top-level testbench, 20 percent of
+the packets are protected and the destinations are uniform. Every other step
+is a timing model, so the figures estimate the switch and do not measure it.
+The models are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Model
+   * - Ingress
+     - One beat per cycle, ``tready`` always high and no admission drops. A
+       packet is admitted in the cycle after its last beat, or each cell
+       after its own last beat with ``-admit-first``, and the scheduler sees
+       it one cycle later.
+   * - Send
+     - The send-schedule entry is taken two slots ahead and sent in slot
+       t + CRI + D, with D set by ``-delay`` (3 by default). The first copy
+       takes the plane with the shorter first stage, and 13 cycles are added.
+   * - Planes
+     - A butterfly of log2 N stages with an unbounded queue per element
+       output and one slot per stage. Cells that meet are ordered single,
+       original, replica.
+   * - Resequencing
+     - A cell is released 10 cycles after its first copy arrives, in flow
+       order.
+   * - Egress
+     - A packet starts 17 cycles after its last cell is released. Class 0
+       has strict priority under the reset PROT_BUCKET, and classes 1 to 3
+       share by class DRR and ingress DRR.
+   * - Credits
+     - A credit returns 2 cycles after the second copy of a pair arrives,
+       and another 2 cycles after the cell's last beat leaves.
+
+The probe leaves out lag drops, aging, twin records, plane backpressure,
+admission drops, flushes and failover. The 13 and 17 cycles were set from
+the mean steps from grant to first send and from last release to first beat
+out of the 8-port latency probe of the top-level testbench. With ``-case`` the
+uniform load is replaced by one of the hot-egress cases of 4.7 and 4.8, and
+the probe prints for every VOQ with demand its grants, its share of the
+egress and its worst wait, the longest time in the window in which it held
+a visible ungranted cell and received no grant.
+
+The probe was compared with the switch on the shipped rule. The following
+table gives both, with the run length of ``m_latency`` (20,000 cycles) and
+with runs of 400,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Protected cells
+     - Median (cycles)
+     - 99.9th percentile (cycles)
+   * - Switch, 16 ports, ``make measure``, seed 1
+     - 8,128
+     - 310
+     - 1,175
+   * - Probe, 16 ports, 20,000 cycles, seeds 1 to 10
+     - 7,243 to 7,961
+     - 275 to 280
+     - 658 to 1,051
+   * - Probe, 16 ports, 400,000 cycles, seeds 1 to 3
+     - 153,319 to 153,903
+     - 275 to 276
+     - 748 to 769
+   * - Switch, 8 ports, ``make test-top8 TOP_TESTS=m_latency``, seed 1
+     - 3,920
+     - 230
+     - 702
+   * - Probe, 8 ports, 20,000 cycles, seeds 1 to 10
+     - 3,768 to 4,102
+     - 219 to 231
+     - 497 to 694
+   * - Probe, 8 ports, 400,000 cycles, seed 1
+     - 76,922
+     - 224
+     - 546
+
+The mean steps of the 8-port runs of seed 1 are compared in the following
+table. The latency probe of the switch does not print the mean of the step
+from release to last cell released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Switch (cycles)
+     - Probe (cycles)
+   * - First beat to admission
+     - 18.0
+     - 18.0
+   * - Admission to original grant
+     - 54.0
+     - 41.7
+   * - Grant to first send
+     - 44.6
+     - 48.4
+   * - First send to first arrival
+     - 29.7
+     - 34.7
+   * - Arrival to release
+     - 10.5
+     - 10.0
+   * - Last cell released to first beat out
+     - 42.3
+     - 42.6
+   * - Total
+     - 251.4
+     - 237.3
+
+The probe reads low. Its median is 30 to 35 cycles below that of the switch
+at 16 ports and 8 cycles below at 8 ports on seed 1, and the switch's 99.9th
+percentile lies above the highest seed of the probe at both sizes. The
+printed mean steps agree within 5 cycles except the wait for the original
+grant, which is 12 cycles longer in the switch, so part of that wait comes
+from an input that the probe does not model. A rule that misses the target in the probe is
+therefore expected to miss it in the switch by more. At the length of
+``m_latency`` the 99.9th percentile rests on the slowest packet, so the
+figures below come from runs of 400,000 cycles.
+
+4.6 Budget of the shipped rule
+------------------------------
+
+The following table gives each step of the shipped rule from ``make
+sched-probe`` (16 ports, seed 1, 400,000 cycles). The means of the slowest
+0.1 percent of cells add up to the total of that column, while the medians
+and the percentiles of single steps do not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Median (cycles)
+     - 99.9th percentile (cycles)
+     - Mean of slowest 0.1 percent (cycles)
+   * - First beat to admission
+     - 20
+     - 32
+     - 17.9
+   * - Admission to original grant
+     - 34
+     - 437
+     - 393.6
+   * - Grant to first send
+     - 70
+     - 125
+     - 80.0
+   * - First send to first arrival
+     - 40
+     - 165
+     - 60.3
+   * - Arrival to release
+     - 10
+     - 10
+     - 10.0
+   * - Release to last cell released
+     - 50
+     - 360
+     - 195.4
+   * - Last cell released to first beat out
+     - 42
+     - 97
+     - 54.5
+   * - Total
+     - 276
+     - 748
+     - 811.7
+
+Seeds 2 and 3 give 275 and 756, and 275 and 769. The tail is the wait for
+the original grant and the spread of a packet's later cells behind it. Of
+the picks at which a first cell that waited more than 150 cycles was not
+granted, 93 percent found the allowance of its egress at zero, so the wait
+is that for the reload of 6.3. The table count at the cap held 3 percent of
+them. With a packet admitted at its first cell the shipped rule gives 247
+to 248 cycles at the median and 703 to 726 at the 99.9th percentile (seeds
+1 to 3).
+
+4.7 Second trial of a protected-class rule
+------------------------------------------
+
+The rule of 4.4 was run again in the probe with the fixes of design review
+R1-1 to R1-3, R1-5, R1-6 and R1-10, on a copy of the reference model that
+is not part of this release. Class 0 is charged to the shared allowance and
+may overdraw it to minus PROT_FLOOR only while classes 1 to 3 of the same
+ingress and egress have no demand, and a reload adds the weight allowance,
+capped at it. A protected packet holds the class 0 VOQ pointer of its
+ingress until its last cell is granted and is charged once in the class
+round robin, and the hold gives way while its VOQ lacks credit or allowance
+or is a candidate whose table count is at the cap. Classes 1 to 3 leave the
+last unit of a two-plane table to class 0 in the first PROT_RESERVERS
+reservers, at most N/2, unless the class 0 VOQ of their own ingress for that
+egress is a candidate. The class pointer follows the reading stated with the
+reference model, and a hold written by a grant in the cycle of a flush
+restore is kept. The probe has no flush, so that last rule is not exercised.
+
+The candidates are compared in the following table (``make sched-probe
+PROBE_ARGS="-span 400000 -seed S ..."`` on that copy, 16 ports, seeds 1 to
+3). Unless stated, PROT_FLOOR is 24, PROT_RESERVERS 8, TAU 2 and D 3, and a
+packet is admitted at its first cell (``-admit-first``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - Median (cycles)
+     - 99.9th percentile (cycles)
+   * - Shipped rule, admission at the last beat
+     - 275 to 276
+     - 748 to 769
+   * - Shipped rule
+     - 247 to 248
+     - 703 to 726
+   * - Rule of 4.4 without the fixes, admission at the last beat
+     - 266 to 267
+     - 522 to 543
+   * - Rule of 4.4 without the fixes
+     - 238 to 240
+     - 484 to 512
+   * - R1-1 fix alone
+     - 239 to 241
+     - 660 to 698
+   * - R1-2 fix, R1-3 fix or both, without the R1-1 fix
+     - 236 to 240
+     - 472 to 516
+   * - Trial, admission at the last beat
+     - 265 to 266
+     - 692 to 718
+   * - Trial, reset values
+     - 237 to 238
+     - 636 to 659
+   * - PROT_FLOOR 0, 8, 48 or 96
+     - 237 to 241
+     - 636 to 717
+   * - PROT_RESERVERS 0, 2 or 6
+     - 238 to 242
+     - 618 to 654
+   * - PROT_RESERVERS 4
+     - 239 to 241
+     - 603 to 652
+   * - PROT_RESERVERS 12, above the limit
+     - 236 to 237
+     - 787 to 803
+   * - TAU 4, 6, 8, 10 or 14
+     - 236 to 243
+     - 630 to 732
+   * - PROT_RESERVERS 4, TAU 6 or 10
+     - 240 to 241
+     - 608 to 676
+   * - PROT_RESERVERS 0 or 4, D 2
+     - 234 to 237
+     - 616 to 641
+   * - PROT_RESERVERS 4, D 2 and a 10-cycle egress pipeline
+     - 227 to 229
+     - 606 to 636
+
+The R1-1 fix costs 150 to 180 cycles at the 99.9th percentile, while the
+R1-2 and R1-3 fixes cost nothing measurable. A PROT_FLOOR above 24 changes
+nothing in this traffic, and one below it lengthens the tail.
+PROT_RESERVERS, TAU and D move the tail by less than the spread between
+seeds, except PROT_RESERVERS 12. The steps of the best candidate,
+PROT_RESERVERS 4 with the other reset values, are given in the following
+table (seed 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Median (cycles)
+     - 99.9th percentile (cycles)
+     - Mean of slowest 0.1 percent (cycles)
+   * - First beat to admission
+     - 4
+     - 4
+     - 4.0
+   * - Admission to original grant
+     - 15
+     - 356
+     - 279.9
+   * - Grant to first send
+     - 70
+     - 125
+     - 75.6
+   * - First send to first arrival
+     - 40
+     - 160
+     - 56.6
+   * - Arrival to release
+     - 10
+     - 10
+     - 10.0
+   * - Release to last cell released
+     - 45
+     - 360
+     - 248.7
+   * - Last cell released to first beat out
+     - 42
+     - 96
+     - 53.9
+   * - Total
+     - 241
+     - 645
+     - 728.7
+
+No candidate reaches the target. The best gives 603 to 652 cycles at the
+99.9th percentile against 320, a miss of 283 to 332 cycles in the probe,
+and the switch is expected to read higher (4.5). At 80 percent uniform load
+classes 1 to 3 of the same ingress and egress mostly have demand, so the
+R1-1 fix leaves class 0 little overdraw. Of the waiting picks of first cells
+held over 150 cycles, 53 percent found the allowance at zero with classes 1
+to 3 in demand or at the floor, and 30 percent found the hold on another
+egress. Even without the fixes the rule misses the target by 164 to 192
+cycles, so no variant of this rule reaches it in the probe.
+
+The review's failing cases were run through the trial (``-case debt``,
+``-case precedence`` and ``-case hold``, 200,000 cycles, seeds 1 to 3).
+The debt case has 8 ports, and ingress 1 sends classes 0 and 1 to egress 2
+in packets of 80 and 20 percent while ingress 0 sends class 1 there, each at
+line rate. In the precedence case the odd ingresses send one-cell protected
+packets to egress 5 at 25 percent load each, and ingress 1 also sends
+512-byte class 1 packets there. In the hold case ingress 0 sends protected
+packets to egresses 1 and 2 at 40 percent, and every other ingress sends
+protected packets to egress 1 at 30 percent. The worst waits, the largest
+over the three seeds, are given in the following table. PROT_RESERVERS 4
+gives waits within 8 slots of those of the reset values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - VOQ (ingress, egress, class)
+     - Rule of 4.4 without the fixes (slots)
+     - Trial, reset values (slots)
+     - Shipped rule (slots)
+   * - Debt
+     - 0, 2, 1
+     - 4
+     - 4
+     - 27
+   * - Debt
+     - 1, 2, 0
+     - 6
+     - 9
+     - 11
+   * - Debt
+     - 1, 2, 1
+     - no grant in 36,000 slots
+     - 109
+     - 23
+   * - Precedence
+     - Odd ingresses 3 to 15, 5, 0
+     - 8
+     - 28
+     - 31
+   * - Precedence
+     - 1, 5, 0
+     - 8
+     - 64
+     - 46
+   * - Precedence
+     - 1, 5, 1
+     - no grant in 36,000 slots
+     - 120
+     - 88
+   * - Hold
+     - 0, 2, 0 (idle egress)
+     - 179
+     - 9
+     - 7
+   * - Hold
+     - 0, 1, 0
+     - 95
+     - 96
+     - 88
+   * - Hold
+     - Ingresses 1 to 15, 1, 0
+     - 96
+     - 104
+     - 103
+
+The probe reproduces the three faults on the rule without the fixes, and
+with the fixes every VOQ with demand is granted throughout. The waits are
+bounded, but in the debt case class 1 of ingress 1 receives 3.6 percent of
+egress 2, against 19.8 percent with the shipped rule, because a protected
+packet is charged once in the class round robin for its eight cells.
+
+4.8 Protected grants at a hot egress
+------------------------------------
+
+The grant wait that the shipped rule gives at one egress was measured with
+``make sched-probe PROBE_ARGS="-case all -planes P -span 200000 -seed S"``
+and ``-case parity`` (16 ports, TAU 2). In the first case every ingress
+sends only class 0 to egress 0 at 1/16 of line rate, and in the second the
+eight odd ingresses send only class 0 there at 12.5 percent each while
+ingress 2 sends class 1 there at 70 percent. Together they offer at least
+the full egress, above the protected capacity of one cell per slot. The
+worst waits over seeds 1 to 3 are given in the following table, with the
+runs at line rate per sender (``-hot-load 1``) included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Planes
+     - Worst wait of each ingress, class 0 (slots)
+     - Worst wait, class 1, ingress 2 (slots)
+     - Share of egress 0 per sender
+   * - Every ingress
+     - 2
+     - 71 to 87
+     - none sent
+     - 0.0622 to 0.0627
+   * - Every ingress
+     - 1
+     - 72 to 88
+     - none sent
+     - 0.0622 to 0.0627
+   * - Odd ingresses and ingress 2
+     - 2
+     - 40 to 48
+     - 78 to 97
+     - 0.107 to 0.108 for class 0, 0.134 to 0.145 for ingress 2
+   * - Odd ingresses and ingress 2
+     - 1
+     - 16 to 31
+     - 57 to 63
+     - 0.1111
+
+Every sender is granted throughout on either plane count. These are the
+largest waits seen in these runs, not a proved bound.
 
 5 Sharing of a congested egress
 ===============================
