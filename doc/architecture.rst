@@ -1547,42 +1547,72 @@ packet is charged once in the class round robin for its eight cells.
 
 The grant wait that the shipped rule gives at one egress was measured with
 ``make sched-probe PROBE_ARGS="-case all -planes P -span 200000 -seed S"``
-and ``-case parity`` (16 ports, TAU 2). In the first case every ingress
-sends only class 0 to egress 0 at 1/16 of line rate, and in the second the
-eight odd ingresses send only class 0 there at 12.5 percent each while
-ingress 2 sends class 1 there at 70 percent. Together they offer at least
-the full egress, above the protected capacity of one cell per slot. The
-worst waits over seeds 1 to 3 are given in the following table, with the
-runs at line rate per sender (``-hot-load 1``) included.
+and ``-case parity`` (TAU 2). In the first case every ingress sends only
+class 0 to egress 0 at 1/N of line rate. In the second the odd ingresses
+send only class 0 there, at 12.5 percent each with 16 ports and 25 percent
+with 8 ports (``-hot-load 0.25``), while ingress 2 sends class 1 there at 70
+percent. Together they offer at least the full egress, above the protected
+capacity of one cell per slot. The worst waits over seeds 1 to 3 are given
+in the following table, with the 16-port runs at line rate per sender
+(``-hot-load 1``) included.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
+     - Ports
      - Planes
      - Worst wait of each ingress, class 0 (slots)
-     - Worst wait, class 1, ingress 2 (slots)
+     - Worst wait of ingress 2, class 1 (slots)
      - Share of egress 0 per sender
    * - Every ingress
+     - 16
      - 2
      - 71 to 87
      - none sent
      - 0.0622 to 0.0627
    * - Every ingress
+     - 16
      - 1
      - 72 to 88
      - none sent
      - 0.0622 to 0.0627
    * - Odd ingresses and ingress 2
+     - 16
      - 2
      - 40 to 48
      - 78 to 97
      - 0.107 to 0.108 for class 0, 0.134 to 0.145 for ingress 2
    * - Odd ingresses and ingress 2
+     - 16
      - 1
      - 16 to 31
      - 57 to 63
      - 0.1111
+   * - Every ingress
+     - 8
+     - 2
+     - 35 to 39
+     - none sent
+     - 0.125
+   * - Every ingress
+     - 8
+     - 1
+     - 36
+     - none sent
+     - 0.125
+   * - Odd ingresses and ingress 2
+     - 8
+     - 2
+     - 10 to 32
+     - 27 to 35
+     - 0.200
+   * - Odd ingresses and ingress 2
+     - 8
+     - 1
+     - 12 to 16
+     - 29
+     - 0.200
 
 Every sender is granted throughout on either plane count. These are the
 largest waits seen in these runs, not a proved bound.
