@@ -1399,12 +1399,12 @@ packet is admitted at its first cell (``-admit-first``).
    * - PROT_RESERVERS 12, above the limit
      - 236 to 237
      - 787 to 803
-   * - TAU 4, 6, 8, 10 or 14
+   * - TAU 4, 6, 8, 10, 12 or 14
      - 236 to 243
      - 630 to 732
-   * - PROT_RESERVERS 4, TAU 6 or 10
-     - 240 to 241
-     - 608 to 676
+   * - PROT_RESERVERS 4, TAU 4, 6, 8 or 10
+     - 239 to 242
+     - 608 to 685
    * - PROT_RESERVERS 0 or 4, D 2
      - 234 to 237
      - 616 to 641
