@@ -1334,6 +1334,53 @@ them. With a packet admitted at its first cell the shipped rule gives 247
 to 248 cycles at the median and 703 to 726 at the 99.9th percentile (seeds
 1 to 3).
 
+The allowance is 8 * IN_WEIGHT, one 512-byte packet at the reset weight, so
+a protected packet queued behind any other packet of its ingress to the
+same egress waits for a reload. Raising IN_WEIGHT for every ingress
+(``-weight``) keeps the shares and raises every allowance. The results are
+given in the following table (seeds 1 to 3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - IN_WEIGHT of every ingress
+     - Median (cycles)
+     - 99.9th percentile (cycles)
+     - Worst wait with every ingress protected to egress 0 (slots)
+   * - 1 (reset)
+     - 275 to 276
+     - 748 to 769
+     - 79
+   * - 2
+     - 274 to 276
+     - 677 to 736
+     - not run
+   * - 4
+     - 274 to 275
+     - 632 to 648
+     - 271
+   * - 8
+     - 274 to 275
+     - 624 to 645
+     - not run
+   * - 15
+     - 274 to 275
+     - 624 to 645
+     - 975
+   * - 15, admission at the first cell
+     - 246 to 247
+     - 599 to 624
+     - not run
+
+From IN_WEIGHT 8 on no allowance runs out in this traffic, and the table
+count at the cap then holds 72 percent of the waiting picks (IN_WEIGHT 15,
+seed 1). Each egress takes at most two units per table, and at 80 percent
+load the cells and replicas fill 60 percent of them, so the 99.9th
+percentile stays near 600 cycles even when the allowance never holds a
+protected VOQ back. A larger allowance also lengthens the waits at a hot
+egress roughly in proportion (the last column, ``-case all``, seed 1), so the
+reset IN_WEIGHT is kept.
+
 4.7 Second trial of a protected-class rule
 ------------------------------------------
 

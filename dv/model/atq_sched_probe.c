@@ -61,6 +61,7 @@ typedef struct {
   int    planes;
   int    scenario;
   double hot_load;
+  int    weight;
   int    verbose;
 } probe_cfg_t;
 
@@ -87,6 +88,7 @@ static probe_cfg_t cfg = {
     .planes        = 2,
     .scenario      = 0,
     .hot_load      = 0.0,
+    .weight        = 1,
     .verbose       = 0};
 
 /* Window of the share and scenario figures */
@@ -1169,7 +1171,7 @@ static void usage(void) {
           "  [-class-wt hex] [-delay D] [-planes 1|2] [-pair-limit n]\n"
           "  [-reseq cycles] [-send cycles] [-egress cycles]\n"
           "  [-share quota-mode] [-case parity|all|debt|precedence|hold]\n"
-          "  [-hot-load x] [-verbose]\n");
+          "  [-hot-load x] [-weight w] [-verbose]\n");
   exit(2);
 }
 
@@ -1238,6 +1240,8 @@ static void parse(int argc, char **argv) {
       }
     } else if (!strcmp(arg, "-hot-load")) {
       cfg.hot_load = atof(value);
+    } else if (!strcmp(arg, "-weight")) {
+      cfg.weight = atoi(value);
     } else {
       usage();
     }
@@ -1249,6 +1253,9 @@ static void parse(int argc, char **argv) {
     usage();
   }
   if (cfg.planes != 1 && cfg.planes != 2) {
+    usage();
+  }
+  if (cfg.weight < 1 || cfg.weight > 15) {
     usage();
   }
   cfg.stages = cfg.ports == 16 ? 4 : 3;
@@ -1281,7 +1288,8 @@ int main(int argc, char **argv) {
   for (e = 0; e < cfg.ports; e++) {
     egress_ports[e].class_turn = 1;
     for (i = 0; i < cfg.ports; i++) {
-      egress_ports[e].weight[i] = 1;
+      egress_ports[e].weight[i] = cfg.weight;
+      ref_rsv_set_weight(e, i, cfg.weight);
     }
   }
   if (cfg.share) {
@@ -1359,10 +1367,10 @@ int main(int argc, char **argv) {
   }
 
   printf("case %s ports %d planes %d span %ld seed %ld load %.2f prot %d%% tau %d "
-         "depth %d class_wt %04x D %d admit %s\n",
+         "depth %d class_wt %04x D %d admit %s weight %d\n",
          scenario_name[cfg.scenario], cfg.ports, cfg.planes, cfg.span, cfg.seed, cfg.load,
          cfg.prot_pct, cfg.tau, cfg.depth, cfg.class_wt, cfg.delay,
-         cfg.admit_first ? "first-cell" : "last-beat");
+         cfg.admit_first ? "first-cell" : "last-beat", cfg.weight);
   if (cfg.scenario == SCENARIO_SHARE) {
     report_share();
   } else if (cfg.scenario != SCENARIO_UNIFORM) {
