@@ -1335,8 +1335,8 @@ to 248 cycles at the median and 703 to 726 at the 99.9th percentile (seeds
 1 to 3).
 
 The allowance is 8 * IN_WEIGHT, one 512-byte packet at the reset weight, so
-a protected packet queued behind any other packet of its ingress to the
-same egress waits for a reload. Raising IN_WEIGHT for every ingress
+a protected packet that follows another packet of its ingress to the same
+egress within one reload round waits for the next reload. Raising IN_WEIGHT for every ingress
 (``-weight``) keeps the shares and raises every allowance. The results are
 given in the following table (seeds 1 to 3).
 
