@@ -153,7 +153,7 @@ model:
 # ----------------------------------------------------------------------------
 # The reference model's scheduler under m_latency traffic at model speed. A
 # run of 400,000 cycles takes a few seconds and samples about 150,000
-# protected cells, against about 7,700 in m_latency.
+# protected cells, against about 8,000 in m_latency.
 PROBE_ARGS ?= -span 400000
 
 sched-probe: | $(BUILD)
