@@ -770,15 +770,54 @@ of plane 1 with ``p1_`` (for example ``p1_tw_move_id``). An element of stage
 s is reached from the 2^(s+1) inlets of block e mod (N/2^(s+1)) of the
 baseline wiring, so its lookups read 16 x 2^(s+1) records. Each record
 offers one view per plane, made of the role of the copy held in that plane
-and the position of its twin. At phase 1 each offer narrows every reachable
-ingress to the record of its pair index, at phase 2 it picks its ingress,
-and at phase 3 it forms the role, the distance (the absolute difference
-between the element's stage and the twin's position) and the lag mark (twin
-at position P and P - s at least LAG). All three stages are registered. A
-move names the new position directly as the element's stage plus one. Move
-and drop reports are decoded per report into a one-hot vector over the
-records of the ingresses that reach the element and ORed per plane, so each
-record sees at most one move and one drop per plane per cycle.
+and the position of its twin. A move names the new position directly as the
+element's stage plus one. Move and drop reports are decoded per report into
+a one-hot vector over the records of the ingresses that reach the element
+and ORed per plane, so each record sees at most one move and one drop per
+plane per cycle.
+
+The lookups of an element run in two lanes, and lane l serves offers l and
+l + 2, the two offers for output l. A lane narrows every reachable ingress to
+the record of an offer's pair index, then picks the offer's ingress from the
+narrowed views. The result is formed from the picked view: the role, the
+distance (the absolute difference between the element's stage and the
+twin's position) and the lag mark (twin at position P and P - s at least
+LAG). The schedule of lane l is given in the following table. Every phase
+ends in a register, and at phase 3 the pick of offer l + 2 feeds its result
+in the same cycle. The view picked for offer l at phase 2 is held, so the
+results of all four offers load together at the end of phase 3 and are
+valid from phase 4 until the end of phase 3 of the next slot.
+
+.. list-table:: Lookup schedule of lane l
+   :header-rows: 1
+
+   * - Phase
+     - Narrowing
+     - Pick
+     - Result
+   * - 1
+     - Offer l
+     - None
+     - None
+   * - 2
+     - Offer l + 2
+     - Offer l, held
+     - None
+   * - 3
+     - None
+     - Offer l + 2
+     - Offers l and l + 2, from their views, ``offer_paired`` and LAG
+   * - 4
+     - None
+     - None
+     - Presented to the element
+
+The narrowing of phase 2 must see the records of phase 1. Moves, drops,
+sends, outlet verdicts and timer releases change the records at phase 0.
+``atq_dc`` cancels a second copy only at phases 2 to 4, so the change is
+seen from phase 3 on, and a cancel at phase 1 is not allowed. Takes and
+credit returns change only records with no copy in a plane, which read as
+singles at both phases.
 
 The roles swap at the end of the cycle in which the replica's position
 becomes greater than the original's, after every report of that cycle is

@@ -14,6 +14,7 @@ module atq_twin_chk #(
     input logic                                     slot_start,
     input logic                                     start_copy,
     input logic [                   `ATQ_AGE_W-1:0] cfg_aging,
+    input logic [                   `ATQ_LAG_W-1:0] cfg_lag,
     input logic [                   `ATQ_AGE_W-1:0] timer_aging,
     input logic [                             19:0] timer_last,
     input logic                                     timer_tick,
@@ -35,8 +36,14 @@ module atq_twin_chk #(
     input logic [                    2*N_PORTS-1:0] tw_out_sole,
     input logic [             STAGES*N_PORTS*2-1:0] p0_tw_offer_paired,
     input logic [           STAGES*N_PORTS*2*8-1:0] p0_tw_offer_id,
+    input logic [           STAGES*N_PORTS*2*2-1:0] p0_tw_offer_role,
+    input logic [           STAGES*N_PORTS*2*3-1:0] p0_tw_offer_dist,
+    input logic [             STAGES*N_PORTS*2-1:0] p0_tw_offer_lag,
     input logic [             STAGES*N_PORTS*2-1:0] p1_tw_offer_paired,
     input logic [           STAGES*N_PORTS*2*8-1:0] p1_tw_offer_id,
+    input logic [           STAGES*N_PORTS*2*2-1:0] p1_tw_offer_role,
+    input logic [           STAGES*N_PORTS*2*3-1:0] p1_tw_offer_dist,
+    input logic [             STAGES*N_PORTS*2-1:0] p1_tw_offer_lag,
     input logic [    N_PORTS*`ATQ_TWIN_RECORDS-1:0] tw_busy,
     input logic [                    2*N_PORTS-1:0] header_paired_in,
     input logic [                  2*N_PORTS*8-1:0] header_id_in,
@@ -573,6 +580,149 @@ module atq_twin_chk #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Offer results against the records of the slot
+  // --------------------------------------------------------------------------
+  // The records are taken at phase 1, after the updates of phase 0, and the
+  // result of every offer at phase 4 must be what they give for it.
+  localparam logic [1:0] ROLE_SINGLE = `ATQ_ROLE_SINGLE;
+  localparam logic [1:0] ROLE_ORIGINAL = `ATQ_ROLE_ORIGINAL;
+  localparam logic [1:0] ROLE_REPLICA = `ATQ_ROLE_REPLICA;
+
+  typedef struct packed {
+    logic [1:0] role;
+    logic [2:0] distance;
+    logic       lag;
+  } result_t;
+
+  logic [       ALL-1:0][        5:0] slot_state_reg;
+  logic [       ALL-1:0][2*POS_W-1:0] slot_pos_reg;
+  logic [       ALL-1:0]              slot_original_reg;
+  logic [       ALL-1:0][        1:0] slot_plane_reg;
+  logic [       ALL-1:0]              slot_busy_reg;
+  logic [`ATQ_LAG_W-1:0]              slot_lag_reg;
+
+  // LAG as of phase 3, when the lag marks are formed
+  always_ff @(posedge clk) begin
+    if (slot_phase == `ATQ_PHASE_W'(3)) slot_lag_reg <= cfg_lag;
+    if (slot_phase == `ATQ_PHASE_W'(1)) begin
+      slot_state_reg    <= state;
+      slot_pos_reg      <= pos;
+      slot_original_reg <= original;
+      slot_plane_reg    <= plane;
+      slot_busy_reg     <= tw_busy;
+    end
+  end
+
+  // The copy on the offer's plane and its twin decide role, distance and
+  // lag mark, as the interface specification gives them
+  function automatic result_t expected(logic paired, logic [7:0] id, int side, int stage,
+                                       logic [2:0] lag_limit);
+    result_t       result = '{role: ROLE_SINGLE, distance: 3'd0, lag: 1'b0};
+    int            r = int'(id);
+    int            own = -1;
+    int            twin;
+    int            twin_pos;
+    int            gap;
+    logic    [2:0] twin_state;
+    if (!paired || !slot_busy_reg[r]) return result;
+    for (int copy = 0; copy < 2; copy++) begin
+      if (slot_state_reg[r][copy*3+:3] == FLIGHT && int'(slot_plane_reg[r][copy]) == side)
+        own = copy;
+    end
+    if (own < 0) return result;
+    twin       = 1 - own;
+    twin_state = slot_state_reg[r][twin*3+:3];
+    if (lost(twin_state)) return result;
+    twin_pos        = int'($signed(slot_pos_reg[r][twin*POS_W+:POS_W]));
+    gap             = stage - twin_pos;
+    result.role     = int'(slot_original_reg[r]) == own ? ROLE_ORIGINAL : ROLE_REPLICA;
+    result.distance = 3'(gap < 0 ? -gap : gap);
+    result.lag      = twin_state == PASSED && STAGES - stage >= int'(lag_limit);
+    return result;
+  endfunction
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_result_stage
+    for (genvar element = 0; element < ELEMENTS; element++) begin : g_result_element
+      localparam int SE = stage * ELEMENTS + element;
+      for (genvar offer = 0; offer < 4; offer++) begin : g_result_offer
+        localparam int K = SE * 4 + offer;
+        result_t got0;
+        result_t got1;
+        result_t want0;
+        result_t want1;
+
+        assign got0 = {p0_tw_offer_role[K*2+:2], p0_tw_offer_dist[K*3+:3], p0_tw_offer_lag[K]};
+        assign got1 = {p1_tw_offer_role[K*2+:2], p1_tw_offer_dist[K*3+:3], p1_tw_offer_lag[K]};
+        assign want0 = expected(
+            p0_tw_offer_paired[K], p0_tw_offer_id[K*8+:8], 0, stage, slot_lag_reg
+        );
+        assign want1 = expected(
+            p1_tw_offer_paired[K], p1_tw_offer_id[K*8+:8], 1, stage, slot_lag_reg
+        );
+
+        a_result0 :
+        assert property (@(posedge clk) disable iff (rst)
+            slot_phase == `ATQ_PHASE_W'(4) |-> got0 == want0)
+        else
+          $error(
+              "plane 0 element %0d offer %0d: role %0d dist %0d lag %0d, records give %0d %0d %0d",
+              SE,
+              offer,
+              got0.role,
+              got0.distance,
+              got0.lag,
+              want0.role,
+              want0.distance,
+              want0.lag
+          );
+
+        a_result1 :
+        assert property (@(posedge clk) disable iff (rst)
+            slot_phase == `ATQ_PHASE_W'(4) |-> got1 == want1)
+        else
+          $error(
+              "plane 1 element %0d offer %0d: role %0d dist %0d lag %0d, records give %0d %0d %0d",
+              SE,
+              offer,
+              got1.role,
+              got1.distance,
+              got1.lag,
+              want1.role,
+              want1.distance,
+              want1.lag
+          );
+
+        // Offers are read at phases 1 to 3
+        a_offer_steady0 :
+        assert property (@(posedge clk) disable iff (rst)
+            slot_phase >= `ATQ_PHASE_W'(2) && slot_phase <= `ATQ_PHASE_W'(4) |->
+            p0_tw_offer_paired[K] == $past(
+            p0_tw_offer_paired[K]
+        ) && (!p0_tw_offer_paired[K] || p0_tw_offer_id[K*8+:8] == $past(
+            p0_tw_offer_id[K*8+:8]
+        )))
+        else $error("plane 0 element %0d offer %0d changed at phase %0d", SE, offer, slot_phase);
+
+        a_offer_steady1 :
+        assert property (@(posedge clk) disable iff (rst)
+            slot_phase >= `ATQ_PHASE_W'(2) && slot_phase <= `ATQ_PHASE_W'(4) |->
+            p1_tw_offer_paired[K] == $past(
+            p1_tw_offer_paired[K]
+        ) && (!p1_tw_offer_paired[K] || p1_tw_offer_id[K*8+:8] == $past(
+            p1_tw_offer_id[K*8+:8]
+        )))
+        else $error("plane 1 element %0d offer %0d changed at phase %0d", SE, offer, slot_phase);
+      end
+    end
+  end
+
+  // The lookups narrow at phases 1 and 2 and need the same records at both.
+  // Only a cancel changes a busy record outside phase 0.
+  a_no_cancel_at_phase1 :
+  assert property (@(posedge clk) disable iff (rst)
+      tw_cancel_valid != '0 |-> slot_phase != `ATQ_PHASE_W'(1));
+
 endmodule
 
 bind atq_twin atq_twin_chk #(
@@ -584,6 +734,7 @@ bind atq_twin atq_twin_chk #(
     .slot_start        (slot_start),
     .start_copy        (start_reg),
     .cfg_aging         (cfg_aging),
+    .cfg_lag           (cfg_lag),
     .timer_aging       (timer_aging_reg),
     .timer_last        (timer_last_reg),
     .timer_tick        (timer_tick),
@@ -605,8 +756,14 @@ bind atq_twin atq_twin_chk #(
     .tw_out_sole       (tw_out_sole),
     .p0_tw_offer_paired(p0_tw_offer_paired),
     .p0_tw_offer_id    (p0_tw_offer_id),
+    .p0_tw_offer_role  (p0_tw_offer_role),
+    .p0_tw_offer_dist  (p0_tw_offer_dist),
+    .p0_tw_offer_lag   (p0_tw_offer_lag),
     .p1_tw_offer_paired(p1_tw_offer_paired),
     .p1_tw_offer_id    (p1_tw_offer_id),
+    .p1_tw_offer_role  (p1_tw_offer_role),
+    .p1_tw_offer_dist  (p1_tw_offer_dist),
+    .p1_tw_offer_lag   (p1_tw_offer_lag),
     .tw_busy           (tw_busy),
     .header_paired_in  (header_paired_reg),
     .header_id_in      (header_id_reg),
