@@ -113,7 +113,7 @@ copies.
    * - ``atq_twin``
      - One for the record timer and the outlet headers, one per plane for
        the outlet nibbles, one per ingress for its records, one per stage of
-       each plane, and one per lookup offer
+       each plane, and two per lookup lane
    * - ``atq_dc``
      - One for the unit, one for the link control and one per plane for the
        link beats
@@ -689,7 +689,8 @@ plane, and asks for the state of the first copy before it sends the second.
      - 1, 4
      - dc to twin
      - The second copy of the record is cancelled. ``atq_twin`` returns its
-       credit.
+       credit. Raised at phases 2 to 4 only, because the offer lookups read
+       the records at phases 1 and 2.
    * - ``tw_query_pair``
      - 4
      - dc to twin
