@@ -60,12 +60,7 @@ module atq_rsv_props #(
   // --------------------------------------------------------------------------
   // Scheduler under proof
   // --------------------------------------------------------------------------
-  wire [       N_PORTS-1:0] grant_valid;
-  wire [ N_PORTS*VOQ_W-1:0] grant_voq;
-  wire [       N_PORTS-1:0] grant_pair;
-  wire [       N_PORTS-1:0] sched_valid;
-  wire [       N_PORTS-1:0] pick_valid;
-  wire [N_PORTS*PORT_W-1:0] pick_dest;
+  wire [N_PORTS-1:0] sched_valid;
 
   atq_rsv #(
       .N_PORTS(N_PORTS)
@@ -77,9 +72,9 @@ module atq_rsv_props #(
       .slot_count       (slot_count),
       .voq_pending      (voq_pending),
       .voq_head_last    (voq_head_last),
-      .grant_valid      (grant_valid),
-      .grant_voq        (grant_voq),
-      .grant_pair       (grant_pair),
+      .grant_valid      (),
+      .grant_voq        (),
+      .grant_pair       (),
       .sched_valid      (sched_valid),
       .sched_two        (),
       .sched_voq_a      (),
@@ -94,8 +89,8 @@ module atq_rsv_props #(
       .tw_credit_lag    (tw_credit_lag),
       .flush_active     (flush_active),
       .flush_restore    (flush_restore),
-      .pick_valid       (pick_valid),
-      .pick_dest        (pick_dest),
+      .pick_valid       (),
+      .pick_dest        (),
       .replica_owed     (),
       .planes_in_service(planes_in_service),
       .cfg_sched_en     (cfg_sched_en),
@@ -106,6 +101,28 @@ module atq_rsv_props #(
       .cfg_quota        (cfg_quota),
       .quota_full       ()
   );
+
+  // The properties follow the picks in their own cycle. The outputs carry
+  // the same values one cycle later from registers.
+  wire [       N_PORTS-1:0] grant_valid = u_rsv.grant_valid_w;
+  wire [ N_PORTS*VOQ_W-1:0] grant_voq = u_rsv.grant_voq_w;
+  wire [       N_PORTS-1:0] grant_pair = u_rsv.pair_grant_w;
+  wire [       N_PORTS-1:0] pick_valid = u_rsv.pick_valid_w;
+  wire [N_PORTS*PORT_W-1:0] pick_dest = u_rsv.pick_dest_w;
+
+  // Each egress block takes the flush inputs one cycle late
+  wire [       N_PORTS-1:0] flush_seen;
+  wire [       N_PORTS-1:0] restore_seen;
+
+  genvar egress;
+  genvar ingress;
+  genvar group;
+  generate
+    for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_flush_seen
+      assign flush_seen[egress]   = u_rsv.g_egress[egress].u_egress.flush_active_reg;
+      assign restore_seen[egress] = u_rsv.g_egress[egress].u_egress.flush_restore_reg;
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Credits held by granted cells, per (egress, ingress, group)
@@ -128,9 +145,6 @@ module atq_rsv_props #(
   wire [         COUNTERS-1:0] applied_in_quota;
   wire [         COUNTERS-1:0] negative_after_cut;
 
-  genvar egress;
-  genvar ingress;
-  genvar group;
   generate
     for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_egress
       for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin : g_ingress
@@ -153,11 +167,11 @@ module atq_rsv_props #(
           wire [CREDIT_W-1:0] pending_credit = {{(CREDIT_W - 2) {1'b0}}, pending};
 
           // Take of the counter under proof
-          wire [VOQ_W-1:0] take_voq = u_rsv.take_voq_reg[ingress*VOQ_W+:VOQ_W];
-          wire take_hit = u_rsv.take_valid_reg[ingress] && (take_voq[PORT_W-1:0] == egress) &&
+          wire [VOQ_W-1:0] take_voq = u_rsv.grant_voq_reg[ingress*VOQ_W+:VOQ_W];
+          wire take_hit = u_rsv.grant_valid_reg[ingress] && (take_voq[PORT_W-1:0] == egress) &&
               ((take_voq[VOQ_W-1:PORT_W] != `ATQ_PROT_CLASS) == (group == 1));
           wire [1:0] take_amount = !take_hit ? 2'd0 :
-              (group == 0 && u_rsv.take_pair_reg[ingress]) ? 2'd2 : 2'd1;
+              (group == 0 && u_rsv.grant_pair_reg[ingress]) ? 2'd2 : 2'd1;
           wire [CREDIT_W-1:0] credit =
               u_rsv.g_egress[egress].u_egress.credit_live[LOCAL*CREDIT_W+:CREDIT_W];
           wire [QUOTA_W-1:0] applied =
@@ -169,7 +183,7 @@ module atq_rsv_props #(
               (credit_src[egress*PORT_W+:PORT_W] == ingress) &&
               (credit_prot[egress] == (group == 0));
           // Returns under flush are dropped, so they need not fit
-          assign return_fits[C] = flush_active[egress] ||
+          assign return_fits[C] = flush_seen[egress] ||
               ((!give_back[C] || amount != 0) && back_total <= held);
 
           always @(posedge clk) begin
@@ -179,8 +193,8 @@ module atq_rsv_props #(
               cut_reg[C]                         <= 1'b0;
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
             end else begin
-              held_reg[C*CREDIT_W+:CREDIT_W] <= flush_restore[egress] ? {CREDIT_W{1'b0}} :
-                  held + taken - (flush_active[egress] ? {CREDIT_W{1'b0}} : back_total);
+              held_reg[C*CREDIT_W+:CREDIT_W] <= restore_seen[egress] ? {CREDIT_W{1'b0}} :
+                  held + taken - (flush_seen[egress] ? {CREDIT_W{1'b0}} : back_total);
               pending_reg[C*2+:2] <= taken[1:0];
               cut_reg[C] <= cut_reg[C] || (quota < quota_last);
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
@@ -399,12 +413,17 @@ module atq_rsv_props #(
       // An egress under flush offers no candidate
       wire [ N_PORTS-1:0] flush_ok;
       for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_flush
-        assign flush_ok[egress] = (EGRESS >= 0 && EGRESS != egress) || !flush_active[egress] ||
+        assign flush_ok[egress] = (EGRESS >= 0 && EGRESS != egress) || !flush_seen[egress] ||
             u_rsv.egress_voq_ok[egress*N_PORTS*`ATQ_CLASSES+:N_PORTS*`ATQ_CLASSES] == 0;
       end
 
+      // A registered restore always comes with the registered flush, which
+      // keeps every pick away from the egress that it restores
+      wire [N_PORTS-1:0] restore_ok = ~restore_seen | flush_seen;
+
       always @* begin
         if (!rst) begin
+          a_restore_in_flush : assert (restore_ok == {N_PORTS{1'b1}});
           a_credit_negative_after_cut : assert (negative_ok == {COUNTERS{1'b1}});
           a_credit_matches : assert (matches_ok == {COUNTERS{1'b1}});
           a_held_in_quota : assert (held_ok == {COUNTERS{1'b1}});

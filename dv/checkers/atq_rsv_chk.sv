@@ -41,14 +41,19 @@ module atq_rsv_chk #(
   localparam int PAIRS = N_PORTS * N_PORTS;
 
   // Variable loop bounds keep Verilator from unrolling the loops below
-  int         port_total = N_PORTS;
-  int         pair_total = PAIRS;
+  int                     port_total = N_PORTS;
+  int                     pair_total = PAIRS;
 
   // --------------------------------------------------------------------------
   // Reference terms
   // --------------------------------------------------------------------------
-  logic [1:0] planes_up;
-  assign planes_up = 2'(planes_in_service[0]) + 2'(planes_in_service[1]);
+  // Planes of the pick cycle, two cycles before its grant leaves
+  logic [`ATQ_PLANES-1:0] planes_last;
+  logic [`ATQ_PLANES-1:0] planes_prev;
+  logic [            1:0] planes_up;
+  logic [            1:0] picks_allowed;
+  assign planes_up     = 2'(planes_in_service[0]) + 2'(planes_in_service[1]);
+  assign picks_allowed = 2'(planes_prev[0]) + 2'(planes_prev[1]);
 
   function automatic logic [INDEX_W-1:0] target_of(int ingress);
     int cri;
@@ -78,7 +83,7 @@ module atq_rsv_chk #(
                              (target_cells[target][egress] >= target_cap[target]);
       grant_over_planes[i] = pick_valid[i] && (egress < N_PORTS) &&
                              (target_cells[target][egress] >= 2'(`ATQ_PLANES));
-      picks_over[i] = pick_valid[i] && (slot_picks[i] >= planes_up);
+      picks_over[i] = pick_valid[i] && (slot_picks[i] >= picks_allowed);
     end
   end
 
@@ -112,8 +117,10 @@ module atq_rsv_chk #(
   logic [N_PORTS-1:0] replica_pick;
   assign replica_pick = pick_valid & ~grant_valid;
 
-  // Index ingress * N_PORTS + egress
+  // Index ingress * N_PORTS + egress. The counts follow the registered
+  // outputs, so they trail the design's counts by one cycle.
   int               owed         [PAIRS];
+  logic [PAIRS-1:0] owed_by_last;
   logic [PAIRS-1:0] pair_here;
   logic [PAIRS-1:0] replica_here;
 
@@ -127,6 +134,7 @@ module atq_rsv_chk #(
   end
 
   always_ff @(posedge clk) begin
+    owed_by_last <= replica_owed_by;
     if (rst) begin
       owed <= '{default: 0};
     end else begin
@@ -150,7 +158,7 @@ module atq_rsv_chk #(
       automatic int e = p % N_PORTS;
       replica_unowed[p]    = replica_here[p] && (owed[p] <= 0);
       // The design's count is nonzero exactly while pair grants wait
-      replica_count_bad[p] = replica_owed_by[e*N_PORTS+i] != (owed[p] != 0);
+      replica_count_bad[p] = owed_by_last[e*N_PORTS+i] != (owed[p] != 0);
       count_over_cap[p]    = table_count_reg[p*2+:2] > table_cap_reg[i*2+:2];
     end
     for (int e = 0; e < port_total; e++) begin
@@ -193,15 +201,34 @@ module atq_rsv_chk #(
   // --------------------------------------------------------------------------
   // Grants and send schedule handshake
   // --------------------------------------------------------------------------
-  logic [      N_PORTS-1:0] grant_unpending;
-  logic [      N_PORTS-1:0] grant_egress_bad;
-  logic [      N_PORTS-1:0] pair_flag_bad;
-  logic [      N_PORTS-1:0] pick_unreported;
-  logic [      N_PORTS-1:0] grant_flushed;
-  logic [      N_PORTS-1:0] pair_sends_over;
-  logic [      N_PORTS-1:0] pair_grant_over;
-  logic [      N_PORTS-1:0] offer_changed;
-  logic                     grant_phase_ok;
+  logic [          N_PORTS-1:0] grant_unpending;
+  logic [          N_PORTS-1:0] grant_egress_bad;
+  logic [          N_PORTS-1:0] pair_flag_bad;
+  logic [          N_PORTS-1:0] pick_unreported;
+  logic [          N_PORTS-1:0] grant_flushed;
+  logic [          N_PORTS-1:0] pair_sends_over;
+  logic [          N_PORTS-1:0] pair_grant_over;
+  logic [          N_PORTS-1:0] offer_changed;
+  logic                         grant_phase_ok;
+
+  // Pick-cycle terms of the grants on the registered outputs. The flush
+  // reaches the pick one cycle after the port, so a grant leaves two cycles
+  // after the flush state that it saw.
+  logic [N_PORTS*`ATQ_VOQS-1:0] pending_last;
+  logic                         sched_en_last;
+  logic [          N_PORTS-1:0] flush_last;
+  logic [          N_PORTS-1:0] flush_prev;
+  logic [        N_PORTS*5-1:0] pair_send_last;
+
+  always_ff @(posedge clk) begin
+    pending_last   <= voq_pending;
+    sched_en_last  <= cfg_sched_en;
+    flush_last     <= flush_active;
+    flush_prev     <= flush_last;
+    pair_send_last <= pair_send_reg;
+    planes_last    <= planes_in_service;
+    planes_prev    <= planes_last;
+  end
 
   // Offer of the previous cycle that was not taken
   logic [      N_PORTS-1:0] offer_held_reg;
@@ -216,23 +243,23 @@ module atq_rsv_chk #(
     offer_voq_b_reg <= sched_voq_b;
   end
 
-  assign grant_phase_ok = cfg_sched_en && (slot_phase == 3'd1 || slot_phase == 3'd3);
+  assign grant_phase_ok = sched_en_last && (slot_phase == 3'd2 || slot_phase == 3'd4);
 
   always_comb begin
     for (int i = 0; i < port_total; i++) begin
       automatic logic [VOQ_W-1:0] voq = grant_voq[i*VOQ_W+:VOQ_W];
       automatic int               egress = int'(voq[PORT_W-1:0]);
-      automatic logic [      4:0] pair_sends = pair_send_reg[i*5+:5];
-      grant_unpending[i] = grant_valid[i] && !voq_pending[i*`ATQ_VOQS+int'(voq)];
+      automatic logic [      4:0] pair_sends = pair_send_last[i*5+:5];
+      grant_unpending[i] = grant_valid[i] && !pending_last[i*`ATQ_VOQS+int'(voq)];
       grant_egress_bad[i] = grant_valid[i] && (egress >= N_PORTS);
       pair_flag_bad[i]    = grant_pair[i] != (grant_valid[i] &&
-          (voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS) && (planes_in_service == 2'b11));
+          (voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS) && (planes_prev == 2'b11));
       pick_unreported[i]  = grant_valid[i] &&
           (!pick_valid[i] || (pick_dest[i*PORT_W+:PORT_W] != voq[PORT_W-1:0]));
-      grant_flushed[i] = grant_valid[i] && (egress < N_PORTS) && flush_active[egress];
+      grant_flushed[i] = grant_valid[i] && (egress < N_PORTS) && flush_prev[egress];
       // The count stays within the limit plus one pair grant, and a pair grant
       // is never made above the limit
-      pair_sends_over[i] = pair_sends > 5'd14;
+      pair_sends_over[i] = pair_send_reg[i*5+:5] > 5'd14;
       pair_grant_over[i] = grant_pair[i] && (pair_sends > 5'd12);
       offer_changed[i]    = offer_held_reg[i] && (!sched_valid[i] ||
           (sched_two[i] != offer_two_reg[i]) ||
@@ -285,7 +312,7 @@ module atq_rsv_chk #(
     );
 
   a_replica_phase :
-  assert property (@(posedge clk) disable iff (rst) replica_pick != '0 |-> slot_phase == 3'd1)
+  assert property (@(posedge clk) disable iff (rst) replica_pick != '0 |-> slot_phase == 3'd2)
   else $error("replica pick at phase %0d", slot_phase);
 
   a_pick_grant :

@@ -148,8 +148,8 @@ module atq_rsv #(
   wire [N_PORTS*PICKS_W-1:0] picks_next;
   wire [N_PORTS*N_PORTS-1:0] table_room;
 
-  wire [        TABLE_W-1:0] table_held       [0:N_PORTS-1];
-  wire [        COUNT_W-1:0] cap_held         [0:N_PORTS-1];
+  wire [        TABLE_W-1:0] table_held           [0:N_PORTS-1];
+  wire [        COUNT_W-1:0] cap_held             [0:N_PORTS-1];
 
   // Every table grant, ordinary or replica, also as one bit per egress
   wire [        N_PORTS-1:0] pick_valid_w;
@@ -160,6 +160,7 @@ module atq_rsv #(
   wire [  N_PORTS*VOQ_W-1:0] grant_voq_w;
   wire [   N_PORTS*VOQS-1:0] grant_onehot;
   wire [N_PORTS*N_PORTS-1:0] replica_owed_by;
+  wire [N_PORTS*N_PORTS-1:0] replica_owed_next_by;
 
   genvar i;
   genvar e;
@@ -208,29 +209,52 @@ module atq_rsv #(
   end
 
   // --------------------------------------------------------------------------
-  // Grants held for the credit update
+  // Registered grants and picks
   // --------------------------------------------------------------------------
-  // Credits, allowances and locks take a grant one cycle after the pick, so
-  // the pick path stays clear of the credit adders. The next pick comes two
-  // cycles later and already sees the update.
-  reg  [      N_PORTS-1:0] take_valid_reg;
-  reg  [N_PORTS*VOQ_W-1:0] take_voq_reg;
-  reg  [      N_PORTS-1:0] take_pair_reg;
-  reg  [      N_PORTS-1:0] take_last_reg;
-  wire [      N_PORTS-1:0] grant_last;
-  wire [      N_PORTS-1:0] pair_grant_w;
+  // Every output toward another unit leaves from a register. The grant
+  // registers also drive the credit, allowance and lock update, which keeps
+  // the pick path clear of the credit adders. atq_ing applies a grant in the
+  // cycle it arrives, so the next pick, two cycles after this one, already
+  // sees the VOQ state and the credits that it left.
+  reg  [       N_PORTS-1:0] grant_valid_reg;
+  reg  [ N_PORTS*VOQ_W-1:0] grant_voq_reg;
+  reg  [       N_PORTS-1:0] grant_pair_reg;
+  reg  [       N_PORTS-1:0] grant_last_reg;
+  reg  [       N_PORTS-1:0] grant_again_reg;
+  reg  [       N_PORTS-1:0] grant_prev_valid_reg;
+  reg  [ N_PORTS*VOQ_W-1:0] grant_prev_voq_reg;
+  wire [       N_PORTS-1:0] grant_again;
+  wire [       N_PORTS-1:0] take_last;
+  reg  [       N_PORTS-1:0] pick_valid_reg;
+  reg  [N_PORTS*PORT_W-1:0] pick_dest_reg;
+  reg  [       N_PORTS-1:0] replica_owed_reg;
+  wire [       N_PORTS-1:0] replica_owed_next;
+  wire [       N_PORTS-1:0] grant_last;
+  wire [       N_PORTS-1:0] pair_grant_w;
 
   always @(posedge clk) begin
     if (rst) begin
-      take_valid_reg <= {N_PORTS{1'b0}};
-      take_voq_reg   <= {N_PORTS * VOQ_W{1'b0}};
-      take_pair_reg  <= {N_PORTS{1'b0}};
-      take_last_reg  <= {N_PORTS{1'b0}};
+      grant_valid_reg      <= {N_PORTS{1'b0}};
+      grant_voq_reg        <= {N_PORTS * VOQ_W{1'b0}};
+      grant_pair_reg       <= {N_PORTS{1'b0}};
+      grant_last_reg       <= {N_PORTS{1'b0}};
+      grant_again_reg      <= {N_PORTS{1'b0}};
+      grant_prev_valid_reg <= {N_PORTS{1'b0}};
+      grant_prev_voq_reg   <= {N_PORTS * VOQ_W{1'b0}};
+      pick_valid_reg       <= {N_PORTS{1'b0}};
+      pick_dest_reg        <= {N_PORTS * PORT_W{1'b0}};
+      replica_owed_reg     <= {N_PORTS{1'b0}};
     end else begin
-      take_valid_reg <= grant_valid_w;
-      take_voq_reg   <= grant_voq_w;
-      take_pair_reg  <= pair_grant_w;
-      take_last_reg  <= grant_last;
+      grant_valid_reg      <= grant_valid_w;
+      grant_voq_reg        <= grant_voq_w;
+      grant_pair_reg       <= pair_grant_w;
+      grant_last_reg       <= grant_last;
+      grant_again_reg      <= grant_again;
+      grant_prev_valid_reg <= grant_valid_reg;
+      grant_prev_voq_reg   <= grant_voq_reg;
+      pick_valid_reg       <= pick_valid_w;
+      pick_dest_reg        <= pick_dest_w;
+      replica_owed_reg     <= replica_owed_next;
     end
   end
 
@@ -246,14 +270,22 @@ module atq_rsv #(
   generate
     for (i = 0; i < N_PORTS; i = i + 1) begin : g_fanout
       wire [  VOQS-1:0] head_last = voq_head_last[i*VOQS+:VOQS];
-      wire [ VOQ_W-1:0] take_voq = take_voq_reg[i*VOQ_W+:VOQ_W];
+      wire [ VOQ_W-1:0] take_voq = grant_voq_reg[i*VOQ_W+:VOQ_W];
       wire [PORT_W-1:0] twin_dest = tw_credit_dest[i*PORT_W+:PORT_W];
 
-      assign grant_last[i]                  = |(head_last & grant_onehot[i*VOQS+:VOQS]);
+      assign grant_last[i] = |(head_last & grant_onehot[i*VOQS+:VOQS]);
+
+      // A VOQ granted by the previous pick shows its new last-cell flag only
+      // from the cycle in which this grant reaches atq_ing, so such a grant
+      // reads the flag then. Any other grant reads it at the pick, because a
+      // flush may hide the VOQ from the next cycle on.
+      assign grant_again[i] = grant_prev_valid_reg[i] &&
+          (grant_prev_voq_reg[i*VOQ_W+:VOQ_W] == grant_voq_w[i*VOQ_W+:VOQ_W]);
+      assign take_last[i] = grant_again_reg[i] ? head_last[take_voq] : grant_last_reg[i];
       assign take_class[i*CLASS_W+:CLASS_W] = take_voq[PORT_W+:CLASS_W];
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
-        assign egress_take_hit[e*N_PORTS+i] = take_valid_reg[i] && (take_voq[PORT_W-1:0] == e);
+        assign egress_take_hit[e*N_PORTS+i] = grant_valid_reg[i] && (take_voq[PORT_W-1:0] == e);
         assign egress_twin_hit[e*N_PORTS+i] = tw_credit_valid[i] && (twin_dest == e);
         assign egress_pending[(e*N_PORTS+i)*CLASSES+:CLASSES] = {
           voq_pending[i*VOQS+3*CLASS_VOQ+e],
@@ -283,8 +315,8 @@ module atq_rsv #(
           .cfg_in_weight(cfg_in_weight[e*N_PORTS*WEIGHT_W+:N_PORTS*WEIGHT_W]),
           .take_hit     (egress_take_hit[e*N_PORTS+:N_PORTS]),
           .take_class   (take_class),
-          .take_last    (take_last_reg),
-          .take_pair    (take_pair_reg),
+          .take_last    (take_last),
+          .take_pair    (grant_pair_reg),
           .voq_pending  (egress_pending[e*N_PORTS*CLASSES+:N_PORTS*CLASSES]),
           .voq_ok       (egress_voq_ok[e*N_PORTS*CLASSES+:N_PORTS*CLASSES]),
           .quota_full   (quota_full[e])
@@ -363,6 +395,7 @@ module atq_rsv #(
       wire replica_valid;
       wire [PORT_W-1:0] replica_egress;
       wire [N_PORTS-1:0] owed;
+      wire [N_PORTS-1:0] owed_next;
       wire ordinary_en;
       wire pair_grant;
       wire [N_PORTS-1:0] pair_add;
@@ -390,7 +423,8 @@ module atq_rsv #(
           .pair_add      (pair_add),
           .replica_valid (replica_valid),
           .replica_egress(replica_egress),
-          .replica_owed  (owed)
+          .replica_owed  (owed),
+          .owed_next     (owed_next)
       );
 
       assign ordinary_en = cfg_sched_en && pick_allowed && !replica_valid;
@@ -449,6 +483,7 @@ module atq_rsv #(
           .clk        (clk),
           .rst        (rst),
           .slot_count (slot_count),
+          .slot_next  (slot_ahead),
           .target_slot(target_slot_reg[i*SLOT_W+:SLOT_W]),
           .target_fill(target_fill),
           .behind     (sched_behind),
@@ -463,16 +498,16 @@ module atq_rsv #(
           .pop_pairs  (pop_pairs_w[i*2+:2])
       );
 
-      assign grant_pair[i]   = pair_grant;
       assign pair_grant_w[i] = pair_grant;
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_owed
-        assign replica_owed_by[e*N_PORTS+i] = owed[e];
+        assign replica_owed_by[e*N_PORTS+i]      = owed[e];
+        assign replica_owed_next_by[e*N_PORTS+i] = owed_next[e];
       end
     end
 
     for (e = 0; e < N_PORTS; e = e + 1) begin : g_replica_owed
-      assign replica_owed[e] = |replica_owed_by[e*N_PORTS+:N_PORTS];
+      assign replica_owed_next[e] = |replica_owed_next_by[e*N_PORTS+:N_PORTS];
     end
   endgenerate
 
@@ -488,6 +523,7 @@ module atq_rsv #(
   reg  [QUIET_W-1:0] quiet_reg;
   reg                sched_idle_reg;
   wire               any_pick = |pick_valid_w;
+  wire               any_owed = |replica_owed_next || |replica_owed_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -496,21 +532,20 @@ module atq_rsv #(
     end else begin
       if (any_pick) quiet_reg <= {QUIET_W{1'b0}};
       else if (slot_start && (quiet_reg != QUIET_FULL)) quiet_reg <= quiet_reg + 1'b1;
-      sched_idle_reg <= !cfg_sched_en && !(|replica_owed) && !any_pick && (quiet_reg == QUIET_FULL);
+      sched_idle_reg <= !cfg_sched_en && !any_owed && !any_pick && (quiet_reg == QUIET_FULL);
     end
   end
 
-  assign sched_idle  = sched_idle_reg;
-
-  // Grants leave in the pick cycle itself, because the ingress must show
-  // their effect two cycles later for the next pick.
-  assign grant_valid = grant_valid_w;
-  assign grant_voq   = grant_voq_w;
-  assign pick_valid  = pick_valid_w;
-  assign pick_dest   = pick_dest_w;
+  assign sched_idle   = sched_idle_reg;
+  assign grant_valid  = grant_valid_reg;
+  assign grant_voq    = grant_voq_reg;
+  assign grant_pair   = grant_pair_reg;
+  assign pick_valid   = pick_valid_reg;
+  assign pick_dest    = pick_dest_reg;
+  assign replica_owed = replica_owed_reg;
 
   // Ring arithmetic uses tau modulo N. A lag drop and a cancelled copy return
-  // their credit alike.
-  wire unused_in = &{1'b0, cfg_tau, tw_credit_lag};
+  // their credit alike. The owed flags per ingress are kept for the checker.
+  wire unused_in = &{1'b0, cfg_tau, tw_credit_lag, replica_owed_by};
 
 endmodule

@@ -66,10 +66,28 @@ module atq_rsv_egress #(
   reg  [  N_PORTS*CLASS_W-1:0] turn_class_next;
 
   // --------------------------------------------------------------------------
+  // Flush inputs
+  // --------------------------------------------------------------------------
+  // Both flush inputs are taken one cycle late, because the flush gates every
+  // return ahead of the raise test and arrived too late for it.
+  reg                          flush_active_reg;
+  reg                          flush_restore_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flush_active_reg  <= 1'b0;
+      flush_restore_reg <= 1'b0;
+    end else begin
+      flush_active_reg  <= flush_active;
+      flush_restore_reg <= flush_restore;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Reload values
   // --------------------------------------------------------------------------
-  reg  [  N_PORTS*ALLOW_W-1:0] allowance_full;
-  reg  [         WEIGHT_W-1:0] weight;
+  reg [N_PORTS*ALLOW_W-1:0] allowance_full;
+  reg [       WEIGHT_W-1:0] weight;
 
   always @* begin : reload_values
     integer ingress;
@@ -135,9 +153,9 @@ module atq_rsv_egress #(
              (lock_class_reg[ingress*CLASS_W+:CLASS_W] == class_idx[CLASS_W-1:0]) :
              turn_first[ingress*CLASSES+class_idx]);
         voq_ok[ingress*CLASSES+class_idx] = credit_ok[ingress*GROUPS+group_of_class] &&
-            lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress] && !flush_active;
+            lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress] && !flush_active_reg;
         demand[ingress] = demand[ingress] ||
-            (voq_pending[ingress*CLASSES+class_idx] && !flush_active &&
+            (voq_pending[ingress*CLASSES+class_idx] && !flush_active_reg &&
              credit_ok[ingress*GROUPS+group_of_class] &&
              lock_free[ingress*CLASSES+class_idx]);
       end
@@ -171,9 +189,9 @@ module atq_rsv_egress #(
       wire quota_lower = quota_new < quota_old;
 
       // Returns for an egress under flush are dropped
-      wire returned = credit_valid && !flush_active &&
+      wire returned = credit_valid && !flush_active_reg &&
                       (credit_src == SOURCE) && (credit_prot == (GROUP == GROUP_PROT));
-      wire twin = twin_hit[INGRESS] && !flush_active && (GROUP == GROUP_PROT);
+      wire twin = twin_hit[INGRESS] && !flush_active_reg && (GROUP == GROUP_PROT);
       wire take     = take_hit[INGRESS] &&
           ((take_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
 
@@ -184,11 +202,17 @@ module atq_rsv_egress #(
           ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? TAKE_PAIR : TAKE_SINGLE;
 
       // Credits in use after the grants and returns
-      wire [CREDIT_W-1:0] used_after = used_now + take_amount - twin_amount - returned_amount;
+      wire [CREDIT_W-1:0] used_taken = used_now + take_amount;
+      wire [CREDIT_W-1:0] used_after = used_taken - twin_amount - returned_amount;
 
-      // Raise test on the counter after the returns and any decrease
+      // Raise test on the counter after the returns and any decrease. The
+      // returns come last in one adder, with the twin return as its carry in,
+      // because they arrive late in the cycle.
       wire [QUOTA_W-1:0] quota_test = quota_lower ? quota_new : quota_old;
-      wire [CREDIT_W-1:0] credit_test = {1'b0, quota_test} - used_after;
+      wire [CREDIT_W-1:0] headroom = {1'b0, quota_test} - used_taken;
+      wire [CREDIT_W:0] credit_sum = {headroom, 1'b1} + {returned_amount, twin};
+      wire [CREDIT_W-1:0] credit_test = credit_sum[CREDIT_W:1];
+      wire unused_carry = credit_sum[0];
 
       assign base_negative[counter]                  = credit_test[CREDIT_W-1];
       assign counter_full[counter]                   = used_now == {CREDIT_W{1'b0}};
@@ -204,9 +228,9 @@ module atq_rsv_egress #(
           !((GROUP == GROUP_PROT) && pair_mode && (credit_now == TAKE_SINGLE));
 
       // The restore also applies an increase that was still held
-      wire quota_applies = flush_restore || raise_allowed || quota_lower;
+      wire quota_applies = flush_restore_reg || raise_allowed || quota_lower;
 
-      assign used_next[counter*CREDIT_W+:CREDIT_W]  = flush_restore ? {CREDIT_W{1'b0}} : used_after;
+      assign used_next[counter*CREDIT_W+:CREDIT_W]  = flush_restore_reg ? {CREDIT_W{1'b0}} : used_after;
       assign applied_next[counter*QUOTA_W+:QUOTA_W] = quota_applies ? quota_new : quota_old;
     end
   endgenerate
@@ -244,7 +268,7 @@ module atq_rsv_egress #(
     end
 
     // A packet cut short by the flush never has its last cell granted
-    if (flush_restore) begin
+    if (flush_restore_reg) begin
       lock_active_next = {N_PORTS{1'b0}};
     end
   end

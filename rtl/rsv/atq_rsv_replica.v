@@ -13,7 +13,8 @@ module atq_rsv_replica #(
     input  wire [    N_PORTS-1:0] pair_add,
     output wire                   replica_valid,
     output reg  [`ATQ_PORT_W-1:0] replica_egress,
-    output wire [    N_PORTS-1:0] replica_owed
+    output wire [    N_PORTS-1:0] replica_owed,
+    output wire [    N_PORTS-1:0] owed_next
 );
 
   function integer log2;
@@ -52,6 +53,10 @@ module atq_rsv_replica #(
       wire [REPLICA_W-1:0] count_added = count_kept + 1'b1;
 
       assign replica_owed[e] = count != {REPLICA_W{1'b0}};
+
+      // Owed after this cycle, with the late pair grant and pick at the end
+      wire count_one = count == {{(REPLICA_W - 1) {1'b0}}, 1'b1};
+      assign owed_next[e] = add || (replica_owed[e] && !count_one) || (count_one && !take);
       assign wanted[e] = replica_owed[e] && table_room[e];
       assign replicas_next[e*REPLICA_W+:REPLICA_W] =
           ({REPLICA_W{add}} & count_added) | ({REPLICA_W{!add}} & count_kept);

@@ -172,11 +172,21 @@ module rsv_env #(
   bit held_valid[N_PORTS];
   int held_voq[N_PORTS];
 
-  // Expected grants of the cycle in flight
+  // Expected picks of the cycle in flight, and of the cycle before, whose
+  // grants leave the design's registers in this cycle
   bit exp_valid[N_PORTS];
   int exp_voq[N_PORTS];
   bit exp_pair[N_PORTS];
   bit exp_replica[N_PORTS];
+  bit out_valid[N_PORTS];
+  int out_voq[N_PORTS];
+  bit out_pair[N_PORTS];
+  bit out_replica[N_PORTS];
+
+  // Flush events of the model, one cycle behind the ports, because the
+  // design registers both flush inputs
+  int model_flush_on;
+  int model_restore;
   bit popped_last[N_PORTS];
 
   // Loop bounds kept in variables so that the loops are not unrolled
@@ -346,36 +356,36 @@ module rsv_env #(
       automatic bit pair;
 
       held_valid[i] = 1'b0;
-      if (grant_valid[i] !== exp_valid[i] || (exp_valid[i] && v != exp_voq[i]) ||
-          (exp_valid[i] && grant_pair[i] !== exp_pair[i])) begin
+      if (grant_valid[i] !== out_valid[i] || (out_valid[i] && v != out_voq[i]) ||
+          (out_valid[i] && grant_pair[i] !== out_pair[i])) begin
         fail($sformatf(
              "ingress %0d grant expected %0s seen %0s",
              i,
-             exp_valid[i] ? $sformatf(
+             out_valid[i] ? $sformatf(
                  "voq %0d (class %0d egress %0d) pair %0b",
-                 exp_voq[i],
-                 exp_voq[i] / 16,
-                 exp_voq[i] % 16,
-                 exp_pair[i]
+                 out_voq[i],
+                 out_voq[i] / 16,
+                 out_voq[i] % 16,
+                 out_pair[i]
              ) : "none",
              grant_valid[i] ? $sformatf(
                  "voq %0d (class %0d egress %0d) pair %b", v, v / 16, v % 16, grant_pair[i]
              ) : "none"
              ));
-        if (errors <= MAX_ERR) show_state(i, exp_valid[i] ? exp_voq[i] : v);
+        if (errors <= MAX_ERR) show_state(i, out_valid[i] ? out_voq[i] : v);
       end
-      if (replica !== exp_replica[i] || (exp_replica[i] && d != exp_voq[i])) begin
+      if (replica !== out_replica[i] || (out_replica[i] && d != out_voq[i])) begin
         fail($sformatf(
              "ingress %0d replica pick expected %0s seen %0s",
              i,
-             exp_replica[i] ? $sformatf(
-                 "egress %0d", exp_voq[i]
+             out_replica[i] ? $sformatf(
+                 "egress %0d", out_voq[i]
              ) : "none",
              replica ? $sformatf(
                  "egress %0d", d
              ) : "none"
              ));
-        if (errors <= MAX_ERR) show_state(i, exp_replica[i] ? exp_voq[i] : d);
+        if (errors <= MAX_ERR) show_state(i, out_replica[i] ? out_voq[i] : d);
       end
       if (grant_valid[i] === 1'b1 && (pick_valid[i] !== 1'b1 || d != e)) begin
         fail($sformatf(
@@ -396,13 +406,15 @@ module rsv_env #(
         if (planes == 1) replica_one_plane++;
         if (flush_active[e]) flush_replicas++;
       end else begin
-        if (voq_cells[i][v] == 0 || e >= N_PORTS) begin
+        // A flush that began with the grant in its register has already
+        // discarded the cell here
+        if (e >= N_PORTS || (voq_cells[i][v] == 0 && e != flush_egress)) begin
           fail($sformatf("ingress %0d granted VOQ %0d with no ungranted cell", i, v));
           continue;
         end
         pair = grant_pair[i] === 1'b1;
         if (pair) pair_grants++;
-        held_valid[i]    = 1'b1;
+        held_valid[i]    = voq_cells[i][v] != 0;
         held_voq[i]      = v;
         voq_ptr[i][v/16] = (e + 1) % N_PORTS;
         outstanding[i][e][v<16] += pair ? 2 : 1;
@@ -651,7 +663,7 @@ module rsv_env #(
         end
       end
       flush_active <= N_PORTS'(1) << flush_egress;
-      ref_rsv_flush(flush_egress, 1);
+      model_flush_on = flush_egress;
     end
 
     // Scheduler enable
@@ -732,6 +744,11 @@ module rsv_env #(
   // still to be returned, at least one whole slot after it began
   task automatic step_flush();
     automatic bit busy = 1'b0;
+    if (model_restore >= 0) begin
+      ref_rsv_flush_restore(model_restore);
+      ref_rsv_flush(model_restore, 0);
+      model_restore = -1;
+    end
     flush_restore <= '0;
     if (flush_egress < 0) return;
     if (flush_restore_on) begin
@@ -752,8 +769,7 @@ module rsv_env #(
     if (busy) return;
     flush_restore <= N_PORTS'(1) << flush_egress;
     flush_restore_on = 1'b1;
-    ref_rsv_flush_restore(flush_egress);
-    ref_rsv_flush(flush_egress, 0);
+    model_restore    = flush_egress;
     for (int i = 0; i < np; i++) begin
       outstanding[i][flush_egress][0] = 0;
       outstanding[i][flush_egress][1] = 0;
@@ -795,6 +811,10 @@ module rsv_env #(
     end
     if (phase == 0) ref_rsv_slot(abs_slot);
     for (int i = 0; i < np; i++) begin
+      out_valid[i]   = exp_valid[i];
+      out_voq[i]     = exp_voq[i];
+      out_pair[i]    = exp_pair[i];
+      out_replica[i] = exp_replica[i];
       exp_valid[i]   = 1'b0;
       exp_replica[i] = 1'b0;
       exp_pair[i]    = 1'b0;
@@ -858,8 +878,8 @@ module rsv_env #(
     automatic logic [     N_PORTS-1:0] valid;
     automatic logic [     N_PORTS-1:0] pop_next;
 
-    apply_held();
     check_grants();
+    apply_held();
     check_schedule();
 
     // Next cycle
@@ -888,6 +908,10 @@ module rsv_env #(
     pop_enable <= pop_next;
 
     step_model(pending, last);
+    if (model_flush_on >= 0) begin
+      ref_rsv_flush(model_flush_on, 1);
+      model_flush_on = -1;
+    end
     if (phase == 4 && arrivals_on) reconfigure();
     drive_credits(valid);
     drive_twin_credits();
@@ -924,6 +948,8 @@ module rsv_env #(
     flush_restore     <= '0;
     flush_egress      = -1;
     flush_restore_on  = 1'b0;
+    model_flush_on    = -1;
+    model_restore     = -1;
     pair_grants       = 0;
     replica_picks     = 0;
     replica_one_plane = 0;
@@ -952,6 +978,9 @@ module rsv_env #(
     for (int i = 0; i < np; i++) begin
       held_valid[i]  = 1'b0;
       exp_valid[i]   = 1'b0;
+      exp_replica[i] = 1'b0;
+      out_valid[i]   = 1'b0;
+      out_replica[i] = 1'b0;
       popped_last[i] = 1'b0;
       hot_grants[i]  = 0;
       for (int c = 0; c < 4; c++) voq_ptr[i][c] = 0;
@@ -1069,7 +1098,7 @@ module rsv_env #(
         if (cri(i, ring_slot - 1) == 0) ring_last = i;
         if (cri(i, ring_slot) == N_PORTS - 1) ring_first = i;
       end
-      while (!failed_episode && (abs_slot < ring_slot || phase < 2)) begin
+      while (!failed_episode && (abs_slot < ring_slot || phase < 3)) begin
         @(posedge clk);
         cycle_step();
       end

@@ -132,7 +132,6 @@ module rsv_smoke_env #(
   int granted            [N_PORTS] [   VOQS];
   int copies             [N_PORTS] [   VOQS];
   int owed               [N_PORTS] [N_PORTS];
-  bit pair_late          [N_PORTS];
   int pairs_rec          [N_PORTS] [ RECORD];
   int replica_rec        [N_PORTS] [ RECORD];
   int pair_total;
@@ -151,15 +150,20 @@ module rsv_smoke_env #(
     queued[ingress] += cells;
   endtask
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
+  // Grants leave the design one cycle after their pick, and the VOQ state
+  // of the next cycle already holds them, as atq_ing does. The flush reaches
+  // the pick one cycle after the port.
+  logic [N_PORTS-1:0] flush_last = '0;
+  logic [N_PORTS-1:0] flush_prev = '0;
+  logic [        1:0] planes_last = 2'b11;
+  logic [        1:0] planes_prev = 2'b11;
 
-    for (int i = 0; i < N_PORTS; i++) begin
-      for (int v = 0; v < VOQS; v++) begin
-        voq_pending[i*VOQS+v]   <= pkt_q[i][v].size() > 0;
-        voq_head_last[i*VOQS+v] <= (pkt_q[i][v].size() > 0) && (pkt_q[i][v][0] == 1);
-      end
-    end
+  always @(posedge clk) begin
+    cycle       <= cycle + 1;
+    flush_last  <= flush_active;
+    flush_prev  <= flush_last;
+    planes_last <= planes_in_service;
+    planes_prev <= planes_last;
 
     if (!rst) begin
       for (int i = 0; i < N_PORTS; i++) begin
@@ -176,7 +180,7 @@ module rsv_smoke_env #(
             copies[i][v] += grant_pair[i] ? 2 : 1;
             queued[i]--;
             if (int'(slot_count) < RECORD) grants_rec[i][int'(slot_count)]++;
-            if (flush_active[v%16]) begin
+            if (flush_prev[v%16]) begin
               $display(
                   "ERROR N=%0d cycle %0d: ingress %0d granted VOQ %0d of an egress under flush",
                   N_PORTS, cycle, i, v);
@@ -193,14 +197,12 @@ module rsv_smoke_env #(
       for (int i = 0; i < N_PORTS; i++) begin
         automatic int v = int'(grant_voq[i*VOQ_W+:VOQ_W]);
         automatic int e = int'(pick_dest[i*PORT_W+:PORT_W]);
-        automatic bit pair_due = grant_valid[i] && (v < 16) && (planes_in_service == 2'b11);
+        automatic bit pair_due = grant_valid[i] && (v < 16) && (planes_prev == 2'b11);
         if (grant_pair[i] !== pair_due) begin
           $display("ERROR N=%0d cycle %0d: ingress %0d grant_pair %0b, expected %0b", N_PORTS,
                    cycle, i, grant_pair[i], pair_due);
           errors++;
         end
-        // Credits of a grant leave the counter one cycle after the pick
-        pair_late[i] = pair_due;
         if (pair_due) begin
           owed[i][v%16]++;
           pair_total++;
@@ -209,7 +211,7 @@ module rsv_smoke_env #(
         if (pick_valid[i] && !grant_valid[i]) begin
           replica_total++;
           if (int'(slot_count) < RECORD) replica_rec[i][int'(slot_count)]++;
-          if (slot_phase != 3'd1 || e >= N_PORTS || owed[i][e] == 0) begin
+          if (slot_phase != 3'd2 || e >= N_PORTS || owed[i][e] == 0) begin
             $display(
                 "ERROR N=%0d cycle %0d: ingress %0d replica pick for egress %0d at phase %0d with %0d owed",
                 N_PORTS, cycle, i, e, slot_phase, e < N_PORTS ? owed[i][e] : -1);
@@ -231,6 +233,13 @@ module rsv_smoke_env #(
             add_packet(i, int'(draw(4)) * 16 + int'(draw(N_PORTS)), 1 + int'(draw(4)));
           end
         end
+      end
+    end
+
+    for (int i = 0; i < N_PORTS; i++) begin
+      for (int v = 0; v < VOQS; v++) begin
+        voq_pending[i*VOQS+v]   <= pkt_q[i][v].size() > 0;
+        voq_head_last[i*VOQS+v] <= (pkt_q[i][v].size() > 0) && (pkt_q[i][v][0] == 1);
       end
     end
   end
@@ -757,13 +766,17 @@ module rsv_smoke_env #(
     reset_dut();
     wait_cycle(2, 4);
 
+    // The grant of pick B leaves its register at phase 4 and takes its
+    // credits with the next edge, so the account is taken after that edge
+    flush_active[1] = 1'b1;
+    @(posedge clk);
+    #1;
     pairs_before = 0;
     for (int s = 0; s < RECORD; s++) pairs_before += pairs_rec[0][s];
     credit_before = 10 - 2 * pairs_before;
     owed_before   = owed[0][1];
-    expect_credit("flush start", 1, 0, 1'b1, credit_before + (pair_late[0] ? 2 : 0));
+    expect_credit("flush start", 1, 0, 1'b1, credit_before);
     expect_bit("flush start owes a replica", owed_before > 0, 1'b1);
-    flush_active[1] = 1'b1;
     replicas_before = replica_total;
     grants_before   = granted[0]['h01];
 
@@ -793,6 +806,8 @@ module rsv_smoke_env #(
     #1;
     flush_restore[1] = 1'b0;
     flush_active[1]  = 1'b0;
+    @(posedge clk);
+    #1;
     expect_credit("flush restore", 1, 0, 1'b1, 1);
     expect_credit("flush restore raise", 1, 1, 1'b0, 40);
     expect_bit("flush restore full", quota_full[1], 1'b1);
