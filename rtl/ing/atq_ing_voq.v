@@ -355,6 +355,17 @@ module atq_ing_voq #(
   wire [ VOQS-1:0] has_ungranted = pending_reg;
   wire [ VOQS-1:0] out_flush_voq;
 
+  // The scheduler registers its grant, so a grant arrives here one cycle
+  // after its pick. The flush sequence sees the start and pending flags with
+  // the arriving grant already in them, as it did when the grant came in the
+  // pick cycle. Otherwise a flush that starts in the pick cycle would hide or
+  // cut a VOQ by its state from before the grant. The scheduler never reads
+  // these flags in the cycle after a pick, so voq_pending keeps the plain
+  // registers and stays clear of the grant input.
+  wire [ VOQS-1:0] grant_now = grant_valid ? grant_onehot : {VOQS{1'b0}};
+  wire [ VOQS-1:0] start_seen = (start_reg & ~grant_now) | (left_one & grant_now);
+  wire [ VOQS-1:0] ungranted_seen = has_ungranted & ~(grant_now & ~ungranted_more);
+
   genvar flag_voq;
   generate
     for (flag_voq = 0; flag_voq < VOQS; flag_voq = flag_voq + 1) begin : g_flush_flags
@@ -363,7 +374,7 @@ module atq_ing_voq #(
   endgenerate
 
   wire    [ VOQS-1:0] in_hold = in_pend_reg & start_reg;
-  wire    [ VOQS-1:0] cut_want = has_ungranted & (out_flush_voq | in_hold);
+  wire    [ VOQS-1:0] cut_want = ungranted_seen & (out_flush_voq | (in_pend_reg & start_seen));
 
   // Lowest VOQ that wants a cut
   reg     [VOQ_W-1:0] cut_pick;
@@ -411,7 +422,7 @@ module atq_ing_voq #(
   // Ingress flush: every VOQ is pending until it holds no ungranted cell
   always @* begin
     in_flush_next   = in_flush_reg;
-    in_pend_next    = in_pend_reg & has_ungranted;
+    in_pend_next    = in_pend_reg & ungranted_seen;
     flush_done_next = 1'b0;
     if (pkt_valid) in_pend_next[pkt_voq] = in_pend_reg[pkt_voq];
     if (in_flush_start) begin
@@ -611,7 +622,7 @@ module atq_ing_voq #(
       in_pend_reg        <= in_pend_next;
       flush_done_reg     <= flush_done_next;
       flush_cells_reg    <= flush_cells_next;
-      ing_flush_busy_reg <= |(has_ungranted & out_flush_voq);
+      ing_flush_busy_reg <= |(ungranted_seen & out_flush_voq);
       ev_admit_reg       <= ev_admit_next;
       ev_drop_reg        <= ev_drop_next;
       ev_rx_reg          <= pkt_valid;
@@ -646,7 +657,9 @@ module atq_ing_voq #(
       assign voq_pending[out_voq] = has_ungranted[out_voq] && !in_hold[out_voq] &&
                                     !out_flush_voq[out_voq] &&
                                     !(flush_hiding && (flush_voq_reg == out_voq));
-      assign voq_head_last[out_voq] = voq_pending[out_voq] && left_one[out_voq];
+      // The last-cell flag has no flush mask, because the scheduler reads it
+      // for a grant that a flush may hide in the same cycle
+      assign voq_head_last[out_voq] = has_ungranted[out_voq] && left_one[out_voq];
       assign queued_flat[out_voq*COUNT_W+:COUNT_W] = queued_now[out_voq];
       assign ungranted_flat[out_voq*COUNT_W+:COUNT_W] = ungranted_now[out_voq];
     end

@@ -29,7 +29,7 @@ module atq_rsv #(
     input  wire [            N_PORTS*`ATQ_PORT_W-1:0] tw_credit_dest,
     input  wire [                        N_PORTS-1:0] tw_credit_lag,
     input  wire [                        N_PORTS-1:0] flush_active,
-    input  wire [                        N_PORTS-1:0] flush_restore,
+    input  wire [                        N_PORTS-1:0] flush_restore_early,
     output wire [                        N_PORTS-1:0] pick_valid,
     output wire [            N_PORTS*`ATQ_PORT_W-1:0] pick_dest,
     output wire [                        N_PORTS-1:0] replica_owed,
@@ -219,42 +219,28 @@ module atq_rsv #(
   reg  [       N_PORTS-1:0] grant_valid_reg;
   reg  [ N_PORTS*VOQ_W-1:0] grant_voq_reg;
   reg  [       N_PORTS-1:0] grant_pair_reg;
-  reg  [       N_PORTS-1:0] grant_last_reg;
-  reg  [       N_PORTS-1:0] grant_again_reg;
-  reg  [       N_PORTS-1:0] grant_prev_valid_reg;
-  reg  [ N_PORTS*VOQ_W-1:0] grant_prev_voq_reg;
-  wire [       N_PORTS-1:0] grant_again;
   wire [       N_PORTS-1:0] take_last;
   reg  [       N_PORTS-1:0] pick_valid_reg;
   reg  [N_PORTS*PORT_W-1:0] pick_dest_reg;
   reg  [       N_PORTS-1:0] replica_owed_reg;
   wire [       N_PORTS-1:0] replica_owed_next;
-  wire [       N_PORTS-1:0] grant_last;
   wire [       N_PORTS-1:0] pair_grant_w;
 
   always @(posedge clk) begin
     if (rst) begin
-      grant_valid_reg      <= {N_PORTS{1'b0}};
-      grant_voq_reg        <= {N_PORTS * VOQ_W{1'b0}};
-      grant_pair_reg       <= {N_PORTS{1'b0}};
-      grant_last_reg       <= {N_PORTS{1'b0}};
-      grant_again_reg      <= {N_PORTS{1'b0}};
-      grant_prev_valid_reg <= {N_PORTS{1'b0}};
-      grant_prev_voq_reg   <= {N_PORTS * VOQ_W{1'b0}};
-      pick_valid_reg       <= {N_PORTS{1'b0}};
-      pick_dest_reg        <= {N_PORTS * PORT_W{1'b0}};
-      replica_owed_reg     <= {N_PORTS{1'b0}};
+      grant_valid_reg  <= {N_PORTS{1'b0}};
+      grant_voq_reg    <= {N_PORTS * VOQ_W{1'b0}};
+      grant_pair_reg   <= {N_PORTS{1'b0}};
+      pick_valid_reg   <= {N_PORTS{1'b0}};
+      pick_dest_reg    <= {N_PORTS * PORT_W{1'b0}};
+      replica_owed_reg <= {N_PORTS{1'b0}};
     end else begin
-      grant_valid_reg      <= grant_valid_w;
-      grant_voq_reg        <= grant_voq_w;
-      grant_pair_reg       <= pair_grant_w;
-      grant_last_reg       <= grant_last;
-      grant_again_reg      <= grant_again;
-      grant_prev_valid_reg <= grant_valid_reg;
-      grant_prev_voq_reg   <= grant_voq_reg;
-      pick_valid_reg       <= pick_valid_w;
-      pick_dest_reg        <= pick_dest_w;
-      replica_owed_reg     <= replica_owed_next;
+      grant_valid_reg  <= grant_valid_w;
+      grant_voq_reg    <= grant_voq_w;
+      grant_pair_reg   <= pair_grant_w;
+      pick_valid_reg   <= pick_valid_w;
+      pick_dest_reg    <= pick_dest_w;
+      replica_owed_reg <= replica_owed_next;
     end
   end
 
@@ -273,15 +259,11 @@ module atq_rsv #(
       wire [ VOQ_W-1:0] take_voq = grant_voq_reg[i*VOQ_W+:VOQ_W];
       wire [PORT_W-1:0] twin_dest = tw_credit_dest[i*PORT_W+:PORT_W];
 
-      assign grant_last[i] = |(head_last & grant_onehot[i*VOQS+:VOQS]);
-
-      // A VOQ granted by the previous pick shows its new last-cell flag only
-      // from the cycle in which this grant reaches atq_ing, so such a grant
-      // reads the flag then. Any other grant reads it at the pick, because a
-      // flush may hide the VOQ from the next cycle on.
-      assign grant_again[i] = grant_prev_valid_reg[i] &&
-          (grant_prev_voq_reg[i*VOQ_W+:VOQ_W] == grant_voq_w[i*VOQ_W+:VOQ_W]);
-      assign take_last[i] = grant_again_reg[i] ? head_last[take_voq] : grant_last_reg[i];
+      // The last-cell flag is read in the cycle in which the grant reaches
+      // atq_ing, when it already holds every earlier grant of the VOQ. atq_ing
+      // shows the flag without its flush mask, because a flush can hide the
+      // VOQ in that same cycle.
+      assign take_last[i]                   = head_last[take_voq];
       assign take_class[i*CLASS_W+:CLASS_W] = take_voq[PORT_W+:CLASS_W];
 
       for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
@@ -300,26 +282,26 @@ module atq_rsv #(
       atq_rsv_egress #(
           .N_PORTS(N_PORTS)
       ) u_egress (
-          .clk          (clk),
-          .rst          (rst),
-          .slot_start   (slot_start),
-          .pair_mode    (pair_mode),
-          .flush_active (flush_active[e]),
-          .flush_restore(flush_restore[e]),
-          .credit_valid (credit_valid[e]),
-          .credit_src   (credit_src[e*PORT_W+:PORT_W]),
-          .credit_prot  (credit_prot[e]),
-          .credit_count (credit_count[e*`ATQ_CREDIT_W+:`ATQ_CREDIT_W]),
-          .twin_hit     (egress_twin_hit[e*N_PORTS+:N_PORTS]),
-          .cfg_quota    (cfg_quota[e*N_PORTS*QUOTA_W+:N_PORTS*QUOTA_W]),
-          .cfg_in_weight(cfg_in_weight[e*N_PORTS*WEIGHT_W+:N_PORTS*WEIGHT_W]),
-          .take_hit     (egress_take_hit[e*N_PORTS+:N_PORTS]),
-          .take_class   (take_class),
-          .take_last    (take_last),
-          .take_pair    (grant_pair_reg),
-          .voq_pending  (egress_pending[e*N_PORTS*CLASSES+:N_PORTS*CLASSES]),
-          .voq_ok       (egress_voq_ok[e*N_PORTS*CLASSES+:N_PORTS*CLASSES]),
-          .quota_full   (quota_full[e])
+          .clk                (clk),
+          .rst                (rst),
+          .slot_start         (slot_start),
+          .pair_mode          (pair_mode),
+          .flush_active       (flush_active[e]),
+          .flush_restore_early(flush_restore_early[e]),
+          .credit_valid       (credit_valid[e]),
+          .credit_src         (credit_src[e*PORT_W+:PORT_W]),
+          .credit_prot        (credit_prot[e]),
+          .credit_count       (credit_count[e*`ATQ_CREDIT_W+:`ATQ_CREDIT_W]),
+          .twin_hit           (egress_twin_hit[e*N_PORTS+:N_PORTS]),
+          .cfg_quota          (cfg_quota[e*N_PORTS*QUOTA_W+:N_PORTS*QUOTA_W]),
+          .cfg_in_weight      (cfg_in_weight[e*N_PORTS*WEIGHT_W+:N_PORTS*WEIGHT_W]),
+          .take_hit           (egress_take_hit[e*N_PORTS+:N_PORTS]),
+          .take_class         (take_class),
+          .take_last          (take_last),
+          .take_pair          (grant_pair_reg),
+          .voq_pending        (egress_pending[e*N_PORTS*CLASSES+:N_PORTS*CLASSES]),
+          .voq_ok             (egress_voq_ok[e*N_PORTS*CLASSES+:N_PORTS*CLASSES]),
+          .quota_full         (quota_full[e])
       );
     end
   endgenerate

@@ -11,7 +11,7 @@ module atq_rsv_egress #(
     input  wire                               slot_start,
     input  wire                               pair_mode,
     input  wire                               flush_active,
-    input  wire                               flush_restore,
+    input  wire                               flush_restore_early,
     input  wire                               credit_valid,
     input  wire [            `ATQ_PORT_W-1:0] credit_src,
     input  wire                               credit_prot,
@@ -68,26 +68,35 @@ module atq_rsv_egress #(
   // --------------------------------------------------------------------------
   // Flush inputs
   // --------------------------------------------------------------------------
-  // Both flush inputs are taken one cycle late, because the flush gates every
-  // return ahead of the raise test and arrived too late for it.
+  // Both flush terms come from registers, because the flush gates every
+  // return ahead of the raise test. The restore input is the restore of the
+  // next cycle, so the registered restore keeps the cycle of the port, and
+  // the flush ends exactly one cycle after it. A flush is seen one cycle late
+  // at its start, when atq_ing already hides every VOQ of the egress and the
+  // counters it gates are set again by the restore.
   reg                          flush_active_reg;
   reg                          flush_restore_reg;
+  reg                          restore_last_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       flush_active_reg  <= 1'b0;
       flush_restore_reg <= 1'b0;
+      restore_last_reg  <= 1'b0;
     end else begin
       flush_active_reg  <= flush_active;
-      flush_restore_reg <= flush_restore;
+      flush_restore_reg <= flush_restore_early;
+      restore_last_reg  <= flush_restore_reg;
     end
   end
+
+  wire                       flush_on = flush_active_reg && !restore_last_reg;
 
   // --------------------------------------------------------------------------
   // Reload values
   // --------------------------------------------------------------------------
-  reg [N_PORTS*ALLOW_W-1:0] allowance_full;
-  reg [       WEIGHT_W-1:0] weight;
+  reg  [N_PORTS*ALLOW_W-1:0] allowance_full;
+  reg  [       WEIGHT_W-1:0] weight;
 
   always @* begin : reload_values
     integer ingress;
@@ -153,9 +162,9 @@ module atq_rsv_egress #(
              (lock_class_reg[ingress*CLASS_W+:CLASS_W] == class_idx[CLASS_W-1:0]) :
              turn_first[ingress*CLASSES+class_idx]);
         voq_ok[ingress*CLASSES+class_idx] = credit_ok[ingress*GROUPS+group_of_class] &&
-            lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress] && !flush_active_reg;
+            lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress] && !flush_on;
         demand[ingress] = demand[ingress] ||
-            (voq_pending[ingress*CLASSES+class_idx] && !flush_active_reg &&
+            (voq_pending[ingress*CLASSES+class_idx] && !flush_on &&
              credit_ok[ingress*GROUPS+group_of_class] &&
              lock_free[ingress*CLASSES+class_idx]);
       end
@@ -168,13 +177,52 @@ module atq_rsv_egress #(
   // Each counter is kept as the credits in use, so that a quota write moves
   // only the applied quota and never passes through the counter adder. The
   // live counter is the applied quota less the credits in use.
-  wire [COUNTERS-1:0] base_negative;
-  wire [COUNTERS-1:0] counter_full;
+  wire [         COUNTERS-1:0] base_negative;
+  wire [         COUNTERS-1:0] counter_full;
+  wire [         COUNTERS-1:0] return_hit;
+  wire [COUNTERS*CREDIT_W-1:0] used_base;
+  wire [ COUNTERS*QUOTA_W-1:0] quota_test;
+  wire [       COUNTERS*2-1:0] take_amount;
+  wire [         COUNTERS-1:0] twin_taken;
+
+  // --------------------------------------------------------------------------
+  // Shared return
+  // --------------------------------------------------------------------------
+  // The egress returns to one counter per cycle, so one subtract serves the
+  // block. Its counter is selected from the credits in use, the take and the
+  // twin return, each on its own, so that the select does not wait for the
+  // twin adders of the counters.
+  reg  [         CREDIT_W-1:0] return_used;
+  reg  [                  1:0] return_take;
+  reg                          return_twin;
+  reg  [          QUOTA_W-1:0] return_quota;
+
+  always @* begin : return_select
+    integer index;
+
+    return_used  = {CREDIT_W{1'b0}};
+    return_take  = 2'd0;
+    return_twin  = 1'b0;
+    return_quota = {QUOTA_W{1'b0}};
+    for (index = 0; index < COUNTERS; index = index + 1) begin
+      return_used  = return_used | ({CREDIT_W{return_hit[index]}} & used_reg[index*CREDIT_W+:CREDIT_W]);
+      return_take = return_take | ({2{return_hit[index]}} & take_amount[index*2+:2]);
+      return_twin = return_twin | (return_hit[index] && twin_taken[index]);
+      return_quota = return_quota | ({QUOTA_W{return_hit[index]}} & quota_test[index*QUOTA_W+:QUOTA_W]);
+    end
+  end
+
+  wire returned = |return_hit;
+  wire [CREDIT_W-1:0] return_after = return_used + {{(CREDIT_W - 2) {1'b0}}, return_take} -
+      {{(CREDIT_W - 1) {1'b0}}, return_twin} - {1'b0, credit_count};
+
+  // The counter that takes the return is tested after it
+  wire return_negative = {1'b0, return_quota} < return_after;
 
   // Grants, returns and decreases come first. An increase is applied only when
   // no counter of this egress is negative after them, so that a quota moved
   // between two ingresses adds no space before the lowered one has drained.
-  wire                raise_allowed = !(|base_negative);
+  wire raise_allowed = !(|(base_negative & ~return_hit)) && !(returned && return_negative);
 
   genvar counter;
   generate
@@ -184,53 +232,68 @@ module atq_rsv_egress #(
       localparam [`ATQ_PORT_W-1:0] SOURCE = INGRESS[`ATQ_PORT_W-1:0];
 
       wire [CREDIT_W-1:0] used_now = used_reg[counter*CREDIT_W+:CREDIT_W];
-      wire [QUOTA_W-1:0] quota_new = cfg_quota[counter*QUOTA_W+:QUOTA_W];
-      wire [QUOTA_W-1:0] quota_old = applied_reg[counter*QUOTA_W+:QUOTA_W];
-      wire quota_lower = quota_new < quota_old;
+      wire [ QUOTA_W-1:0] quota_new = cfg_quota[counter*QUOTA_W+:QUOTA_W];
+      wire [ QUOTA_W-1:0] quota_old = applied_reg[counter*QUOTA_W+:QUOTA_W];
+      wire                quota_lower = quota_new < quota_old;
 
       // Returns for an egress under flush are dropped
-      wire returned = credit_valid && !flush_active_reg &&
-                      (credit_src == SOURCE) && (credit_prot == (GROUP == GROUP_PROT));
-      wire twin = twin_hit[INGRESS] && !flush_active_reg && (GROUP == GROUP_PROT);
+      assign return_hit[counter] = credit_valid && !flush_on &&
+          (credit_src == SOURCE) && (credit_prot == (GROUP == GROUP_PROT));
+      wire twin = twin_hit[INGRESS] && !flush_on && (GROUP == GROUP_PROT);
       wire take     = take_hit[INGRESS] &&
           ((take_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
 
-      wire [CREDIT_W-1:0] twin_amount = {{(CREDIT_W - 1) {1'b0}}, twin};
-      wire [CREDIT_W-1:0] returned_amount = returned ? {1'b0, credit_count} : {CREDIT_W{1'b0}};
-      wire [CREDIT_W-1:0] take_amount =
-          !take ? {CREDIT_W{1'b0}} :
-          ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? TAKE_PAIR : TAKE_SINGLE;
+      assign twin_taken[counter] = twin;
+      assign take_amount[counter*2+:2] =
+          !take ? 2'd0 : ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? 2'd2 : 2'd1;
 
-      // Credits in use after the grants and returns
-      wire [CREDIT_W-1:0] used_taken = used_now + take_amount;
-      wire [CREDIT_W-1:0] used_after = used_taken - twin_amount - returned_amount;
-
-      // Raise test on the counter after the returns and any decrease. The
-      // returns come last in one adder, with the twin return as its carry in,
-      // because they arrive late in the cycle.
-      wire [QUOTA_W-1:0] quota_test = quota_lower ? quota_new : quota_old;
-      wire [CREDIT_W-1:0] headroom = {1'b0, quota_test} - used_taken;
-      wire [CREDIT_W:0] credit_sum = {headroom, 1'b1} + {returned_amount, twin};
-      wire [CREDIT_W-1:0] credit_test = credit_sum[CREDIT_W:1];
-      wire unused_carry = credit_sum[0];
-
-      assign base_negative[counter]                  = credit_test[CREDIT_W-1];
-      assign counter_full[counter]                   = used_now == {CREDIT_W{1'b0}};
+      // Credits in use after the grants and the twin return
+      wire [CREDIT_W-1:0] used_plus = used_now + {{(CREDIT_W - 2) {1'b0}}, take_amount[counter*2+:2]};
+      assign used_base[counter*CREDIT_W+:CREDIT_W]   = used_plus - {{(CREDIT_W - 1) {1'b0}}, twin};
 
       // Live counter
       assign credit_live[counter*CREDIT_W+:CREDIT_W] = {1'b0, quota_old} - used_now;
 
       wire [CREDIT_W-1:0] credit_now = credit_live[counter*CREDIT_W+:CREDIT_W];
+      wire                live_negative = credit_now[CREDIT_W-1];
+      wire                live_zero = credit_now == {CREDIT_W{1'b0}};
+      wire                live_one = credit_now == TAKE_SINGLE;
+      wire                live_minus_one = credit_now == {CREDIT_W{1'b1}};
 
       // A pair grant takes two protected credits, so its VOQ needs two
-      assign credit_ok[counter] = !credit_now[CREDIT_W-1] &&
-          (credit_now != {CREDIT_W{1'b0}}) &&
-          !((GROUP == GROUP_PROT) && pair_mode && (credit_now == TAKE_SINGLE));
+      assign credit_ok[counter] = !live_negative && !live_zero &&
+          !((GROUP == GROUP_PROT) && pair_mode && live_one);
+
+      // Raise test. Against the applied quota the live counter of the cycle
+      // start decides, less the take of at most two and plus the twin return
+      // of one. Only a decrease written in this cycle needs a compare.
+      reg applied_negative;
+
+      always @* begin
+        case ({
+          take_amount[counter*2+:2], twin
+        })
+          3'b000:  applied_negative = live_negative;
+          3'b001:  applied_negative = live_negative && !live_minus_one;
+          3'b011:  applied_negative = live_negative;
+          3'b010:  applied_negative = live_negative || live_zero;
+          3'b101:  applied_negative = live_negative || live_zero;
+          default: applied_negative = live_negative || live_zero || live_one;
+        endcase
+      end
+
+      wire lowered_negative = quota_lower && ({1'b0, quota_new} < used_base[counter*CREDIT_W+:CREDIT_W]);
+
+      assign base_negative[counter]               = applied_negative || lowered_negative;
+      assign quota_test[counter*QUOTA_W+:QUOTA_W] = quota_lower ? quota_new : quota_old;
+      assign counter_full[counter]                = used_now == {CREDIT_W{1'b0}};
 
       // The restore also applies an increase that was still held
       wire quota_applies = flush_restore_reg || raise_allowed || quota_lower;
 
-      assign used_next[counter*CREDIT_W+:CREDIT_W]  = flush_restore_reg ? {CREDIT_W{1'b0}} : used_after;
+      assign used_next[counter*CREDIT_W+:CREDIT_W] =
+          flush_restore_reg ? {CREDIT_W{1'b0}} :
+          return_hit[counter] ? return_after : used_base[counter*CREDIT_W+:CREDIT_W];
       assign applied_next[counter*QUOTA_W+:QUOTA_W] = quota_applies ? quota_new : quota_old;
     end
   endgenerate
