@@ -65,41 +65,41 @@ module atq_rsv_props #(
   atq_rsv #(
       .N_PORTS(N_PORTS)
   ) u_rsv (
-      .clk              (clk),
-      .rst              (rst),
-      .slot_phase       (slot_phase),
-      .slot_start       (slot_start),
-      .slot_count       (slot_count),
-      .voq_pending      (voq_pending),
-      .voq_head_last    (voq_head_last),
-      .grant_valid      (),
-      .grant_voq        (),
-      .grant_pair       (),
-      .sched_valid      (sched_valid),
-      .sched_two        (),
-      .sched_voq_a      (),
-      .sched_voq_b      (),
-      .sched_pop        (sched_pop),
-      .credit_valid     (credit_valid),
-      .credit_src       (credit_src),
-      .credit_prot      (credit_prot),
-      .credit_count     (credit_count),
-      .tw_credit_valid  (tw_credit_valid),
-      .tw_credit_dest   (tw_credit_dest),
-      .tw_credit_lag    (tw_credit_lag),
-      .flush_active     (flush_active),
-      .flush_restore    (flush_restore),
-      .pick_valid       (),
-      .pick_dest        (),
-      .replica_owed     (),
-      .planes_in_service(planes_in_service),
-      .cfg_sched_en     (cfg_sched_en),
-      .cfg_tau          (cfg_tau),
-      .cfg_depth        (cfg_depth),
-      .cfg_class_wt     (cfg_class_wt),
-      .cfg_in_weight    (cfg_in_weight),
-      .cfg_quota        (cfg_quota),
-      .quota_full       ()
+      .clk                (clk),
+      .rst                (rst),
+      .slot_phase         (slot_phase),
+      .slot_start         (slot_start),
+      .slot_count         (slot_count),
+      .voq_pending        (voq_pending),
+      .voq_head_last      (voq_head_last),
+      .grant_valid        (),
+      .grant_voq          (),
+      .grant_pair         (),
+      .sched_valid        (sched_valid),
+      .sched_two          (),
+      .sched_voq_a        (),
+      .sched_voq_b        (),
+      .sched_pop          (sched_pop),
+      .credit_valid       (credit_valid),
+      .credit_src         (credit_src),
+      .credit_prot        (credit_prot),
+      .credit_count       (credit_count),
+      .tw_credit_valid    (tw_credit_valid),
+      .tw_credit_dest     (tw_credit_dest),
+      .tw_credit_lag      (tw_credit_lag),
+      .flush_active       (flush_active),
+      .flush_restore_early(flush_restore),
+      .pick_valid         (),
+      .pick_dest          (),
+      .replica_owed       (),
+      .planes_in_service  (planes_in_service),
+      .cfg_sched_en       (cfg_sched_en),
+      .cfg_tau            (cfg_tau),
+      .cfg_depth          (cfg_depth),
+      .cfg_class_wt       (cfg_class_wt),
+      .cfg_in_weight      (cfg_in_weight),
+      .cfg_quota          (cfg_quota),
+      .quota_full         ()
   );
 
   // The properties follow the picks in their own cycle. The outputs carry
@@ -113,14 +113,16 @@ module atq_rsv_props #(
   // Each egress block takes the flush inputs one cycle late
   wire [       N_PORTS-1:0] flush_seen;
   wire [       N_PORTS-1:0] restore_seen;
+  wire [       N_PORTS-1:0] restore_gone;
 
   genvar egress;
   genvar ingress;
   genvar group;
   generate
     for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_flush_seen
-      assign flush_seen[egress]   = u_rsv.g_egress[egress].u_egress.flush_active_reg;
+      assign flush_seen[egress]   = u_rsv.g_egress[egress].u_egress.flush_on;
       assign restore_seen[egress] = u_rsv.g_egress[egress].u_egress.flush_restore_reg;
+      assign restore_gone[egress] = u_rsv.g_egress[egress].u_egress.restore_last_reg;
     end
   endgenerate
 
@@ -319,14 +321,16 @@ module atq_rsv_props #(
   // --------------------------------------------------------------------------
   // Input assumptions
   // --------------------------------------------------------------------------
-  reg [3:0] tau_reg;
-  reg [4:0] depth_reg;
-  reg [1:0] planes_reg;
+  reg [        3:0] tau_reg;
+  reg [        4:0] depth_reg;
+  reg [        1:0] planes_reg;
+  reg [N_PORTS-1:0] restore_prev_reg;
 
   always @(posedge clk) begin
-    tau_reg    <= cfg_tau;
-    depth_reg  <= cfg_depth;
-    planes_reg <= planes_in_service;
+    tau_reg          <= cfg_tau;
+    depth_reg        <= cfg_depth;
+    planes_reg       <= planes_in_service;
+    restore_prev_reg <= rst ? {N_PORTS{1'b0}} : flush_restore;
   end
 
   integer port;
@@ -343,6 +347,12 @@ module atq_rsv_props #(
       if (!slot_start) assume (planes_in_service == planes_reg);
     end
     assume ((flush_restore & ~flush_active) == {N_PORTS{1'b0}});
+    // The restore input leads the restore by one cycle, as atq_flush drives
+    // it, so it never repeats and the flush stays on through the restore
+    if (started_reg) begin
+      assume ((flush_restore & restore_prev_reg) == {N_PORTS{1'b0}});
+      assume ((restore_prev_reg & ~flush_active) == {N_PORTS{1'b0}});
+    end
     for (port = 0; port < N_PORTS; port = port + 1) begin
       assume (credit_src[port*PORT_W+:PORT_W] < N_PORTS);
       assume (tw_credit_dest[port*PORT_W+:PORT_W] < N_PORTS);
@@ -421,9 +431,16 @@ module atq_rsv_props #(
       // keeps every pick away from the egress that it restores
       wire [N_PORTS-1:0] restore_ok = ~restore_seen | flush_seen;
 
+      // The registered restore is the restore input of the cycle before, and
+      // never comes in two cycles in a row
+      wire               restore_copy_ok = restore_seen == restore_prev_reg;
+      wire [N_PORTS-1:0] restore_once_ok = ~(restore_seen & restore_gone);
+
       always @* begin
         if (!rst) begin
           a_restore_in_flush : assert (restore_ok == {N_PORTS{1'b1}});
+          a_restore_copy : assert (restore_copy_ok);
+          a_restore_once : assert (restore_once_ok == {N_PORTS{1'b1}});
           a_credit_negative_after_cut : assert (negative_ok == {COUNTERS{1'b1}});
           a_credit_matches : assert (matches_ok == {COUNTERS{1'b1}});
           a_held_in_quota : assert (held_ok == {COUNTERS{1'b1}});

@@ -124,7 +124,7 @@ bind atq_rsv_egress atq_formal_rsv_chk #(
 ) u_atq_formal_rsv_chk (
     .clk          (clk),
     .rst          (rst),
-    .flush_active (flush_active_reg),
+    .flush_active (flush_on),
     .flush_restore(flush_restore_reg),
     .twin_hit     (twin_hit),
     .credit_valid (credit_valid),

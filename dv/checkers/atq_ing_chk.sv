@@ -89,14 +89,21 @@ module atq_ing_chk #(
   // --------------------------------------------------------------------------
   // Scheduler and fetch contracts
   // --------------------------------------------------------------------------
+  // atq_rsv registers its grants, so a grant names a VOQ that was pending at
+  // its pick, one cycle earlier
+  logic [`ATQ_VOQS-1:0] pending_last;
+  always_ff @(posedge clk) pending_last <= voq_pending;
+
   a_grant_pending :
-  assert property (@(posedge clk) disable iff (rst) grant_valid |-> voq_pending[grant_voq]);
+  assert property (@(posedge clk) disable iff (rst) grant_valid |-> pending_last[grant_voq]);
 
   a_grant_spacing :
   assert property (@(posedge clk) disable iff (rst) grant_valid |=> !grant_valid);
 
+  // The last-cell flag carries no flush mask, so it follows the ungranted
+  // cells alone
   a_head_last_pending :
-  assert property (@(posedge clk) disable iff (rst) (voq_head_last & ~voq_pending) == '0);
+  assert property (@(posedge clk) disable iff (rst) (voq_head_last & ~pending) == '0);
 
   a_fetch_spacing :
   assert property (@(posedge clk) disable iff (rst) fetch_valid |=> !fetch_valid);
@@ -197,9 +204,20 @@ module atq_ing_chk #(
   a_flushed_hidden :
   assert property (@(posedge clk) disable iff (rst) (voq_pending & flushed_voqs) == '0);
 
+  // A grant arriving for the last ungranted cell of a VOQ already counts
+  logic [N_PORTS-1:0] ungranted_egress_seen;
+  always_comb begin
+    ungranted_egress_seen = '0;
+    for (int voq = 0; voq < VOQS; voq++) begin
+      if ((voq % `ATQ_MAX_PORTS) < N_PORTS && ungranted_flat[voq*COUNT_W+:COUNT_W] != 0 &&
+          !(grant_valid && int'(grant_voq) == voq && ungranted_flat[voq*COUNT_W+:COUNT_W] == 1))
+        ungranted_egress_seen[voq%`ATQ_MAX_PORTS] = 1'b1;
+    end
+  end
+
   a_flush_busy_level :
   assert property (@(posedge clk) disable iff (rst) ##1 ing_flush_busy == $past(
-      |(ungranted_egress & cfg_out_flush)
+      |(ungranted_egress_seen & cfg_out_flush)
   ));
 
   // --------------------------------------------------------------------------
@@ -214,6 +232,7 @@ module atq_ing_chk #(
   int unsigned open_cells     [         $];
   int unsigned staged         [         $];
   int unsigned voq_cells      [      VOQS] [$];
+  bit          voq_last       [      VOQS] [$];
   int unsigned kept_cells     [      VOQS] [$];
   int          granted        [      VOQS];
   bit          pair_flag      [CELL_DEPTH];
@@ -236,6 +255,7 @@ module atq_ing_chk #(
       open_cells.delete();
       staged.delete();
       foreach (voq_cells[index]) voq_cells[index].delete();
+      foreach (voq_last[index]) voq_last[index].delete();
       foreach (kept_cells[index]) kept_cells[index].delete();
       foreach (granted[index]) granted[index] = 0;
       foreach (listed_cells[index]) listed_cells[index] = 0;
@@ -260,7 +280,10 @@ module atq_ing_chk #(
               "ing_chk: descriptor holds %0d cells, %0d were allocated", pkt_cells, staged.size()
           );
         if (admit) begin
-          foreach (staged[index]) voq_cells[pkt_voq].push_back(staged[index]);
+          foreach (staged[index]) begin
+            voq_cells[pkt_voq].push_back(staged[index]);
+            voq_last[pkt_voq].push_back(index == staged.size() - 1);
+          end
         end else begin
           foreach (staged[index]) begin
             owned[staged[index]] = 1'b0;
@@ -273,7 +296,8 @@ module atq_ing_chk #(
       // Flush removes the ungranted tail of one VOQ
       if (flush_cut) begin
         repeat (int'(chain_cells)) begin
-          place        = voq_cells[flush_voq].pop_back();
+          place = voq_cells[flush_voq].pop_back();
+          void'(voq_last[flush_voq].pop_back());
           owned[place] = 1'b0;
           owned_count--;
         end
@@ -329,7 +353,8 @@ module atq_ing_chk #(
           else $error("ing_chk: fetch from VOQ %0d with no granted cell", fetch_voq);
           if (voq_cells[fetch_voq].size() != 0) begin
             pend_place = voq_cells[fetch_voq].pop_front();
-            pend_flag  = pair_flag[pend_place];
+            void'(voq_last[fetch_voq].pop_front());
+            pend_flag = pair_flag[pend_place];
             granted[fetch_voq]--;
           end
         end else begin
@@ -341,8 +366,19 @@ module atq_ing_chk #(
         end
       end
 
-      // Grant marks the oldest ungranted cell with its pair flag
+      // Grant marks the oldest ungranted cell with its pair flag. The
+      // scheduler reads the last-cell flag in the cycle of the grant, and a
+      // flush that hides the VOQ in that cycle must not clear it.
       if (grant_valid && granted[grant_voq] < voq_cells[grant_voq].size()) begin
+        a_grant_last_flag :
+        assert (voq_head_last[grant_voq] == voq_last[grant_voq][granted[grant_voq]])
+        else
+          $error(
+              "ing_chk: grant of VOQ %0d shows last-cell flag %b for a cell with flag %b",
+              grant_voq,
+              voq_head_last[grant_voq],
+              voq_last[grant_voq][granted[grant_voq]]
+          );
         pair_flag[voq_cells[grant_voq][granted[grant_voq]]] = grant_pair;
         granted[grant_voq]++;
       end

@@ -20,6 +20,7 @@ module atq_rsv_chk #(
     input logic [            N_PORTS-1:0] replica_owed,
     input logic [    N_PORTS*N_PORTS-1:0] replica_owed_by,
     input logic [            N_PORTS-1:0] flush_active,
+    input logic [            N_PORTS-1:0] flush_restore_early,
     input logic [            N_PORTS-1:0] sched_valid,
     input logic [            N_PORTS-1:0] sched_two,
     input logic [ N_PORTS*`ATQ_VOQ_W-1:0] sched_voq_a,
@@ -212,11 +213,13 @@ module atq_rsv_chk #(
   logic                         grant_phase_ok;
 
   // Pick-cycle terms of the grants on the registered outputs. The flush
-  // reaches the pick one cycle after the port, so a grant leaves two cycles
-  // after the flush state that it saw.
+  // reaches the pick one cycle after the port and ends one cycle after the
+  // restore, which comes a cycle after its early input.
   logic [N_PORTS*`ATQ_VOQS-1:0] pending_last;
   logic                         sched_en_last;
   logic [          N_PORTS-1:0] flush_last;
+  logic [          N_PORTS-1:0] restore_last;
+  logic [          N_PORTS-1:0] restore_prev;
   logic [          N_PORTS-1:0] flush_prev;
   logic [        N_PORTS*5-1:0] pair_send_last;
 
@@ -224,7 +227,9 @@ module atq_rsv_chk #(
     pending_last   <= voq_pending;
     sched_en_last  <= cfg_sched_en;
     flush_last     <= flush_active;
-    flush_prev     <= flush_last;
+    restore_last   <= flush_restore_early;
+    restore_prev   <= restore_last;
+    flush_prev     <= flush_last & ~restore_prev;
     pair_send_last <= pair_send_reg;
     planes_last    <= planes_in_service;
     planes_prev    <= planes_last;
@@ -348,30 +353,31 @@ endmodule
 bind atq_rsv atq_rsv_chk #(
     .N_PORTS(N_PORTS)
 ) u_atq_rsv_chk (
-    .clk              (clk),
-    .rst              (rst),
-    .slot_phase       (slot_phase),
-    .slot_start       (slot_start),
-    .slot_count       (slot_count),
-    .voq_pending      (voq_pending),
-    .grant_valid      (grant_valid),
-    .grant_voq        (grant_voq),
-    .grant_pair       (grant_pair),
-    .pick_valid       (pick_valid),
-    .pick_dest        (pick_dest),
-    .replica_owed     (replica_owed),
-    .replica_owed_by  (replica_owed_by),
-    .flush_active     (flush_active),
-    .sched_valid      (sched_valid),
-    .sched_two        (sched_two),
-    .sched_voq_a      (sched_voq_a),
-    .sched_voq_b      (sched_voq_b),
-    .sched_pop        (sched_pop),
-    .planes_in_service(planes_in_service),
-    .cfg_sched_en     (cfg_sched_en),
-    .cfg_tau          (cfg_tau),
-    .table_count_reg  (table_count_reg),
-    .sched_idle       (sched_idle),
-    .table_cap_reg    (table_cap_reg),
-    .pair_send_reg    (pair_send_reg)
+    .clk                (clk),
+    .rst                (rst),
+    .slot_phase         (slot_phase),
+    .slot_start         (slot_start),
+    .slot_count         (slot_count),
+    .voq_pending        (voq_pending),
+    .grant_valid        (grant_valid),
+    .grant_voq          (grant_voq),
+    .grant_pair         (grant_pair),
+    .pick_valid         (pick_valid),
+    .pick_dest          (pick_dest),
+    .replica_owed       (replica_owed),
+    .replica_owed_by    (replica_owed_by),
+    .flush_active       (flush_active),
+    .flush_restore_early(flush_restore_early),
+    .sched_valid        (sched_valid),
+    .sched_two          (sched_two),
+    .sched_voq_a        (sched_voq_a),
+    .sched_voq_b        (sched_voq_b),
+    .sched_pop          (sched_pop),
+    .planes_in_service  (planes_in_service),
+    .cfg_sched_en       (cfg_sched_en),
+    .cfg_tau            (cfg_tau),
+    .table_count_reg    (table_count_reg),
+    .sched_idle         (sched_idle),
+    .table_cap_reg      (table_cap_reg),
+    .pair_send_reg      (pair_send_reg)
 );

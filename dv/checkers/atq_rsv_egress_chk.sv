@@ -142,7 +142,7 @@ bind atq_rsv_egress atq_rsv_egress_chk #(
 ) u_atq_rsv_egress_chk (
     .clk            (clk),
     .rst            (rst),
-    .flush_active   (flush_active_reg),
+    .flush_active   (flush_on),
     .flush_restore  (flush_restore_reg),
     .cfg_quota      (cfg_quota),
     .take_hit       (take_hit),

@@ -989,6 +989,43 @@ module ing_env #(
     drain();
   endtask
 
+  // Ingress flush around a grant of a one-cell packet. The scheduler
+  // registers its grant, so a flush that starts at the pick hides the VOQ in
+  // the cycle in which the grant arrives. The last-cell flag must still be
+  // that of the granted cell, which the grant check above compares, and the
+  // flush must cut the packets behind it.
+  task automatic test_in_flush_at_grant();
+    int v;
+    int waited;
+    v = 1 * 16 + 4 % N_PORTS;
+    for (int delay = 0; delay <= 4; delay++) begin
+      for (int k = 0; k < 3; k++) queue_packet(4 % N_PORTS, 1, 64);
+      wait_sent();
+      while (slot_phase != 0) @(posedge clk);
+      grant_target  = v;
+      grant_budget  = 1;
+      grant_enable  = 1;
+      grant_percent = 100;
+      wait_cycles(delay);
+      cfg_in_flush <= 1'b1;
+      waited = 0;
+      while (!in_flush_done && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!in_flush_done)
+        fail($sformatf("ingress flush %0d cycles into a grant never ended", delay));
+      grant_enable = 0;
+      grant_target = -1;
+      if (ungranted[v] != 0)
+        fail($sformatf("ingress flush %0d cycles into a grant left %0d cells", delay, ungranted[v]
+             ));
+      cfg_in_flush <= 1'b0;
+      wait_cycles(4);
+      drain();
+    end
+  endtask
+
   // Single and double bit errors in the cell RAM
   task automatic test_ecc();
     int           v;
@@ -1119,6 +1156,8 @@ module ing_env #(
     test_egress_flush();
     $display("%s: cycle %0d %s", NAME, cycle, "test_flush_after_grant");
     test_flush_after_grant();
+    $display("%s: cycle %0d %s", NAME, cycle, "test_in_flush_at_grant");
+    test_in_flush_at_grant();
     $display("%s: cycle %0d %s", NAME, cycle, "test_ecc");
     test_ecc();
     $display("%s: cycle %0d %s", NAME, cycle, "test_reset");
