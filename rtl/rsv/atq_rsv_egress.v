@@ -46,7 +46,9 @@ module atq_rsv_egress #(
   localparam [CLASS_W-1:0] CLASS_THREE = 2'd3;
 
   localparam [CREDIT_W-1:0] TAKE_SINGLE = 1;
-  localparam [CREDIT_W-1:0] TAKE_PAIR = 2;
+  localparam [1:0] TAKE_NONE = 2'd0;
+  localparam [1:0] TAKE_ONE = 2'd1;
+  localparam [1:0] TAKE_TWO = 2'd2;
 
   // --------------------------------------------------------------------------
   // State
@@ -181,43 +183,42 @@ module atq_rsv_egress #(
   wire [         COUNTERS-1:0] counter_full;
   wire [         COUNTERS-1:0] return_hit;
   wire [COUNTERS*CREDIT_W-1:0] used_base;
-  wire [ COUNTERS*QUOTA_W-1:0] quota_test;
   wire [       COUNTERS*2-1:0] take_amount;
-  wire [         COUNTERS-1:0] twin_taken;
 
   // --------------------------------------------------------------------------
   // Shared return
   // --------------------------------------------------------------------------
   // The egress returns to one counter per cycle, so one subtract serves the
-  // block. Its counter is selected from the credits in use, the take and the
-  // twin return, each on its own, so that the select does not wait for the
-  // twin adders of the counters.
-  reg  [         CREDIT_W-1:0] return_used;
-  reg  [                  1:0] return_take;
-  reg                          return_twin;
-  reg  [          QUOTA_W-1:0] return_quota;
+  // block. The counter is selected by a binary index from the source and the
+  // class group, because a one-hot select of 32 counters put a decode of
+  // about forty loads at the head of the raise test.
+  localparam INDEX_W = $clog2(COUNTERS);
+  localparam MARGIN_W = CREDIT_W + 2;
 
-  always @* begin : return_select
-    integer index;
+  wire [CREDIT_W-1:0] plus_of[0:COUNTERS-1];
+  wire [QUOTA_W-1:0] new_of[0:COUNTERS-1];
+  wire [QUOTA_W-1:0] old_of[0:COUNTERS-1];
+  wire [COUNTERS-1:0] twin_of;
 
-    return_used  = {CREDIT_W{1'b0}};
-    return_take  = 2'd0;
-    return_twin  = 1'b0;
-    return_quota = {QUOTA_W{1'b0}};
-    for (index = 0; index < COUNTERS; index = index + 1) begin
-      return_used  = return_used | ({CREDIT_W{return_hit[index]}} & used_reg[index*CREDIT_W+:CREDIT_W]);
-      return_take = return_take | ({2{return_hit[index]}} & take_amount[index*2+:2]);
-      return_twin = return_twin | (return_hit[index] && twin_taken[index]);
-      return_quota = return_quota | ({QUOTA_W{return_hit[index]}} & quota_test[index*QUOTA_W+:QUOTA_W]);
-    end
-  end
-
+  wire [INDEX_W-1:0] return_index = {credit_src[INDEX_W-2:0], !credit_prot};
+  wire [CREDIT_W-1:0] return_plus = plus_of[return_index];
+  wire [QUOTA_W-1:0] return_new = new_of[return_index];
+  wire [QUOTA_W-1:0] return_old = old_of[return_index];
+  wire return_twin = twin_of[return_index];
   wire returned = |return_hit;
-  wire [CREDIT_W-1:0] return_after = return_used + {{(CREDIT_W - 2) {1'b0}}, return_take} -
-      {{(CREDIT_W - 1) {1'b0}}, return_twin} - {1'b0, credit_count};
 
-  // The counter that takes the return is tested after it
-  wire return_negative = {1'b0, return_quota} < return_after;
+  wire [ CREDIT_W-1:0] return_after = return_plus - {{(CREDIT_W - 1) {1'b0}}, return_twin} -
+      {1'b0, credit_count};
+
+  // The counter that takes the return is tested after it, against the new
+  // and the applied quota each, which together give the test against the
+  // lower of the two without waiting for the quota compare. Each test is the
+  // sign of one sum, quota plus return less the credits in use.
+  wire [MARGIN_W-1:0] new_margin = {3'b000, return_new} + {3'b000, credit_count} +
+      {{(MARGIN_W - 1) {1'b0}}, return_twin} - {2'b00, return_plus};
+  wire [MARGIN_W-1:0] old_margin = {3'b000, return_old} + {3'b000, credit_count} +
+      {{(MARGIN_W - 1) {1'b0}}, return_twin} - {2'b00, return_plus};
+  wire return_negative = new_margin[MARGIN_W-1] || old_margin[MARGIN_W-1];
 
   // Grants, returns and decreases come first. An increase is applied only when
   // no counter of this egress is negative after them, so that a quota moved
@@ -243,13 +244,16 @@ module atq_rsv_egress #(
       wire take     = take_hit[INGRESS] &&
           ((take_class[INGRESS*CLASS_W+:CLASS_W] != `ATQ_PROT_CLASS) == (GROUP == GROUP_OTHER));
 
-      assign twin_taken[counter] = twin;
+      assign twin_of[counter] = twin;
+      assign new_of[counter] = quota_new;
+      assign old_of[counter] = quota_old;
       assign take_amount[counter*2+:2] =
-          !take ? 2'd0 : ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? 2'd2 : 2'd1;
+          !take ? TAKE_NONE : ((GROUP == GROUP_PROT) && take_pair[INGRESS]) ? TAKE_TWO : TAKE_ONE;
 
       // Credits in use after the grants and the twin return
       wire [CREDIT_W-1:0] used_plus = used_now + {{(CREDIT_W - 2) {1'b0}}, take_amount[counter*2+:2]};
       assign used_base[counter*CREDIT_W+:CREDIT_W]   = used_plus - {{(CREDIT_W - 1) {1'b0}}, twin};
+      assign plus_of[counter]                        = used_plus;
 
       // Live counter
       assign credit_live[counter*CREDIT_W+:CREDIT_W] = {1'b0, quota_old} - used_now;
@@ -284,9 +288,8 @@ module atq_rsv_egress #(
 
       wire lowered_negative = quota_lower && ({1'b0, quota_new} < used_base[counter*CREDIT_W+:CREDIT_W]);
 
-      assign base_negative[counter]               = applied_negative || lowered_negative;
-      assign quota_test[counter*QUOTA_W+:QUOTA_W] = quota_lower ? quota_new : quota_old;
-      assign counter_full[counter]                = used_now == {CREDIT_W{1'b0}};
+      assign base_negative[counter] = applied_negative || lowered_negative;
+      assign counter_full[counter]  = used_now == {CREDIT_W{1'b0}};
 
       // The restore also applies an increase that was still held
       wire quota_applies = flush_restore_reg || raise_allowed || quota_lower;
