@@ -225,6 +225,8 @@ module ing_env #(
   bit             in_flush_model;
   bit             out_flush_seen   [  16];
   int             flush_discards;
+  int             hidden_grants;
+  int             inflight_voq;
   int             flush_events;
   int             kept_fetches;
   int             ungranted        [VOQS];
@@ -358,14 +360,16 @@ module ing_env #(
     bytes.delete();
   endtask
 
-  // Discard every ungranted cell of a VOQ
-  task automatic model_cut(int v);
-    model_free += ungranted[v];
-    queued[v] -= ungranted[v];
-    class_queued[v/16] -= ungranted[v];
-    flush_discards += ungranted[v];
-    repeat (ungranted[v]) void'(voq_q[v].pop_back());
-    ungranted[v]   = 0;
+  // Discard every ungranted cell of a VOQ but the spared ones at its head,
+  // which a grant already in flight takes
+  task automatic model_cut(int v, int spared = 0);
+    automatic int cut = ungranted[v] - spared;
+    model_free += cut;
+    queued[v] -= cut;
+    class_queued[v/16] -= cut;
+    flush_discards += cut;
+    repeat (cut) void'(voq_q[v].pop_back());
+    ungranted[v]   = spared;
     last_change[v] = cycle;
   endtask
 
@@ -373,9 +377,12 @@ module ing_env #(
   // packet, and an egress flush cuts its VOQs at once
   task automatic model_flush();
     for (int v = 0; v < VOQS; v++) begin
-      if (in_pend[v] && ungranted[v] != 0 && voq_q[v][granted[v]].index == 0) model_cut(v);
-      if (ungranted[v] == 0) in_pend[v] = 0;
-      if ((v % 16) < N_PORTS && cfg_out_flush[v%16] && ungranted[v] != 0) model_cut(v);
+      automatic int spared = (v == inflight_voq) ? 1 : 0;
+      automatic int left = ungranted[v] - spared;
+      if (in_pend[v] && left != 0 && voq_q[v][granted[v]+spared].index == 0) model_cut(v, spared);
+      if (ungranted[v] - spared == 0) in_pend[v] = 0;
+      if ((v % 16) < N_PORTS && cfg_out_flush[v%16] && ungranted[v] - spared != 0)
+        model_cut(v, spared);
     end
   endtask
 
@@ -384,6 +391,11 @@ module ing_env #(
   // --------------------------------------------------------------------------
   bit flush_seen;
   bit first_after_reset;
+
+  // Grants that arrive while an ingress flush already hides their VOQ
+  always @(posedge clk) begin
+    if (!rst && grant_valid && dut.u_voq.in_hold[grant_voq]) hidden_grants++;
+  end
 
   always @(posedge clk) begin
     cycle++;
@@ -495,6 +507,32 @@ module ing_env #(
         end
       end
 
+      // The grant of the next cycle is decided before the flush model, as the
+      // scheduler picks before a flush that starts in the same cycle can hide
+      // the VOQ. The model then cuts only the cells behind that grant.
+      inflight_voq = -1;
+      // Next cycle's grant at phases 1 and 3
+      slot_phase   = (slot_phase + 1) % 5;
+      grant_valid <= 1'b0;
+      if (grant_enable && (slot_phase == 1 || slot_phase == 3) && (step_rng(
+              sched_rng
+          ) % 100) < unsigned'(grant_percent)) begin
+        automatic int pick = int'(step_rng(sched_rng) % 64);
+        automatic bit found = 0;
+        for (int k = 0; k < VOQS && !found; k++) begin
+          automatic int v = (pick + k) % VOQS;
+          if (grant_target >= 0 && (v != grant_target || grant_budget == 0)) continue;
+          if (voq_pending[v] && ungranted[v] != 0 && !(grant_valid && int'(grant_voq) == v)) begin
+            if (grant_target >= 0) grant_budget--;
+            found        = 1;
+            inflight_voq = v;
+            grant_valid <= 1'b1;
+            grant_voq   <= 6'(v);
+            grant_pair  <= (v / 16 == 0) && (step_rng(sched_rng) % 100) < unsigned'(pair_percent);
+          end
+        end
+      end
+
       // Flush start, progress and end
       if (cfg_in_flush && !flush_seen) begin
         flush_seen     = 1;
@@ -575,27 +613,6 @@ module ing_env #(
       end
       if (ev[13]) cor_events++;
       if (ev[14]) unc_events++;
-
-      // Next cycle's grant at phases 1 and 3
-      slot_phase = (slot_phase + 1) % 5;
-      grant_valid <= 1'b0;
-      if (grant_enable && (slot_phase == 1 || slot_phase == 3) && (step_rng(
-              sched_rng
-          ) % 100) < unsigned'(grant_percent)) begin
-        automatic int pick = int'(step_rng(sched_rng) % 64);
-        automatic bit found = 0;
-        for (int k = 0; k < VOQS && !found; k++) begin
-          automatic int v = (pick + k) % VOQS;
-          if (grant_target >= 0 && (v != grant_target || grant_budget == 0)) continue;
-          if (voq_pending[v] && ungranted[v] != 0 && !(grant_valid && int'(grant_voq) == v)) begin
-            if (grant_target >= 0) grant_budget--;
-            found = 1;
-            grant_valid <= 1'b1;
-            grant_voq   <= 6'(v);
-            grant_pair  <= (v / 16 == 0) && (step_rng(sched_rng) % 100) < unsigned'(pair_percent);
-          end
-        end
-      end
 
       // Next cycle's fetch, at most one per two cycles
       fetch_valid <= 1'b0;
@@ -993,37 +1010,51 @@ module ing_env #(
   // registers its grant, so a flush that starts at the pick hides the VOQ in
   // the cycle in which the grant arrives. The last-cell flag must still be
   // that of the granted cell, which the grant check above compares, and the
-  // flush must cut the packets behind it.
+  // flush must cut the packets behind it. The grant is decided at the clock
+  // edge after a falling edge that sees phase 0, and the flush request is
+  // raised from two cycles before that falling edge to three after it.
+  // Offset 0 makes the grant arrive hidden.
   task automatic test_in_flush_at_grant();
     int v;
     int waited;
-    v = 1 * 16 + 4 % N_PORTS;
-    for (int delay = 0; delay <= 4; delay++) begin
+    int hidden_before;
+    int sync_phase;
+    v             = 1 * 16 + 4 % N_PORTS;
+    hidden_before = hidden_grants;
+    for (int offset = -2; offset <= 3; offset++) begin
       for (int k = 0; k < 3; k++) queue_packet(4 % N_PORTS, 1, 64);
       wait_sent();
-      while (slot_phase != 0) @(posedge clk);
+      sync_phase = offset < 0 ? 5 + offset : 0;
+      do @(negedge clk); while (slot_phase != sync_phase);
+      if (offset < 0) begin
+        cfg_in_flush <= 1'b1;
+        repeat (-offset) @(negedge clk);
+      end
       grant_target  = v;
       grant_budget  = 1;
       grant_enable  = 1;
       grant_percent = 100;
-      wait_cycles(delay);
-      cfg_in_flush <= 1'b1;
+      if (offset >= 0) begin
+        repeat (offset) @(negedge clk);
+        cfg_in_flush <= 1'b1;
+      end
       waited = 0;
       while (!in_flush_done && waited < 200) begin
         @(posedge clk);
         waited++;
       end
-      if (!in_flush_done)
-        fail($sformatf("ingress flush %0d cycles into a grant never ended", delay));
+      if (!in_flush_done) fail($sformatf("ingress flush at offset %0d never ended", offset));
       grant_enable = 0;
       grant_target = -1;
       if (ungranted[v] != 0)
-        fail($sformatf("ingress flush %0d cycles into a grant left %0d cells", delay, ungranted[v]
-             ));
+        fail($sformatf("ingress flush at offset %0d left %0d cells", offset, ungranted[v]));
+      @(posedge clk);
       cfg_in_flush <= 1'b0;
       wait_cycles(4);
       drain();
     end
+    if (hidden_grants == hidden_before)
+      fail("no grant arrived while the ingress flush hid its VOQ");
   endtask
 
   // Single and double bit errors in the cell RAM
@@ -1133,6 +1164,7 @@ module ing_env #(
     fetch_voq      = '0;
     fetch_mode     = 1'b0;
     flush_discards = 0;
+    hidden_grants  = 0;
     flush_events   = 0;
     kept_fetches   = 0;
     set_defaults();
