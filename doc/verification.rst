@@ -1794,16 +1794,20 @@ module with that logic removed, so it is an upper bound.
        about 160,000 quick-mapped cells and up to 11,520 flops in all. This
        changes the slot timing of the lookups and was not built.
    * - atq_rsv
-     - 16 credit blocks of 32 counters, each with one 12-bit add, four
-       12-bit subtracts and an 11-bit compare; send schedules, picks and
-       replica logic
-     - credit blocks 60 percent, schedules 18 percent, picks 15 percent
-     - 475,165, unchanged in this release
-     - An egress returns at most one credit per cycle, but every counter
-       has its own return subtract (1,845 cells per block, measured), and
-       the quota raise test runs on every counter in every cycle (2,805
-       cells per block, measured). About 24,000 and 45,000 quick-mapped
-       cells, not built.
+     - 16 credit blocks of 32 counters, each counter with one 12-bit add
+       and subtract for its take and twin return, one 12-bit subtract for
+       the live counter and two 11-bit compares, and each block with one
+       shared return subtract and two 14-bit margin sums; send schedules,
+       picks and replica logic
+     - credit blocks 60 percent, schedules 18 percent, picks 15 percent,
+       measured before the shared return
+     - 475,165 before and 447,899 after, because each credit block shares
+       one return subtract and takes the raise test from the live counter
+       of the cycle start (18,742 and 16,149 cells per block)
+     - None left in the credit blocks. Every counter can take a grant and a
+       twin return in the same cycle, and a decrease written in the cycle
+       is compared on its own counter, because it may hold an increase
+       written with it.
    * - atq_csr
      - 640 pre-counters of 11 bits (7,040 flops), each with its own
        incrementer, one 640-way select of 11-bit pre-counters, 16 port
