@@ -60,52 +60,71 @@ module atq_rsv_props #(
   // --------------------------------------------------------------------------
   // Scheduler under proof
   // --------------------------------------------------------------------------
-  wire [       N_PORTS-1:0] grant_valid;
-  wire [ N_PORTS*VOQ_W-1:0] grant_voq;
-  wire [       N_PORTS-1:0] grant_pair;
-  wire [       N_PORTS-1:0] sched_valid;
-  wire [       N_PORTS-1:0] pick_valid;
-  wire [N_PORTS*PORT_W-1:0] pick_dest;
+  wire [N_PORTS-1:0] sched_valid;
 
   atq_rsv #(
       .N_PORTS(N_PORTS)
   ) u_rsv (
-      .clk              (clk),
-      .rst              (rst),
-      .slot_phase       (slot_phase),
-      .slot_start       (slot_start),
-      .slot_count       (slot_count),
-      .voq_pending      (voq_pending),
-      .voq_head_last    (voq_head_last),
-      .grant_valid      (grant_valid),
-      .grant_voq        (grant_voq),
-      .grant_pair       (grant_pair),
-      .sched_valid      (sched_valid),
-      .sched_two        (),
-      .sched_voq_a      (),
-      .sched_voq_b      (),
-      .sched_pop        (sched_pop),
-      .credit_valid     (credit_valid),
-      .credit_src       (credit_src),
-      .credit_prot      (credit_prot),
-      .credit_count     (credit_count),
-      .tw_credit_valid  (tw_credit_valid),
-      .tw_credit_dest   (tw_credit_dest),
-      .tw_credit_lag    (tw_credit_lag),
-      .flush_active     (flush_active),
-      .flush_restore    (flush_restore),
-      .pick_valid       (pick_valid),
-      .pick_dest        (pick_dest),
-      .replica_owed     (),
-      .planes_in_service(planes_in_service),
-      .cfg_sched_en     (cfg_sched_en),
-      .cfg_tau          (cfg_tau),
-      .cfg_depth        (cfg_depth),
-      .cfg_class_wt     (cfg_class_wt),
-      .cfg_in_weight    (cfg_in_weight),
-      .cfg_quota        (cfg_quota),
-      .quota_full       ()
+      .clk                (clk),
+      .rst                (rst),
+      .slot_phase         (slot_phase),
+      .slot_start         (slot_start),
+      .slot_count         (slot_count),
+      .voq_pending        (voq_pending),
+      .voq_head_last      (voq_head_last),
+      .grant_valid        (),
+      .grant_voq          (),
+      .grant_pair         (),
+      .sched_valid        (sched_valid),
+      .sched_two          (),
+      .sched_voq_a        (),
+      .sched_voq_b        (),
+      .sched_pop          (sched_pop),
+      .credit_valid       (credit_valid),
+      .credit_src         (credit_src),
+      .credit_prot        (credit_prot),
+      .credit_count       (credit_count),
+      .tw_credit_valid    (tw_credit_valid),
+      .tw_credit_dest     (tw_credit_dest),
+      .tw_credit_lag      (tw_credit_lag),
+      .flush_active       (flush_active),
+      .flush_restore_early(flush_restore),
+      .pick_valid         (),
+      .pick_dest          (),
+      .replica_owed       (),
+      .planes_in_service  (planes_in_service),
+      .cfg_sched_en       (cfg_sched_en),
+      .cfg_tau            (cfg_tau),
+      .cfg_depth          (cfg_depth),
+      .cfg_class_wt       (cfg_class_wt),
+      .cfg_in_weight      (cfg_in_weight),
+      .cfg_quota          (cfg_quota),
+      .quota_full         ()
   );
+
+  // The properties follow the picks in their own cycle. The outputs carry
+  // the same values one cycle later from registers.
+  wire [       N_PORTS-1:0] grant_valid = u_rsv.grant_valid_w;
+  wire [ N_PORTS*VOQ_W-1:0] grant_voq = u_rsv.grant_voq_w;
+  wire [       N_PORTS-1:0] grant_pair = u_rsv.pair_grant_w;
+  wire [       N_PORTS-1:0] pick_valid = u_rsv.pick_valid_w;
+  wire [N_PORTS*PORT_W-1:0] pick_dest = u_rsv.pick_dest_w;
+
+  // Each egress block takes the flush inputs one cycle late
+  wire [       N_PORTS-1:0] flush_seen;
+  wire [       N_PORTS-1:0] restore_seen;
+  wire [       N_PORTS-1:0] restore_gone;
+
+  genvar egress;
+  genvar ingress;
+  genvar group;
+  generate
+    for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_flush_seen
+      assign flush_seen[egress]   = u_rsv.g_egress[egress].u_egress.flush_on;
+      assign restore_seen[egress] = u_rsv.g_egress[egress].u_egress.flush_restore_reg;
+      assign restore_gone[egress] = u_rsv.g_egress[egress].u_egress.restore_last_reg;
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Credits held by granted cells, per (egress, ingress, group)
@@ -128,9 +147,6 @@ module atq_rsv_props #(
   wire [         COUNTERS-1:0] applied_in_quota;
   wire [         COUNTERS-1:0] negative_after_cut;
 
-  genvar egress;
-  genvar ingress;
-  genvar group;
   generate
     for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_egress
       for (ingress = 0; ingress < N_PORTS; ingress = ingress + 1) begin : g_ingress
@@ -153,11 +169,11 @@ module atq_rsv_props #(
           wire [CREDIT_W-1:0] pending_credit = {{(CREDIT_W - 2) {1'b0}}, pending};
 
           // Take of the counter under proof
-          wire [VOQ_W-1:0] take_voq = u_rsv.take_voq_reg[ingress*VOQ_W+:VOQ_W];
-          wire take_hit = u_rsv.take_valid_reg[ingress] && (take_voq[PORT_W-1:0] == egress) &&
+          wire [VOQ_W-1:0] take_voq = u_rsv.grant_voq_reg[ingress*VOQ_W+:VOQ_W];
+          wire take_hit = u_rsv.grant_valid_reg[ingress] && (take_voq[PORT_W-1:0] == egress) &&
               ((take_voq[VOQ_W-1:PORT_W] != `ATQ_PROT_CLASS) == (group == 1));
           wire [1:0] take_amount = !take_hit ? 2'd0 :
-              (group == 0 && u_rsv.take_pair_reg[ingress]) ? 2'd2 : 2'd1;
+              (group == 0 && u_rsv.grant_pair_reg[ingress]) ? 2'd2 : 2'd1;
           wire [CREDIT_W-1:0] credit =
               u_rsv.g_egress[egress].u_egress.credit_live[LOCAL*CREDIT_W+:CREDIT_W];
           wire [QUOTA_W-1:0] applied =
@@ -169,7 +185,7 @@ module atq_rsv_props #(
               (credit_src[egress*PORT_W+:PORT_W] == ingress) &&
               (credit_prot[egress] == (group == 0));
           // Returns under flush are dropped, so they need not fit
-          assign return_fits[C] = flush_active[egress] ||
+          assign return_fits[C] = flush_seen[egress] ||
               ((!give_back[C] || amount != 0) && back_total <= held);
 
           always @(posedge clk) begin
@@ -179,8 +195,8 @@ module atq_rsv_props #(
               cut_reg[C]                         <= 1'b0;
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
             end else begin
-              held_reg[C*CREDIT_W+:CREDIT_W] <= flush_restore[egress] ? {CREDIT_W{1'b0}} :
-                  held + taken - (flush_active[egress] ? {CREDIT_W{1'b0}} : back_total);
+              held_reg[C*CREDIT_W+:CREDIT_W] <= restore_seen[egress] ? {CREDIT_W{1'b0}} :
+                  held + taken - (flush_seen[egress] ? {CREDIT_W{1'b0}} : back_total);
               pending_reg[C*2+:2] <= taken[1:0];
               cut_reg[C] <= cut_reg[C] || (quota < quota_last);
               quota_last_reg[C*QUOTA_W+:QUOTA_W] <= quota;
@@ -305,14 +321,16 @@ module atq_rsv_props #(
   // --------------------------------------------------------------------------
   // Input assumptions
   // --------------------------------------------------------------------------
-  reg [3:0] tau_reg;
-  reg [4:0] depth_reg;
-  reg [1:0] planes_reg;
+  reg [        3:0] tau_reg;
+  reg [        4:0] depth_reg;
+  reg [        1:0] planes_reg;
+  reg [N_PORTS-1:0] restore_prev_reg;
 
   always @(posedge clk) begin
-    tau_reg    <= cfg_tau;
-    depth_reg  <= cfg_depth;
-    planes_reg <= planes_in_service;
+    tau_reg          <= cfg_tau;
+    depth_reg        <= cfg_depth;
+    planes_reg       <= planes_in_service;
+    restore_prev_reg <= rst ? {N_PORTS{1'b0}} : flush_restore;
   end
 
   integer port;
@@ -329,6 +347,12 @@ module atq_rsv_props #(
       if (!slot_start) assume (planes_in_service == planes_reg);
     end
     assume ((flush_restore & ~flush_active) == {N_PORTS{1'b0}});
+    // The restore input leads the restore by one cycle, as atq_flush drives
+    // it, so it never repeats and the flush stays on through the restore
+    if (started_reg) begin
+      assume ((flush_restore & restore_prev_reg) == {N_PORTS{1'b0}});
+      assume ((restore_prev_reg & ~flush_active) == {N_PORTS{1'b0}});
+    end
     for (port = 0; port < N_PORTS; port = port + 1) begin
       assume (credit_src[port*PORT_W+:PORT_W] < N_PORTS);
       assume (tw_credit_dest[port*PORT_W+:PORT_W] < N_PORTS);
@@ -399,12 +423,24 @@ module atq_rsv_props #(
       // An egress under flush offers no candidate
       wire [ N_PORTS-1:0] flush_ok;
       for (egress = 0; egress < N_PORTS; egress = egress + 1) begin : g_flush
-        assign flush_ok[egress] = (EGRESS >= 0 && EGRESS != egress) || !flush_active[egress] ||
+        assign flush_ok[egress] = (EGRESS >= 0 && EGRESS != egress) || !flush_seen[egress] ||
             u_rsv.egress_voq_ok[egress*N_PORTS*`ATQ_CLASSES+:N_PORTS*`ATQ_CLASSES] == 0;
       end
 
+      // A registered restore always comes with the registered flush, which
+      // keeps every pick away from the egress that it restores
+      wire [N_PORTS-1:0] restore_ok = ~restore_seen | flush_seen;
+
+      // The registered restore is the restore input of the cycle before, and
+      // never comes in two cycles in a row
+      wire               restore_copy_ok = restore_seen == restore_prev_reg;
+      wire [N_PORTS-1:0] restore_once_ok = ~(restore_seen & restore_gone);
+
       always @* begin
         if (!rst) begin
+          a_restore_in_flush : assert (restore_ok == {N_PORTS{1'b1}});
+          a_restore_copy : assert (restore_copy_ok);
+          a_restore_once : assert (restore_once_ok == {N_PORTS{1'b1}});
           a_credit_negative_after_cut : assert (negative_ok == {COUNTERS{1'b1}});
           a_credit_matches : assert (matches_ok == {COUNTERS{1'b1}});
           a_held_in_quota : assert (held_ok == {COUNTERS{1'b1}});
