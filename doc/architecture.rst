@@ -219,12 +219,15 @@ taken as zero. Byte k of beat b is ``data[8k+7:8k]`` and is cell byte
      - 64
      - ing to rsv
      - The oldest ungranted cell of the VOQ is the last cell of its packet.
-       Valid while ``voq_pending`` is set.
+       Valid while the VOQ holds an ungranted cell, with no flush mask,
+       because the scheduler reads it for a grant that a flush may hide in
+       the cycle the grant arrives.
    * - ``grant_valid``
      - 1
      - rsv to ing
      - One cell of ``grant_voq`` is granted. At most one per cycle and at
-       most two per slot, at phases 1 and 3.
+       most two per slot, driven from a register in the cycle after the
+       picks at phases 1 and 3.
    * - ``grant_voq``
      - 6
      - rsv to ing
@@ -234,9 +237,13 @@ A class 0 grant carries ``grant_pair`` (1 bit), set for a pair grant. The
 ingress keeps the flag with the cell and returns it on ``cell_pair``. Replica
 picks are not signalled to the ingress.
 
-``voq_pending`` and ``voq_head_last`` reflect a grant seen at cycle c from
-cycle c+2 on, so the second pick of a slot and the first pick of the next see
-the VOQ after the previous grant. An admission may set ``voq_pending`` at any
+A grant picked in cycle c reaches ``atq_ing`` in cycle c+1, and
+``voq_pending`` and ``voq_head_last`` reflect it from cycle c+2 on, so the
+second pick of a slot and the first pick of the next see the VOQ after the
+previous grant. The scheduler reads ``voq_head_last`` of the granted VOQ in
+cycle c+1, when every earlier grant of that VOQ is already applied. The
+flush sequence of ``atq_ing`` takes the arriving grant into its start and
+pending flags in that same cycle. An admission may set ``voq_pending`` at any
 cycle.
 
 3.2 atq_rsv to atq_dc (per ingress)
@@ -944,15 +951,16 @@ signals in the following table.
        the cycle of ``flush_restore``.
    * - ``flush_restore``
      - N
-     - flush to rsv, dc
-     - One-cycle pulse: set the credit counters of e to their quotas (rsv)
-       and clear the sequence numbers of flows to e (dc).
+     - flush to dc
+     - One-cycle pulse: clear the sequence numbers of flows to e.
    * - ``flush_restore_early``
      - N
-     - flush to rsq
-     - ``flush_restore`` one cycle early. The resequencer registers one copy
-       of it per pair of flows and clears the flow state of e in the cycle
-       of ``flush_restore``, with no net of several thousand loads.
+     - flush to rsv, rsq
+     - ``flush_restore`` one cycle early. The scheduler and the resequencer
+       register it, the scheduler per egress block and the resequencer per
+       pair of flows, so that the credit counters of e are set to their
+       quotas and the flow state of e is cleared in the cycle of
+       ``flush_restore``, with no net of several thousand loads.
    * - ``flush_done``
      - N
      - flush to csr
