@@ -160,7 +160,7 @@ TOP_TESTS      ?= smoke regs counters drops drop_order reset reset_first_apb crc
                   forced_dr30 stale_pair aging_worst half_sent
 TOP_SEEDS      ?= 1
 MEASURE_PORTS  ?= 16
-MEASURE_TESTS  ?= m_load85 m_hotspot m_latency m_single m_failover seq_wrap
+MEASURE_TESTS  ?= m_load85 m_hotspot m_hotspot_weights m_latency m_single m_failover seq_wrap
 MEASURE_SEEDS  ?= 1
 TOP_VFLAGS     := $(VFLAGS) -f dv/top/files.f
 

@@ -3,6 +3,123 @@
 // ============================================================================
 
 // --------------------------------------------------------------------------
+// OTHER quotas of an egress from its weights
+// --------------------------------------------------------------------------
+// The quota rule of interface specification section 6.4. The OTHER quota
+// of ingress i at step t is its weight's part of t, clamped to the floor
+// and the cap. The sum grows with t, so t is found by bisection between 0,
+// where every quota is the floor, and cap * W, where every quota is the
+// cap and the sum is 1024.
+localparam int QUOTA_FLOOR = 24;
+
+function automatic int rule_sum(int t, int weight[16], int weight_sum, output int other[16]);
+  int cap = `ATQ_CELL_DEPTH / N;
+  int sum = 0;
+  for (int i = 0; i < N; i++) begin
+    other[i] = (t * weight[i]) / weight_sum;
+    if (other[i] < QUOTA_FLOOR) other[i] = QUOTA_FLOOR;
+    if (other[i] > cap) other[i] = cap;
+    sum += other[i];
+  end
+  return sum;
+endfunction
+
+function automatic void quota_rule(input int prot[16], input int weight[16], output int other[16]);
+  int budget = `ATQ_CELL_DEPTH;
+  int weight_sum = 0;
+  int low = 0;
+  int high;
+
+  for (int i = 0; i < N; i++) begin
+    budget -= prot[i];
+    weight_sum += weight[i];
+  end
+  high = (`ATQ_CELL_DEPTH / N) * weight_sum;
+  while (high - low > 1) begin
+    int middle = (low + high) / 2;
+    if (rule_sum(middle, weight, weight_sum, other) <= budget) low = middle;
+    else high = middle;
+  end
+  void'(rule_sum(low, weight, weight_sum, other));
+endfunction
+
+task automatic read_weights(int egress, output int weight[16]);
+  logic [31:0] lo;
+  logic [31:0] hi = 32'h0;
+  reg_read(port_reg(egress, `ATQ_P_IN_WEIGHT_LO), lo);
+  if (N == 16) reg_read(port_reg(egress, `ATQ_P_IN_WEIGHT_HI), hi);
+  foreach (weight[i]) weight[i] = (i >= N) ? 0 : int'(((i < 8 ? lo : hi) >> (4 * (i % 8))) & 4'hF);
+endtask
+
+// The PROT quotas of egress e become prot (a negative entry keeps the PROT
+// quota read back), and the OTHER quotas follow the rule from those and the
+// weights read back. The registers whose sum of PROT and OTHER falls are
+// written first, so that no write is refused for the sum.
+task automatic apply_quota_rule(int egress, string tag, input int prot[16], output int other[16]);
+  logic [31:0] data;
+  int          weight       [16];
+  int          current      [16];
+  int          prot_sum = 0;
+  int          total = 0;
+
+  read_weights(egress, weight);
+  for (int i = 0; i < N; i++) begin
+    reg_read(port_reg(egress, `ATQ_P_QUOTA + 4 * i), data);
+    current[i] = int'(data[10:0]) + int'(data[26:16]);
+    if (prot[i] < 0) prot[i] = int'(data[10:0]);
+    prot_sum += prot[i];
+  end
+  if (prot_sum > `ATQ_CELL_DEPTH - QUOTA_FLOOR * N) begin
+    fail($sformatf(
+         "%s: PROT sum %0d leaves no floor of %0d for every ingress", tag, prot_sum, QUOTA_FLOOR));
+    return;
+  end
+
+  quota_rule(prot, weight, other);
+  for (int i = 0; i < N; i++) total += prot[i] + other[i];
+  for (int i = 0; i < N; i++)
+    if (prot[i] + other[i] < current[i]) set_quota(i, egress, prot[i], other[i]);
+  for (int i = 0; i < N; i++)
+    if (prot[i] + other[i] >= current[i]) set_quota(i, egress, prot[i], other[i]);
+
+  for (int i = 0; i < N; i++)
+    $display(
+        "%s: egress %0d ingress %0d IN_WEIGHT %0d PROT %0d OTHER %0d",
+        tag,
+        egress,
+        i,
+        weight[i],
+        prot[i],
+        other[i]
+    );
+  $display("%s: egress %0d PROT sum %0d, quota sum %0d", tag, egress, prot_sum, total);
+  if (total > `ATQ_CELL_DEPTH) fail($sformatf("%s: quota sum %0d above 1024", tag, total));
+endtask
+
+function automatic void keep_prot(output int prot[16]);
+  foreach (prot[i]) prot[i] = -1;
+endfunction
+
+// Equal weights and the reset PROT quotas give the reset OTHER quotas
+task automatic restore_quota_rule(int egress, string tag);
+  int prot [16];
+  int other[16];
+  foreach (prot[i]) prot[i] = quota_prot_default();
+  reg_write(port_reg(egress, `ATQ_P_IN_WEIGHT_LO), 32'h11111111);
+  if (N == 16) reg_write(port_reg(egress, `ATQ_P_IN_WEIGHT_HI), 32'h11111111);
+  apply_quota_rule(egress, tag, prot, other);
+  for (int i = 0; i < N; i++)
+    if (other[i] != quota_other_default())
+      fail($sformatf(
+           "%s: equal weights give OTHER %0d at ingress %0d, not the reset %0d",
+           tag,
+           other[i],
+           i,
+           quota_other_default()
+           ));
+endtask
+
+// --------------------------------------------------------------------------
 // share_weights: unequal ingress weights at a hot egress
 // --------------------------------------------------------------------------
 // Ingresses 0 to 3 have IN_WEIGHT 1, 2, 3 and 4 at egress 0 and offer 90 %
@@ -25,48 +142,52 @@
 // independently. A share more than 5 % from its weight fails. The window
 // opens 3,000 cycles in, after the hot VOQs have filled.
 //
-// The senders take the OTHER quota of SEQ_WINDOW at the hot egress, and
-// share_weights_reset runs the same traffic on the reset quotas. With
-// the reset quota of 36 at 16 ports every sender ran out of credit while
-// its egress class queues were empty, and the shares followed the credits.
+// The OTHER quotas of egress 0 are derived from its weights by the quota
+// rule, and share_weights_reset runs the same traffic on the reset quotas.
+// With the reset quota of 36 at 16 ports every sender ran out of credit
+// while its egress class queues were empty, and the shares followed the
+// credits.
 task automatic test_share_weights(bit reset_quotas = 1'b0);
   int            hot = 0;
   int            senders = 4;
   longint        window = 28800;
   longint        warmup = 3000;
   longint        span = duration_or(warmup + window);
-  int            weight                              [4] = '{1, 2, 3, 4};
+  int            weight                              [ 4] = '{1, 2, 3, 4};
   int            weight_sum = 10;
   logic   [31:0] weights_lo = 32'h11111111;
   longint        total = 0;
   real           worst = 0.0;
   int            class_wt = 32'h2248;
-  longint        class_total                         [4];
-  int            other_quota;
-  logic   [31:0] quota_rst;
+  longint        class_total                         [ 4];
+  int            prot                                [16];
+  int            other                               [16];
+  int            example                             [ 5];
+
+  // Worked example of the quota rule, ingresses 0 to 4
+  if (N == 16) example = '{29, 59, 64, 64, 29};
+  else example = '{54, 109, 128, 128, 54};
 
   // Reservation class weights other than the reset value, for diagnosis
   if ($value$plusargs("share_class_wt=%h", class_wt)) reg_write(`ATQ_REG_CLASS_WT, 32'(class_wt));
-
-  // The senders take the largest OTHER quota at the hot egress, and the
-  // other ingresses drop to the least first, so that the sum check passes.
-  // +share_other_quota sets another value, and 0 keeps the reset quotas.
-  quota_rst   = (N == 16) ? 32'h0024001C : 32'h00500030;
-  other_quota = reset_quotas ? 0 : `ATQ_CELL_DEPTH / N;
-  void'($value$plusargs("share_other_quota=%d", other_quota));
-  if (other_quota != 0) begin
-    for (int i = senders; i < N; i++)
-    reg_write(port_reg(hot, `ATQ_P_QUOTA + 4 * i), (32'(24) << 16) | (quota_rst & 32'h7FF));
-    for (int i = 0; i < senders; i++)
-    reg_write(port_reg(hot, `ATQ_P_QUOTA + 4 * i),
-              (32'(other_quota) << 16) | (quota_rst & 32'h7FF));
-  end
 
   for (int i = 0; i < senders; i++) begin
     weights_lo &= ~(32'hF << (4 * i));
     weights_lo |= 32'(weight[i]) << (4 * i);
   end
   reg_write(port_reg(hot, `ATQ_P_IN_WEIGHT_LO), weights_lo);
+  keep_prot(prot);
+  if (!reset_quotas) begin
+    apply_quota_rule(hot, "share_weights", prot, other);
+    for (int i = 0; i <= senders; i++)
+    if (other[i] != example[i])
+      fail($sformatf(
+           "share_weights: rule gives OTHER %0d at ingress %0d, the worked example %0d",
+           other[i],
+           i,
+           example[i]
+           ));
+  end
 
   fork
     traffic(16'hF, span, 0.9, 1, 0, hot, 67);
@@ -109,12 +230,95 @@ task automatic test_share_weights(bit reset_quotas = 1'b0);
   if (total == 0) fail("share_weights: nothing delivered to the hot egress in the window");
   if (worst > 0.05) fail($sformatf("share_weights: a share deviates by %.4f of its weight", worst));
 
-  reg_write(port_reg(hot, `ATQ_P_IN_WEIGHT_LO), 32'h11111111);
-  if (other_quota != 0) begin
-    for (int i = 0; i < senders; i++) reg_write(port_reg(hot, `ATQ_P_QUOTA + 4 * i), quota_rst);
-    for (int i = senders; i < N; i++) reg_write(port_reg(hot, `ATQ_P_QUOTA + 4 * i), quota_rst);
+  // A PROT increase of 20 at ingress 1 goes through the rule. Written
+  // first, that register alone would take the sum to 1030 (N = 16) or 1034
+  // (N = 8) and be refused, so the lowered OTHER quotas must go first.
+  if (reset_quotas) reg_write(port_reg(hot, `ATQ_P_IN_WEIGHT_LO), 32'h11111111);
+  else begin
+    keep_prot(prot);
+    prot[1] = quota_prot_default() + 20;
+    apply_quota_rule(hot, "share_weights_prot", prot, other);
+    restore_quota_rule(hot, "share_weights");
   end
   if (class_wt != 32'h2248) reg_write(`ATQ_REG_CLASS_WT, 32'h2248);
+  check_counters();
+endtask
+
+// --------------------------------------------------------------------------
+// m_hotspot_weights: the m_hotspot traffic on unequal weights
+// --------------------------------------------------------------------------
+// IN_WEIGHT at egress 0 runs 1, 2, 3, 4 over the ingresses, and its OTHER
+// quotas follow the quota rule. The window and its accuracy are those of
+// m_hotspot. Every class counts in the checked share, and the share of
+// classes 1 to 3 alone is reported beside it.
+task automatic test_m_hotspot_weights();
+  int            hot = 0;
+  longint        span = duration_or(240000);
+  longint        cold_offered = 0;
+  longint        cold_delivered = 0;
+  longint        hot_total = 0;
+  longint        weighted_total = 0;
+  real           worst = 0.0;
+  real           cold;
+  int            weight                     [16];
+  int            weight_sum = 0;
+  int            prot                       [16];
+  int            other                      [16];
+  logic   [31:0] weights = 32'h43214321;
+
+  reg_write(port_reg(hot, `ATQ_P_IN_WEIGHT_LO), weights);
+  if (N == 16) reg_write(port_reg(hot, `ATQ_P_IN_WEIGHT_HI), weights);
+  read_weights(hot, weight);
+  for (int i = 0; i < N; i++) weight_sum += weight[i];
+  keep_prot(prot);
+  apply_quota_rule(hot, "hotspot_weights", prot, other);
+
+  fork
+    traffic(all_ports(), span, 0.6, 1, 20, hot, 50);
+    begin
+      cycles(span / 4);
+      window_open = 1'b1;
+      cycles(span / 2);
+      window_open = 1'b0;
+    end
+  join
+  drain(span * 8);
+  drop_report("hotspot_weights", hot);
+
+  for (int i = 0; i < N; i++)
+    for (int e = 0; e < N; e++)
+      if (e != hot) begin
+        cold_offered += offered_pkts[i][e];
+        cold_delivered += delivered_pkts[i][e];
+      end
+  for (int i = 0; i < N; i++) begin
+    hot_total += window_bytes[i][hot];
+    weighted_total += window_bytes[i][hot] - window_class_bytes[i][hot][0];
+  end
+  for (int i = 0; i < N; i++) begin
+    real target = real'(weight[i]) / real'(weight_sum);
+    real share = real'(window_bytes[i][hot]) / real'(hot_total);
+    real weighted = real'(window_bytes[i][hot] - window_class_bytes[i][hot][0]) /
+        real'(weighted_total);
+    real dev = share / target - 1.0;
+    measure_line($sformatf("hotspot_weights_ingress%0d_weight", i), $sformatf("%0d", weight[i]));
+    measure_line($sformatf("hotspot_weights_ingress%0d_other_quota", i), $sformatf("%0d", other[i]
+                 ));
+    measure_line($sformatf("hotspot_weights_share_ingress%0d", i), $sformatf("%.4f", share));
+    measure_line($sformatf("hotspot_weights_share_ingress%0d_deviation", i), $sformatf("%.4f", dev
+                 ));
+    measure_line($sformatf("hotspot_weights_share_classes_1_to_3_ingress%0d", i), $sformatf(
+                 "%.4f", weighted));
+    if (dev < 0) dev = -dev;
+    if (dev > worst) worst = dev;
+  end
+  cold = real'(cold_delivered) / real'(cold_offered);
+  measure_line("hotspot_weights_cold_delivered_fraction", $sformatf("%.4f", cold));
+  measure_line("hotspot_weights_worst_share_deviation", $sformatf("%.4f", worst));
+  if (hot_total == 0 || weighted_total == 0)
+    fail("nothing delivered to the hot egress in the window");
+  if (cold < 0.99) fail($sformatf("cold egress delivery %.4f below 0.99", cold));
+  if (worst > 0.05) fail($sformatf("hot egress share deviates by %.4f of weight", worst));
   check_counters();
 endtask
 

@@ -1133,6 +1133,7 @@ task automatic run_test(string name);
     "shaped":              test_shaped();
     "m_load85":            test_m_load85();
     "m_hotspot":           test_m_hotspot();
+    "m_hotspot_weights":   test_m_hotspot_weights();
     "m_latency":           test_m_latency();
     "m_single":            test_m_single();
     "repl":                test_repl();
