@@ -523,13 +523,78 @@ last beat leaves the egress, and one cell is granted every four cycles. The
 default OTHER quota meets this for N = 8 and not for N = 16, where the
 defaults of one egress already sum to 1,024.
 
-The IN_WEIGHT shares of a congested egress (8.3) hold only while every
-sender keeps a packet of each of its classes queued at the egress, and the
-OTHER credits of those packets stay taken until their cells leave. The
-reset quotas meet this for N = 8. For N = 16 the senders to a congested
-egress need an OTHER quota of ``SEQ_WINDOW`` (64), and the quotas of the
-other ingresses of that egress must first be lowered so that the sum stays
-within 1,024.
+The egress DRR keeps the IN_WEIGHT shares of a congested egress (8.3) only
+while every sender keeps a packet of each of its classes queued at the
+egress, and the OTHER credits of those packets stay taken until their cells
+leave. Software therefore derives the OTHER quotas of an egress from its
+weights. Let P be the sum of the PROT quotas of egress e, W the sum of its N
+IN_WEIGHT values and S the value of ``SEQ_WINDOW`` (1024/N, which is 64 at
+N = 16 and 128 at N = 8). The OTHER quota of ingress i at e is
+
+``OTHER(i, e) = min(S, max(24, floor(t * IN_WEIGHT[i] / W)))``
+
+with t the largest integer for which the OTHER quotas of e sum to at most
+1024 - P. The sum never falls as t grows, and it is 24N at t = 0 and
+1,024 at t = S * W, so t exists whenever P is at most 1024 - 24N, and
+every quota is then within the limits of QUOTA (9.1). Each ingress keeps
+the 24 credits of a 1,536-byte packet, and the rest of the buffer is shared
+in proportion to the weights up to the limit of S. Equal weights give the
+reset quotas.
+
+The rule divides the 1024 - P cells of the egress and no more. With the
+reset PROT quotas at N = 16 these are 576 cells, 12 for each (ingress,
+class) pair when 16 ingresses send classes 1 to 3 to one egress, which is
+less than a 1,536-byte packet, so the shares of such a mix can depart from
+the weights.
+
+The rule is applied again whenever an IN_WEIGHT value or a PROT quota of
+the egress changes. The QUOTA registers of e whose sum of PROT and OTHER
+falls are written first and the others after them, so the sum of the
+egress first falls and then rises to its new value and no write is
+refused. A lowered quota can leave its counter negative (below), and a
+raised one is then held, so the new shares are reached only once the cells
+above the lowered quotas have left the egress.
+
+The following table gives the rule's quotas with the reset PROT quotas.
+
+.. list-table:: OTHER quotas of the quota rule, reset PROT quotas
+   :header-rows: 1
+
+   * - N
+     - IN_WEIGHT of ingresses 0, 1, 2, ...
+     - t
+     - OTHER of ingresses 0, 1, 2, ...
+     - Sum of PROT and OTHER
+   * - 16
+     - 1 for every ingress
+     - 591
+     - 36 for every ingress
+     - 1,024
+   * - 16
+     - 1, 2, 3, 4, then 1
+     - 659
+     - 29, 59, 64, 64, then 29
+     - 1,012
+   * - 16
+     - 1, 2, 3, 4 repeated
+     - 539
+     - 24, 26, 40, 53 repeated
+     - 1,020
+   * - 8
+     - 1 for every ingress
+     - 647
+     - 80 for every ingress
+     - 1,024
+   * - 8
+     - 1, 2, 3, 4, then 1
+     - 769
+     - 54, 109, 128, 128, then 54
+     - 1,019
+   * - 8
+     - 1, 2, 3, 4 repeated
+     - 646
+     - 32, 64, 96, 128 repeated
+     - 1,024
 
 While an egress flush of e is in progress (8.4), no VOQ of egress e is a
 candidate and every return for e is ignored. Replica picks for e go on, so
