@@ -418,6 +418,14 @@ The measured values and any miss are listed in the README.
      - no requirement, stated for design review DR-05
 
 Each measurement prints ``MEASURE`` lines that name ``make measure``.
+The hot spot is measured twice. ``m_hotspot`` runs with equal weights.
+``m_hotspot_weights`` sends the same traffic with IN_WEIGHT 1, 2, 3 and 4
+repeated over the ingresses at the hot egress and the OTHER quotas of the
+quota rule (interface specification, section 6.4), and checks both figures.
+Its share counts the bytes of every class and is compared with the
+ingress's weight over the sum of the weights. The share of classes 1 to 3
+alone is reported beside it, because class 0 is served first while its
+token bucket allows.
 ``m_load85`` and ``m_latency`` run with replication on, which is the normal
 state with both planes in service, and also check the copy sum rule.
 ``m_failover`` reports the unprotected packets lost with the corrupted cells.
@@ -1095,15 +1103,74 @@ hot egress with classes 1 to 3. Before the turn class of interface 6.2 the
 because new packets to the hot egress took the class of highest ingress
 weight and left the other classes of an ingress without a packet queued at
 the egress. With the turn class the 8-port build gives 0.1000, 0.2000,
-0.3000 and 0.4000 (seed 1). The 16-port build gives 0.1344, 0.2622, 0.2956
-and 0.3078 on the reset quotas, each class alike. A probe of the live
-credit counters showed every sender short of OTHER credit in 69 to 86
-percent of slots, so its class queues at the egress ran empty and the
-shares followed the credits. With the OTHER quota of the four senders at
-SEQ_WINDOW, after the other ingresses are lowered to 24 so that the sum
-check passes (interface 6.4), the 16-port build gives 0.1000, 0.2022,
-0.3022 and 0.3956 (seed 1). share_weights makes that setting, and
-share_weights_reset keeps the reset quotas.
+0.3000 and 0.4000 on the reset quotas (seed 1). The 16-port build gives
+0.1344, 0.2622, 0.2956 and 0.3078 on the reset quotas, each class alike. A
+probe of the live credit counters showed every sender short of OTHER credit
+in 69 to 86 percent of slots, so its class queues at the egress ran empty
+and the shares followed the credits. share_weights_reset keeps the reset
+quotas and is a listed failure at 16 ports.
+
+share_weights now takes the OTHER quotas of the hot egress from the quota
+rule of interface 6.4, computed from the PROT quotas and weights read back
+from the switch. The rule gives 29, 59, 64 and 64 to the senders and 29 to
+the other ingresses at 16 ports, and 54, 109, 128 and 128 and 54 at 8
+ports, and the test checks these against the worked example. The run of
+``make test-top TOP_PORTS="8 16" TOP_TESTS="share_weights
+share_weights_reset"`` (seed 1) gave the shares of the following table.
+
+.. list-table:: Shares of the hot egress in share_weights, seed 1
+   :header-rows: 1
+
+   * - Build and quotas
+     - IN_WEIGHT 1
+     - IN_WEIGHT 2
+     - IN_WEIGHT 3
+     - IN_WEIGHT 4
+     - Worst deviation
+   * - 8 ports, quota rule
+     - 0.1000
+     - 0.2000
+     - 0.3011
+     - 0.3989
+     - 0.37 percent
+   * - 8 ports, reset quotas
+     - 0.1000
+     - 0.2000
+     - 0.3000
+     - 0.4000
+     - 0
+   * - 16 ports, quota rule
+     - 0.1044
+     - 0.2033
+     - 0.3078
+     - 0.3844
+     - 4.44 percent
+   * - 16 ports, reset quotas
+     - 0.1344
+     - 0.2622
+     - 0.2956
+     - 0.3078
+     - 34.4 percent
+
+The 16-port run on the rule's quotas is within the 5 percent limit by 0.56
+percent, so another seed may fail. It was run on seed 1 only. After the
+traffic the test raises the PROT quota of ingress 1 by 20 through the rule.
+Written first, that register alone would take the sum to 1,030 (16 ports)
+or 1,034 (8 ports) and be refused, and the rule's order of writes was
+accepted on both builds. Equal weights then give the reset quotas again,
+which the test checks. The OTHER quota of 128 at 8 ports was accepted, so
+the register limit there is 128 (1024/N) and not 64.
+
+``m_hotspot_weights`` ran with ``make measure
+MEASURE_TESTS=m_hotspot_weights TEST_TIMEOUT=7200`` (seed 1, 16 ports,
+263,719 cycles with the drain, 1,725 s). On the rule's quotas of 24, 26, 40
+and 53 for IN_WEIGHT 1 to 4 every share of the hot egress was within 1.11
+percent of its weight (the worst was ingress 0 with 0.0253 against 0.025),
+the cold egresses delivered 1.0000 of their packets and the counter check
+passed. The 28,174 packets that were not delivered were all VOQ-threshold
+drops for the hot egress. The shares of classes 1 to 3 alone depart from
+the weights by up to 35 percent (ingress 3 with 0.1351 against 0.1), and
+only the share of all classes together is checked, as the target asks.
 
 Coverage was measured by the first CI run of this release with the builds and run
 commands of ``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and

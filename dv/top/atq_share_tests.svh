@@ -270,8 +270,10 @@ task automatic test_m_hotspot_weights();
   if (N == 16) reg_write(port_reg(hot, `ATQ_P_IN_WEIGHT_HI), weights);
   read_weights(hot, weight);
   for (int i = 0; i < N; i++) weight_sum += weight[i];
+  // +hotspot_keep_quotas runs on the reset quotas, for comparison
   keep_prot(prot);
-  apply_quota_rule(hot, "hotspot_weights", prot, other);
+  if ($test$plusargs("hotspot_keep_quotas")) foreach (other[i]) other[i] = quota_other_default();
+  else apply_quota_rule(hot, "hotspot_weights", prot, other);
 
   fork
     traffic(all_ports(), span, 0.6, 1, 20, hot, 50);
