@@ -1170,7 +1170,13 @@ the cold egresses delivered 1.0000 of their packets and the counter check
 passed. The 28,174 packets that were not delivered were all VOQ-threshold
 drops for the hot egress. The shares of classes 1 to 3 alone depart from
 the weights by up to 35 percent (ingress 3 with 0.1351 against 0.1), and
-only the share of all classes together is checked, as the target asks.
+only the share of all classes together is checked, as the target asks. The
+same traffic on the reset quotas (the plusarg ``+hotspot_keep_quotas``,
+seed 1, 16 ports, run outside ``make measure`` with the same build) gave a
+worst share deviation of 1.35 percent, a cold-egress delivery of 1.0000 and
+28,141 VOQ-threshold drops, so with every ingress sending to the hot egress
+the shares were kept on both sets of quotas. The quota rule changes the
+result only where few ingresses share the hot egress, as in share_weights.
 
 Coverage was measured by the first CI run of this release with the builds and run
 commands of ``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and
