@@ -1175,8 +1175,9 @@ same traffic on the reset quotas (the plusarg ``+hotspot_keep_quotas``,
 seed 1, 16 ports, run outside ``make measure`` with the same build) gave a
 worst share deviation of 1.35 percent, a cold-egress delivery of 1.0000 and
 28,141 VOQ-threshold drops, so with every ingress sending to the hot egress
-the shares were kept on both sets of quotas. The quota rule changes the
-result only where few ingresses share the hot egress, as in share_weights.
+the shares were kept on both sets of quotas. In these runs the quota rule
+changed the result only in share_weights, where four ingresses share the
+hot egress.
 
 Coverage was measured by the first CI run of this release with the builds and run
 commands of ``make coverage`` (unit testbenches and the 8-port CI set, seed 1) and
