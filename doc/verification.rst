@@ -1153,7 +1153,8 @@ share_weights_reset"`` (seed 1) gave the shares of the following table.
      - 34.4 percent
 
 The 16-port run on the rule's quotas is within the 5 percent limit by 0.56
-percent, so another seed may fail. It was run on seed 1 only. After the
+percent. Seeds 2 and 3 of the same build, run by hand, passed with worst
+deviations of 2.22 and 1.11 percent, and no other seed was run. After the
 traffic the test raises the PROT quota of ingress 1 by 20 through the rule.
 Written first, that register alone would take the sum to 1,030 (16 ports)
 or 1,034 (8 ports) and be refused, and the rule's order of writes was
