@@ -1857,17 +1857,22 @@ module with that logic removed, so it is an upper bound.
      - Cells before and after (``make synth``)
      - Logic beyond what the throughput needs
    * - atq_twin
-     - 64 element lookups with four offers each, every offer narrowing each
+     - 64 element lookups of two lanes each, every lane narrowing each
        reachable ingress (2, 4, 8 or 16) from 16 records to a 6-bit view
-       (1,920 16-way selects, 11,520 flops); 256 records of 46 flops; two
-       event decoders of 23,040 decoded bits per plane
-     - lookups 46 percent, records 28 percent, decoders 17 percent
-     - 693,596, unchanged in this release
-     - The four offers of an element are looked up side by side in phases 1
-       to 3, while phases 0 and 4 have no lookup. One lookup per phase would
-       map to about a quarter of the cells (1,770 against 6,990 at stage 3),
-       about 160,000 quick-mapped cells and up to 11,520 flops in all. This
-       changes the slot timing of the lookups and was not built.
+       for two offers in turn (960 16-way selects, 5,760 flops); 256
+       records of 46 flops; two event decoders of 23,040 decoded bits per
+       plane
+     - lookups 46 percent, records 28 percent, decoders 17 percent,
+       measured before the shared lanes
+     - 697,222 before and 360,662 after (21,309 flops), because each lane
+       narrows offer l at phase 1 and offer l+2 at phase 2 into registers
+       without enable or reset. The 64 lookups fell from 397,440 to 63,584
+       cells and from 15,360 to 8,320 flops. The figure before was taken
+       from a netlist-only run of the previous release's RTL
+     - None left in the lookups. Phases 0 and 4 cannot narrow, because the
+       records settle at phase 0 and the results are presented at phase 4,
+       so two narrowings per element is the least that keeps every result
+       registered and valid at phase 4.
    * - atq_rsv
      - 16 credit blocks of 32 counters, each counter with one 12-bit add
        and subtract for its take and twin return, one 12-bit subtract for
