@@ -25,7 +25,12 @@ written, together with the admission and flush rules, both made from the
 requirements and the specification alone. The rule is not in this release
 because of R1-1 to R1-3. Cases R2-1 to R2-11 were found by such a review of
 the twin record timer, the stale copy rule and the second forcing cell
-(DR-30, DR-32, DR-36). Each fault, its fix and the test or run that
+(DR-30, DR-32, DR-36). Cases DR-37 to DR-41 were found by working the
+scheduler's grant bound, the registered scheduler outputs and the shared twin
+lookups through while they were built, and R1-11 by running the fixed rule
+in the scheduler probe. Cases R3-1 to R3-6 were found by an independent
+review of the quota rule of interface specification 6.4, made from the
+requirements and the rule alone. Each fault, its fix and the test or run that
 covers it are listed below. The status column says whether that test runs
 today.
 
@@ -446,6 +451,63 @@ The findings are listed in the following table.
        assertion that no record is released while one of its copies is in a
        plane; top-level aging_worst
      - fixed; twin_smoke, the checker and aging_worst pass on 8 ports
+   * - DR-37
+     - The shipped allowance rule stated no grant bound. At 16 ports and tau
+       2, every ingress sends class 0 to one egress, or the odd ingresses
+       send class 0 and one even ingress class 1 there, on one plane and on
+       two.
+     - medium
+     - The bound B_i of interface specification 6.3, 288 slots at N = 16 and
+       136 at N = 8 at the reset registers, for senders that each offer one
+       VOQ, keep credit and stay within the pair-send limit.
+     - atq_rsv unit bound cases on both builds, one and two planes, tau 2
+       and N/2 (worst 80 of 288 and 40 of 136 slots)
+     - fixed; make unit NAME=rsv passes on seeds 1 to 4
+   * - DR-38
+     - The bound of 6.3 assumes that no sender is at the pair-send limit. At
+       16 ports, tau 8, two planes and every ingress sending class 0 to one
+       egress, only ingresses 7 and 15 are first reservers and the limit is
+       reached in 24 percent of the cycles.
+     - low
+     - Not fixed. A bound that charges the slots spent at the limit is still
+       needed. The worst wait measured is 116 slots.
+     - atq_rsv bound case at tau N/2
+     - open; the case runs and its waits are printed, not checked
+   * - DR-39
+     - The bound of 6.3 does not cover an ingress that also has eligible
+       VOQs of other classes or egresses, where the class round robin and the
+       search window choose at a pick with room.
+     - medium
+     - Not fixed. It needs a wait bound of the class round robin (R1-6).
+     - none yet
+     - open
+   * - DR-40
+     - With the grant driven from a register, a grant reached atq_ing one
+       cycle after its pick. If an ingress flush started in the pick cycle,
+       the VOQ was hidden in the cycle the grant arrived, its masked
+       last-cell flag read 0, and a one-cell packet left its in-progress lock
+       set. The flush sequence of atq_ing also read its start and pending
+       flags from before the arriving grant, so it could hide or cut a VOQ
+       by its old state.
+     - high
+     - The last-cell flag has no flush mask and is read in the cycle the
+       grant arrives, and the flush sequence takes the arriving grant into
+       its flags (architecture 3.1).
+     - atq_ing checker assertion a_grant_last_flag; atq_ing unit case that
+       sweeps a flush start around a one-cell grant, which fails on the
+       masked flag
+     - fixed; make unit NAME=ing passes
+   * - DR-41
+     - With two lookup lanes per element, a cancel at phase 1 would change a
+       record between the phase 1 and phase 2 narrowings, so offers l and
+       l+2 of one element would read different records.
+     - low
+     - A cancel is raised at phases 2 to 4 only, as atq_dc already does
+       (architecture 3.12, 3.13).
+     - atq_twin checker assertions a_no_cancel_at_phase1 and a_result0/1,
+       which compare every result with a lookup in the records of phase 1
+     - fixed; twin_smoke, plane_smoke and 18 top-level tests on 8 ports
+       pass
    * - LR-1
      - A protected allowance of its own starves the other parity. At 16 ports
        and tau 2 the odd ingresses send only protected traffic to egress 0
@@ -460,9 +522,10 @@ The findings are listed in the following table.
        capped, instead of setting it.
      - atq_rsv unit testbench, this case on one plane and on two, with a
        stated grant bound for every ingress and class with demand
-     - open; the protected-class rule is not in this release (R1-1 shows that
-       the overdraw rule as written starves classes 1 to 3 of the overdrawing
-       ingress)
+     - the shipped rule has no protected allowance of its own. Its grant
+       bound (interface specification 6.3) is checked by the atq_rsv bound
+       cases of this case on one and two planes, which pass (make unit
+       NAME=rsv, seeds 1 to 4)
    * - LR-2
      - The class round robin splits a protected packet's grants. With weights
        8, 4, 2, 2 and three class 0 counts left, three pair grants go out,
@@ -512,7 +575,10 @@ The findings are listed in the following table.
      - directed 8-port atq_rsv case against the model; assertion that no
        allowance stays below zero across two reloads while classes 1 to 3
        have demand
-     - open; the protected-class rule is not in this release
+     - fix run in the scheduler probe on a copy of the reference model
+       (architecture 4.7): class 1 waits at most 109 slots, against no grant
+       in 36,000 slots without it. It costs 150 to 180 cycles of the
+       protected 99.9th percentile. The rule is not in this release
    * - R1-2
      - The proposed precedence rule locks an ingress's own classes 1 to 3 out
        of the only table position where it finds room. At 16 ports, tau 2,
@@ -523,7 +589,9 @@ The findings are listed in the following table.
      - The room for classes 1 to 3 is not reduced while the ingress's own
        class 0 VOQ for that egress is a candidate.
      - directed 16-port atq_rsv case against the model
-     - open; the protected-class rule is not in this release
+     - fix run in the scheduler probe on a copy of the reference model
+       (architecture 4.7): class 1 waits at most 120 slots, against no grant
+       in 36,000 slots without it. The rule is not in this release
    * - R1-3
      - The proposed protected hold does not give way while its egress is
        congested in the tables, so protected traffic of the same ingress to
@@ -533,7 +601,9 @@ The findings are listed in the following table.
        the table's count for its egress is at the room.
      - directed test of protected latency to the idle egress against a stated
        bound
-     - open; the protected-class rule is not in this release
+     - fix run in the scheduler probe on a copy of the reference model
+       (architecture 4.7): the idle egress waits at most 9 slots, against 179
+       without it. The rule is not in this release
    * - R1-4
      - The admission thresholds let a stalled egress take the class space of
        the others. With VOQ_THRESH 64 and CLASS_THRESH 64, a stalled egress 3
@@ -605,6 +675,19 @@ The findings are listed in the following table.
      - State that a hold written by a grant in the restore cycle is kept.
      - directed test with a restore timed to a class 0 grant
      - open; the protected-class rule is not in this release
+   * - R1-11
+     - With the fixes of R1-1 to R1-3, a protected packet is charged once in
+       the class round robin for all its cells. At 8 ports, with ingress 1
+       sending 80 percent protected packets to egress 2, its class 1 receives
+       3.6 percent of the egress, against 19.8 percent under the shipped
+       rule.
+     - medium
+     - None, because the rule is not in this release. Its best figure in the
+       probe, 603 to 652 cycles at the 99.9th percentile, misses the target
+       (architecture 4.7).
+     - ``make sched-probe PROBE_ARGS="-case debt"`` on the trial copy of the
+       model
+     - open; the rule is not in this release
    * - R2-1
      - A window move leaves the lost count unchanged (DR-28). In the DR-30
        case the count stays at 1 after the gap at 105 is declared, so the
@@ -711,6 +794,61 @@ The findings are listed in the following table.
      - Not fixed. When a plane out of service becomes empty, every copy still
        recorded on it is treated as failed.
      - plane monitor test that corrupts a link until quarantine
+     - open
+   * - R3-1
+     - At 16 ports, 16 ingresses with classes 1 to 3 share 576 OTHER cells
+       of a hot egress, 12 per (ingress, class), so the egress DRR cannot
+       keep a packet of each queued. A cell-level model of the credits gave
+       25 to 41 percent error for any OTHER rule.
+     - high
+     - No RTL change. Interface specification 6.4 states the limit. The
+       shares over all classes are kept, because the allowance of 6.3 sets
+       the grants of a congested egress.
+     - m_hotspot_weights (16 ports)
+     - shares over all classes within 1.11 percent; the shares of classes 1
+       to 3 alone depart by up to 35 percent and are not checked (open)
+   * - R3-2
+     - A flat 24 credits per ingress plus a proportional share of 192 cells
+       misallocates. With IN_WEIGHT 1, 2, 3 and 4 on four ingresses, the
+       weight-4 ingress was 19 percent low in the model.
+     - medium
+     - The rule is OTHER(i, e) = min(S, max(24, floor(t * IN_WEIGHT[i] /
+       W))) with the largest t whose quotas fit in 1024 - P (6.4).
+     - share_weights on the rule's quotas, which also checks the worked
+       examples of 6.4
+     - fixed; passes on 8 ports (0.37 percent) and 16 ports (4.44 percent)
+   * - R3-3
+     - Equal weights at N = 8 were taken to give min(64, 80) = 64, not the
+       reset 80.
+     - low
+     - None needed. SEQ_WINDOW is 1024/N, 128 at N = 8, and 6.4 now states
+       it for both builds.
+     - share_weights at 8 ports writes OTHER 128 and reads back 80 for
+       equal weights
+     - passes
+   * - R3-4
+     - The quotas depend on the PROT quotas but were rewritten only when a
+       weight changed, so a PROT raise could be refused for the sum.
+     - low
+     - The rule is applied again on every PROT or IN_WEIGHT change, with
+       the registers whose sum falls written first (6.4).
+     - share_weights raises one PROT quota through the rule
+     - fixed; passes on both builds
+   * - R3-5
+     - No settling bound is stated after a weight change. A quota lowered
+       from 58 to 32 leaves a counter at -26, and the increase of another
+       ingress is held until it recovers.
+     - low
+     - 6.4 says that the new shares are reached once the cells above the
+       lowered quotas have left the egress. No bound is given.
+     - none yet (a weight swap in mid-traffic)
+     - open
+   * - R3-6
+     - A quota below 56 caps a lone flow below line rate at 16 ports, and
+       6.4 gives no figure for it.
+     - low
+     - None yet. 6.4 gives the quotas for line rate (56 and 44).
+     - m_single measures the reset quota
      - open
 
 3 Status
