@@ -116,7 +116,11 @@ test: | $(BUILD)
 	-@$(MAKE) --no-print-directory test-top
 	@dv/scripts/summary.sh $(RESULTS)
 
-test-units: $(addprefix unit-run-,$(UNITS))
+# The longest runs start first, so that a parallel run ends with short ones
+LONG_UNITS  ?= twin_smoke rsv rsq rsv_smoke plane_smoke
+long_first   = $(foreach name,$(1),$(filter $(name),$(2))) $(filter-out $(1),$(2))
+
+test-units: $(addprefix unit-run-,$(call long_first,$(LONG_UNITS),$(UNITS)))
 
 unit_cxx = $(if $(filter $(1),$(QUICK_UNITS)),$(QUICK_FLAGS),$(VMAKEFLAGS))
 
@@ -189,6 +193,10 @@ endef
 # $(1) result set, $(2) port counts, $(3) tests, $(4) seeds
 top_runs = $(foreach p,$(2),$(foreach t,$(3),$(foreach s,$(4),top-run-$(1)-$(p)-$(t)-$(s))))
 
+# Top-level runs of a minute or more on two cores, started first
+LONG_TESTS ?= late_cell twin_unid forced_dr26 share_weights share_weights_reset half_sent \
+              out_flush forced_stream
+
 define top_set
 $(foreach p,$(2),$(foreach t,$(3),$(foreach s,$(4),$(eval $(call top_run_rule,$(1),$(p),$(t),$(s))))))
 endef
@@ -207,10 +215,10 @@ endef
 test-top: $(call top_runs,top,$(TOP_PORTS),$(TOP_TESTS),$(TOP_SEEDS))
 	$(call top_report,top)
 
-test-top8: $(call top_runs,top8,8,$(TOP_TESTS),$(TOP_SEEDS))
+test-top8: $(call top_runs,top8,8,$(call long_first,$(LONG_TESTS),$(TOP_TESTS)),$(TOP_SEEDS))
 	$(call top_report,top8)
 
-test-top16: $(call top_runs,top16,16,$(TOP_TESTS),$(TOP_SEEDS))
+test-top16: $(call top_runs,top16,16,$(call long_first,$(LONG_TESTS),$(TOP_TESTS)),$(TOP_SEEDS))
 	$(call top_report,top16)
 
 # The full-length runs take up to an hour each on a loaded machine, so their

@@ -94,7 +94,12 @@ mkdir -p "$work"
 : > "$results"
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(grep -v "^#" "$table" | tail -n +2 | awk -F'\t' -v re="$select" '$7 ~ re {print $1}')
+  # Rows of the slowest tests first, so that the last copies are short
+  mapfile -t ids < <(grep -v "^#" "$table" | tail -n +2 |
+    awk -F'\t' -v re="$select" -v slow="${MUTANT_SLOW:-unit_twin_smoke unit_plane_smoke unit_rsv_smoke}" '
+      BEGIN { n = split(slow, list, " "); for (k = 1; k <= n; k++) rank[list[k]] = k }
+      $7 ~ re { print (($7 in rank) ? rank[$7] : n + 1) "\t" NR "\t" $1 }' |
+    sort -t$'\t' -k1,1n -k2,2n | cut -f3)
 fi
 printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} "$0" --one {} | tee -a "$results"
 
