@@ -237,12 +237,25 @@ LINT_SFLAGS := --top atq_top -Werror -f rtl/atq.f -f dv/checkers/atq_chk.f
 
 lint: lint-format $(addprefix lint-,$(LINT_PORTS))
 
+# $(1) verdict name. A check recipe sets status and ends with its verdict,
+# which goes to the results of make ci with the processor time of the
+# recipe's children.
+define check_verdict
+if [ $$status -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict $(1) ($$(awk -v tick="$$(getconf CLK_TCK)" \
+	  '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat) s processor)"; \
+	echo "$$verdict $(1)" >> $(RESULTS); \
+	exit $$status
+endef
+
 lint-%: | $(BUILD)
-	@echo "lint: verilator, $* ports"
-	@$(VERILATOR) $(LINT_VFLAGS) -GN_PORTS=$*
-	@echo "lint: slang, $* ports"
-	@$(SLANG) $(LINT_SFLAGS) -G N_PORTS=$* > $(BUILD)/lint_slang_$*.log 2>&1 \
-	  || { cat $(BUILD)/lint_slang_$*.log; exit 1; }
+	@status=0; \
+	echo "lint: verilator, $* ports"; \
+	$(VERILATOR) $(LINT_VFLAGS) -GN_PORTS=$* || status=1; \
+	echo "lint: slang, $* ports"; \
+	$(SLANG) $(LINT_SFLAGS) -G N_PORTS=$* > $(BUILD)/lint_slang_$*.log 2>&1 \
+	  || { cat $(BUILD)/lint_slang_$*.log; status=1; }; \
+	$(call check_verdict,lint/$*)
 
 # Source format, with the options of .verible-format.flags
 FORMAT_FILES := $(sort $(shell find rtl dv formal -type f \( -name '*.v' -o -name '*.vh' \
@@ -254,22 +267,28 @@ format:
 
 # --verify with --inplace checks every file and writes none
 lint-format: | $(BUILD)
-	@echo "lint: verible format, $(words $(FORMAT_FILES)) files"
-	@$(VERIBLE) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) > $(BUILD)/lint_format.log 2>&1 \
+	@status=0; \
+	echo "lint: verible format, $(words $(FORMAT_FILES)) files"; \
+	$(VERIBLE) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) > $(BUILD)/lint_format.log 2>&1 \
 	  || { grep -E '^(rtl|dv|formal)/[^ ]*: ' $(BUILD)/lint_format.log | head -40; \
-	       echo "lint: not in the format of make format, $(BUILD)/lint_format.log"; exit 1; }
+	       echo "lint: not in the format of make format, $(BUILD)/lint_format.log"; status=1; }; \
+	$(call check_verdict,lint/format)
 
 # Every Yosys warning fails, and so does a log without the closing line.
 elab: $(addprefix elab-,$(ELAB_PORTS))
 
 elab-%: | $(BUILD)
 	@mkdir -p $(BUILD)/elab
-	@log=$(BUILD)/elab/elab_$*.log; \
+	@log=$(BUILD)/elab/elab_$*.log; status=0; \
 	echo "elab: yosys, $* ports"; \
-	ATQ_PORTS=$* $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1 \
-	  || { grep -E 'ERROR|^atq_top/[^$$]' $$log | head -40; exit 1; }; \
-	grep -q "^ATQ_ELAB_DONE atq_top N_PORTS=$*" $$log || { echo "elab: $$log incomplete"; exit 1; }; \
-	if grep -n 'Warning' $$log; then echo "elab: warnings in $$log"; exit 1; fi
+	if ! ATQ_PORTS=$* $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1; then \
+	  grep -E 'ERROR|^atq_top/[^$$]' $$log | head -40; status=1; \
+	elif ! grep -q "^ATQ_ELAB_DONE atq_top N_PORTS=$*" $$log; then \
+	  echo "elab: $$log incomplete"; status=1; \
+	elif grep -n 'Warning' $$log; then \
+	  echo "elab: warnings in $$log"; status=1; \
+	fi; \
+	$(call check_verdict,elab/$*)
 
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes, one verdict line each

@@ -65,8 +65,13 @@ if [ "${1:-}" = "--one" ]; then
   esac
 
   target+=(BUILD=build JOBS=2 CCACHE_DIR="$ccache_dir")
+  start=$(date +%s)
   ( cd "$copy" && timeout 1800 make --no-print-directory "${target[@]}" ) > "$copy.log" 2>&1
   status=$?
+
+  # Wall and processor time of the copy, on stderr, which the results skip
+  cpu=$(awk -v tick="$(getconf CLK_TCK)" '{ printf "%d", ($16 + $17) / tick }' /proc/$$/stat)
+  echo "mutant $id: $(($(date +%s) - start)) s, $cpu s processor" >&2
 
   # Only a verdict of the test is a kill: a failed check, an assertion or the
   # cycle watchdog. A build error, a crash or a wall-clock time-out is none.
