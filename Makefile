@@ -73,12 +73,25 @@ all: lint test elab
 CI_GOALS := test-top16 top-build-8 formal-ci mutants mutants-top8 mutant-equiv lint elab \
             test-top8 test-units
 
+# Verdicts that every CI run must leave. A goal that was never run, because
+# a prerequisite failed or a process was killed, fails by name, and so does
+# a proof of formal/Makefile with no verdict.
+CI_VERDICTS  = lint/format $(addprefix lint/,$(LINT_PORTS)) $(addprefix elab/,$(ELAB_PORTS)) \
+               mutants mutants_top8 mutant_equiv $(addprefix unit_,$(UNITS)) \
+               $(addprefix top8/,$(TOP_TESTS)) $(addprefix top16/,$(TOP_TESTS))
+
 ci: | $(BUILD)
 	@rm -f $(RESULTS)
 	@rm -rf $(COV_DATA)
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_GOALS) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
+	proofs=$$($(MAKE) --no-print-directory -pq -C formal formal 2>/dev/null | \
+	  awk '/^PROOFS :?= / { sub(/^PROOFS :?= /, ""); print; exit }'); \
+	for name in $(CI_VERDICTS) $$(printf 'formal/%s ' $$proofs); do \
+	  grep -qxE "(PASS|FAIL|KNOWN) $$name" $(RESULTS) 2>/dev/null || \
+	    { echo "ci: no verdict from $$name"; echo "FAIL $$name" >> $(RESULTS); status=1; }; \
+	done; \
 	echo "ci: $$(($$(date +%s) - start)) s wall, $$(awk -v tick="$$(getconf CLK_TCK)" \
 	  '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat) s processor on $$(nproc) cores"; \
 	dv/scripts/summary.sh $(RESULTS) || status=1; \
