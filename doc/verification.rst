@@ -58,8 +58,10 @@ design, with expected values worked out in the testbench.
 
 The targets that run tests are listed in the following table. ``make ci``
 runs every target marked for CI in one pool of job slots and ends with one
-``N passed, M failed`` line, in which every test, proof, mutant set and
-coverage check has its own verdict.
+``N passed, M failed`` line, in which every test, proof, mutant set,
+coverage check, lint step and elaboration has its own verdict. A verdict
+that a run did not leave, because its goal never ran (for example behind a
+build that was killed), is counted as failed under its own name.
 
 .. list-table:: Test targets
    :header-rows: 1
@@ -142,8 +144,9 @@ waived on an argument alone. The rows, their proofs and their history are
 given in section 9.
 
 Every model build prints the wall and processor time of its Verilator step
-and of its C++ compile, every run prints its own, and ``make ci`` ends with
-a ``ci:`` line that gives its wall time and processor time. Processor time
+and of its C++ compile. Every test run, lint step, elaboration and mutant
+copy prints its own, and ``make ci`` ends with a ``ci:`` line that gives its
+wall time and processor time. Processor time
 is read from the child times of the calling shell, so it counts every
 process that was waited for. The 8-port build that runs the CI set is the
 build that carries coverage, and the copies of the top-level mutants start
@@ -161,7 +164,11 @@ about 6 processor seconds at ``-O1``.
 ``make ci`` starts its goals in the order of ``CI_GOALS``: the 16-port and
 8-port builds, the proofs, the unit builds and the two mutant sets, lint and
 elaboration, and then the top-level and unit runs, which are short and fill
-the last job slots. Each mutant set runs at least two copies side by side,
+the last job slots. Within each set the longest runs start first, so that
+the last job slots are taken by short ones. These are the top-level tests
+of ``LONG_TESTS``, the unit testbenches of ``LONG_UNITS`` and the mutant
+rows whose tests are named in ``MUTANT_SLOW`` (twin_smoke, plane_smoke and
+rsv_smoke). Each mutant set runs at least two copies side by side,
 and the C++ compiles of every copy take job slots of the same make. A copy
 compiles only the generated files that its mutant changes, because the
 compiler cache of the run already holds the others. With functions cut at
@@ -303,16 +310,102 @@ in the series of the tables above, about the ratio of the two runs, so
 processor time on this shared virtual machine depends on the load of its
 host. Figures are therefore compared only within one series of runs.
 
-No cold run of ``.ci/run`` has been made with these changes, and the
-16-port build was not measured with them. The time on two cores is
-estimated as half the processor time of a cold run, which holds while make
-keeps both job slots busy. The measured steps save about 590 processor
-seconds at the scale of the tables above (518 in the seven units and 69 in
-the 8-port build), and the first run was made at about that scale. The
-estimate is therefore 87 minutes on two cores, against 92 minutes before.
-At the scale of the later run it is 169 minutes. The limit of 90 minutes is
-met by the estimate only at the scale of the first run and has not been
-shown by a run.
+A cold run is made on a clean clone of the branch, in an environment
+emptied by ``env -i`` except for PATH, PDK_ROOT, PDK and FLOW_HOME and with
+a new empty HOME, so that the build folder and its compiler cache
+(``build/ccache``) start empty. It is held to two cores by ``taskset -c``,
+under which ``nproc``, and therefore ``JOBS``, gives 2. The cores are shared
+with the other work on the machine, so the share of the two cores that the
+run used is read from ``/proc/stat`` and from the child times of the run.
+
+The cold runs are listed in the following table. The two runs of this
+release were made partly side by side on two different pairs of cores, at a load
+average from 16 to 27 on the 8 cores, and both pairs had no idle time.
+
+.. list-table:: Cold runs of ``.ci/run``
+   :header-rows: 1
+
+   * - Run
+     - Cores
+     - Wall time
+     - Processor time
+     - Result
+   * - Previous release, intermediate commit
+     - 2
+     - 5,680 s
+     - 10,181 s
+     - 110 passed, 7 failed
+   * - Previous release, last commit
+     - 6
+     - 1,892 s
+     - 9,875 s
+     - 116 passed, 0 failed, elaboration failed with no verdict
+   * - Commit 64f1974, before the job order
+     - 6 and 7
+     - stopped after about 3,850 s
+     - 2,846 s in its finished steps
+     - stopped by a kill signal from outside the run during the unit builds
+   * - Commit 4358fe4, with the job order
+     - 4 and 5
+     - not finished after 3,220 s
+     - 3,116 s by then
+     - 16 proofs passed, top-level runs under way
+
+The processor seconds of the steps that both runs of this release reached
+are listed in the following table.
+
+.. list-table:: Processor seconds of the steps of the cold runs
+   :header-rows: 1
+
+   * - Step
+     - 64f1974, cores 6 and 7
+     - 4358fe4, cores 4 and 5
+     - Previous release, 6 cores
+   * - top8, Verilator
+     - 137
+     - 173
+     - 133
+   * - top8, C++
+     - 522
+     - 562
+     - 423
+   * - top16, Verilator
+     - 291
+     - 346
+     - 275
+   * - top16, C++
+     - 1,001
+     - 1,018
+     - 808
+   * - 16 proofs
+     - 820
+     - 809
+     - 577
+   * - common, dc_smoke, egress_smoke and flush_smoke, builds
+     - 75
+     - 66
+     - 87
+
+The runs were profiled with ``perf`` on the 16-port build (late_cell and
+twin_unid), the 8-port build (late_cell) and the twin testbench. At 16
+ports, 67 to 69 percent of the samples fall in the sequential blocks of the
+generated design and 11 to 12 percent in the twin record classes, while the
+testbench classes, the DPI model and the coverage code take under 1 percent
+each. A run therefore costs the cycles of the design that it simulates,
+about 280 cycles per processor second at 16 ports and 1,100 at 8 ports, and
+no test was changed. A build without module inlining (``-fno-inline``) cut
+the generated C++ of the 8-port model from 219 to 140 MB, but smoke, regs,
+uniform and drops ran 9 to 21 percent slower on it. Its C++ took about 630
+processor seconds with the testbench coroutine at ``-O0``, against 522 and
+562 in the cold runs, so it was not taken. With ``--inline-mult 1`` Verilator
+wrote the same code as by default.
+
+The time on two cores of a machine with no other load is about half the
+processor time of a run, while make keeps both job slots busy, which the
+job order is meant to hold to the end. For the 9,875 processor seconds of the
+last run of the previous release that is 82 minutes, within the limit of two
+hours but not at the aim of 60 minutes. The limit of 90 minutes has not been
+shown by a complete run on two cores.
 
 3 Features and tests
 ====================
