@@ -1276,8 +1276,10 @@ with seed 1, under a limit of 1,800 s of wall time. The copy builds with
 the Verilator and C++ options of the CI build of its unit or of the 8-port
 build, so it uses the compiler cache of that build. ``make mutants`` and ``make
 mutants-top8`` start only after those builds, and each runs at least two
-copies side by side (``MUTANT_JOBS`` and ``MUTANT_TOP_JOBS``). The copy is
-removed once its verdict is written.
+copies side by side (``MUTANT_JOBS`` and ``MUTANT_TOP_JOBS``). The rows of
+the slowest tests (``MUTANT_SLOW``: twin_smoke, plane_smoke and rsv_smoke)
+are started first, so that a set ends with short copies. Every copy prints
+its wall and processor time, and it is removed once its verdict is written.
 
 A survivor is counted as proved equivalent when ``dv/mutants/equivalent.tsv``
 names its proof, and as waived when ``dv/mutants/waived.tsv`` holds its
