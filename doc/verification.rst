@@ -168,7 +168,10 @@ the last job slots. Within each set the longest runs start first, so that
 the last job slots are taken by short ones. These are the top-level tests
 of ``LONG_TESTS``, the unit testbenches of ``LONG_UNITS`` and the mutant
 rows whose tests are named in ``MUTANT_SLOW`` (twin_smoke, plane_smoke and
-rsv_smoke). Each mutant set runs at least two copies side by side,
+rsv_smoke). Note that make queues jobs in the order in which they become
+runnable, so the 16-port runs, which wait for their build, start after the
+unit builds, lint and elaboration that became runnable in the meantime.
+Each mutant set runs at least two copies side by side,
 and the C++ compiles of every copy take job slots of the same make. A copy
 compiles only the generated files that its mutant changes, because the
 compiler cache of the run already holds the others. With functions cut at
@@ -320,7 +323,8 @@ run used is read from ``/proc/stat`` and from the child times of the run.
 
 The cold runs are listed in the following table. The two runs of this
 release were made partly side by side on two different pairs of cores, at a load
-average from 16 to 27 on the 8 cores, and both pairs had no idle time.
+average from 12 to 28 on the 8 cores, and both pairs had no idle time. The
+run of commit 4358fe4 used 60 percent of its two cores.
 
 .. list-table:: Cold runs of ``.ci/run``
    :header-rows: 1
@@ -347,9 +351,11 @@ average from 16 to 27 on the 8 cores, and both pairs had no idle time.
      - stopped by a kill signal from outside the run during the unit builds
    * - Commit 4358fe4, with the job order
      - 4 and 5
-     - not finished after 3,220 s
-     - 3,116 s by then
-     - 16 proofs passed, top-level runs under way
+     - not finished after 4,988 s
+     - 6,018 s by then
+     - 29 passed and 0 failed by then (16 proofs, 11 unit testbenches, the
+       top-level mutant set and the M02 proof), the unit mutant set and the
+       top-level runs not ended
 
 The processor seconds of the steps that both runs of this release reached
 are listed in the following table.
