@@ -168,9 +168,10 @@ the last job slots. Within each set the longest runs start first, so that
 the last job slots are taken by short ones. These are the top-level tests
 of ``LONG_TESTS``, the unit testbenches of ``LONG_UNITS`` and the mutant
 rows whose tests are named in ``MUTANT_SLOW`` (twin_smoke, plane_smoke and
-rsv_smoke). Note that make queues jobs in the order in which they become
-runnable, so the 16-port runs, which wait for their build, start after the
-unit builds, lint and elaboration that became runnable in the meantime.
+rsv_smoke). Note that in the two-core cold runs make started the 16-port
+runs only after the unit builds, lint and elaboration that had become
+runnable while the 16-port build was made, although they come first in
+``CI_GOALS``.
 Each mutant set runs at least two copies side by side,
 and the C++ compiles of every copy take job slots of the same make. A copy
 compiles only the generated files that its mutant changes, because the
