@@ -73,12 +73,25 @@ all: lint test elab
 CI_GOALS := test-top16 top-build-8 formal-ci mutants mutants-top8 mutant-equiv lint elab \
             test-top8 test-units
 
+# Verdicts that every CI run must leave. A goal that was never run, because
+# a prerequisite failed or a process was killed, fails by name, and so does
+# a proof of formal/Makefile with no verdict.
+CI_VERDICTS  = lint/format $(addprefix lint/,$(LINT_PORTS)) $(addprefix elab/,$(ELAB_PORTS)) \
+               mutants mutants_top8 mutant_equiv $(addprefix unit_,$(UNITS)) \
+               $(addprefix top8/,$(TOP_TESTS)) $(addprefix top16/,$(TOP_TESTS))
+
 ci: | $(BUILD)
 	@rm -f $(RESULTS)
 	@rm -rf $(COV_DATA)
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_GOALS) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
+	proofs=$$($(MAKE) --no-print-directory -pq -C formal formal 2>/dev/null | \
+	  awk '/^PROOFS :?= / { sub(/^PROOFS :?= /, ""); print; exit }'); \
+	for name in $(CI_VERDICTS) $$(printf 'formal/%s ' $$proofs); do \
+	  grep -qxE "(PASS|FAIL|KNOWN) $$name" $(RESULTS) 2>/dev/null || \
+	    { echo "ci: no verdict from $$name"; echo "FAIL $$name" >> $(RESULTS); status=1; }; \
+	done; \
 	echo "ci: $$(($$(date +%s) - start)) s wall, $$(awk -v tick="$$(getconf CLK_TCK)" \
 	  '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat) s processor on $$(nproc) cores"; \
 	dv/scripts/summary.sh $(RESULTS) || status=1; \
@@ -116,7 +129,11 @@ test: | $(BUILD)
 	-@$(MAKE) --no-print-directory test-top
 	@dv/scripts/summary.sh $(RESULTS)
 
-test-units: $(addprefix unit-run-,$(UNITS))
+# The longest runs start first, so that a parallel run ends with short ones
+LONG_UNITS  ?= twin_smoke rsv rsq rsv_smoke plane_smoke
+long_first   = $(foreach name,$(1),$(filter $(name),$(2))) $(filter-out $(1),$(2))
+
+test-units: $(addprefix unit-run-,$(call long_first,$(LONG_UNITS),$(UNITS)))
 
 unit_cxx = $(if $(filter $(1),$(QUICK_UNITS)),$(QUICK_FLAGS),$(VMAKEFLAGS))
 
@@ -202,6 +219,10 @@ endef
 # $(1) result set, $(2) port counts, $(3) tests, $(4) seeds
 top_runs = $(foreach p,$(2),$(foreach t,$(3),$(foreach s,$(4),top-run-$(1)-$(p)-$(t)-$(s))))
 
+# Top-level runs of a minute or more on two cores, started first
+LONG_TESTS ?= late_cell twin_unid forced_dr26 share_weights share_weights_reset half_sent \
+              out_flush forced_stream
+
 define top_set
 $(foreach p,$(2),$(foreach t,$(3),$(foreach s,$(4),$(eval $(call top_run_rule,$(1),$(p),$(t),$(s))))))
 endef
@@ -220,10 +241,10 @@ endef
 test-top: $(call top_runs,top,$(TOP_PORTS),$(TOP_TESTS),$(TOP_SEEDS))
 	$(call top_report,top)
 
-test-top8: $(call top_runs,top8,8,$(TOP_TESTS),$(TOP_SEEDS))
+test-top8: $(call top_runs,top8,8,$(call long_first,$(LONG_TESTS),$(TOP_TESTS)),$(TOP_SEEDS))
 	$(call top_report,top8)
 
-test-top16: $(call top_runs,top16,16,$(TOP_TESTS),$(TOP_SEEDS))
+test-top16: $(call top_runs,top16,16,$(call long_first,$(LONG_TESTS),$(TOP_TESTS)),$(TOP_SEEDS))
 	$(call top_report,top16)
 
 # The full-length runs take up to an hour each on a loaded machine, so their
@@ -242,12 +263,25 @@ LINT_SFLAGS := --top atq_top -Werror -f rtl/atq.f -f dv/checkers/atq_chk.f
 
 lint: lint-format $(addprefix lint-,$(LINT_PORTS))
 
+# $(1) verdict name. A check recipe sets status and ends with its verdict,
+# which goes to the results of make ci with the processor time of the
+# recipe's children.
+define check_verdict
+if [ $$status -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict $(1) ($$(awk -v tick="$$(getconf CLK_TCK)" \
+	  '{ printf "%d", ($$16 + $$17) / tick }' /proc/$$$$/stat) s processor)"; \
+	echo "$$verdict $(1)" >> $(RESULTS); \
+	exit $$status
+endef
+
 lint-%: | $(BUILD)
-	@echo "lint: verilator, $* ports"
-	@$(VERILATOR) $(LINT_VFLAGS) -GN_PORTS=$*
-	@echo "lint: slang, $* ports"
-	@$(SLANG) $(LINT_SFLAGS) -G N_PORTS=$* > $(BUILD)/lint_slang_$*.log 2>&1 \
-	  || { cat $(BUILD)/lint_slang_$*.log; exit 1; }
+	@status=0; \
+	echo "lint: verilator, $* ports"; \
+	$(VERILATOR) $(LINT_VFLAGS) -GN_PORTS=$* || status=1; \
+	echo "lint: slang, $* ports"; \
+	$(SLANG) $(LINT_SFLAGS) -G N_PORTS=$* > $(BUILD)/lint_slang_$*.log 2>&1 \
+	  || { cat $(BUILD)/lint_slang_$*.log; status=1; }; \
+	$(call check_verdict,lint/$*)
 
 # Source format, with the options of .verible-format.flags
 FORMAT_FILES := $(sort $(shell find rtl dv formal -type f \( -name '*.v' -o -name '*.vh' \
@@ -259,22 +293,28 @@ format:
 
 # --verify with --inplace checks every file and writes none
 lint-format: | $(BUILD)
-	@echo "lint: verible format, $(words $(FORMAT_FILES)) files"
-	@$(VERIBLE) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) > $(BUILD)/lint_format.log 2>&1 \
+	@status=0; \
+	echo "lint: verible format, $(words $(FORMAT_FILES)) files"; \
+	$(VERIBLE) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES) > $(BUILD)/lint_format.log 2>&1 \
 	  || { grep -E '^(rtl|dv|formal)/[^ ]*: ' $(BUILD)/lint_format.log | head -40; \
-	       echo "lint: not in the format of make format, $(BUILD)/lint_format.log"; exit 1; }
+	       echo "lint: not in the format of make format, $(BUILD)/lint_format.log"; status=1; }; \
+	$(call check_verdict,lint/format)
 
 # Every Yosys warning fails, and so does a log without the closing line.
 elab: $(addprefix elab-,$(ELAB_PORTS))
 
 elab-%: | $(BUILD)
 	@mkdir -p $(BUILD)/elab
-	@log=$(BUILD)/elab/elab_$*.log; \
+	@log=$(BUILD)/elab/elab_$*.log; status=0; \
 	echo "elab: yosys, $* ports"; \
-	ATQ_PORTS=$* $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1 \
-	  || { grep -E 'ERROR|^atq_top/[^$$]' $$log | head -40; exit 1; }; \
-	grep -q "^ATQ_ELAB_DONE atq_top N_PORTS=$*" $$log || { echo "elab: $$log incomplete"; exit 1; }; \
-	if grep -n 'Warning' $$log; then echo "elab: warnings in $$log"; exit 1; fi
+	if ! ATQ_PORTS=$* $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null 2>&1; then \
+	  grep -E 'ERROR|^atq_top/[^$$]' $$log | head -40; status=1; \
+	elif ! grep -q "^ATQ_ELAB_DONE atq_top N_PORTS=$*" $$log; then \
+	  echo "elab: $$log incomplete"; status=1; \
+	elif grep -n 'Warning' $$log; then \
+	  echo "elab: warnings in $$log"; status=1; \
+	fi; \
+	$(call check_verdict,elab/$*)
 
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes, one verdict line each

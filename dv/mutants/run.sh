@@ -65,8 +65,13 @@ if [ "${1:-}" = "--one" ]; then
   esac
 
   target+=(BUILD=build JOBS=2 CCACHE_DIR="$ccache_dir")
+  start=$(date +%s)
   ( cd "$copy" && timeout 1800 make --no-print-directory "${target[@]}" ) > "$copy.log" 2>&1
   status=$?
+
+  # Wall and processor time of the copy, on stderr, which the results skip
+  cpu=$(awk -v tick="$(getconf CLK_TCK)" '{ printf "%d", ($16 + $17) / tick }' /proc/$$/stat)
+  echo "mutant $id: $(($(date +%s) - start)) s, $cpu s processor" >&2
 
   # Only a verdict of the test is a kill: a failed check, an assertion or the
   # cycle watchdog. A build error, a crash or a wall-clock time-out is none.
@@ -94,7 +99,12 @@ mkdir -p "$work"
 : > "$results"
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(grep -v "^#" "$table" | tail -n +2 | awk -F'\t' -v re="$select" '$7 ~ re {print $1}')
+  # Rows of the slowest tests first, so that the last copies are short
+  mapfile -t ids < <(grep -v "^#" "$table" | tail -n +2 |
+    awk -F'\t' -v re="$select" -v slow="${MUTANT_SLOW:-unit_twin_smoke unit_plane_smoke unit_rsv_smoke}" '
+      BEGIN { n = split(slow, list, " "); for (k = 1; k <= n; k++) rank[list[k]] = k }
+      $7 ~ re { print (($7 in rank) ? rank[$7] : n + 1) "\t" NR "\t" $1 }' |
+    sort -t$'\t' -k1,1n -k2,2n | cut -f3)
 fi
 printf '%s\n' "${ids[@]}" | xargs -r -P "$jobs" -I{} "$0" --one {} | tee -a "$results"
 
