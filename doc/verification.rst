@@ -349,7 +349,8 @@ run of commit 4358fe4 used 60 percent of its two cores.
      - 6 and 7
      - stopped after about 3,850 s
      - 2,846 s in its finished steps
-     - stopped by a kill signal from outside the run during the unit builds
+     - stopped during the unit builds by a memory guard of the machine, which
+       ends that run when less than 1.5 GB is free
    * - Commit 4358fe4, with the job order
      - 4 and 5
      - not finished after 4,988 s
