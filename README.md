@@ -65,6 +65,7 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make pnr` | OpenROAD layout of `PNR_RUNS` to routed sign-off timing at the slow and fast corners, one row per run from `make pnr-report` | no |
 | `make gate-test`, `make gate-reset` | the synthesized atq_egs netlist in the egress smoke test (Verilator), and the atq_egs and atq_flush netlists leaving reset from unknown state (Icarus) | no |
 | `make synth-stat` | word-level and quickly mapped Yosys statistics of one module, for the area account | no |
+| `make sched-probe` | the reference model's scheduler under the `m_latency` traffic at model speed, with timing models of the other steps, printing each step of the latency budget (architecture 4.5); `PROBE_ARGS` selects the case | no |
 | `make gate-top`, `make gate-top-reset` | the synthesized 4-port atq_top netlist in tb_top (`smoke`, Verilator), and leaving reset from unknown state (Icarus); both need the netlist of `make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4` | no |
 
 A cold run of `.ci/run` (clean clone, empty HOME, empty compiler cache) held
@@ -156,8 +157,9 @@ with separate minimum and maximum delays on every port.
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,175 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`). Three pick rules were tried, and the third (class 0 overdraw, protected hold, class 0 precedence) was withdrawn before release because design review R1-1 to R1-3 show it starves a class or an egress (architecture 4.4) |
-| Weighted shares at 16 ports need the largest OTHER quota | `share_weights` passes with the OTHER quota of SEQ_WINDOW at the hot egress (interface 6.4), but `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (previous release). `m_hotspot` runs with equal weights only |
+| Protected latency misses its target | 1,175 cycles at the 99.9th percentile against 320 on the previous release (`make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
+| Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
+| The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
 | atq_rsv is not at 80 MHz at 16 ports | -1.38 ns (`make synth`), from a flush input to the applied quota register, after two attempts. A third, with registered outputs and flush inputs, reached -0.87 ns but is not in this release, because a registered grant can read a stale last-cell flag when an ingress flush hides the VOQ in the same cycle and so leave a lock set |
 | The whole 8-port build is not timed on this release | the last full run (previous release) gave -1.66 ns on the atq_rsv grant into atq_ing with the units in place. A run on this release's atq_rasm gives +1.12 ns for atq_rasm in place, and the other units were not timed again |
 | Layouts | atq_egs and atq_flush at 16 ports pass. atq_rasm at 4 ports fails hold into its SRAM macros on its second attempt, and the third, with a hold margin at the macro pins, had not finished. atq_pmon and atq_csr at 4 ports did not finish detailed routing. atq_ing, atq_rsv, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out |
@@ -177,7 +179,8 @@ with separate minimum and maximum delays on every port.
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants over the verdict, lookup and arrival registers and the park store. The place proof closes by induction |
 | Mutant M16 is proved outside CI | its eqy proof (`make mutant-equiv-slow`) takes about 1,900 s of processor time |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
-| CI on two cores takes more than the 90 minutes aimed at | 5,680 s (95 minutes) measured cold on two cores on an intermediate commit, and about 92 minutes estimated for the final one from its processor time, inside the two-hour limit (verification plan, section 2) |
+| CI on two cores is not shown under the 90 minutes aimed at | no complete cold run on two idle cores exists. The estimate from processor time is 82 minutes for the previous release, and the runs are limited by the design's own evaluation speed (verification plan, section 2) |
+| `make synth-units` cannot time the atq_twin event decoder alone | the module has no clock or register for the reference pin of the SDC, so the figure of that module (+4.93 ns) was taken with a virtual clock |
 
 ## Documents
 
