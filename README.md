@@ -128,11 +128,11 @@ figures and the area account are in section 10 of the verification plan.
 | atq_rasm, 8 ports | 37,865 | not reported | 2 | not reported | 1.09 alone; 1.12 in place in the whole 8-port build (was -1.25) | discard context register to the first-cell register of a walk entry | this release |
 | atq_rsq, 16 ports | 169,124 | 11,550 | 18 | 5,941,871 | 0.79 (was -7.30) | cell RAM macro output through the SECDED decoder to the read cell register | this release |
 | atq_rsq, 8 ports | 108,107 | 7,621 | 16 | 5,093,971 | 0.97 (was -5.93 in the 8-port build) | as at 16 ports | this release |
-| atq_rsv, 8 ports | 113,777 | 7,619 | 0 | 1,451,967 | 1.54 | flush input through credit eligibility and the pick to the pick destination output | before the SCHED_IDLE status |
-| atq_rsv, 16 ports | 475,165 | 28,772 | 0 | 5,954,515 | -1.38 | flush input through the credit return gating, the counter arithmetic and the raise test to the applied quota register | before the SCHED_IDLE status |
+| atq_rsv, 8 ports | 112,795 | 7,800 | 0 | 1,472,336 | 2.21 (was 1.54) | credit return source through the return select and the raise test to the applied quota register | before the delayed replica count |
+| atq_rsv, 16 ports | 447,899 (was 475,165) | 29,130 | 0 | 5,866,769 | -1.09 (was -1.38) | pair-mode register through the credit eligibility and the pick to the replica count register | before the delayed replica count |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | unchanged since measured |
 | atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place | sideband input through the stage 0 element and the plane's uncorrectable count to its output | before the per-stage phase copies |
-| atq_twin, 16 ports | 693,596 | 28,275 | 0 | 8,962,195 | 2.73 with the modules in place | lookup of stage 3: offer identity input to the narrow offer register | before the record timer from AGING |
+| atq_twin, 16 ports | 360,662 (697,222 before the shared lookup lanes) | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place (2.73 before) | ingress block: outlet check input to the original flag of a record | this release |
 | atq_top, 8 ports | 3,734,290 | 445,551 | 258 | 118,781,167 | -5.93 for atq_rsq alone, -1.66 with the units in place, every other unit positive | atq_rsq: arrival flow register to the cell RAM enable; in place: atq_rsv grant output to the atq_ing grant input | previous release |
 
 ## Layout
@@ -160,8 +160,8 @@ with separate minimum and maximum delays on every port.
 | Protected latency misses its target | 1,175 cycles at the 99.9th percentile against 320 on the previous release (`make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
-| atq_rsv is not at 80 MHz at 16 ports | -1.38 ns (`make synth`), from a flush input to the applied quota register, after two attempts. A third, with registered outputs and flush inputs, reached -0.87 ns but is not in this release, because a registered grant can read a stale last-cell flag when an ingress flush hides the VOQ in the same cycle and so leave a lock set |
-| The whole 8-port build is not timed on this release | the last full run (previous release) gave -1.66 ns on the atq_rsv grant into atq_ing with the units in place. A run on this release's atq_rasm gives +1.12 ns for atq_rasm in place, and the other units were not timed again |
+| atq_rsv is not at 80 MHz at 16 ports | -1.09 ns (`make synth`), from the pair-mode register through the credit eligibility and the pick to the replica count register. The outputs and flush inputs are now registered, and the credit block alone reaches +2.51 ns (`make synth SYNTH_RUNS=atq_rsv_egress_16`) |
+| The whole 8-port build is not timed on this release | the last full run (previous release) gave -1.66 ns on the atq_rsv grant into atq_ing with the units in place. atq_rsv now drives its grant from a register, and atq_rasm gives +1.12 ns in place, but the whole build was not timed again |
 | Layouts | atq_egs and atq_flush at 16 ports pass. atq_rasm at 4 ports fails hold into its SRAM macros on its second attempt, and the third, with a hold margin at the macro pins, had not finished. atq_pmon and atq_csr at 4 ports did not finish detailed routing. atq_ing, atq_rsv, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out |
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
