@@ -132,7 +132,7 @@ figures and the area account are in section 10 of the verification plan.
 | atq_rsv, 16 ports | 447,899 (was 475,165) | 29,130 | 0 | 5,866,769 | -1.09 (was -1.38) | pair-mode register through the credit eligibility and the pick to the replica count register | before the delayed replica count |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | unchanged since measured |
 | atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place | sideband input through the stage 0 element and the plane's uncorrectable count to its output | before the per-stage phase copies |
-| atq_twin, 16 ports | 360,662 (697,222 before the shared lookup lanes) | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place (2.73 before) | ingress block: outlet check input to the original flag of a record | this release |
+| atq_twin, 16 ports | 360,662 (697,222 before the shared lookup lanes) | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place (`make synth-units`, 2.73 before), 2.40 for the unit synthesized whole | whole unit: outlet check input to the original flag of a record | this release |
 | atq_top, 8 ports | 3,734,290 | 445,551 | 258 | 118,781,167 | -5.93 for atq_rsq alone, -1.66 with the units in place, every other unit positive | atq_rsq: arrival flow register to the cell RAM enable; in place: atq_rsv grant output to the atq_ing grant input | previous release |
 
 ## Layout
