@@ -283,8 +283,10 @@ module atq_rsv_props #(
         localparam R = ingress * N_PORTS + egress;
 
         wire [REPLICA_W-1:0] owed = owed_reg[R*REPLICA_W+:REPLICA_W];
+        // A pair grant enters the design's count one cycle late
         wire [REPLICA_W-1:0] count =
-            u_rsv.g_ingress[ingress].u_replica.replicas_reg[egress*REPLICA_W+:REPLICA_W];
+            u_rsv.g_ingress[ingress].u_replica.replicas_reg[egress*REPLICA_W+:REPLICA_W] +
+            u_rsv.g_ingress[ingress].u_replica.pair_pending[egress];
         wire add = grant_pair[ingress] && voq[PORT_W-1:0] == egress;
         wire sub = replica_pick[ingress] && pick_dest[ingress*PORT_W+:PORT_W] == egress;
 

@@ -381,6 +381,7 @@ module atq_rsv #(
       wire ordinary_en;
       wire pair_grant;
       wire [N_PORTS-1:0] pair_add;
+      wire [N_PORTS-1:0] pair_pending;
       wire [N_PORTS-1:0] grant_hit;
       reg [N_PORTS-1:0] replica_hit;
 
@@ -403,6 +404,7 @@ module atq_rsv #(
           .replica_en    (replica_en),
           .table_room    (table_room[i*N_PORTS+:N_PORTS]),
           .pair_add      (pair_add),
+          .pair_pending  (pair_pending),
           .replica_valid (replica_valid),
           .replica_egress(replica_egress),
           .replica_owed  (owed),
@@ -448,6 +450,7 @@ module atq_rsv #(
 
         assign grant_hit[e]          = |classes_hit;
         assign pair_add[e]           = pair_mode && classes_hit[`ATQ_PROT_CLASS];
+        assign pair_pending[e]       = grant_pair_reg[i] && (grant_voq_reg[i*VOQ_W+:PORT_W] == e);
         assign pick_hit[i*N_PORTS+e] = grant_hit[e] || replica_hit[e];
       end
 

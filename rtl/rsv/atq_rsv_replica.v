@@ -11,6 +11,7 @@ module atq_rsv_replica #(
     input  wire                   replica_en,
     input  wire [    N_PORTS-1:0] table_room,
     input  wire [    N_PORTS-1:0] pair_add,
+    input  wire [    N_PORTS-1:0] pair_pending,
     output wire                   replica_valid,
     output reg  [`ATQ_PORT_W-1:0] replica_egress,
     output wire [    N_PORTS-1:0] replica_owed,
@@ -41,25 +42,37 @@ module atq_rsv_replica #(
   wire [N_PORTS*REPLICA_W-1:0] replicas_next;
   wire [          N_PORTS-1:0] wanted;
 
+  // A pair grant reaches its count one cycle late, from the registered
+  // grant, because the live grant ends the pick path too late for the count
+  // update. Every reader adds the pending grant, so each count reads as if
+  // the grant had been applied in its own cycle.
   genvar e;
   generate
     for (e = 0; e < N_PORTS; e = e + 1) begin : g_egress
       wire [REPLICA_W-1:0] count = replicas_reg[e*REPLICA_W+:REPLICA_W];
       wire                 add = pair_add[e];
+      wire                 pending = pair_pending[e];
       wire                 take = replica_valid && (replica_egress == e);
 
-      // Both sums are formed ahead of the late pair grant, which only selects
-      wire [REPLICA_W-1:0] count_kept = count - {{(REPLICA_W - 1) {1'b0}}, take};
-      wire [REPLICA_W-1:0] count_added = count_kept + 1'b1;
+      // Count with the pending grant
+      wire                 count_zero = count == {REPLICA_W{1'b0}};
+      wire                 count_one = count == {{(REPLICA_W - 1) {1'b0}}, 1'b1};
+      wire                 owed_one = (count_one && !pending) || (count_zero && pending);
 
-      assign replica_owed[e] = count != {REPLICA_W{1'b0}};
+      assign replica_owed[e] = !count_zero || pending;
 
-      // Owed after this cycle, with the late pair grant and pick at the end
-      wire count_one = count == {{(REPLICA_W - 1) {1'b0}}, 1'b1};
-      assign owed_next[e] = add || (replica_owed[e] && !count_one) || (count_one && !take);
-      assign wanted[e] = replica_owed[e] && table_room[e];
+      // Owed after this cycle, with the live pair grant at the end
+      assign owed_next[e]    = add || (replica_owed[e] && !owed_one) || (owed_one && !take);
+      assign wanted[e]       = replica_owed[e] && table_room[e];
+
+      // Pending grant in, replica pick out
+      wire [REPLICA_W-1:0] count_up = count + 1'b1;
+      wire [REPLICA_W-1:0] count_down = count - 1'b1;
+      wire                 step_up = pending && !take;
+      wire                 step_down = take && !pending;
+
       assign replicas_next[e*REPLICA_W+:REPLICA_W] =
-          ({REPLICA_W{add}} & count_added) | ({REPLICA_W{!add}} & count_kept);
+          step_up ? count_up : step_down ? count_down : count;
     end
   endgenerate
 
