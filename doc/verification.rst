@@ -323,9 +323,10 @@ with the other work on the machine, so the share of the two cores that the
 run used is read from ``/proc/stat`` and from the child times of the run.
 
 The cold runs are listed in the following table. The two runs of this
-release were made partly side by side on two different pairs of cores, at a load
-average from 12 to 28 on the 8 cores, and both pairs had no idle time. The
-run of commit 4358fe4 used 60 percent of its two cores.
+release were made partly side by side, at a load average from 12 to 28 on
+the 8 cores. The run of commit 4358fe4 was started on cores 4 and 5, which
+it shared with other work, and after a few minutes was moved to cores 6 and
+7, which no other work used from then on.
 
 .. list-table:: Cold runs of ``.ci/run``
    :header-rows: 1
@@ -352,12 +353,13 @@ run of commit 4358fe4 used 60 percent of its two cores.
      - stopped during the unit builds by a memory guard of the machine, which
        ends that run when less than 1.5 GB is free
    * - Commit 4358fe4, with the job order
-     - 4 and 5
+     - 4 and 5, then 6 and 7
      - not finished after 4,988 s
      - 6,018 s by then
      - 29 passed and 0 failed by then (16 proofs, 11 unit testbenches, the
-       top-level mutant set and the M02 proof), the unit mutant set and the
-       top-level runs not ended
+       top-level mutant set and the M02 proof). The run then ended with no
+       result when the shell that started it ended, before the unit mutant
+       set and the top-level runs were done
 
 The processor seconds of the steps that both runs of this release reached
 are listed in the following table.
