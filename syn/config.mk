@@ -104,3 +104,25 @@ export REMOVE_ABC_BUFFERS = 1
 # ----------------------------------------------------------------------------
 export PLACE_DENSITY      = 0.60
 export PDN_TCL            = $(ATQ_ROOT)/syn/pdn.tcl
+
+# ----------------------------------------------------------------------------
+# Routing capacity of the congested units
+# ----------------------------------------------------------------------------
+# The platform's global route script takes only 5 % of every routing layer
+# away from its tracks, against the flow's default of 50 %. The atq_csr
+# layouts left global routing with no overflow and then failed detailed
+# routing with up to 31,863 violations, and atq_pmon had 15,991 after its
+# first pass, mostly Metal2 shorts and spacing in both. atq_pmon is given the
+# flow's default, so that the global router and the routability mode of
+# placement see the congestion of its CRC check trees, and a lower placement
+# density to spread its cells over the core.
+ATQ_ROUTING_ADJUSTMENT_atq_pmon := 0.50
+ATQ_PLACE_DENSITY_atq_pmon      := 0.50
+
+ifneq ($(ATQ_ROUTING_ADJUSTMENT_$(ATQ_TOP)),)
+export ATQ_ROUTING_ADJUSTMENT = $(ATQ_ROUTING_ADJUSTMENT_$(ATQ_TOP))
+export FASTROUTE_TCL          = $(ATQ_ROOT)/syn/fastroute.tcl
+endif
+ifneq ($(ATQ_PLACE_DENSITY_$(ATQ_TOP)),)
+export PLACE_DENSITY          = $(ATQ_PLACE_DENSITY_$(ATQ_TOP))
+endif

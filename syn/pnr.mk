@@ -32,7 +32,7 @@ pnr-report:
 # The flow stops at its first error even under make -k, because the timing
 # script would otherwise start the failed step again.
 $(PNR_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/pdn.tcl syn/signoff.tcl syn/macro_hold.tcl \
-  syn/hold_margin_set.tcl syn/hold_margin_clear.tcl
+  syn/hold_margin_set.tcl syn/hold_margin_clear.tcl syn/fastroute.tcl
 	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*
 	@echo "pnr: $* started"
 	@cd $(PNR_BUILD)/$* && /usr/bin/time -f '%e s %M KB %U %S' -o time.txt \
