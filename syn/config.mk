@@ -109,10 +109,12 @@ export PDN_TCL            = $(ATQ_ROOT)/syn/pdn.tcl
 # Routing capacity of the congested units
 # ----------------------------------------------------------------------------
 # The platform's global route script takes only 5 % of every routing layer
-# away from its tracks, against the flow's default of 50 %. The atq_csr
-# layouts left global routing with no overflow and then failed detailed
-# routing with up to 31,863 violations, and atq_pmon had 15,991 after its
-# first pass, mostly Metal2 shorts and spacing in both. atq_pmon is given the
+# away from its tracks, against the flow's default of 50 %. Global routing
+# then keeps nearly every net on Metal2 and Metal3 (98 % of the atq_rasm
+# wire after its first detailed-routing pass), and detailed routing starts
+# from tens of thousands of Metal2 shorts and spacing violations. atq_rasm
+# cleared them in its second layout, while atq_pmon still had 15,991 after
+# its first pass and atq_csr 17,780 after its third. atq_pmon gets the
 # flow's default, so that the global router and the routability mode of
 # placement see the congestion of its CRC check trees, and a lower placement
 # density to spread its cells over the core.
