@@ -104,3 +104,27 @@ export REMOVE_ABC_BUFFERS = 1
 # ----------------------------------------------------------------------------
 export PLACE_DENSITY      = 0.60
 export PDN_TCL            = $(ATQ_ROOT)/syn/pdn.tcl
+
+# ----------------------------------------------------------------------------
+# Routing capacity of the congested units
+# ----------------------------------------------------------------------------
+# The platform's global route script takes only 5 % of every routing layer
+# away from its tracks, against the flow's default of 50 %. Global routing
+# then keeps nearly every net on Metal2 and Metal3 (98 % of the atq_rasm
+# wire after its first detailed-routing pass), and detailed routing starts
+# from tens of thousands of Metal2 shorts and spacing violations. atq_rasm
+# cleared them in its second layout, while atq_pmon still had 15,991 after
+# its first pass and atq_csr 17,780 after its third. atq_pmon gets the
+# flow's default, so that the global router and the routability mode of
+# placement see the congestion of its CRC check trees, and a lower placement
+# density to spread its cells over the core.
+ATQ_ROUTING_ADJUSTMENT_atq_pmon := 0.50
+ATQ_PLACE_DENSITY_atq_pmon      := 0.50
+
+ifneq ($(ATQ_ROUTING_ADJUSTMENT_$(ATQ_TOP)),)
+export ATQ_ROUTING_ADJUSTMENT = $(ATQ_ROUTING_ADJUSTMENT_$(ATQ_TOP))
+export FASTROUTE_TCL          = $(ATQ_ROOT)/syn/fastroute.tcl
+endif
+ifneq ($(ATQ_PLACE_DENSITY_$(ATQ_TOP)),)
+export PLACE_DENSITY          = $(ATQ_PLACE_DENSITY_$(ATQ_TOP))
+endif
