@@ -149,9 +149,17 @@ with separate minimum and maximum delays on every port.
 | atq_egs, 16 ports | 15,397 | 238,307 | 50.7 % | 1.300 / 6.447 | 0.605 / 0.178 | 0 | pass | unchanged since measured (later changes are formatting only) |
 | atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass | before the early flush restore and the park store wait |
 | atq_rasm, 4 ports | 30,541 | 572,137 | 41.6 % | 0.706 / 5.933 | -0.152 / -0.099 | 0 | fail on hold into the SRAM macros (second attempt) | before the registered walk discards |
-| atq_rasm, 4 ports, third attempt | 28,627 after synthesis | | | | | | not finished: in detailed routing, with 0 violations after its main passes, run with an extra hold uncertainty at the macro clock pins during repair (+0.867 / +0.485 ns macro hold slack estimated after global routing) | this release |
-| atq_pmon, 4 ports | 17,867 after synthesis | | 42 % at global routing | | | 15,991 after the first detailed-routing pass | not finished, mostly Metal2 shorts and spacing | unchanged since started |
+| atq_rasm, 4 ports, third attempt | 28,618 after synthesis, 30,481 at global routing | 992,740 with macros, at global routing | 41.6 % at global routing | +0.21 estimated after global routing, not signed off | +0.10 estimated after global routing, not signed off | 0 after the main passes and both antenna repairs | not finished: detailed routing was done but its result was not written when the run was stopped, and a run from the global route was started again | this release |
+| atq_rsv, 4 ports, first attempt | 32,522 after synthesis, 34,124 at global routing | 414,338 at global routing | 41.5 % at global routing | +0.050 estimated after global routing (`flush_active[0]` input to `grant_pair[3]` output) | +0.107 estimated after global routing | 16,953 after the second detailed-routing pass | not finished: stopped in the third detailed-routing pass | this release |
+| atq_pmon, 4 ports | 17,867 after synthesis | | 42 % at global routing | | | 15,991 after the first detailed-routing pass | not finished, mostly Metal2 shorts and spacing. A second attempt with the flow's default global-route layer adjustment and a placement density of 0.50 is configured and not run | unchanged since started |
 | atq_csr, 4 ports | | | 48 % | | | 17,780 after the third detailed-routing pass | not finished in two attempts, Metal2 shorts and spacing | previous release |
+
+The IHP platform's global-route script keeps 95 % of each routing layer's
+tracks, so global routing puts 96 to 98 % of the wire on Metal2 and Metal3
+and detailed routing starts from more than 24,000 Metal2 violations. atq_rasm
+cleared them in six passes. `syn/config.mk` gives atq_pmon the flow's
+default adjustment of 50 % as a second attempt, and the other units keep
+the platform's setting until that run has shown its effect.
 
 ## Known issues
 
@@ -162,7 +170,7 @@ with separate minimum and maximum delays on every port.
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
 | atq_rsv is not at 80 MHz at 16 ports | -1.09 ns (`make synth`), from the pair-mode register through the credit eligibility and the pick to the replica count register. The outputs and flush inputs are now registered, and the credit block alone reaches +2.51 ns (`make synth SYNTH_RUNS=atq_rsv_egress_16`) |
 | The whole 8-port build is not timed on this release | the last full run (previous release) gave -1.66 ns on the atq_rsv grant into atq_ing with the units in place. atq_rsv now drives its grant from a register, and atq_rasm gives +1.12 ns in place, but the whole build was not timed again |
-| Layouts | atq_egs and atq_flush at 16 ports pass. atq_rasm at 4 ports fails hold into its SRAM macros on its second attempt, and the third, with a hold margin at the macro pins, had not finished. atq_pmon and atq_csr at 4 ports did not finish detailed routing. atq_ing, atq_rsv, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out |
+| Layouts | atq_egs and atq_flush at 16 ports pass. atq_rasm at 4 ports failed hold into its SRAM macros on its second attempt, and the third, with a hold margin at the macro pins, routed with no violation but has not been signed off. atq_rsv at 4 ports did not finish detailed routing. atq_pmon and atq_csr at 4 ports did not finish detailed routing. atq_ing, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out, and atq_ing keeps 146,027 cells at 4 ports |
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
 | A record leaked by a copy lost with no identity is held up to two timer periods | at the reset AGING of 16 that is 66 ms on 16 ports and 4.1 ms on 8 (interface 7.5). A link that corrupts both CRC and sideband can leak all 16 records of one ingress before its plane is quarantined (design review R2-11, not fixed) |
