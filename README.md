@@ -150,7 +150,7 @@ with separate minimum and maximum delays on every port.
 | atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass | before the early flush restore and the park store wait |
 | atq_rasm, 4 ports | 30,541 | 572,137 | 41.6 % | 0.706 / 5.933 | -0.152 / -0.099 | 0 | fail on hold into the SRAM macros (second attempt) | before the registered walk discards |
 | atq_rasm, 4 ports, third attempt | 28,618 after synthesis, 30,481 at global routing | 992,740 with macros, at global routing | 41.6 % at global routing | +0.21 estimated after global routing, not signed off | +0.10 estimated after global routing, not signed off | 0 after the main passes and both antenna repairs | not finished: detailed routing was done but its result was not written when the run was stopped, and a run from the global route was started again | this release |
-| atq_rsv, 4 ports, first attempt | 32,522 after synthesis, 34,124 at global routing | 414,338 at global routing | 41.5 % at global routing | +0.050 estimated after global routing (`flush_active[0]` input to `grant_pair[3]` output) | +0.107 estimated after global routing | 16,953 after the second detailed-routing pass | not finished: stopped in the third detailed-routing pass | this release |
+| atq_rsv, 4 ports, first attempt | 32,522 after synthesis, 34,124 at global routing | 414,338 at global routing | 41.5 % at global routing | +0.050 estimated after global routing (`flush_active[0]` input to `grant_pair[3]` output) | +0.107 estimated after global routing | 16,953 after the second detailed-routing pass | not finished: stopped in the third detailed-routing pass | before the registered scheduler outputs |
 | atq_pmon, 4 ports | 17,867 after synthesis | | 42 % at global routing | | | 15,991 after the first detailed-routing pass | not finished, mostly Metal2 shorts and spacing. A second attempt with the flow's default global-route layer adjustment and a placement density of 0.50 is configured and not run | unchanged since started |
 | atq_csr, 4 ports | | | 48 % | | | 17,780 after the third detailed-routing pass | not finished in two attempts, Metal2 shorts and spacing | previous release |
 
