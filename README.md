@@ -94,19 +94,21 @@ is not laid out whole (see Known issues).
 
 The targets are measured by `make measure` on the 16-port build, seed 1, at
 each test's full length, with replication on. The last column gives the RTL
-of each figure. The runs of this release were made before the last change of
-the record timer, which acts only when AGING is lowered, as no measurement
-does.
+of each figure. The runs of this release were made before the replica count
+of atq_rsv was delayed by one cycle, which changes no grant in the atq_rsv
+unit testbench. The runs marked previous release were made before the
+registered scheduler outputs and the shared twin lookups of this release.
 
 | Target | Requirement | Measured | Make target | RTL |
 |---|---|---|---|---|
-| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % (8,422 of 8,422 packets), no fabric drop: met | `make measure` (`m_load85`) | this release |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,175 cycles (median 310) over 8,128 protected cells: missed | `make measure` (`m_latency`) | this release |
-| Hot spot, 60 % load, half to one egress, equal weights | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 0.79 % from its weight: met. All 28,598 drops are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot`) | this release |
-| Hot spot with unequal weights | share within 5 % of weight | not measured by `m_hotspot`. `share_weights` meets the weights with the OTHER quota of interface 6.4, and `share_weights_reset` misses them on the reset quotas at 16 ports (Known issues) | `make test-top` | previous release |
-| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,480 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 18 of 13,912 unprotected packets lost with 25 failed outlet checks | `make measure` (`m_failover`) | this release |
-| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | this release |
-| Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order and the packet with the corrupted cell lost, in 270,797 cycles | `make measure` (`seq_wrap`) | this release |
+| Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % (8,410 of 8,410 packets), no fabric drop: met | `make measure` (`m_load85`) | this release |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,175 cycles (median 310) over 8,128 protected cells: missed | `make measure` (`m_latency`) | previous release |
+| Hot spot, 60 % load, half to one egress, equal weights | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 0.61 % from its weight: met. All 28,459 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot`) | this release |
+| Hot spot with unequal weights (IN_WEIGHT 1, 2, 3, 4 repeated, OTHER quotas from the rule of interface 6.4) | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 1.11 % from its weight: met. All 28,174 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot_weights`) | previous release |
+| Shares of four senders with IN_WEIGHT 1 to 4 at a hot egress, on the rule's quotas | share within 5 % of weight | worst 4.44 % at 16 ports and 0.37 % at 8 ports: met | `make test-top` (`share_weights`) | this release |
+| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,480 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 18 of 13,912 unprotected packets lost with 25 failed outlet checks | `make measure` (`m_failover`) | previous release |
+| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | previous release |
+| Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order and the packet with the corrupted cell lost, in 270,797 cycles | `make measure` (`seq_wrap`) | previous release |
 
 ## Synthesis
 
