@@ -68,14 +68,13 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make sched-probe` | the reference model's scheduler under the `m_latency` traffic at model speed, with timing models of the other steps, printing each step of the latency budget (architecture 4.5); `PROBE_ARGS` selects the case | no |
 | `make gate-top`, `make gate-top-reset` | the synthesized 4-port atq_top netlist in tb_top (`smoke`, Verilator), and leaving reset from unknown state (Icarus); both need the netlist of `make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4` | no |
 
-A cold run of `.ci/run` (clean clone, empty HOME, empty compiler cache) held
-to two cores with `taskset` took 5,680 s wall (10,181 s of processor time) on
-an intermediate commit of this release, with 110 passed and 7 failed. A cold
-run of the final RTL held to six cores took 1,892 s wall and 9,875 s of
-processor time, with 116 passed and 0 failed, but `make elab` failed on a
-latch that Yosys inferred for a loop variable of `atq_csr_cnt`. The loop
-variable was then given a default, after which `make elab` and the csr unit
-testbench pass, and `.ci/run` was not repeated.
+A cold run of `.ci/run` on the final commit of this release (clean clone,
+empty HOME, empty compiler cache) held to six cores with `taskset` took 3,253
+s wall and 12,266 s of processor time, with 121 passed and 0 failed. The
+machine was running measurements, a layout and a synthesis on the same cores
+at the time. Half the processor time, about 102 minutes, estimates a run on
+two idle cores, and no complete cold run on two cores was made (verification
+plan, section 2).
 
 A test listed in `dv/top/known_failures.txt` is run and reported but does not
 fail `make test`. The mutant rows are deliberate test bugs, each applied to a
@@ -189,7 +188,7 @@ the platform's setting until that run has shown its effect.
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants over the verdict, lookup and arrival registers and the park store. The place proof closes by induction |
 | Mutant M16 is proved outside CI | its eqy proof (`make mutant-equiv-slow`) takes about 1,900 s of processor time |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
-| CI on two cores is not shown under the 90 minutes aimed at | no complete cold run on two idle cores exists. The estimate from processor time is 82 minutes for the previous release, and the runs are limited by the design's own evaluation speed (verification plan, section 2) |
+| CI on two cores is not shown under the 90 minutes aimed at | no complete cold run on two idle cores exists. Half the processor time of the last cold run, taken on a loaded machine, is about 102 minutes, and 82 minutes for the previous release. The runs are limited by the design's own evaluation speed (verification plan, section 2) |
 | `make synth-units` cannot time the atq_twin event decoder alone | the module has no clock or register for the reference pin of the SDC, so the figure of that module (+4.93 ns) was taken with a virtual clock |
 
 ## Documents
