@@ -360,6 +360,12 @@ it shared with other work, and after a few minutes was moved to cores 6 and
        top-level mutant set and the M02 proof). The run then ended with no
        result when the shell that started it ended, before the unit mutant
        set and the top-level runs were done
+   * - Final commit of this release
+     - 0 to 5
+     - 3,253 s
+     - 12,266 s
+     - 121 passed, 0 failed, while measurements, a layout and a synthesis
+       ran on the same cores
 
 The processor seconds of the steps that both runs of this release reached
 are listed in the following table.
@@ -413,8 +419,9 @@ wrote the same code as by default.
 The time on two cores of a machine with no other load is about half the
 processor time of a run, while make keeps both job slots busy, which the
 job order is meant to hold to the end. For the 9,875 processor seconds of the
-last run of the previous release that is 82 minutes, within the limit of two
-hours but not at the aim of 60 minutes. The limit of 90 minutes has not been
+last run of the previous release that is 82 minutes, and for the 12,266 of
+the final run of this release, taken on a loaded machine, about 102
+minutes, within the limit of two hours but not at the aim of 60 minutes. The limit of 90 minutes has not been
 shown by a complete run on two cores.
 
 3 Features and tests
