@@ -95,18 +95,18 @@ The targets are measured by `make measure` on the 16-port build, seed 1, at
 each test's full length, with replication on. The last column gives the RTL
 of each figure. The runs of this release were made before the replica count
 of atq_rsv was delayed by one cycle, which changes no grant in the atq_rsv
-unit testbench. The runs marked previous release were made before the
+unit testbench. The run marked previous release was made before the
 registered scheduler outputs and the shared twin lookups of this release.
 
 | Target | Requirement | Measured | Make target | RTL |
 |---|---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % (8,410 of 8,410 packets), no fabric drop: met | `make measure` (`m_load85`) | this release |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,175 cycles (median 310) over 8,128 protected cells: missed | `make measure` (`m_latency`) | previous release |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,143 cycles (median 303) over 7,704 protected cells: missed | `make measure` (`m_latency`) | this release |
 | Hot spot, 60 % load, half to one egress, equal weights | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 0.61 % from its weight: met. All 28,459 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot`) | this release |
-| Hot spot with unequal weights (IN_WEIGHT 1, 2, 3, 4 repeated, OTHER quotas from the rule of interface 6.4) | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 1.11 % from its weight: met. All 28,174 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot_weights`) | previous release |
+| Hot spot with unequal weights (IN_WEIGHT 1, 2, 3, 4 repeated, OTHER quotas from the rule of interface 6.4) | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 1.11 % from its weight: met. All 28,174 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot_weights`) | this release |
 | Shares of four senders with IN_WEIGHT 1 to 4 at a hot egress, on the rule's quotas | share within 5 % of weight | worst 4.44 % at 16 ports and 0.37 % at 8 ports: met | `make test-top` (`share_weights`) | this release |
-| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,480 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 18 of 13,912 unprotected packets lost with 25 failed outlet checks | `make measure` (`m_failover`) | previous release |
-| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | previous release |
+| One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 17 of 13,937 unprotected packets lost with 17 failed outlet checks | `make measure` (`m_failover`) | this release |
+| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | this release |
 | Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order and the packet with the corrupted cell lost, in 270,797 cycles | `make measure` (`seq_wrap`) | previous release |
 
 ## Synthesis
@@ -130,7 +130,7 @@ figures and the area account are in section 10 of the verification plan.
 | atq_rsq, 16 ports | 169,124 | 11,550 | 18 | 5,941,871 | 0.79 (was -7.30) | cell RAM macro output through the SECDED decoder to the read cell register | this release |
 | atq_rsq, 8 ports | 108,107 | 7,621 | 16 | 5,093,971 | 0.97 (was -5.93 in the 8-port build) | as at 16 ports | this release |
 | atq_rsv, 8 ports | 112,795 | 7,800 | 0 | 1,472,336 | 2.21 (was 1.54) | credit return source through the return select and the raise test to the applied quota register | before the delayed replica count |
-| atq_rsv, 16 ports | 447,899 (was 475,165) | 29,130 | 0 | 5,866,769 | -1.09 (was -1.38) | pair-mode register through the credit eligibility and the pick to the replica count register | before the delayed replica count |
+| atq_rsv, 16 ports | 446,471 (was 475,165) | 29,130 | 0 | 5,894,761 | 0.01 (was -1.38) | `voq_pending` input through the pick to a pair-send count register | this release |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | unchanged since measured |
 | atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place | sideband input through the stage 0 element and the plane's uncorrectable count to its output | before the per-stage phase copies |
 | atq_twin, 16 ports | 360,662 (697,222 before the shared lookup lanes) | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place (`make synth-units`, 2.73 before), 2.40 for the unit synthesized whole | whole unit: outlet check input to the original flag of a record | this release |
@@ -166,10 +166,10 @@ the platform's setting until that run has shown its effect.
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,175 cycles at the 99.9th percentile against 320 on the previous release (`make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
+| Protected latency misses its target | 1,143 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
-| atq_rsv is not at 80 MHz at 16 ports | -1.09 ns (`make synth`), from the pair-mode register through the credit eligibility and the pick to the replica count register. The outputs and flush inputs are now registered, and the credit block alone reaches +2.51 ns (`make synth SYNTH_RUNS=atq_rsv_egress_16`) |
+| atq_rsv at 16 ports has almost no timing margin | +0.01 ns estimated (`make synth`), from the `voq_pending` input through the pick to a pair-send count register, which leaves nothing for layout. The outputs and flush inputs are registered and the replica count is updated from the registered grant |
 | The whole 8-port build is not timed on this release | the last full run (previous release) gave -1.66 ns on the atq_rsv grant into atq_ing with the units in place. atq_rsv now drives its grant from a register, and atq_rasm gives +1.12 ns in place, but the whole build was not timed again |
 | Layouts | atq_egs and atq_flush at 16 ports pass. atq_rasm at 4 ports failed hold into its SRAM macros on its second attempt, and the third, with a hold margin at the macro pins, routed with no violation but has not been signed off. atq_rsv at 4 ports did not finish detailed routing. atq_pmon and atq_csr at 4 ports did not finish detailed routing. atq_ing, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out, and atq_ing keeps 146,027 cells at 4 ports |
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
