@@ -95,8 +95,7 @@ The targets are measured by `make measure` on the 16-port build, seed 1, at
 each test's full length, with replication on. The last column gives the RTL
 of each figure. The runs of this release were made before the replica count
 of atq_rsv was delayed by one cycle, which changes no grant in the atq_rsv
-unit testbench. The run marked previous release was made before the
-registered scheduler outputs and the shared twin lookups of this release.
+unit testbench.
 
 | Target | Requirement | Measured | Make target | RTL |
 |---|---|---|---|---|
@@ -107,7 +106,7 @@ registered scheduler outputs and the shared twin lookups of this release.
 | Shares of four senders with IN_WEIGHT 1 to 4 at a hot egress, on the rule's quotas | share within 5 % of weight | worst 4.44 % at 16 ports and 0.37 % at 8 ports: met | `make test-top` (`share_weights`) | this release |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 17 of 13,937 unprotected packets lost with 17 failed outlet checks | `make measure` (`m_failover`) | this release |
 | Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | this release |
-| Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order and the packet with the corrupted cell lost, in 270,797 cycles | `make measure` (`seq_wrap`) | previous release |
+| Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order and the packet with the corrupted cell lost, in 270,776 cycles | `make measure` (`seq_wrap`) | this release |
 
 ## Synthesis
 
