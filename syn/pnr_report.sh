@@ -28,8 +28,12 @@ slack() {
   awk -v corner="$2" -v check="$3" '$1 == corner && $2 == check { print $3 }' "$1" 2>/dev/null
 }
 
-printf "%-14s %8s %10s %6s %9s %9s %9s %9s %5s %7s %7s %s\n" run cells area_um2 util \
-  setup_slow hold_slow setup_fast hold_fast drc routed no_delay result
+# A run signed off under other constraints than the shipped SDC fails
+root=$(cd "$(dirname "$0")/.." && pwd)
+shipped=$(md5sum "$root/syn/atq.sdc" | cut -c1-8)
+
+printf "%-14s %8s %10s %6s %9s %9s %9s %9s %5s %7s %7s %8s %s\n" run cells area_um2 util \
+  setup_slow hold_slow setup_fast hold_fast drc routed no_delay sdc result
 status=0
 for run in "$@"; do
   logs=$build/$run/logs/ihp-sg13g2/$run/base
@@ -56,6 +60,7 @@ for run in "$@"; do
   setup_fast=$(slack "$signoff" fast setup)
   hold_fast=$(slack "$signoff" fast hold)
   missing=$(awk '$1 == "ports" && $4 == "missing_delays" { print $5 }' "$signoff" 2>/dev/null)
+  sdc=$(awk '$1 == "sdc" { print substr($2, 1, 8) }' "$signoff" 2>/dev/null)
 
   number='^-?[0-9]+(\.[0-9]+)?(e[-+]?[0-9]+)?$'
   complete=1
@@ -70,15 +75,15 @@ for run in "$@"; do
   fi
 
   result=PASS
-  if [ "$routed" != 1 ] || [ "$drc" != 0 ] || [ "$missing" != 0 ] || \
+  if [ "$routed" != 1 ] || [ "$drc" != 0 ] || [ "$missing" != 0 ] || [ "$sdc" != "$shipped" ] || \
     awk -v a="$setup_slow" -v b="$hold_slow" -v c="$setup_fast" -v d="$hold_fast" \
       'BEGIN { exit !(a < 0 || b < 0 || c < 0 || d < 0) }'; then
     result=FAIL
     status=1
   fi
-  printf "%-14s %8d %10.0f %6.3f %9.3f %9.3f %9.3f %9.3f %5d %7s %7d %s\n" "$run" "$cells" "$area" \
+  printf "%-14s %8d %10.0f %6.3f %9.3f %9.3f %9.3f %9.3f %5d %7s %7d %8s %s\n" "$run" "$cells" "$area" \
     "$util" "$setup_slow" "$hold_slow" "$setup_fast" "$hold_fast" "$drc" \
-    "$([ "$routed" = 1 ] && echo yes || echo no)" "$missing" "$result"
+    "$([ "$routed" = 1 ] && echo yes || echo no)" "$missing" "${sdc:-none}" "$result"
 done
 
 # Macro hold slack after global routing and at sign-off, for runs with macros

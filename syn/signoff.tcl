@@ -2,12 +2,19 @@
 # signoff.tcl : routed timing at the slow and fast corners
 # ============================================================================
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# The routed design is timed against the shipped SDC, not against the SDC
+# that the flow wrote for its own steps, so that a layout made under older
+# constraints cannot pass on them. The report names the SDC by its checksum.
+set shipped_sdc $::env(SDC_FILE)
+file copy -force $shipped_sdc $::env(RESULTS_DIR)/atq_signoff.sdc
+load_design 6_final.odb atq_signoff.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
 set report [open $::env(REPORTS_DIR)/atq_signoff.rpt w]
 puts $report "routed [design_is_routed]"
+puts $report "sdc [lindex [exec md5sum $shipped_sdc] 0]"
 
 # ----------------------------------------------------------------------------
 # Worst slack per corner
@@ -31,8 +38,9 @@ atq_macro_hold_report routed $::env(REPORTS_DIR)/atq_macro_hold.rpt \
 # Port delays
 # ----------------------------------------------------------------------------
 # Every data port must keep a minimum and a maximum delay. They are read from
-# the written SDC, because the timer offers no query for them.
-set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
+# the SDC as the timer writes it back, because it offers no query for them.
+write_sdc -no_timestamp $::env(RESULTS_DIR)/atq_signoff_written.sdc
+set sdc [open $::env(RESULTS_DIR)/atq_signoff_written.sdc]
 foreach line [split [read $sdc] \n] {
   if {[regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{(.+)\}\]$} $line \
     -> direction bound names]} {
