@@ -563,11 +563,14 @@ owner.
    * - 21 to 24
      - atq_rsq
      - Failed cells, late cells (with good cells dropped ahead of the
-       window), gaps declared, eliminated copies (with stale copies behind
-       the expected number or already held).
+       window), gaps (every release that carries a gap, timed or after a
+       window move), eliminated copies (with stale copies behind the
+       expected number or already held).
    * - 25, 26
      - atq_rasm
-     - Packets discarded, readout CRC errors.
+     - Discards, readout CRC errors. RASM_DISC counts discard
+       actions: the open part of a packet at a gap, and each run of cells
+       discarded up to a last cell, a first cell or a gap, count once each.
    * - 27, 28
      - atq_rsq
      - Cells read from the egress RAM with a corrected word, and with an

@@ -155,9 +155,11 @@ asserted and during the initialization after it. Otherwise a transfer
 completes in the first cycle of its access phase, so an access takes two
 cycles. The exception is a read of a counter low word (9.2), which has
 three wait states and takes five cycles. ``pready`` is high only in the access
-phase. PSLVERR is raised, and the write has no effect, for an unmapped
-address, a write to a read-only register, a write with a strobe low, and a
-rejected value as listed in section 9.
+phase. PSLVERR is raised for any access to an unmapped address, and, with
+the write having no effect, for a write to a read-only register, a write
+with a strobe low, and a rejected value as listed in section 9. A write
+applies from the cycle after its access phase unless its register says
+otherwise.
 
 3 Reset
 =======
@@ -167,12 +169,18 @@ register field to its reset value. RAM contents are not reset and no RAM word
 is read before it is written, because every free list hands out never-used
 addresses first. The internal reset is released four cycles after ``rst_n``
 rises. ``tready`` and ``pready`` are low while ``rst_n`` is low and until the
-internal reset is released, and rise in the next cycle. An APB access whose
-setup phase falls in reset and that is held over it completes in that cycle,
-with the read data and PSLVERR of the last reset cycle. A read of a counter
-low word held over reset therefore returns zero and has no wait states. The
-first slot begins in the first cycle after the internal reset is released. A reset in
-mid-traffic discards every packet and cell in the switch.
+internal reset is released. They rise in the cycle after the fourth rising
+edge of ``clk`` that samples ``rst_n`` high, which is the first cycle of
+slot 0. An APB access whose setup phase falls in reset and that is held
+over it completes in that cycle, with the read data and PSLVERR of the last
+reset cycle. Such a write takes effect unless it completes with PSLVERR. A
+read of a counter low word held over reset therefore returns zero and has no
+wait states. A reset in mid-traffic discards every packet and
+cell in the switch.
+
+The port partners are reset with the switch. A packet on an egress port when
+``rst_n`` falls ends without ``tlast``, and an ingress takes its first beat
+after reset as the first beat of a packet.
 
 4 Cells
 =======
@@ -471,11 +479,12 @@ of the next slot.
 A TAU write is accepted only while SCHED_IDLE (CTRL bit 1) is set.
 SCHED_IDLE follows, one cycle later, the condition that SCHED_EN is clear,
 every replica count R is zero and at least N slot starts have passed since
-the last pick of any kind. A table keeps its counts until the first reserver
-clears it, at most N slots after its last pick, so with SCHED_IDLE set every
-table is empty and no pick is made until SCHED_EN is set again. A new ring
-step then moves no count to another target slot. Waiting a fixed time after
-SCHED_EN clears is not enough, because replica picks go on without SCHED_EN.
+the last pick of any kind. Reset counts as a pick. A table keeps its counts
+until the first reserver clears it, at most N slots after its last pick, so
+with SCHED_IDLE set every table is empty and no pick is made until SCHED_EN
+is set again. A new ring step then moves no count to another target slot.
+Waiting a fixed time after SCHED_EN clears is not enough, because replica
+picks go on without SCHED_EN.
 To change tau, software clears SCHED_EN, waits for SCHED_IDLE, writes TAU,
 reads it back and sets SCHED_EN.
 
@@ -1230,8 +1239,10 @@ Each flow has one reassembly context. A released cell must continue its
 context: a first cell opens a packet, the index must be one more than the
 previous cell's, and the last cell's bytes must bring the total to the
 packet length in the header. A packet that breaks a rule is discarded whole
-with its credits and counted in RASM_DISC. A complete packet is queued for
-transmission on its flow.
+with its credits. RASM_DISC counts discard actions: the open part of a packet
+at a gap, and each run of cells discarded up to a last cell, a first cell or
+a gap, count once each. A complete packet is queued for transmission on its
+flow.
 
 Every cell but the last must carry 64 bytes. A first cell that arrives while
 a packet is open discards the open packet and opens a new one. A cell that is
@@ -1273,6 +1284,8 @@ granted cell. A packet that is partly granted is kept and granted to its end,
 and the packets behind it are discarded. Discarded cells count in FLUSH_ING
 of the ingress. The flush completes, and its IN_FLUSH bit clears, when no
 queued packet without a granted cell remains from before the flush.
+Discarded cells are counted one per cycle, so FLUSH_ING can reach its final
+value up to one cycle per discarded cell after IN_FLUSH clears.
 
 An egress flush of e discards every cell for e in the switch. Packets for e
 are dropped at admission with reason 8. Every ingress discards its queued
@@ -1282,8 +1295,10 @@ e that arrive from the planes, the cells in its buffer and its reassembly
 contexts. A packet on the wire is cut short, and its next beat carries
 ``tlast`` and the error bit. Every discarded cell counts once, in the flush
 counter of the unit that discards it (FLUSH_ING or FLUSH_DC of the ingress,
-FLUSH_RSQ or FLUSH_RASM of egress e). Credit returns for e are ignored while
-the flush runs.
+FLUSH_RSQ or FLUSH_RASM of egress e). These counters also count one cell per
+cycle, so each can reach its final value up to one cycle per discarded cell
+after OUT_FLUSH clears. Credit returns for e are ignored while the flush
+runs.
 
 At the send slot of a protected cell of e whose first copy has been sent,
 its second copy is cancelled (7.5). A fetch of a new cell of e frees it even
@@ -1300,11 +1315,12 @@ the cut beat: 16 zero bytes with ``tkeep`` all ones, ``tlast``, the error bit,
 and the source and class of the packet in ``tuser``. The port then stays idle
 until the flush completes. The cut packet counts in TX_PKT of its class, and
 its cells whose last beat was not accepted count in FLUSH_RASM, as do the
-cells of the open contexts and queued packets. Every cell that arrives from a
-plane while the flush runs counts in FLUSH_RSQ, whether it passed its outlet
-check or not, and so does every cell held or on its way out of the
-resequencer. A cell of unknown identity still arms every flow (8.1), because
-it may belong to another egress.
+cells of the open contexts and queued packets. A cell counts in TX_CELLS
+when its last beat is accepted, and the cut beat belongs to no cell. Every
+cell that arrives from a plane while the flush runs counts in FLUSH_RSQ,
+whether it passed its outlet check or not, and so does every cell held or on
+its way out of the resequencer. A cell of unknown identity still arms every
+flow (8.1), because it may belong to another egress.
 
 The flush completes in three steps. It waits until no cell for e remains in
 any send schedule, either plane or the egress, and until no replica pick for
@@ -1570,7 +1586,8 @@ are listed in the microarchitecture document, section 3.9.
    * - 5
      - An egress RAM word was uncorrectable.
    * - 6
-     - A gap was declared at any egress.
+     - A release that carries a gap, timed or after a window move, was made
+       at any egress.
    * - 7
      - A readout CRC check failed at any egress.
    * - 8
