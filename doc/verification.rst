@@ -113,6 +113,25 @@ build that was killed), is counted as failed under its own name.
      - The Murphi models of section 7.
      - no
 
+A test that fails stays in the suite as a known issue, listed in
+``dv/top/known_failures.txt`` by its verdict name (for example
+``top8/twin_exhaust``) with its reason. Under that line, each failure line
+that the test prints is given as an extended regular expression on an
+indented line of its own. A pattern keeps the figure that its line prints
+(for example the latency of ``m_latency``), so a changed figure fails until
+the entry and its reason are brought up to date. The failure lines of a log
+are those that contain ``ERROR``, ``FAIL``, ``%Error``, ``%Fatal``,
+``Assertion failed`` or ``Aborting``, which takes in the testbench errors,
+the watchdog, the drain time-out, every assertion and every ``$error`` and
+``$fatal``. A listed test is reported as KNOWN, and not counted as failed,
+only when its log holds a ``TEST FAILED`` line, every failure line matches
+one of its patterns and every pattern matches a failure line. Any other
+failure of a listed test is a FAIL, and so is a run that ends by the
+wall-clock limit, by a crash or with any exit status other than 0. On the
+builds without coverage the testbench ends a failed test with ``$fatal``, so
+there the status 1 and the three simulator lines that follow the verdict
+line are taken as part of that verdict. A listed test that passes is a PASS.
+
 The unit builds and the 8-port build of the CI set carry Verilator line
 coverage, and the 8-port build also carries the cover points of
 ``dv/top/atq_tb_cover.sv``. Coverage therefore costs no build of its own.
@@ -124,10 +143,10 @@ hit when any instance, loop iteration or test reached it. Branches are the
 block, ``if``, ``else`` and ``case`` points. A unit is a folder under
 ``rtl/``. The report fails a unit below 90 percent of lines or of branches,
 a cover point of the test plan that was never hit, and a test that left no
-data. The functions listed in ``dv/coverage_exclude.txt`` are left out, each
-with its reason. A coverage verdict that is listed in
-``dv/top/known_failures.txt`` as ``coverage/<unit>`` is reported and not
-counted.
+data. The coverage build ends a failed test with ``$finish``, which writes
+its data file, so a listed test leaves one as well and a missing file is
+never excused. Coverage verdicts cannot be listed. The functions listed in
+``dv/coverage_exclude.txt`` are left out, each with its reason.
 
 A mutant row is applied by ``dv/mutants/apply.py`` to a copy of the tree,
 which is built and run with the row's test. The row's text is found with

@@ -20,21 +20,18 @@ coverage: | $(BUILD)
 	dv/scripts/summary.sh $(RESULTS) || status=1; \
 	exit $$status
 
-# Every test of the set must leave a data file, unless it is a listed known
-# failure. A unit below the limit, a cover point of the test plan never hit
-# or a missing file is a FAIL line in the results. The functions listed in
-# dv/coverage_exclude.txt are left out, each with its reason.
+# Every test of the set must leave a data file. The coverage build ends a
+# failed test with $finish, which writes the file, so a test that fails by
+# its listed check leaves one too. A unit below the limit, a cover point of
+# the test plan never hit or a missing file is a FAIL line in the results.
+# The functions listed in dv/coverage_exclude.txt are left out, each with
+# its reason.
 coverage-report: | $(BUILD)
 	@mkdir -p $(COV_DATA)
 	@status=0; \
 	for pair in $(COV_TESTS); do \
 	  name=$${pair%%:*}; file=$(COV_DATA)/$${pair#*:}.dat; \
-	  test -s $$file && continue; \
-	  if grep -q "^$$name[[:space:]]" dv/top/known_failures.txt 2>/dev/null; then \
-	    echo "coverage: no data from $$name, a known failure"; \
-	  else \
-	    echo "coverage: no data from $$name"; status=1; \
-	  fi; \
+	  test -s $$file || { echo "coverage: no data from $$name"; status=1; }; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "FAIL coverage/data" >> $(RESULTS); fi; \
 	python3 dv/scripts/coverage_summary.py --limit $(COV_LIMIT) --results $(RESULTS) \

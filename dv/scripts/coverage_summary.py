@@ -10,7 +10,6 @@ iteration or test reached it. A unit is a folder under rtl/.
 """
 import argparse
 import collections
-import pathlib
 import re
 import sys
 
@@ -92,7 +91,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--exclude", default="dv/coverage_exclude.txt")
-    parser.add_argument("--known", default="dv/top/known_failures.txt")
     parser.add_argument("--results", help="verdict lines are appended here")
     parser.add_argument("--uncovered", help="uncovered lines and branches are written here")
     parser.add_argument("data", nargs="+")
@@ -140,10 +138,6 @@ def main():
     if not units:
         errors.append("coverage: no RTL point in the data")
 
-    known = set()
-    if pathlib.Path(args.known).exists():
-        known = {text.split()[0] for text in open(args.known) if text.strip()}
-
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
@@ -189,7 +183,7 @@ def main():
     failed = False
     lines_out = []
     for name, good in verdicts:
-        verdict = "PASS" if good else ("KNOWN" if name in known else "FAIL")
+        verdict = "PASS" if good else "FAIL"
         failed |= verdict == "FAIL"
         lines_out.append(f"{verdict} {name}")
         if verdict != "PASS":
