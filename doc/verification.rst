@@ -462,7 +462,8 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - both planes in one slot; wait on a full inlet
    * - Contention and aging
      - atq_se unit test against the model
-     - aging win; full tie; each role pairing
+     - aging win; full tie; each role pairing; AGING lowered below the
+       count of a waiting offer
    * - Outlet check and gap recovery
      - top-level error-injection test, late_window, forced_stream,
        forced_dr26, late_cell; atq_rsq unit test
@@ -588,7 +589,9 @@ with seed 1.
      - resequencing, gaps, window, wrap, 14 directed cases
      - passes
    * - se
-     - switch element against ``ref_se_decide`` each slot
+     - switch element against ``ref_se_decide`` each slot, one AGING write
+       per segment while cells wait, and AGING lowered from 20 to 1 to 6
+       after a waiting replica has lost 10 decisions
      - passes
    * - rsv
      - scheduler against the ``ref_rsv_*`` tables each pick
@@ -731,9 +734,11 @@ scheduler credit proofs ran under ``make JOBS=2 formal`` on commit 02c4abc.
 The other proofs were run one at a time from the same sby files on commit
 8b0325b, which adds the registered one-hot release pick of atq_rsq and the
 slot-position copies of atq_se and leaves the scheduler RTL unchanged. The
-element proofs and the two M42 proofs were run later from
-``formal/Makefile``, two at a time, on the RTL of commit 134f10a at a load
-average near 20. The two M28 proofs were run from ``formal/Makefile``, two
+two M42 proofs were run later from ``formal/Makefile``, two at a time, on
+the RTL of commit 134f10a at a load average near 20. The element proofs
+were run last from ``formal/Makefile``, two at a time, with the free aging
+limit on the RTL of commit 583b29e at a load average near 17. The two M28
+proofs were run from ``formal/Makefile``, two
 at a time, on the RTL of commit c4504e6 at a load average near 13, and
 equiv_M42 and equiv_M42_strength were run again in the same way on that RTL
 at a load average near 28, where they passed in 162 and 105 processor
@@ -754,16 +759,16 @@ proofs take about 1,650.
      - Result
      - Processor time, s
    * - se_inner, se_last
-     - One switch element, inner and last stage, any aging limit. No
-       cell is lost, a lag drop being the only other exit, and each drop
-       frees exactly its own place. A queue holds at most four cells, a
-       header enters and leaves only with a place, valid is held for the
-       whole slot, and the upstream credit never exceeds the queue depth.
-       Every offered cell obeys the wait bound given below.
+     - One switch element, inner and last stage, any aging limit, changed
+       in any cycle. No cell is lost, a lag drop being the only other exit,
+       and each drop frees exactly its own place. A queue holds at most four
+       cells, a header enters and leaves only with a place, valid is held
+       for the whole slot, and the upstream credit never exceeds the queue
+       depth. Every offered cell obeys the wait bound given below.
      - prove, 8
      - smtbmc yices
      - pass
-     - 7, 15
+     - 7, 5
    * - plane_count
      - One plane with free routes, contention counters, pair flags, payload
        and sidebands. The cells counted in at the inlets, less those counted
@@ -851,14 +856,29 @@ proofs take about 1,650.
      - pass (not equivalent)
      - 33
 
-An offered cell whose output has space at a slot end loses at most
-max(AGING, 1) such decisions and wins the next one. With space at every slot
-end it therefore leaves the element within max(AGING, 1) + 1 slots. This is
-the wait bound of the switch element. The element proofs hold it for every
-aging limit from 0 to 255, held from the first cycle after reset, by
-k-induction at depth 8. Their invariants tie the wait count of every offer
-to the contention counter of its cell, so the induction does not depend on
-the value of the limit.
+An offered cell loses a decision in which its output has space only while
+its count of such losses is below max(AGING, 1) of that decision, because a
+count that has reached AGING wins at step 1 against a rival whose counter is
+zero. Under a held AGING a cell therefore loses at most max(AGING, 1) such
+decisions and wins the next one, and with space at every slot end it leaves
+the element within max(AGING, 1) + 1 slots. This is the wait bound of the
+switch element. AGING can be written while cells wait. A count reached
+under a larger value stays legal after a lowering, and the cell then wins
+its next decision with space, so a wait is bounded by the largest AGING in
+force during it. The element proofs, ``atq_formal_se_chk`` and
+``atq_se_wait_chk`` hold the losses of every offer to max(AGING, 1) of the
+decision that made the last of them.
+
+The element proofs take the aging limit free, from 0 to 255. Their stated
+assumption is that a nonzero limit changes only to another nonzero value,
+in any cycle, and that a zero limit is held from the first cycle after
+reset, because the AGING register rejects zero. The simulation checkers
+rest on the same assumption. The proofs close by k-induction at depth 8.
+Their invariants tie the wait count of every offer to the contention
+counter of its cell, so the induction does not depend on the value of the
+limit. A copy of the inner harness that takes the bound from the limit of
+the current cycle fails a search from reset at cycle 12, where the limit is
+lowered below the count of a waiting offer.
 
 The switch element, each of its queues and each place of a queue keep their
 own one-hot copy of the slot phase, and a plane keeps one registered copy per
@@ -1005,7 +1025,7 @@ Delivery exactly once and in order for each flow is shown by the top-level
 tests against the reference model. The resequencer proofs cover its
 no-repeat part to depth 20 and the use of its cell RAM without bound. The
 element proofs cover the wait bound of a cell in a switch element for every
-aging limit, without bound.
+aging limit and every change between nonzero limits, without bound.
 
 7 Murphi models
 ===============

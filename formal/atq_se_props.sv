@@ -149,10 +149,14 @@ module atq_se_props #(
 
   always @(posedge clk) aging_reg <= aging;
 
-  // Any aging limit, held from the first cycle after reset
+  // Any aging limit. A nonzero limit may change to any other nonzero value in
+  // any cycle, as AGING writes do. Zero is held from the first cycle after
+  // reset, because the AGING register rejects it and the element never sees a
+  // change to or from zero.
   always @* begin
     assume (rst == !started_reg);
-    if (started_reg) assume (aging == aging_reg);
+    if (started_reg)
+      assume (aging == aging_reg || (aging != {AGE_W{1'b0}} && aging_reg != {AGE_W{1'b0}}));
   end
 
   // --------------------------------------------------------------------------
@@ -188,33 +192,42 @@ module atq_se_props #(
   // --------------------------------------------------------------------------
   // Wait per offer
   // --------------------------------------------------------------------------
-  // Losses of the offered cell in decisions where its output had space. An
-  // offered cell loses at most max(aging, 1) of them and wins the next, so with
-  // space at every slot end it leaves within max(aging, 1) + 1 slots.
+  // Losses of the offered cell in decisions where its output had space. Each
+  // loss is held to max(aging, 1) of the decision that made it, kept in the
+  // limit of the offer. Under a held limit an offered cell therefore loses at
+  // most max(aging, 1) decisions and wins the next, and a lowered limit at or
+  // below its count makes it win the next decision with space.
   wire [3:0] taken = {u_se.queue_send[1], u_se.queue_send[0]};
   wire [3:0] dropped = u_se.lag_drop;
   wire [1:0] has_space = u_se.has_space;
 
   localparam WAIT_W = AGE_W + 1;
 
-  wire [WAIT_W-1:0] wait_bound = (aging == {AGE_W{1'b0}}) ? 1 : {1'b0, aging};
+  wire [WAIT_W-1:0] limit = (aging == {AGE_W{1'b0}}) ? 1 : {1'b0, aging};
 
   genvar offer;
   generate
     for (offer = 0; offer < 4; offer = offer + 1) begin : g_wait
       reg [WAIT_W-1:0] wait_reg;
+      reg [WAIT_W-1:0] limit_reg;
 
       always @(posedge clk) begin
         if (rst) begin
-          wait_reg <= {WAIT_W{1'b0}};
+          wait_reg  <= {WAIT_W{1'b0}};
+          limit_reg <= 1;
         end else if (slot_end) begin
-          if (!offer_valid[offer] || taken[offer] || dropped[offer]) wait_reg <= {WAIT_W{1'b0}};
-          else if (has_space[offer%2]) wait_reg <= wait_reg + 1'b1;
+          if (!offer_valid[offer] || taken[offer] || dropped[offer]) begin
+            wait_reg  <= {WAIT_W{1'b0}};
+            limit_reg <= 1;
+          end else if (has_space[offer%2]) begin
+            wait_reg  <= wait_reg + 1'b1;
+            limit_reg <= limit;
+          end
         end
       end
 
       a_wait_bound :
-      assert property (@(posedge clk) rst || wait_reg <= wait_bound);
+      assert property (@(posedge clk) rst || wait_reg <= limit_reg);
     end
   endgenerate
 
@@ -380,12 +393,14 @@ module atq_se_props #(
       wire              offer1 = oldest_valid[2+side];
       wire [WAIT_W-1:0] wait0 = g_wait[side].wait_reg;
       wire [WAIT_W-1:0] wait1 = g_wait[2+side].wait_reg;
+      wire [WAIT_W-1:0] limit0 = g_wait[side].limit_reg;
+      wire [WAIT_W-1:0] limit1 = g_wait[2+side].limit_reg;
       wire [       2:0] down = downstream_reg[side*3+:3];
 
       assign output_ok[side] =
           (!out_valid[side] || send_valid[out_queue[side]*2+side]) &&
-          (!offer0 || ({1'b0, count0} == wait0 && wait0 <= wait_bound)) &&
-          (!offer1 || ({1'b0, count1} == wait1 && wait1 <= wait_bound)) &&
+          (!offer0 || ({1'b0, count0} == wait0 && wait0 <= limit0)) &&
+          (!offer1 || ({1'b0, count1} == wait1 && wait1 <= limit1)) &&
           (offer0 || wait0 == {WAIT_W{1'b0}}) &&
           (offer1 || wait1 == {WAIT_W{1'b0}}) &&
           !(offer0 && offer1 && count0 != {AGE_W{1'b0}} && count1 != {AGE_W{1'b0}}) &&

@@ -195,23 +195,40 @@ module atq_formal_se_chk #(
   // --------------------------------------------------------------------------
   // Wait per offer
   // --------------------------------------------------------------------------
-  // Losses of an offer in decisions where its output had space
-  wire [AGE_W:0] wait_bound = (cfg_aging == '0) ? 1 : {1'b0, cfg_aging};
+  // Losses of an offer in decisions where its output had space, held to
+  // max(AGING, 1) of the decision that made the last of them. AGING can
+  // change during a wait, and a count reached under a larger value wins the
+  // next decision at step 1.
+  wire [AGE_W:0] limit = (cfg_aging == '0) ? 1 : {1'b0, cfg_aging};
 
   for (genvar offer = 0; offer < 4; offer++) begin : g_wait
     logic [AGE_W:0] wait_reg;
+    logic [AGE_W:0] limit_reg;
 
     always_ff @(posedge clk) begin
-      if (rst) wait_reg <= '0;
-      else if (slot_end) begin
-        if (!se_offer_valid[offer] || taken[offer] || lag_drop[offer]) wait_reg <= '0;
-        else if (has_space[offer%2]) wait_reg <= wait_reg + 1'b1;
+      if (rst) begin
+        wait_reg  <= '0;
+        limit_reg <= 1;
+      end else if (slot_end) begin
+        if (!se_offer_valid[offer] || taken[offer] || lag_drop[offer]) begin
+          wait_reg  <= '0;
+          limit_reg <= 1;
+        end else if (has_space[offer%2]) begin
+          wait_reg  <= wait_reg + 1'b1;
+          limit_reg <= limit;
+        end
       end
     end
 
     a_wait_bound :
-    assert property (@(posedge clk) disable iff (rst) wait_reg <= wait_bound)
-    else $error("offer %0d lost %0d decisions with space", offer, wait_reg);
+    assert property (@(posedge clk) disable iff (rst) wait_reg <= limit_reg)
+    else
+      $error(
+          "offer %0d lost %0d decisions with space, limit %0d at the last",
+          offer,
+          wait_reg,
+          limit_reg
+      );
   end
 
 endmodule

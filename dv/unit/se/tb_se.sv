@@ -18,6 +18,7 @@ module tb_se;
   localparam int DRAIN = 60;
   localparam int WATCHDOG = 60000;
   localparam int MAX_ERR = 12;
+  localparam int CASE_LOSSES = 10;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -125,6 +126,7 @@ module tb_se;
     int           count;
     int           losses;
     int           waits;
+    int           aging_max;
     int           arrival;
     bit           paired;
     int           pair;
@@ -132,7 +134,16 @@ module tb_se;
     int           role;
     int           twin_pos;
     bit           twin_lost;
+    bit           held;
   } cell_t;
+
+  // Cell kinds of the AGING case
+  localparam int KIND_RANDOM = 0;
+  localparam int KIND_SINGLE = 1;
+  localparam int KIND_REPLICA = 2;
+
+  int force_kind[2] = '{KIND_RANDOM, KIND_RANDOM};
+  int case_send [2] = '{0, 0};
 
   function automatic void arrive_role(ref cell_t item);
     automatic int role = ref_se_role_next(item.role, STAGE, item.twin_pos);
@@ -154,6 +165,9 @@ module tb_se;
     int            cls = draw(4);
     int            dest = draw(16);
 
+    // Cells of the AGING case all go to output 0
+    if (force_kind[input_port] != KIND_RANDOM) dest = dest & ~(1 << ROUTE);
+
     item.id        = id;
     item.dest      = dest;
     item.flow      = (src << 8) | (dest << 4) | cls;
@@ -165,6 +179,7 @@ module tb_se;
     item.waits     = 0;
     item.sb_bad    = 1'b0;
     item.twin_lost = 1'b0;
+    item.held      = 1'b0;
     item.role      = REF_ROLE_SINGLE;
     item.twin_pos  = 0;
     if (item.paired) begin
@@ -174,6 +189,17 @@ module tb_se;
       item.role     = 1 + draw(2);
       if (draw(4) == 0) item.twin_pos = STAGES;
       arrive_role(item);
+    end
+
+    // Forced kinds of the AGING case. The replica's twin stays one stage
+    // ahead, so that the replica loses to every single until it is aged.
+    if (force_kind[input_port] == KIND_SINGLE) begin
+      item.paired = 1'b0;
+    end else if (force_kind[input_port] == KIND_REPLICA) begin
+      item.paired   = 1'b1;
+      item.role     = REF_ROLE_REPLICA;
+      item.twin_pos = STAGE + 1;
+      item.held     = 1'b1;
     end
     header[`ATQ_HDR_DEST]   = 4'(dest);
     header[`ATQ_HDR_SRC]    = 4'(src);
@@ -240,6 +266,8 @@ module tb_se;
   int    aged_over_role = 0;
   int    moves = 0;
   int    stall_out = -1;
+  int    case_losses = 0;
+  bit    case_done = 1'b0;
   int    load = 80;
   bit    traffic_on = 1'b0;
 
@@ -386,6 +414,14 @@ module tb_se;
 
   task automatic decide();
     int gone[2][$];
+
+    // Largest AGING in force while each cell waits, for its wait bound
+    for (int j = 0; j < 2; j++) begin
+      foreach (queue_q[j][n]) begin
+        if (int'(cfg_aging) > queue_q[j][n].aging_max) queue_q[j][n].aging_max = int'(cfg_aging);
+      end
+    end
+
     for (int o = 0; o < 2; o++) begin
       automatic int k0 = o;
       automatic int k1 = 2 + o;
@@ -463,7 +499,11 @@ module tb_se;
         tie_winner[o] = 1 - winner;
       end
       next_out[o] = queue_q[winner][offer_cell[(winner!=0)?k1 : k0]];
-      next_on[o]  = 1'b1;
+      if (next_out[o].held) begin
+        case_losses = next_out[o].losses;
+        case_done   = 1'b1;
+      end
+      next_on[o] = 1'b1;
       down_credits[o]--;
       gone[winner].push_back(offer_cell[(winner!=0)?k1 : k0]);
     end
@@ -479,7 +519,7 @@ module tb_se;
       for (int n = 0; n < queue_q[j].size(); n++) begin
         if (down_credits[queue_q[j][n].out] > 0 || next_on[queue_q[j][n].out]) begin
           queue_q[j][n].waits++;
-          if (queue_q[j][n].waits > DEPTH * (int'(cfg_aging) + 1) + 1) begin
+          if (queue_q[j][n].waits > DEPTH * (queue_q[j][n].aging_max + 1) + 1) begin
             fail($sformatf(
                  "cell %0d waited %0d decisions with space", queue_q[j][n].id, queue_q[j][n].waits
                  ));
@@ -502,12 +542,20 @@ module tb_se;
     automatic logic [             3:0] lag_next = '0;
     for (int j = 0; j < 2; j++) begin
       if (phase == 0) begin
+        automatic bit send_now = 1'b0;
+        if (case_send[j] != 0) send_now = up_credits[j] > 0;
+        else if (traffic_on && up_credits[j] > 0) send_now = draw(100) < load;
         sending_on[j] = 1'b0;
-        if (traffic_on && up_credits[j] > 0 && draw(100) < load) begin
+        if (send_now) begin
           automatic int flip = draw(100);
           sending[j] = make_cell(j, next_id);
           next_id++;
-          sending[j].arrival = slot;
+          sending[j].arrival   = slot;
+          sending[j].aging_max = int'(cfg_aging);
+          if (case_send[j] != 0) begin
+            case_send[j]--;
+            flip = 100;
+          end
           if (flip < 4) begin
             // One flipped sideband bit is corrected and forwarded clean
             automatic int b0 = draw(SB_W);
@@ -554,7 +602,7 @@ module tb_se;
       for (int j = 0; j < 2; j++) begin
         foreach (queue_q[j][n]) begin
           automatic int role;
-          if (!queue_q[j][n].paired || queue_q[j][n].twin_lost) continue;
+          if (!queue_q[j][n].paired || queue_q[j][n].twin_lost || queue_q[j][n].held) continue;
           if (queue_q[j][n].twin_pos < STAGES && draw(4) == 0) queue_q[j][n].twin_pos++;
           if (draw(300) == 0) begin
             queue_q[j][n].twin_lost = 1'b1;
@@ -614,8 +662,11 @@ module tb_se;
     cycle++;
     phase = (phase + 1) % `ATQ_SLOT_CYCLES;
     if (phase == 0) slot++;
-    // New aging limit and load only while the element is empty
+    // New load and twin settings only while the element is empty, and one
+    // more AGING write halfway through, while cells wait
     if (phase == 1 && slot % SEGMENT == SEGMENT - DRAIN) traffic_on = 1'b0;
+    if (phase == 1 && slot % SEGMENT == SEGMENT / 2 && slot < SLOTS)
+      cfg_aging <= `ATQ_AGE_W'(1 + draw(6));
     if (phase == 1 && slot % SEGMENT == 0 && slot < SLOTS) begin
       if (queue_q[0].size() + queue_q[1].size() != 0) fail("element not drained");
       cfg_aging <= `ATQ_AGE_W'(2 + draw(4));
@@ -632,6 +683,49 @@ module tb_se;
     slot_phase <= 3'(phase);
     slot_start <= phase == 0;
     drive_inputs();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // AGING lowered during a wait
+  // --------------------------------------------------------------------------
+  // Input 0 keeps output 0 busy with singles while a replica from input 1
+  // loses to them under AGING 20. Once the replica has lost CASE_LOSSES
+  // decisions, AGING is lowered to 1 to 6, below its count, so it must win
+  // the next decision with space at step 1.
+  task automatic aging_case();
+    automatic int start = slot;
+    automatic bit lowered = 1'b0;
+
+    cfg_aging <= `ATQ_AGE_W'(20);
+    force_kind   = '{KIND_SINGLE, KIND_REPLICA};
+    case_send[0] = 1000;
+    while (!case_done && slot < start + 200) begin
+      @(posedge clk);
+      cycle_step();
+      if (slot == start + 3 && phase == 1) case_send[1] = 1;
+      if (!lowered && queue_q[1].size() != 0 && queue_q[1][0].losses >= CASE_LOSSES) begin
+        automatic int lower = 1 + draw(6);
+        cfg_aging <= `ATQ_AGE_W'(lower);
+        lowered = 1'b1;
+        $display("AGING case: AGING 20 lowered to %0d in slot %0d after %0d losses", lower, slot,
+                 queue_q[1][0].losses);
+      end
+    end
+
+    case_send  = '{0, 0};
+    force_kind = '{KIND_RANDOM, KIND_RANDOM};
+    while (slot < start + 300) begin
+      @(posedge clk);
+      cycle_step();
+    end
+    if (!case_done || case_losses != CASE_LOSSES) begin
+      fail($sformatf(
+           "AGING case: replica sent %0b after %0d losses, expected after %0d",
+           case_done,
+           case_losses,
+           CASE_LOSSES
+           ));
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -679,6 +773,7 @@ module tb_se;
       @(posedge clk);
       cycle_step();
     end
+    aging_case();
 
     // Final accounting
     if (queue_q[0].size() + queue_q[1].size() != 0) fail("cells left in the testbench queues");
