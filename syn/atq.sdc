@@ -49,6 +49,81 @@ set_output_delay -clock clk -reference_pin $reference -max [expr {$period - $sen
 set_output_delay -clock clk -reference_pin $reference -min [expr {$hold_uncertainty - $hold_arrival}] \
   $output_ports
 
+# ----------------------------------------------------------------------------
+# Interfaces with a late sender
+# ----------------------------------------------------------------------------
+# These outputs come from a RAM macro or from an input of the same cycle, so
+# they cannot meet the sender budget. Each row states when the sender drives
+# the port, in ns after the clock. The receiver sees it one wire budget
+# later, and both ends are checked against the row in their own runs. An
+# empty receiver is a port of the switch.
+set late_interfaces {
+  atq_egs   {rsq_credit_ready}                   atq_rsq   {rsq_credit_ready}                   6.0
+  atq_egs   {credit_valid}                       atq_rsv   {credit_valid}                       6.0
+  atq_egs   {rasm_credit_ready}                  atq_rasm  {rasm_credit_ready}                  6.0
+  atq_egs   {sel_valid beat_ready}               atq_rasm  {sel_valid beat_ready}               4.5
+  atq_egs   {egr_flush_idle}                     atq_flush {egr_flush_idle}                     4.5
+  atq_rasm  {beat_data beat_keep beat_err beat_last beat_cell_end beat_src beat_class}
+                                                 atq_egs   {beat_data beat_keep beat_err beat_last beat_cell_end beat_src beat_class}
+                                                                                                7.5
+  atq_rasm  {sel_ready beat_valid}               atq_egs   {sel_ready beat_valid}               4.5
+  atq_rasm  {free_valid free_addr}               atq_rsq   {free_valid free_addr}               8.5
+  atq_rsq   {rel_valid gap_valid}                atq_rasm  {rel_valid gap_valid}                4.5
+  atq_rsq   {rsq_credit_valid}                   atq_egs   {rsq_credit_valid}                   4.5
+  atq_rsq   {rel_first rel_last rel_index rel_bytes rel_pkt_len}
+                                                 atq_rasm  {rel_first rel_last rel_index rel_bytes rel_pkt_len}
+                                                                                                8.5
+  atq_flush {flush_restore_early}                atq_rsv   {flush_restore_early}                7.5
+  atq_flush {flush_restore_early}                atq_rsq   {flush_restore_early}                7.5
+  atq_csr   {flush_req}                          atq_flush {flush_req}                          7.5
+  atq_csr   {s_apb_pready s_apb_pslverr}         {}        {}                                   4.0
+  atq_ing   {s_axis_tready}                      {}        {}                                   6.5
+  atq_ing   {voq_pending}                        atq_rsv   {voq_pending}                        4.0
+  atq_dc    {tw_take_valid}                      atq_twin  {tw_take_valid}                      7.5
+  atq_dc    {tw_take_dest tw_take_seq}           atq_twin  {tw_take_dest tw_take_seq}           8.5
+  atq_dc    {tw_query_pair}                      atq_twin  {tw_query_pair}                      7.0
+  atq_dc    {tw_sent_valid tw_sent_second}       atq_twin  {tw_sent_valid tw_sent_second}       5.0
+  atq_dc    {fetch_valid fetch_mode}             atq_ing   {fetch_valid fetch_mode}             8.0
+  atq_dc    {fetch_voq}                          atq_ing   {fetch_voq}                          5.0
+  atq_dc    {sched_pop}                          atq_rsv   {sched_pop}                          8.0
+  atq_dc    {m_p0_valid m_p1_valid}              atq_plane {s_valid}                            5.0
+  atq_twin  {tw_query_passed tw_query_failed}    atq_dc    {tw_query_passed tw_query_failed}    9.5
+  atq_twin  {tw_free_pair}                       atq_dc    {tw_free_pair}                       3.0
+  atq_plane {sb_unc_count}                       atq_csr   {sb_unc_count}                       9.0
+  atq_plane {sb_cor_count}                       atq_csr   {sb_cor_count}                       8.0
+  atq_plane {plane_empty}                        atq_pmon  {plane_empty}                        7.0
+  atq_plane {plane_empty}                        atq_csr   {plane_empty}                        7.0
+  atq_plane {tw_offer_paired tw_offer_id}        atq_twin  {p0_tw_offer_paired p0_tw_offer_id p1_tw_offer_paired p1_tw_offer_id}
+                                                                                                6.5
+  atq_plane {tw_move_valid tw_move_id}           atq_twin  {p0_tw_move_valid p0_tw_move_id p1_tw_move_valid p1_tw_move_id}
+                                                                                                3.5
+  atq_plane {m_data m_sb}                        atq_pmon  {s_p0_data s_p0_sb s_p1_data s_p1_sb} 3.0
+  atq_plane {m_data m_sb}                        atq_rsq   {s_p0_data s_p0_sb s_p1_data s_p1_sb} 3.0
+}
+
+proc atq_ports { names } {
+  set ports {}
+  foreach name $names {
+    set ports [concat $ports [get_ports -quiet $name] [get_ports -quiet "$name\\\[*\\\]"]]
+  }
+  return $ports
+}
+
+set design ""
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+}
+foreach {sender outputs receiver inputs ready} $late_interfaces {
+  if {$design eq $sender} {
+    set_output_delay -clock clk -reference_pin $reference -max [expr {$period - $ready}] \
+      [atq_ports $outputs]
+  }
+  if {$design eq $receiver} {
+    set_input_delay -clock clk -reference_pin $reference -max [expr {$ready + $wire_budget}] \
+      [atq_ports $inputs]
+  }
+}
+
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $input_ports
 set_load 0.010 $output_ports
 
