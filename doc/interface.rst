@@ -868,7 +868,7 @@ leaves its plane before the timer can release its record.
 Each element corrects the sideband at its inputs and forwards the corrected
 codeword. An uncorrectable sideband is forwarded unchanged and the element
 routes that cell on the header's destination. Corrections and uncorrectable
-words are counted in SB_COR and SB_UNC at the header beat.
+words are counted in SB_COR and SB_UNC in the cycle after the header beat.
 
 7.3 Outlet checks
 -----------------

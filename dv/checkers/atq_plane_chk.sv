@@ -139,9 +139,13 @@ module atq_plane_chk #(
   assert property (@(posedge clk) disable iff (rst)
       32'(sb_cor_count) + 32'(sb_unc_count) <= 32'(N_PORTS * STAGES));
 
-  a_sb_counts_at_header :
+  logic header_reg;
+
+  always_ff @(posedge clk) header_reg <= !rst && slot_start;
+
+  a_sb_counts_after_header :
   assert property (@(posedge clk) disable iff (rst)
-      !slot_start |-> sb_cor_count == 8'd0 && sb_unc_count == 8'd0);
+      !header_reg |-> sb_cor_count == 8'd0 && sb_unc_count == 8'd0);
 
 endmodule
 

@@ -26,8 +26,8 @@ module atq_plane #(
 
     input  wire [`ATQ_AGE_W-1:0] cfg_aging,
     output wire                  plane_empty,
-    output reg  [           7:0] sb_cor_count,
-    output reg  [           7:0] sb_unc_count,
+    output wire [           7:0] sb_cor_count,
+    output wire [           7:0] sb_unc_count,
 
     // Twin lookups, moves and drops, four offers and two outputs per element
     output wire [             SE_COUNT*4-1:0] tw_offer_paired,
@@ -190,17 +190,37 @@ module atq_plane #(
   // --------------------------------------------------------------------------
   // Sideband event counts
   // --------------------------------------------------------------------------
-  integer bit_index;
+  // The counts leave from registers, one cycle after the header beat, because
+  // the inlet valids reach this sum late in the cycle and the counter sum in
+  // atq_csr follows it.
+  integer       bit_index;
+  reg     [7:0] sb_cor_next;
+  reg     [7:0] sb_unc_next;
+  reg     [7:0] sb_cor_reg;
+  reg     [7:0] sb_unc_reg;
 
   always @* begin
-    sb_cor_count = 8'd0;
-    sb_unc_count = 8'd0;
+    sb_cor_next = 8'd0;
+    sb_unc_next = 8'd0;
     for (bit_index = 0; bit_index < SE_COUNT * 2; bit_index = bit_index + 1) begin
-      sb_cor_count = sb_cor_count + {7'd0, se_sb_cor[bit_index]};
-      sb_unc_count = sb_unc_count + {7'd0, se_sb_unc[bit_index]};
+      sb_cor_next = sb_cor_next + {7'd0, se_sb_cor[bit_index]};
+      sb_unc_next = sb_unc_next + {7'd0, se_sb_unc[bit_index]};
     end
   end
 
-  assign plane_empty = &se_empty;
+  always @(posedge clk) begin
+    if (rst) begin
+      sb_cor_reg <= 8'd0;
+      sb_unc_reg <= 8'd0;
+    end else begin
+      sb_cor_reg <= sb_cor_next;
+      sb_unc_reg <= sb_unc_next;
+    end
+  end
+
+  assign sb_cor_count = sb_cor_reg;
+  assign sb_unc_count = sb_unc_reg;
+
+  assign plane_empty  = &se_empty;
 
 endmodule
