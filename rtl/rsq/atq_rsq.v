@@ -220,6 +220,7 @@ module atq_rsq #(
   wire [FLOW_W-1:0] rel_flow;
   wire [WIN_W-1:0] rel_pos;
   wire rel_gap;
+  wire gap_alone;
   wire place_valid;
   wire [FLOW_W-1:0] place_flow;
   wire [WIN_W-1:0] place_pos;
@@ -263,6 +264,7 @@ module atq_rsq #(
       .rel_flow           (rel_flow),
       .rel_pos            (rel_pos),
       .rel_gap            (rel_gap),
+      .gap_alone          (gap_alone),
       .place_valid        (place_valid),
       .place_flow         (place_flow),
       .place_pos          (place_pos),
@@ -394,6 +396,7 @@ module atq_rsq #(
       .rel_flow    (rel_flow),
       .rel_pos     (rel_pos),
       .rel_gap     (rel_gap),
+      .gap_alone   (gap_alone),
       .place_valid (place_valid),
       .place_flow  (place_flow),
       .place_pos   (place_pos),
@@ -493,11 +496,13 @@ module atq_rsq #(
                                           + {{(FLUSH_PEND_W - 1) {1'b0}}, disc_push}
                                           - {{(FLUSH_PEND_W - 1) {1'b0}}, flush_event};
 
+  // A gap alone skips no sequence number, so only a release that carries a
+  // gap counts as a declared gap.
   always @* begin
     ev_next                      = {`ATQ_EV_W{1'b0}};
     ev_next[`ATQ_EV_RSQ_FAILED]  = arr_failed;
     ev_next[`ATQ_EV_RSQ_LATE]    = dropped;
-    ev_next[`ATQ_EV_RSQ_GAP]     = gap_valid;
+    ev_next[`ATQ_EV_RSQ_GAP]     = gap_valid && rel_valid;
     ev_next[`ATQ_EV_RSQ_ELIM]    = elim_any;
     ev_next[`ATQ_EV_EGR_ECC_COR] = rd_cor;
     ev_next[`ATQ_EV_EGR_ECC_UNC] = rd_unc;

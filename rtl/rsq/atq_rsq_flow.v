@@ -39,6 +39,7 @@ module atq_rsq_flow #(
     output wire [     FLOW_W-1:0] rel_flow,
     output wire [      WIN_W-1:0] rel_pos,
     output wire                   rel_gap,
+    output wire                   gap_alone,
     output wire                   place_valid,
     output wire [     FLOW_W-1:0] place_flow,
     output wire [      WIN_W-1:0] place_pos,
@@ -475,6 +476,11 @@ module atq_rsq_flow #(
                    || (place_reg && (place_pos_reg == force_target_reg[WIN_W-1:0]));
   wire rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced && !flush_active;
 
+  // A pending flow with nothing held sends its gap alone, so that reassembly
+  // discards the open packet and returns its credits. The next cell of the
+  // flow may need exactly those credits to be sent.
+  assign gap_alone = rel_idle_pend;
+
   // The hard block keeps a release off the flow of the cell handled in the
   // same cycle. The mask of a move still leaves out such a release, so that
   // the place proof holds without modelling the block.
@@ -529,17 +535,14 @@ module atq_rsq_flow #(
   // cycles after the gap age is reached. The flow is kept one-hot.
   reg     [SEQ_W-1:0] scan_start;
   reg                 scan_run;
-  reg                 scan_held;
   integer             scan_index;
 
   always @* begin
     scan_start = {SEQ_W{1'b0}};
     scan_run   = 1'b0;
-    scan_held  = 1'b0;
     for (scan_index = 0; scan_index < FLOWS; scan_index = scan_index + 1) begin
       scan_start = scan_start | ({SEQ_W{scan_sel_reg[scan_index]}} & start_reg[scan_index]);
       scan_run   = scan_run || (scan_sel_reg[scan_index] && (timer_reg[scan_index] == T_RUN));
-      scan_held  = scan_held || (scan_sel_reg[scan_index] && held_any[scan_index]);
     end
   end
 
@@ -586,10 +589,11 @@ module atq_rsq_flow #(
       ready_next[step_flow_reg] = step_more_reg;
     end
 
-    // Expiry found by the scan
+    // Expiry found by the scan. The flow is pending whether it holds a cell
+    // or not, so that its pick also sends a gap alone when nothing is held.
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
       if (scan_expired && scan_sel_reg[flow]) begin
-        timer_next[flow] = scan_held ? T_PEND : T_WAIT;
+        timer_next[flow] = T_PEND;
       end
     end
 

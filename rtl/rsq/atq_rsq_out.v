@@ -25,6 +25,7 @@ module atq_rsq_out #(
     input  wire [      FLOW_W-1:0] rel_flow,
     input  wire [       WIN_W-1:0] rel_pos,
     input  wire                    rel_gap,
+    input  wire                    gap_alone,
     input  wire                    place_valid,
     input  wire [      FLOW_W-1:0] place_flow,
     input  wire [       WIN_W-1:0] place_pos,
@@ -110,13 +111,17 @@ module atq_rsq_out #(
   // ==========================================================================
   // A cell still in the pipeline when a flush starts is discarded at the end
   // of it like the held cells, so nothing is released after the flush rises.
+  // A gap alone takes the step of its flow and follows the pipeline
+  // without a cell, so that it keeps its place among the releases.
   reg              read_disc_reg;
   reg [FLOW_W-1:0] read_flow_reg;
   reg              read_gap_reg;
+  reg              read_alone_reg;
   reg              out_valid_reg;
   reg              out_disc_reg;
   reg [FLOW_W-1:0] out_flow_reg;
   reg              out_gap_reg;
+  reg              out_alone_reg;
   reg [ADDR_W-1:0] out_addr_reg;
 
   always @(posedge clk) begin
@@ -125,20 +130,24 @@ module atq_rsq_out #(
       read_disc_reg  <= 1'b0;
       read_flow_reg  <= {FLOW_W{1'b0}};
       read_gap_reg   <= 1'b0;
+      read_alone_reg <= 1'b0;
       out_valid_reg  <= 1'b0;
       out_disc_reg   <= 1'b0;
       out_flow_reg   <= {FLOW_W{1'b0}};
       out_gap_reg    <= 1'b0;
+      out_alone_reg  <= 1'b0;
       out_addr_reg   <= {ADDR_W{1'b0}};
     end else begin
       read_valid_reg <= rel_go;
       read_disc_reg  <= flush_active;
       read_flow_reg  <= rel_flow;
       read_gap_reg   <= rel_gap;
+      read_alone_reg <= gap_alone;
       out_valid_reg  <= read_valid_reg;
       out_disc_reg   <= read_disc_reg || flush_active;
       out_flow_reg   <= read_flow_reg;
       out_gap_reg    <= read_gap_reg;
+      out_alone_reg  <= read_alone_reg;
       out_addr_reg   <= held_addr;
     end
   end
@@ -146,7 +155,7 @@ module atq_rsq_out #(
   wire out_disc = out_disc_reg || flush_active;
   wire out_send = out_valid_reg && !out_disc;
 
-  assign busy      = read_valid_reg || out_valid_reg;
+  assign busy      = read_valid_reg || out_valid_reg || read_alone_reg || out_alone_reg;
   assign in_flight = {1'b0, read_valid_reg} + {1'b0, out_valid_reg};
   assign disc_push = out_valid_reg && out_disc;
   assign disc_addr = out_addr_reg;
@@ -162,7 +171,7 @@ module atq_rsq_out #(
   assign rel_index   = info_rdata[`ATQ_LEN_W+`ATQ_BYTES_W+:`ATQ_INDEX_W];
   assign rel_bytes   = info_rdata[`ATQ_LEN_W+:`ATQ_BYTES_W];
   assign rel_pkt_len = info_rdata[`ATQ_LEN_W-1:0];
-  assign gap_valid   = out_send && out_gap_reg;
+  assign gap_valid   = (out_send && out_gap_reg) || (out_alone_reg && !out_disc);
   assign gap_src     = out_src;
   assign gap_class   = out_flow_reg[1:0];
 
