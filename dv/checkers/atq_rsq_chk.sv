@@ -13,6 +13,8 @@ module atq_rsq_chk #(
     input logic                          clk,
     input logic                          rst,
     input logic [      `ATQ_PHASE_W-1:0] slot_phase,
+    input logic [       `ATQ_SLOT_W-1:0] slot_count,
+    input logic [       `ATQ_SLOT_W-1:0] cfg_gap_age,
     input logic                          s_p0_valid,
     input logic                          s_p1_valid,
     input logic                          chk_p0_valid,
@@ -22,7 +24,12 @@ module atq_rsq_chk #(
     input logic                          free_valid,
     input logic [       `ATQ_ADDR_W-1:0] free_addr,
     input logic                          rel_valid,
+    input logic [       `ATQ_PORT_W-1:0] rel_src,
+    input logic [      `ATQ_CLASS_W-1:0] rel_class,
     input logic                          gap_valid,
+    input logic [       `ATQ_PORT_W-1:0] gap_src,
+    input logic [      `ATQ_CLASS_W-1:0] gap_class,
+    input logic                          ev_gap,
     input logic                          rsq_credit_valid,
     input logic                          rsq_credit_ready,
     input logic                          flush_active,
@@ -47,6 +54,8 @@ module atq_rsq_chk #(
     input logic                          list_free,
     input logic [       `ATQ_ADDR_W-1:0] list_addr,
     input logic                          disc_push,
+    input logic [                   2:0] disc_count,
+    input logic [                   1:0] disc_in_flight,
     input logic                          pick_valid,
     input logic [             FLOWS-1:0] pick_sel,
     input logic [                   2:0] flush_backlog,
@@ -64,6 +73,8 @@ module atq_rsq_chk #(
     input logic [            FLOW_W-1:0] rel_flow,
     input logic [        `ATQ_SEQ_W-1:0] rel_seq,
     input logic                          rel_gap,
+    input logic                          gap_alone,
+    input logic                          force_take,
     input logic                          rel_settle,
     input logic                          place,
     input logic [$clog2(SEQ_WINDOW)-1:0] place_pos,
@@ -84,10 +95,14 @@ module atq_rsq_chk #(
     input logic [             FLOWS-1:0] candidate,
     input logic [        `ATQ_SEQ_W-1:0] expected        [FLOWS],
     input logic [        SEQ_WINDOW-1:0] held            [FLOWS],
-    input logic [        `ATQ_SEQ_W-1:0] lost            [FLOWS]
+    input logic [        `ATQ_SEQ_W-1:0] lost            [FLOWS],
+    input logic [                   1:0] timer           [FLOWS],
+    input logic [        `ATQ_SEQ_W-1:0] timer_start     [FLOWS]
 );
 
   localparam int WIN_W = $clog2(SEQ_WINDOW);
+  localparam logic [1:0] T_RUN = 2'd1;
+  localparam logic [1:0] T_PEND = 2'd3;
 
   // Expected numbers with the write of the last release step applied
   logic [`ATQ_SEQ_W-1:0] expected_view[FLOWS];
@@ -306,8 +321,53 @@ module atq_rsq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       force_on && !force_flushed && !flush_active |-> force_age < FORCE_LIMIT);
 
-  a_gap_with_release :
-  assert property (@(posedge clk) disable iff (rst) gap_valid |-> rel_valid);
+  // --------------------------------------------------------------------------
+  // Gaps
+  // --------------------------------------------------------------------------
+  // A gap goes out with a release of its flow, or alone two cycles after the
+  // pick of a flow whose timer has expired with nothing held. A flow in that
+  // state must not keep its open packet, whose credits its next cell can need.
+  a_gap_flow :
+  assert property (@(posedge clk) disable iff (rst)
+      gap_valid && rel_valid |-> gap_src == rel_src && gap_class == rel_class);
+
+  logic [       1:0] alone_pipe;
+  logic [FLOW_W-1:0] alone_flow   [2];
+  logic              gap_rel_prev;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      alone_pipe   <= '0;
+      gap_rel_prev <= 1'b0;
+    end else begin
+      alone_pipe   <= {alone_pipe[0], gap_alone};
+      gap_rel_prev <= gap_valid && rel_valid;
+    end
+    alone_flow[0] <= rel_flow;
+    alone_flow[1] <= alone_flow[0];
+  end
+
+  a_gap_alone_from_step :
+  assert property (@(posedge clk) disable iff (rst)
+      gap_valid && !rel_valid
+      |-> alone_pipe[1] && FLOW_W'({gap_src, gap_class}) == alone_flow[1]);
+
+  a_gap_alone_sent :
+  assert property (@(posedge clk) disable iff (rst)
+      gap_alone ##1 !flush_active ##1 !flush_active |-> gap_valid && !rel_valid);
+
+  a_gap_alone_expired :
+  assert property (@(posedge clk) disable iff (rst)
+      gap_alone
+      |-> timer[rel_flow] == T_PEND && held[rel_flow] == '0 && lost[rel_flow] != '0
+          && !(force_on && force_flow == rel_flow) && !flush_active);
+
+  a_gap_alone_no_release :
+  assert property (@(posedge clk) disable iff (rst) !(gap_alone && rel_go));
+
+  // Only a release that carries a gap counts in RSQ_GAP
+  a_gap_event :
+  assert property (@(posedge clk) disable iff (rst) ev_gap == gap_rel_prev);
 
   // A held cell always lies inside the window above the expected number
   a_store_in_window :
@@ -364,6 +424,34 @@ module atq_rsq_chk #(
     for (int index = 0; index < FLOWS; index++) holding[index] = held[index] != '0;
   end
 
+  // During a flush nothing is stored, and held cells are discarded one per
+  // pick at phases 1 to 3 while the discard queue has room for every cell in
+  // the pipeline. Without a discard that room can only grow. A pick at phase
+  // 3 comes from a grant at phase 2, which no arrival blocks, so it discards
+  // a cell unless a forced release takes it with nothing left below its
+  // target. Such a forced release ends at that pick or the next, and the
+  // flow is then picked as any other. Counting only the cycles of phases 1
+  // to 3 with room, at most five pass without a discard while a cell is
+  // held, and every flow is emptied once the cells held at the start of the
+  // flush are gone. The room depends on the frees of the reassembly, which
+  // go ahead of the discard queue.
+  localparam int DISC_DEPTH = 4;
+  localparam int FLUSH_PACE = 6;
+
+  logic        flush_room;
+  int unsigned flush_waited;
+
+  assign flush_room = 32'(disc_count) + 32'(disc_in_flight) < DISC_DEPTH;
+
+  always_ff @(posedge clk) begin
+    if (rst || !flush_active || rel_go || (holding == '0 && !force_on)) flush_waited <= 0;
+    else if (slot_phase >= 3'd1 && slot_phase <= 3'd3 && flush_room)
+      flush_waited <= flush_waited + 1;
+  end
+
+  a_flush_pace :
+  assert property (@(posedge clk) disable iff (rst) flush_waited < FLUSH_PACE);
+
   a_idle_empty :
   assert property (@(posedge clk) disable iff (rst)
       rsq_idle |-> in_use == '0 && holding == '0 && !rsq_credit_valid && !rel_valid);
@@ -379,16 +467,51 @@ module atq_rsq_chk #(
       a_lost_room :
       assert property (@(posedge clk) disable iff (rst) lost[flow] != '1);
 
-      // A flow with its expected cell held is served within two rounds
-      int unsigned waited;
+      // A timer expires only once the gap age has run, compared with the
+      // value of GAP_AGE in the cycle of the expiry, which can change while
+      // the timer runs. The previous values are kept in registers, because
+      // $past of these per-flow signals was sampled wrongly in simulation.
+      logic [1:0] timer_prev;
+      logic       aged;
+      logic       aged_prev;
+
+      assign aged = `ATQ_SEQ_W'(slot_count) - timer_start[flow] >= `ATQ_SEQ_W'(cfg_gap_age);
 
       always_ff @(posedge clk) begin
-        if (rst || !ready[flow] || (rel_go && rel_flow == flow)) waited <= 0;
-        else waited <= waited + 1;
+        if (rst) begin
+          timer_prev <= 2'd0;
+          aged_prev  <= 1'b0;
+        end else begin
+          timer_prev <= timer[flow];
+          aged_prev  <= aged;
+        end
+      end
+
+      a_expiry_age :
+      assert property (@(posedge clk) disable iff (rst)
+          timer[flow] == T_PEND && timer_prev == T_RUN |-> aged_prev);
+
+      // Outside a flush, a flow with its expected cell held, or with an
+      // expired timer, is stepped within two rounds of the arbiter. The
+      // cycles in which a forced release takes the pick are not counted,
+      // and neither is the flow of the forced release, which has its own
+      // bound. A flush is bounded by its discard pace below.
+      int unsigned waited;
+      int unsigned pend_waited;
+
+      always_ff @(posedge clk) begin
+        if (rst || flush_active || !ready[flow] || (rel_go && rel_flow == flow)) waited <= 0;
+        else if (!force_take) waited <= waited + 1;
+        if (rst || flush_active || timer[flow] != T_PEND || (force_on && force_flow == flow))
+          pend_waited <= 0;
+        else if (!force_take) pend_waited <= pend_waited + 1;
       end
 
       a_ready_served :
       assert property (@(posedge clk) disable iff (rst) waited < 2 * FLOWS);
+
+      a_pend_served :
+      assert property (@(posedge clk) disable iff (rst) pend_waited < 2 * FLOWS);
     end
   endgenerate
 
@@ -490,6 +613,8 @@ bind atq_rsq atq_rsq_chk #(
     .clk             (clk),
     .rst             (rst),
     .slot_phase      (slot_phase),
+    .slot_count      (slot_count),
+    .cfg_gap_age     (cfg_gap_age),
     .s_p0_valid      (s_p0_valid),
     .s_p1_valid      (s_p1_valid),
     .chk_p0_valid    (chk_p0_valid),
@@ -499,7 +624,12 @@ bind atq_rsq atq_rsq_chk #(
     .free_valid      (free_valid),
     .free_addr       (free_addr),
     .rel_valid       (rel_valid),
+    .rel_src         (rel_src),
+    .rel_class       (rel_class),
     .gap_valid       (gap_valid),
+    .gap_src         (gap_src),
+    .gap_class       (gap_class),
+    .ev_gap          (ev[`ATQ_EV_RSQ_GAP]),
     .rsq_credit_valid(rsq_credit_valid),
     .rsq_credit_ready(rsq_credit_ready),
     .flush_active    (flush_active),
@@ -523,6 +653,8 @@ bind atq_rsq atq_rsq_chk #(
     .list_free       (list_free),
     .list_addr       (list_addr),
     .disc_push       (disc_push),
+    .disc_count      (u_discard.count),
+    .disc_in_flight  (out_in_flight),
     .pick_valid      (pick_valid),
     .pick_sel        (pick_sel),
     .flush_backlog   (flush_pend_reg),
@@ -540,6 +672,8 @@ bind atq_rsq atq_rsq_chk #(
     .rel_flow        (rel_flow),
     .rel_seq         (u_flow.rel_seq),
     .rel_gap         (rel_gap),
+    .gap_alone       (gap_alone),
+    .force_take      (u_pick.force_take),
     .rel_settle      (u_flow.rel_settle),
     .place           (place_valid),
     .place_pos       (place_pos),
@@ -560,5 +694,7 @@ bind atq_rsq atq_rsq_chk #(
     .candidate       (u_pick.candidate),
     .expected        (u_flow.exp_reg),
     .held            (u_flow.held_reg),
-    .lost            (u_flow.lost_reg)
+    .lost            (u_flow.lost_reg),
+    .timer           (u_flow.timer_reg),
+    .timer_start     (u_flow.start_reg)
 );

@@ -66,6 +66,37 @@ task automatic case_gap_nothing_held();
   finish_case("gap_nothing_held");
 endtask
 
+// The last cell of a packet fails with nothing held behind it, in the slot
+// of the cell before it. When the timer runs out, a gap goes to reassembly
+// alone, so that the open packet is discarded and its credits return. The
+// expected number stays, and the next packet is held and released in order
+// behind a timed gap.
+task automatic case_last_lost();
+  int flow = flow_of(3, 1);
+  int others = 0;
+  for (int seq = 0; seq < 23; seq++) send(seq % 2, 3, 1, seq);
+  send(1, 3, 1, 23, V_CRC);
+  wait_idle(4000, 0);
+  if (got_alone[flow] != 0) begin
+    $display("ERROR: last_lost: gap alone before the timer ran out");
+    errors++;
+  end
+  wait_slots(GAP_AGE + GAP_SLACK);
+  for (int f = 0; f < FLOWS; f++) if (f != flow) others += got_alone[f];
+  if (got_alone[flow] != 1 || others != 0) begin
+    $display(
+        "ERROR: last_lost: %0d gaps alone in flow %0d and %0d in other flows, expected 1 and 0",
+        got_alone[flow], flow, others);
+    errors++;
+  end
+  for (int seq = 24; seq < 30; seq++) send(seq % 2, 3, 1, seq);
+  finish_case("last_lost");
+  if (got_alone[flow] != 1 || released[flow] != 29) begin
+    $display("ERROR: last_lost: %0d gaps alone, %0d released", got_alone[flow], released[flow]);
+    errors++;
+  end
+endtask
+
 // The sequence number wraps while a gap times out
 task automatic case_wrap_gap();
   int flow = flow_of(8, 3);
@@ -371,6 +402,29 @@ task automatic case_flush_inflight();
   send(0, 10, 3, 0);
   send(1, 10, 3, 1);
   finish_case("flush_inflight");
+endtask
+
+// An egress flush while five flows each hold a long run whose first cell is
+// held, so that all five are ready. The five take the picks in turn, one per
+// phase, so two of them are picked only at phases that discard nothing
+// until the other three are empty. They are served by the discard pace of
+// the flush, not within the release bound.
+task automatic case_flush_ready();
+  int run = 40;
+  for (int seq = 1; seq <= run; seq++) begin
+    for (int src = 1; src <= 5; src++) send((src + seq) % 2, src, 2, seq);
+  end
+  wait_idle(8000, 0);
+  for (int src = 1; src <= 5; src++) send(src % 2, src, 2, 0);
+  while (plane_queue[0].size() != 0 || plane_queue[1].size() != 0 || on_link_valid[0]
+         || on_link_valid[1]) begin
+    @(posedge clk);
+  end
+  flush_begin();
+  flush_wait_idle();
+  restore_egress();
+  for (int src = 1; src <= 5; src++) send(src % 2, src, 2, 0);
+  finish_case("flush_ready");
 endtask
 
 // The cells after a forced move arrive one per slot on plane 0. The release
@@ -872,6 +926,8 @@ task automatic run_cases();
   do_reset(4);
   case_gap_nothing_held();
   do_reset(4);
+  case_last_lost();
+  do_reset(4);
   case_late();
   do_reset(4);
   case_slide();
@@ -898,6 +954,8 @@ task automatic run_cases();
   do_reset(4);
   case_flush_egress();
   case_flush_inflight();
+  do_reset(4);
+  case_flush_ready();
   do_reset(4);
   case_random_pairs(4000, 10);
   do_reset(4);

@@ -272,9 +272,12 @@ module tb_rsq;
   int got_credit            [N_PORTS] [2];
   int got_released;
   int released              [  FLOWS];
+  int got_alone             [  FLOWS];
+  int first_hold_cycle      [  FLOWS];
   int freed                 [  FLOWS];
   int failed                [  FLOWS];
   int got_read;
+  int total_alone;
   int now_slot;
 
   function automatic int seq_dist(int a, int b);
@@ -410,6 +413,7 @@ module tb_rsq;
         $display("TB ERROR: stimulus holds flow %0d seq %0d twice", flow, c.seq);
         errors++;
       end
+      if (!any_held(flow)) first_hold_cycle[flow] = cycle;
       ref_held[flow][c.seq] = 1;
       if (d != 0 && ref_lost[flow] != 0 && ref_timer[flow] != T_IDLE) begin
         // An expired timer with nothing held may or may not have been seen
@@ -482,6 +486,29 @@ module tb_rsq;
     else begin
       ref_timer[flow] = T_RUN;
       restart(flow);
+    end
+  endfunction
+
+  // A gap alone is allowed for an armed flow whose timer has run out with
+  // no cell held and no release due. The reference sees an arrival at its
+  // verdict, a few cycles before the unit holds it, and the gap alone leaves
+  // two cycles after its step, so a cell held in the last slots is allowed.
+  localparam int HOLD_LEAD = 8;
+
+  function automatic void ref_gap_alone(int flow);
+    got_alone[flow]++;
+    total_alone++;
+    if (ref_lost[flow] == 0 || ref_queue[flow].size() != 0 || (any_held(
+            flow
+        ) && cycle - first_hold_cycle[flow] > HOLD_LEAD)) begin
+      $display("ERROR: cycle %0d gap alone in flow %0d, lost %0d, held %0d, releases due %0d",
+               cycle, flow, ref_lost[flow], ref_held[flow].size(), ref_queue[flow].size());
+      errors++;
+    end
+    if (now_slot - ref_start_min[flow] < GAP_AGE) begin
+      $display("ERROR: gap alone in flow %0d after %0d slots, age %0d", flow,
+               now_slot - ref_start_min[flow], GAP_AGE);
+      errors++;
     end
   endfunction
 
@@ -691,8 +718,7 @@ module tb_rsq;
           read_queue.push_back(int'(rel_addr));
         end
       end else if (gap_valid) begin
-        $display("ERROR: gap without a release");
-        errors++;
+        ref_gap_alone(flow_of(gap_src, gap_class));
       end
 
       // the first cycle of a flush, after the releases of the cycle before
@@ -832,9 +858,11 @@ module tb_rsq;
     ref_store_drop.delete();
     read_key.delete();
     for (int f = 0; f < FLOWS; f++) begin
-      released[f] = 0;
-      freed[f]    = 0;
-      failed[f]   = 0;
+      released[f]         = 0;
+      freed[f]            = 0;
+      failed[f]           = 0;
+      got_alone[f]        = 0;
+      first_hold_cycle[f] = 0;
     end
     for (int p = 0; p < 2; p++) begin
       plane_queue[p].delete();
@@ -1016,14 +1044,15 @@ module tb_rsq;
     got_flush    = 0;
     got_released = 0;
     got_read     = 0;
+    total_alone  = 0;
     now_slot     = 0;
     s_valid[0]   = 0;
     s_valid[1]   = 0;
     do_reset(8);
 
     run_cases();
-    $display("released %0d, late %0d, gaps %0d, eliminated %0d, flushed %0d", got_released,
-             got_late, got_gaps, got_elim, got_flush);
+    $display("released %0d, late %0d, gaps %0d, gaps alone %0d, eliminated %0d, flushed %0d",
+             got_released, got_late, got_gaps, total_alone, got_elim, got_flush);
 
     if (errors == 0) begin
       $display("TEST PASSED");
