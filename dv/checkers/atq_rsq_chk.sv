@@ -102,6 +102,7 @@ module atq_rsq_chk #(
 
   localparam int WIN_W = $clog2(SEQ_WINDOW);
   localparam logic [1:0] T_RUN = 2'd1;
+  localparam logic [1:0] T_WAIT = 2'd2;
   localparam logic [1:0] T_PEND = 2'd3;
 
   // Expected numbers with the write of the last release step applied
@@ -490,6 +491,34 @@ module atq_rsq_chk #(
       a_expiry_age :
       assert property (@(posedge clk) disable iff (rst)
           timer[flow] == T_PEND && timer_prev == T_RUN |-> aged_prev);
+
+      // Reassembly can hold an open packet of the flow only if the flow has
+      // released a cell since its last gap alone or flush. An expiry with
+      // nothing held may then leave the timer waiting only through a gap
+      // alone, and without such a release it needs none.
+      logic since_gap;
+      logic since_gap_prev;
+      logic alone_prev;
+
+      always_ff @(posedge clk) begin
+        if (rst || flush_restore || (gap_alone && rel_flow == flow)) since_gap <= 1'b0;
+        else if (rel_go && rel_flow == flow) since_gap <= 1'b1;
+        if (rst) begin
+          since_gap_prev <= 1'b0;
+          alone_prev     <= 1'b0;
+        end else begin
+          since_gap_prev <= since_gap;
+          alone_prev     <= gap_alone && rel_flow == flow;
+        end
+      end
+
+      a_wait_needs_no_gap :
+      assert property (@(posedge clk) disable iff (rst)
+          timer[flow] == T_WAIT && timer_prev == T_RUN |-> !since_gap_prev);
+
+      a_wait_after_gap_alone :
+      assert property (@(posedge clk) disable iff (rst)
+          timer[flow] == T_WAIT && timer_prev == T_PEND |-> alone_prev);
 
       // Outside a flush, a flow with its expected cell held, or with an
       // expired timer, is stepped within two rounds of the arbiter. The

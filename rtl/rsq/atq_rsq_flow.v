@@ -114,6 +114,8 @@ module atq_rsq_flow #(
   reg     [     FLOWS-1:0] ready_next;
   reg     [     FLOWS-1:0] gap_next_reg;
   reg     [     FLOWS-1:0] gap_next_next;
+  reg     [     FLOWS-1:0] sent_reg;
+  reg     [     FLOWS-1:0] sent_next;
 
   // One forced release at a time. The target is the new expected number and
   // the mask holds the cells below it still to be released. A park bit marks
@@ -535,14 +537,20 @@ module atq_rsq_flow #(
   // cycles after the gap age is reached. The flow is kept one-hot.
   reg     [SEQ_W-1:0] scan_start;
   reg                 scan_run;
+  reg                 scan_held;
+  reg                 scan_sent;
   integer             scan_index;
 
   always @* begin
     scan_start = {SEQ_W{1'b0}};
     scan_run   = 1'b0;
+    scan_held  = 1'b0;
+    scan_sent  = 1'b0;
     for (scan_index = 0; scan_index < FLOWS; scan_index = scan_index + 1) begin
       scan_start = scan_start | ({SEQ_W{scan_sel_reg[scan_index]}} & start_reg[scan_index]);
       scan_run   = scan_run || (scan_sel_reg[scan_index] && (timer_reg[scan_index] == T_RUN));
+      scan_held  = scan_held || (scan_sel_reg[scan_index] && held_any[scan_index]);
+      scan_sent  = scan_sent || (scan_sel_reg[scan_index] && sent_reg[scan_index]);
     end
   end
 
@@ -570,6 +578,7 @@ module atq_rsq_flow #(
     end
     ready_next        = ready_reg;
     gap_next_next     = gap_next_reg;
+    sent_next         = sent_reg;
     force_next        = force_reg;
     force_flow_next   = force_flow_reg;
     force_target_next = force_target_reg;
@@ -589,11 +598,12 @@ module atq_rsq_flow #(
       ready_next[step_flow_reg] = step_more_reg;
     end
 
-    // Expiry found by the scan. The flow is pending whether it holds a cell
-    // or not, so that its pick also sends a gap alone when nothing is held.
+    // Expiry found by the scan. A flow with nothing held is pending too when
+    // it has released a cell since its last gap alone, because reassembly
+    // can then hold its open packet, and its pick sends the gap alone.
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
       if (scan_expired && scan_sel_reg[flow]) begin
-        timer_next[flow] = T_PEND;
+        timer_next[flow] = (scan_held || scan_sent) ? T_PEND : T_WAIT;
       end
     end
 
@@ -667,6 +677,7 @@ module atq_rsq_flow #(
       if (rel_go && pick_sel[flow]) begin
         held_next[flow][rel_pos] = 1'b0;
         gap_next_next[flow]      = 1'b0;
+        sent_next[flow]          = 1'b1;
         timer_next[flow]         = T_RUN;
         start_next[flow]         = slot_count;
       end
@@ -681,6 +692,7 @@ module atq_rsq_flow #(
       end
       if (rel_idle_pend && pick_sel[flow]) begin
         timer_next[flow] = T_WAIT;
+        sent_next[flow]  = 1'b0;
       end
     end
     if (rel_go && rel_forced) begin
@@ -717,6 +729,7 @@ module atq_rsq_flow #(
         start_next[flow]    = {SEQ_W{1'b0}};
         ready_next[flow]    = 1'b0;
         gap_next_next[flow] = 1'b0;
+        sent_next[flow]     = 1'b0;
       end
     end
     if (clear_copy[CLEAR_FORCE]) begin
@@ -740,6 +753,7 @@ module atq_rsq_flow #(
       end
       ready_reg        <= {FLOWS{1'b0}};
       gap_next_reg     <= {FLOWS{1'b0}};
+      sent_reg         <= {FLOWS{1'b0}};
       force_reg        <= 1'b0;
       force_flow_reg   <= {FLOW_W{1'b0}};
       force_sel_reg    <= {FLOWS{1'b0}};
@@ -760,6 +774,7 @@ module atq_rsq_flow #(
       end
       ready_reg <= ready_next;
       gap_next_reg <= gap_next_next;
+      sent_reg <= sent_next;
       force_reg <= force_next;
       force_flow_reg <= force_flow_next;
       force_sel_reg    <= force_next ? ({{(FLOWS - 1) {1'b0}}, 1'b1} << force_flow_next)
