@@ -607,8 +607,8 @@ module atq_rsq_props #(
   // Reachability
   // --------------------------------------------------------------------------
   // The watched cell is released, a later copy of it meets the outlet after
-  // its release, and the window is overrun both ways, so the environment is
-  // not empty.
+  // its release, the window is overrun both ways and a gap goes out alone,
+  // so the environment is not empty.
   reg answer_after_release_reg;
 
   always @(posedge clk) begin
@@ -622,6 +622,7 @@ module atq_rsq_props #(
       c_copy_after_release : cover (answer_after_release_reg);
       c_forced_gap : cover (u_rsq.u_flow.force_reg);
       c_window_slide : cover (u_rsq.u_flow.case_slide);
+      c_gap_alone : cover (u_rsq.gap_valid && !rel_valid);
     end
   end
 
