@@ -435,7 +435,9 @@ sideband when only the sideband decoded, and is unknown otherwise.
      - rsq to rasm
      - A gap was declared in flow (``gap_src``, ``gap_class``). The open
        packet of that flow is discarded before any later release of the flow.
-       It is asserted only together with ``rel_valid`` of the same flow.
+       It is asserted together with ``rel_valid`` of the same flow, or alone
+       when the gap timer of the flow expires with no cell held and the flow
+       has released a cell since its last gap alone.
    * - ``gap_src``, ``gap_class``
      - 4, 2
      - rsq to rasm
@@ -563,8 +565,8 @@ owner.
    * - 21 to 24
      - atq_rsq
      - Failed cells, late cells (with good cells dropped ahead of the
-       window), gaps declared, eliminated copies (with stale copies behind
-       the expected number or already held).
+       window), releases that carry a gap, eliminated copies (with stale
+       copies behind the expected number or already held).
    * - 25, 26
      - atq_rasm
      - Packets discarded, readout CRC errors.

@@ -116,9 +116,15 @@ The findings are listed in the following table.
        outlet check. Nothing is held, the open contexts keep their credits,
        and the flows deadlock.
      - high
-     - A sole-copy discard arms the gap timer even with nothing held.
-     - Top-level test crc; atq_rsq unit cases of a loss with nothing held
-     - passes
+     - A sole-copy discard arms the gap timer even with nothing held. A
+       timer that expires with nothing held sends its gap to reassembly
+       alone, which discards the open packet and returns its credits, so a
+       flow whose expected cell is lost never keeps credits on which its own
+       recovery depends (8.1, 8.2).
+     - Top-level tests crc and last_lost; atq_rsq unit cases
+       gap_nothing_held and last_lost
+     - unit cases pass (8 and 16 ports), crc passes (8 ports); last_lost
+       not yet run
    * - DR-09
      - A flipped pair identifier in an unchecked sideband releases the wrong
        pair, and a flipped destination misroutes a cell.

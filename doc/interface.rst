@@ -1041,11 +1041,15 @@ paired copy whose twin can still deliver the cell (7.5). A failed cell
 with unknown flow arms every flow of every egress. An armed flow declares a
 gap after GAP_AGE slots: the expected number moves to the lowest held cell,
 which is released with every cell that continues from it, and the open packet
-of the flow is discarded. With nothing held, the expected number stays and the
-timer restarts when the next cell ahead of it is held. A flow stays armed
-while it has lost cells not yet covered by a declared gap. Without a failed
-cell no timer runs, so a held cell waits for its predecessor however long
-the planes take.
+of the flow is discarded. With nothing held, the open packet is discarded all
+the same, by a gap that reaches reassembly alone. The expected number stays,
+and the timer restarts when the next cell ahead of it is held. A flow whose
+expected cell is lost therefore never keeps credits on which its own recovery
+depends. The cells of its open packet hold credits that the next cell of the
+flow can need before it is sent, and the gap returns them whether or not a
+later cell has arrived. A flow stays armed while it has lost cells not yet
+covered by a declared gap. Without a failed cell no timer runs, so a held
+cell waits for its predecessor however long the planes take.
 
 A flow counts its lost cells. A declared gap reduces the count by the number
 of sequence numbers it skips, saturating at zero, and the timer of an armed
@@ -1053,7 +1057,14 @@ flow restarts whenever the expected number moves. A gap is declared between
 GAP_AGE slots and GAP_AGE slots plus 8N cycles after its timer starts,
 because the timers are visited one flow per cycle. GAP_AGE must exceed the
 largest difference in fabric delay between two cells of one flow, or a gap
-can skip a slow cell that later arrives late.
+can skip a slow cell that later arrives late. For an armed flow it must also
+exceed the longest pause between two cells of one packet, or a gap with
+nothing held discards a packet whose next cell is still to come. That cell
+is then discarded in reassembly (8.2).
+
+Every release that carries a gap counts once in RSQ_GAP, whether the gap was
+timed or follows a window move. A gap sent alone skips no number and is not
+counted there. The packet that it discards counts in RASM_DISC.
 
 A good cell s ahead of the expected number by SEQ_WINDOW or more (and by
 less than 2^15) does not fit the held window and moves the window up to it.
@@ -1102,7 +1113,9 @@ when it arrives, and every other good cell of the flow is kept. In the same
 way, every held cell below the new expected number needs its own lost cell
 between the new expected number and s. A move that follows a single loss
 therefore finds no held cell below the new expected number and takes effect
-at once.
+at once. After a loss inside a packet of several cells, the cells of the open
+packet keep their credits, so no forcing cell can be sent and the flow
+recovers at GAP_AGE.
 
 The table below gives the outcome of an arrival during a forced release,
 that is from the forcing arrival until the forced release ends. The target
@@ -1237,9 +1250,12 @@ Every cell but the last must carry 64 bytes. A first cell that arrives while
 a packet is open discards the open packet and opens a new one. A cell that is
 not first and finds no packet open is discarded with the cells that follow it
 up to its last cell, a first cell or a gap, and counts once in RASM_DISC. A
-gap and a release of the same flow in one cycle apply the gap first. The
-credits of a discarded packet return in one return after its places are
-freed.
+gap and a release of the same flow in one cycle apply the gap first. A gap
+that arrives alone (8.1) discards the open packet of its flow, which counts
+once in RASM_DISC, and does nothing to a flow with no open packet. Nothing
+else closes a packet whose next cell was lost, so this discard returns the
+credits that the later cells of the flow can need. The credits of a
+discarded packet return in one return after its places are freed.
 
 8.3 Scheduling and shaping
 --------------------------
@@ -1570,7 +1586,7 @@ are listed in the microarchitecture document, section 3.9.
    * - 5
      - An egress RAM word was uncorrectable.
    * - 6
-     - A gap was declared at any egress.
+     - A release at any egress carried a gap (RSQ_GAP).
    * - 7
      - A readout CRC check failed at any egress.
    * - 8

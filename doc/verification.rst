@@ -465,8 +465,9 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - aging win; full tie; each role pairing
    * - Outlet check and gap recovery
      - top-level error-injection test, late_window, forced_stream,
-       forced_dr26, late_cell; atq_rsq unit test
-     - gap with cells held; gap with nothing held; two losses in one gap age;
+       forced_dr26, late_cell, last_lost; atq_rsq unit test
+     - gap with cells held; gap with nothing held, sent alone to reassembly
+       (last_lost); two losses in one gap age;
        sequence wrap during a gap; window moved by a cell one window ahead;
        forcing cell ahead of the cell below it; late cell after a timed gap
        (``cover_late_cell``)
@@ -585,7 +586,8 @@ with seed 1.
      - ingress admission, drop reasons, line rate, fetches, reset
      - passes
    * - rsq
-     - resequencing, gaps, window, wrap, 14 directed cases
+     - resequencing, gaps with and without held cells, window moves, wrap
+       and egress flushes, 44 directed and 4 random runs
      - passes
    * - se
      - switch element against ``ref_se_decide`` each slot
@@ -737,10 +739,11 @@ average near 20. The two M28 proofs were run from ``formal/Makefile``, two
 at a time, on the RTL of commit c4504e6 at a load average near 13, and
 equiv_M42 and equiv_M42_strength were run again in the same way on that RTL
 at a load average near 28, where they passed in 162 and 105 processor
-seconds. The times
+seconds. The three atq_rsq proofs were run again from ``formal/Makefile``,
+two at a time, on commit afc2db5 at a load average near 12. The times
 are processor seconds as SymbiYosys reports them, because at that load a
 proof took about three times as long in wall-clock time. The proofs need
-about 2,270 processor seconds in all, of which the four scheduler credit
+about 2,280 processor seconds in all, of which the four scheduler credit
 proofs take about 1,650.
 
 .. list-table:: Formal proofs at 4 ports
@@ -806,21 +809,21 @@ proofs take about 1,650.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 178
+     - 189
    * - rsq_place
      - Resequencer. No place of the cell RAM is written while it is in use.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 46
+     - 30
    * - rsq_reach
      - Covers for rsq_order. The watched cell is released, a later copy of
-       it reaches the outlet after that release, and a forced gap and a
-       window slide occur.
+       it reaches the outlet after that release, and a forced gap, a window
+       slide and a gap sent alone occur.
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 71
+     - 87
    * - equiv_M42
      - Mutant M42 against the original switch element, inner and last
        stage, under the upstream credit rule. Every port of the element and
@@ -892,9 +895,9 @@ of every flow, the gap age, the frees of the reassembly and the flush are
 free within their own protocols. The proofs keep the 16 flows of 4 ports and
 reduce the cell RAM to 8 cells and the held window (SEQ_WINDOW) to 4
 numbers. The window is then smaller than the numbers in flight, and the
-covers of rsq_reach show that a forced gap and a window slide occur. The
-cell RAM and the packet-field RAM are cut out, because the harness follows
-every written place through the RAM wrapper's write port.
+covers of rsq_reach show that a forced gap, a window slide and a gap sent
+alone occur. The cell RAM and the packet-field RAM are cut out, because the
+harness follows every written place through the RAM wrapper's write port.
 
 The place proof (rsq_place) closes by k-induction at depth 1. Its
 invariants place every cell RAM address in exactly one spot. The spots of
@@ -1058,6 +1061,14 @@ Two faults planted in copies of the model were found. Without the soft
 block a cell is lost, and without the forwarding of a window slide to the
 lookup the ready flag disagrees with the held window.
 
+The model's timer scan still sends a flow that expires with nothing held
+straight to waiting. In atq_rsq such a flow is pending instead when it has
+released a cell since its last gap alone, and its pick then sends the gap
+alone and leaves it waiting. In between, a cell ahead of the expected number
+that arrives is released at the pick with a gap, where the model waits a
+new gap age. The model has not been changed or run for this, and it leaves
+out reassembly, so the gap alone has no effect in it.
+
 The results of the last runs are listed in the following table. The
 atq_rsq_pipe row is from a run of the window-move model alone
 (``make -C model atq_rsq_pipe``), and the atq_msg row from the last
@@ -1144,6 +1155,19 @@ is delivered. On 8 ports (``make cov-run-twin_unid``, seed 1) the 17th pair was
 delivered 78,746 cycles after it was queued, TWIN_WAIT of the ingress read
 1, and all 17 packets arrived once and in order. It also passes on the
 16-port build in ``make ci`` (seed 1).
+
+The atq_rsq checker asserts that a gap leaves without a release only two
+cycles after the pick of a flow whose timer has expired with no cell held,
+no forced release and lost cells, that a timer which expires with nothing
+held waits without such a gap only in a flow that has released no cell
+since its last gap alone or flush, and that RSQ_GAP counts only releases
+that carry a gap. Outside an egress flush, a flow whose expected cell is held or
+whose timer has expired is stepped within 8N cycles in which no forced
+release takes the pick (``a_ready_served``, ``a_pend_served``). During a
+flush, held cells are discarded only at phases 1 to 3 and only while the
+discard queue has room, so ``a_flush_pace`` bounds instead the cycles of
+that kind without a discard to five while any cell is held. The atq_rsq
+unit cases last_lost and flush_ready drive these two cases.
 
 The resequencer tests follow the forced window move of the interface
 specification (8.1). The model applies the move at the forcing arrival and
