@@ -39,6 +39,7 @@ module atq_rsq_flow #(
     output wire [     FLOW_W-1:0] rel_flow,
     output wire [      WIN_W-1:0] rel_pos,
     output wire                   rel_gap,
+    output wire                   gap_alone,
     output wire                   place_valid,
     output wire [     FLOW_W-1:0] place_flow,
     output wire [      WIN_W-1:0] place_pos,
@@ -113,6 +114,8 @@ module atq_rsq_flow #(
   reg     [     FLOWS-1:0] ready_next;
   reg     [     FLOWS-1:0] gap_next_reg;
   reg     [     FLOWS-1:0] gap_next_next;
+  reg     [     FLOWS-1:0] sent_reg;
+  reg     [     FLOWS-1:0] sent_next;
 
   // One forced release at a time. The target is the new expected number and
   // the mask holds the cells below it still to be released. A park bit marks
@@ -475,6 +478,11 @@ module atq_rsq_flow #(
                    || (place_reg && (place_pos_reg == force_target_reg[WIN_W-1:0]));
   wire rel_idle_pend = rel_pick && !rel_any && rel_pend && !rel_forced && !flush_active;
 
+  // A pending flow with nothing held sends its gap alone, so that reassembly
+  // discards the open packet and returns its credits. The next cell of the
+  // flow may need exactly those credits to be sent.
+  assign gap_alone = rel_idle_pend;
+
   // The hard block keeps a release off the flow of the cell handled in the
   // same cycle. The mask of a move still leaves out such a release, so that
   // the place proof holds without modelling the block.
@@ -530,16 +538,19 @@ module atq_rsq_flow #(
   reg     [SEQ_W-1:0] scan_start;
   reg                 scan_run;
   reg                 scan_held;
+  reg                 scan_sent;
   integer             scan_index;
 
   always @* begin
     scan_start = {SEQ_W{1'b0}};
     scan_run   = 1'b0;
     scan_held  = 1'b0;
+    scan_sent  = 1'b0;
     for (scan_index = 0; scan_index < FLOWS; scan_index = scan_index + 1) begin
       scan_start = scan_start | ({SEQ_W{scan_sel_reg[scan_index]}} & start_reg[scan_index]);
       scan_run   = scan_run || (scan_sel_reg[scan_index] && (timer_reg[scan_index] == T_RUN));
       scan_held  = scan_held || (scan_sel_reg[scan_index] && held_any[scan_index]);
+      scan_sent  = scan_sent || (scan_sel_reg[scan_index] && sent_reg[scan_index]);
     end
   end
 
@@ -567,6 +578,7 @@ module atq_rsq_flow #(
     end
     ready_next        = ready_reg;
     gap_next_next     = gap_next_reg;
+    sent_next         = sent_reg;
     force_next        = force_reg;
     force_flow_next   = force_flow_reg;
     force_target_next = force_target_reg;
@@ -586,10 +598,12 @@ module atq_rsq_flow #(
       ready_next[step_flow_reg] = step_more_reg;
     end
 
-    // Expiry found by the scan
+    // Expiry found by the scan. A flow with nothing held is pending too when
+    // it has released a cell since its last gap alone, because reassembly
+    // can then hold its open packet, and its pick sends the gap alone.
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
       if (scan_expired && scan_sel_reg[flow]) begin
-        timer_next[flow] = scan_held ? T_PEND : T_WAIT;
+        timer_next[flow] = (scan_held || scan_sent) ? T_PEND : T_WAIT;
       end
     end
 
@@ -663,6 +677,7 @@ module atq_rsq_flow #(
       if (rel_go && pick_sel[flow]) begin
         held_next[flow][rel_pos] = 1'b0;
         gap_next_next[flow]      = 1'b0;
+        sent_next[flow]          = 1'b1;
         timer_next[flow]         = T_RUN;
         start_next[flow]         = slot_count;
       end
@@ -677,6 +692,7 @@ module atq_rsq_flow #(
       end
       if (rel_idle_pend && pick_sel[flow]) begin
         timer_next[flow] = T_WAIT;
+        sent_next[flow]  = 1'b0;
       end
     end
     if (rel_go && rel_forced) begin
@@ -713,6 +729,7 @@ module atq_rsq_flow #(
         start_next[flow]    = {SEQ_W{1'b0}};
         ready_next[flow]    = 1'b0;
         gap_next_next[flow] = 1'b0;
+        sent_next[flow]     = 1'b0;
       end
     end
     if (clear_copy[CLEAR_FORCE]) begin
@@ -736,6 +753,7 @@ module atq_rsq_flow #(
       end
       ready_reg        <= {FLOWS{1'b0}};
       gap_next_reg     <= {FLOWS{1'b0}};
+      sent_reg         <= {FLOWS{1'b0}};
       force_reg        <= 1'b0;
       force_flow_reg   <= {FLOW_W{1'b0}};
       force_sel_reg    <= {FLOWS{1'b0}};
@@ -756,6 +774,7 @@ module atq_rsq_flow #(
       end
       ready_reg <= ready_next;
       gap_next_reg <= gap_next_next;
+      sent_reg <= sent_next;
       force_reg <= force_next;
       force_flow_reg <= force_flow_next;
       force_sel_reg    <= force_next ? ({{(FLOWS - 1) {1'b0}}, 1'b1} << force_flow_next)
