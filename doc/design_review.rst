@@ -30,8 +30,13 @@ scheduler's grant bound, the registered scheduler outputs and the shared twin
 lookups through while they were built, and R1-11 by running the fixed rule
 in the scheduler probe. Cases R3-1 to R3-6 were found by an independent
 review of the quota rule of interface specification 6.4, made from the
-requirements and the rule alone. Each fault, its fix and the test or run that
-covers it are listed below. The status column says whether that test runs
+requirements and the rule alone. Cases DR-42 to DR-47 were found by timing
+the units against composed port budgets and by running the bound checkers
+against legal register writes. Cases R4-1 to R4-7 were found by an
+independent review of the gap sent alone, the registered sideband counts and
+the wait bound under AGING writes, made from the requirements and the rules
+alone. Each fault, its fix and the test or run that covers it are listed
+below. The status column says whether that test runs
 today.
 
 2 Findings
@@ -856,6 +861,145 @@ The findings are listed in the following table.
      - None yet. 6.4 gives the quotas for line rate (56 and 44).
      - m_single measures the reset quota
      - open
+   * - DR-42
+     - The port budgets did not compose. Each unit was timed with 2.5 ns of
+       every port path given to its neighbour, so a unit could use 9.75 ns
+       after an input while its neighbour used 9.75 ns before the matching
+       output. atq_rsv at 16 ports used about 9.7 ns after ``voq_pending``,
+       which atq_ing forms from four terms after its registers. For hold,
+       every receiver assumed inputs at 0.30 ns that no sender was checked
+       to keep.
+     - medium
+     - The SDC splits every unit boundary: the sender reaches its port by
+       2.0 ns, the wire takes 0.5 ns and the receiver sees the input at
+       2.5 ns. Interfaces whose sender output comes from a RAM macro or
+       from an input of the same cycle get a stated time in a table of the
+       SDC, which both ends read. Every output is held until 0.3 ns, the
+       input minimum of every receiver.
+     - ``make synth`` estimates of every unit at 4 ports, and of atq_egs,
+       atq_flush and atq_rasm at 16 ports, under the shipped SDC
+     - every unit meets its side at 4 ports; the 16-port estimates of the
+       larger units are not taken under the split (see the README)
+   * - DR-43
+     - The synchronous reset left one register and reached every unit
+       through an untimed net (445,551 flops at 8 ports), so units could
+       leave reset in different cycles and be out of step with the slot
+       counter.
+     - medium
+     - Every unit instance takes its own copy of the last reset stage. The
+       copies are loaded from one stage and release on one edge, and each
+       drives only its own unit's ``rst`` port, which the unit's run times
+       as an ordinary input.
+     - top-level tests reset and reset_first_apb; unit layouts time the
+       reset port to every register
+     - fixed; reset and reset_first_apb pass (8 ports)
+   * - DR-44
+     - The layouts were timed again against the SDC that each run wrote for
+       itself, so a layout made under older constraints passed on them.
+     - low
+     - Sign-off reads the shipped SDC, and the layout report fails a run
+       whose sign-off SDC differs from it.
+     - ``make pnr`` of atq_egs and atq_flush at 16 ports
+     - see the layout rows of the README
+   * - DR-45
+     - Under the composed budgets the sideband event counts of a plane
+       followed the inlet valids, which atq_dc drives late in the cycle,
+       and atq_csr added them into its counters in the same cycle. The path
+       through three units missed the period by about 0.4 ns at 4 ports.
+     - low
+     - The plane registers the counts, so SB_COR and SB_UNC count in the
+       cycle after the header beat (7.2).
+     - atq_plane checker assertion a_sb_counts_after_header; top-level
+       tests sb_flip and counters
+     - fixed; plane_smoke, sb_flip and counters pass (8 ports)
+   * - DR-46
+     - The bound assertion of the switch-element wait compared the losses
+       since an offer began with the AGING of the current cycle. With AGING
+       lowered from 20 to 1 to 6 while offers wait, it fired on legal input.
+     - low
+     - Each loss is held to the AGING of its own decision, so a wait is
+       bounded by the largest AGING in force during it. The proof takes
+       AGING as a free nonzero input.
+     - atq_se unit case that lowers AGING in mid-wait; top-level test
+       aging_lower; se proofs
+     - fixed; se unit testbench and se proofs pass
+   * - DR-47
+     - The service bound of a resequencer flow counted the cycles of an
+       egress flush, in which held cells are discarded one per pick at
+       phases 1 to 3 only, and the cycles in which a forced release takes
+       the pick. It fired on legal input at 8 and 16 ports.
+     - low
+     - The service bound leaves out flush cycles and forced-release picks.
+       A separate assertion bounds the flush by its discard pace.
+     - atq_rsq unit case flush_ready; top-level test flush_gap
+     - fixed; rsq unit testbench passes at 8 and 16 ports
+   * - R4-1
+     - A flow armed by a failure of unknown identity, or one that keeps its
+       lost count after a window move, has not lost its expected cell. When
+       its open packet's next cell comes more than GAP_AGE after the timer
+       starts (for example an ingress waiting for credit at a shaped
+       egress), the gap sent alone discards a good packet, protected ones
+       included.
+     - high
+     - Not fixed. 8.1 states that GAP_AGE must exceed the longest pause
+       between two cells of one packet of an armed flow. A flow could be
+       armed only by a failure of known identity and number, with an
+       unknown failure resolved through the ingress's next sequence number.
+     - none yet (a failure of unknown identity with a credit-starved flow
+       at a shaped egress)
+     - open
+   * - R4-2
+     - The timer of an armed flow runs from the arming or from the last move
+       of the expected number, not from the arrival of the held cell. A
+       cell sent just before a held cell on a slow plane can be skipped by
+       the gap and dropped as late, and when the lost count then reaches
+       zero with a later loss still ahead, that loss has no timer.
+     - high
+     - Not fixed. Restart the timer when the lowest held cell changes, or
+       keep the highest failed number of the flow in place of the count.
+     - none yet
+     - open
+   * - R4-3
+     - Both copies of a pair fail, or the original fails and the replica is
+       dropped for lag in the next cycle, and nothing arms.
+     - high
+     - No change. Both failures in one cycle arm through the plane 1 copy
+       (R2-4), and a copy is dropped for lag only when its twin has passed
+       its outlet check (7.5), which a failed copy never does.
+     - twin_smoke cases of R2-4
+     - not a fault of the specification
+   * - R4-4
+     - Credits of cells flushed from an egress could return after the flush
+       reset the counters, and the ingress sequence numbers could stay.
+     - medium
+     - No change. Credit returns for the egress are ignored while the flush
+       runs, and completion clears the sequence state at both ends (8.4).
+     - out_flush, flush_gap
+     - not a fault of the specification
+   * - R4-5
+     - A gap sent alone while no packet of its flow is open, or during a
+       run of discarded cells, can be counted or not in RASM_DISC.
+     - low
+     - RASM_DISC counts a gap sent alone only when it discards an open
+       packet (8.2).
+     - atq_rsq unit case last_lost; top-level test last_lost
+     - open; the case of a discard run is not stated
+   * - R4-6
+     - The cycle from which a new AGING applies and the owner of a
+       contention count when a cell leaves without winning are not stated.
+     - low
+     - A write applies from the cycle after its access phase (9.1). The
+       owner of the count is not stated.
+     - none
+     - open
+   * - R4-7
+     - An uncorrectable sideband is forwarded unchanged, so it can be
+       counted in SB_UNC once per stage.
+     - low
+     - Not changed. SB_UNC counts uncorrectable words at every element
+       input that finds one.
+     - sb_flip
+     - open; the count per stage is not stated
 
 3 Status
 ========

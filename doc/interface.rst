@@ -799,7 +799,10 @@ A place is freed after its last beat, its credit pulse follows at phase 0 of
 the next slot, and a second place freed in the same cycle pulses at phase 1.
 Distances order only two originals or two replicas, and role code 3 counts as
 a single. A cell offered for an output loses at most max(AGING, 1) decisions
-in which that output has space, while AGING is held.
+in which that output has space, while AGING is held. An offer loses a
+decision only while its count is below the AGING of that decision, so a wait
+is bounded by the largest AGING in force during it, and a count reached
+under a larger AGING wins the next decision after AGING is lowered.
 
 The time a cell spends in a plane follows from this wait bound, stage by
 stage from the outlets back, with AGING held while the cell is in the plane.
