@@ -516,7 +516,7 @@ int ref_pkt_out(int egress, int src, int cls, int len, int hash, int err,
     if (pkt->len == len && pkt->hash == (unsigned int)hash) {
       break;
     }
-    if (err && pkt->lossy && len < pkt->len) {
+    if (err && pkt->lossy && len <= 16 * ((pkt->len + 15) / 16)) {
       break;
     }
     if (pkt->kind == REF_PKT_MUST && !pkt->lossy &&
@@ -578,11 +578,16 @@ int ref_pkt_out(int egress, int src, int cls, int len, int hash, int err,
   flow->count--;
   *tag = pkt->tag;
 
-  /* A packet cut short by a flush carries the error bit */
+  /* A packet cut short by a flush carries the error bit. Its cells that
+   * left count in cells_out, so only the others leave the admitted count. */
   if (err && (pkt->len != len || pkt->hash != (unsigned int)hash)) {
     tx_cut[egress][cls]++;
     tx_cut_cells[egress] += cells_of(len);
     settle_missing(src, egress, pkt);
+    adm_hi[src][egress][cls] += cells_of(len);
+    if (pkt->kind == REF_PKT_MUST) {
+      adm_lo[src][egress][cls] += cells_of(len);
+    }
     free(pkt);
     snprintf(last_msg, sizeof(last_msg), "cut packet");
     return REF_OUT_OK;
