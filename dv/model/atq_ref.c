@@ -709,6 +709,7 @@ typedef struct {
   long long      behind;
   long long      timed_gaps;
   long long      second_kept;
+  long long      discarded;
 
   /* Gap timer: lost cells not yet covered by a timed gap, and the outlet
    * cycles between which the running timer declares its gap. Numbers from
@@ -844,6 +845,7 @@ static void rsq_rasm(rsq_flow_t *flow, long long seq, int gap) {
   int        last;
 
   if (gap) {
+    flow->discarded += flow->open != RSQ_NONE;
     rsq_lose(flow, flow->open);
     flow->open       = RSQ_NONE;
     flow->discarding = RSQ_NONE;
@@ -869,12 +871,14 @@ static void rsq_rasm(rsq_flow_t *flow, long long seq, int gap) {
   flow->discarding = RSQ_NONE;
 
   if (k == 0) {
+    flow->discarded += flow->open != RSQ_NONE;
     rsq_lose(flow, flow->open);
     flow->open      = index;
     flow->open_next = 1;
   } else if (flow->open == index && k == flow->open_next) {
     flow->open_next++;
   } else {
+    flow->discarded += (flow->open != RSQ_NONE) + (flow->open != index);
     rsq_lose(flow, flow->open);
     rsq_lose(flow, index);
     flow->open       = RSQ_NONE;
@@ -987,13 +991,24 @@ static void rsq_gap(rsq_flow_t *flow) {
   rsq_timer_start(flow, start_lo, start_hi);
 }
 
-/* An expiry with nothing held declares nothing, and the timer waits for
- * the next held cell */
+/* An expiry with nothing held declares no gap and the timer waits for the
+ * next held cell. The open packet of the flow is discarded all the same,
+ * because its credits can be the ones that the flow's next cell waits for. */
+static void rsq_expire_open(rsq_flow_t *flow) {
+  if (flow->open == RSQ_NONE) {
+    return;
+  }
+  flow->discarded++;
+  rsq_lose(flow, flow->open);
+  flow->open = RSQ_NONE;
+}
+
 static void rsq_timer_due(rsq_flow_t *flow, long long cycle) {
   while (flow->timer_on && cycle > flow->gap_hi) {
     if (flow->held > 0) {
       rsq_gap(flow);
     } else {
+      rsq_expire_open(flow);
       flow->timer_on = 0;
     }
   }
@@ -1026,6 +1041,11 @@ static int rsq_gap_doubt(rsq_flow_t *flow, long long seq, long long cycle) {
 
   if (seq >= flow->doubt_lo && seq < flow->doubt_hi) {
     return 1;
+  }
+
+  /* The next cell of an open packet races the expiry that discards it */
+  if (flow->timer_on && cycle >= flow->gap_lo && flow->held == 0) {
+    return seq == flow->expected && flow->open != RSQ_NONE;
   }
   if (!flow->timer_on || cycle < flow->gap_lo || flow->held == 0) {
     return 0;
@@ -1510,6 +1530,7 @@ static long long rsq_sum(int egress, int what) {
         case 9:  n += flow->timed_gaps; break;
         case 10: n += flow->second_kept; break;
         case 11: n += flow->lost_count; break;
+        case 12: n += flow->discarded; break;
         default: n += flow->held; break;
       }
     }
@@ -1529,6 +1550,7 @@ long long ref_rsq_behind(int egress)  { return rsq_sum(egress, 8); }
 long long ref_rsq_gaps(int egress)    { return rsq_sum(egress, 9); }
 long long ref_rsq_second_kept(int egress) { return rsq_sum(egress, 10); }
 long long ref_rsq_lost_open(int egress) { return rsq_sum(egress, 11); }
+long long ref_rsq_discarded(int egress) { return rsq_sum(egress, 12); }
 
 void ref_rsq_set_gap_age(int slots) {
   if (slots > 0) {

@@ -166,10 +166,13 @@ long long   ref_rsq_held(int egress);
 long long   ref_rsq_behind(int egress);
 
 /* Timed gaps declared, second forcing cells kept (design review DR-30),
- * and lost cells not yet covered by a timed gap */
+ * lost cells not yet covered by a timed gap, and packets discarded in
+ * reassembly (RASM_DISC of the tracked flows). A flow whose gap timer
+ * expires with nothing held discards its open packet. */
 long long   ref_rsq_gaps(int egress);
 long long   ref_rsq_second_kept(int egress);
 long long   ref_rsq_lost_open(int egress);
+long long   ref_rsq_discarded(int egress);
 void        ref_rsq_set_gap_age(int slots);
 void        ref_rsq_tick(long long cycle);
 

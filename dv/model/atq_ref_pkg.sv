@@ -163,6 +163,7 @@ package atq_ref_pkg;
   import "DPI-C" function longint ref_rsq_gaps(input int egress);
   import "DPI-C" function longint ref_rsq_second_kept(input int egress);
   import "DPI-C" function longint ref_rsq_lost_open(input int egress);
+  import "DPI-C" function longint ref_rsq_discarded(input int egress);
   import "DPI-C" function void ref_rsq_set_gap_age(input int slots);
   import "DPI-C" function void ref_rsq_tick(input longint cycle);
   import "DPI-C" function longint ref_rsq_meetings(input int egress);
