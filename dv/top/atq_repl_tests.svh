@@ -125,10 +125,11 @@ task automatic wait_flow_empty(int ingress, int egress, int cls, longint limit, 
 endtask
 
 task automatic arm_flip(int src_port, int dest, bit paired, logic [21:0] sb_mask,
-                        logic [127:0] data_mask);
+                        logic [127:0] data_mask, int seq_number = -1);
   flip_src       = src_port;
   flip_dest      = dest;
   flip_paired    = paired;
+  flip_seq       = seq_number;
   flip_sb_mask   = sb_mask;
   flip_data_mask = data_mask;
   flip_armed     = 1'b1;
@@ -146,8 +147,10 @@ endtask
 // cells against a VOQ threshold of two is admitted only then. The probe
 // outcome is read from the drop counter, because the model cannot know
 // the credits. The egress must be held and idle, and the ingresses of the
-// mask must have nothing else queued.
-task automatic quota_probe(logic [15:0] mask, int egress, int quota, bit expect_full, string what);
+// mask must have nothing else queued. The burst and the probe are of class
+// cls, which must be 1 to 3.
+task automatic quota_probe(logic [15:0] mask, int egress, int quota, bit expect_full, string what,
+                           int cls = 1);
   longint drops_before[16];
   longint drops_after;
 
@@ -156,7 +159,7 @@ task automatic quota_probe(logic [15:0] mask, int egress, int quota, bit expect_
     if (!mask[i]) continue;
     while (cells > 0) begin
       int take = (cells > 24) ? 24 : cells;
-      send(i, egress, 1, take * 64, 0);
+      send(i, egress, cls, take * 64, 0);
       cells -= take;
     end
   end
@@ -166,7 +169,7 @@ task automatic quota_probe(logic [15:0] mask, int egress, int quota, bit expect_
     if (!mask[i]) continue;
     read_count(i, `ATQ_EV_DROP_BASE + `ATQ_DROP_VOQ, drops_before[i]);
     set_voq_thresh(i, 2);
-    send(i, egress, 1, 128, 0);
+    send(i, egress, cls, 128, 0);
   end
   wait_sources_idle(2000);
   cycles(20);
@@ -1182,6 +1185,66 @@ task automatic test_aging_worst();
   if (peak_slots >= 8192)
     fail($sformatf(
          "aging_worst: a copy stayed %0d slots in its plane, past the record timer", peak_slots));
+
+  reg_write(`ATQ_REG_AGING, 32'd16);
+  reg_write(`ATQ_REG_LAG, 32'd2);
+endtask
+
+// --------------------------------------------------------------------------
+// aging_lower: AGING written down while copies wait behind singles
+// --------------------------------------------------------------------------
+// Every ingress but the last two holds a class 1 to 3 backlog for egresses
+// 0 and 1, queued while the scheduler is stopped, so that once it starts
+// the outlets of both egresses are busy until the egress buffers take up
+// the credits. The last two ingresses send one-cell protected packets to
+// both egresses, whose copies lose to the singles at AGING 20 until their
+// counters reach it. AGING is lowered to each value from 1 to 6 for 40
+// cycles and raised to 20 again, so that copies that have lost more
+// decisions than the lower value are still waiting when it is written.
+// LAG 7 keeps every copy to its outlet. Every packet must be delivered
+// once and in order, with the copy sum exact.
+task automatic test_aging_lower();
+  int            hot                           [2] = '{0, 1};
+  int            lowered                       [6] = '{6, 3, 1, 5, 2, 4};
+  logic   [15:0] prot_mask = 16'(3 << (N - 2));
+  int            backlog = (N == 16) ? 3 : 6;
+  longint        count;
+
+  reg_write(`ATQ_REG_AGING, 32'd20);
+  reg_write(`ATQ_REG_LAG, 32'd7);
+
+  // Backlog while the scheduler is stopped
+  reg_write(`ATQ_REG_CTRL, 32'h0);
+  ref_set_sched_en(0);
+  for (int k = 0; k < backlog; k++)
+    for (int i = 0; i < N; i++)
+      if (!prot_mask[i]) foreach (hot[h]) send(i, hot[h], 1 + (k + h) % 3, 1536, 0);
+  wait_sources_idle(20000);
+  cycles(50);
+  reg_write(`ATQ_REG_CTRL, 32'h1);
+  ref_set_sched_en(1);
+
+  // Protected packets through the busy outlets, and AGING lowered in turn
+  fork
+    for (int k = 0; k < 60; k++)
+    for (int i = 0; i < N; i++) if (prot_mask[i]) send(i, hot[k%2], 0, 64, 24);
+    begin
+      cycles(100);
+      foreach (lowered[k]) begin
+        cycles(200);
+        reg_write(`ATQ_REG_AGING, 32'(lowered[k]));
+        cycles(40);
+        reg_write(`ATQ_REG_AGING, 32'd20);
+      end
+    end
+  join
+
+  drain();
+  check_counters();
+  expect_no_fabric_loss("aging_lower");
+  check_copies("aging_lower", 1'b1);
+  counter_total(`ATQ_EV_LAG_DROP, count);
+  if (count != 0) fail($sformatf("aging_lower: %0d copies dropped for lag at LAG 7", count));
 
   reg_write(`ATQ_REG_AGING, 32'd16);
   reg_write(`ATQ_REG_LAG, 32'd2);

@@ -15,6 +15,12 @@ int rsq_flip_owner[$];
 longint rsq_outcomes[RSQ_OUTCOMES];
 longint rsq_distinct;
 
+// Cells that INJ_CTRL corrupts: the next rsq_inj_left cells of source
+// rsq_inj_src on plane rsq_inj_plane fail their outlet check
+int rsq_inj_src = -1;
+int rsq_inj_plane;
+int rsq_inj_left;
+
 // Outlet cycle and plane of one watched cell per source, at egress
 // rsq_watch_dest
 int rsq_watch_dest = -1;
@@ -40,6 +46,7 @@ task automatic rsq_follow();
   int            src_port;
   int            cls;
   int            outcome;
+  bit            good;
   while (rsq_follow_on) begin
     @(posedge clk);
     ref_rsq_tick(cycle - 2);
@@ -52,14 +59,17 @@ task automatic rsq_follow();
         rsq_watch_cycle[src_port] = outlet.cycle;
         rsq_watch_plane[src_port] = outlet.plane;
       end
+      good = !rsq_flipped(src_port, outlet.egress, outlet.seq);
+      if (rsq_inj_left > 0 && src_port == rsq_inj_src && outlet.plane == rsq_inj_plane) begin
+        good = 1'b0;
+        rsq_inj_left--;
+      end
       outcome = ref_rsq_arrive(
           outlet.egress,
           src_port,
           cls,
           outlet.seq,
-          int'(!rsq_flipped(
-              src_port, outlet.egress, outlet.seq
-          )),
+          int'(good),
           int'(outlet.sb[`ATQ_SB_PAIRED]),
           outlet.plane,
           outlet.cycle
@@ -87,6 +97,7 @@ task automatic rsq_start();
   rsq_trace = $test$plusargs("rsq_trace");
   foreach (rsq_outcomes[k]) rsq_outcomes[k] = 0;
   rsq_distinct = 0;
+  rsq_inj_left = 0;
   rsq_flip_owner.delete();
   outlet_log.delete();
   outlet_log_on = 1'b1;
@@ -852,4 +863,350 @@ task automatic test_late_cell();
   reg_write(`ATQ_REG_GAP_AGE, 32'd256);
   reg_write(`ATQ_REG_AGING, 32'd16);
   rsq_keep_planes(1'b0);
+endtask
+
+// --------------------------------------------------------------------------
+// last_lost: a flow stalled by its own open packet after a lost last cell
+// --------------------------------------------------------------------------
+// Flow (a, e, 1) has an OTHER quota of 24 and sends a two-cell packet. Its
+// cells are granted in one slot and leave in one send slot, cell 0 on
+// plane 0 and cell 1 on plane 1, where INJ_CTRL corrupts cell 1. Cell 0
+// opens the packet in reassembly with nothing held behind it, so the gap
+// timer expires with no gap to declare. The open packet must then be
+// discarded with its credit, because the next packet, 1,536 bytes of class
+// 3, needs all 24 credits, and the in-progress lock keeps the flow's own
+// next packet, whose gap would discard it, behind that packet. A send slot
+// that puts both cells on plane 0 corrupts nothing, and the packet is sent
+// again.
+//
+// The second phase loses the last cell of a 14-cell packet of pair
+// (a2, e2) at the reset quotas, through a flip on a last-stage link. The
+// 13 open cells leave 23 OTHER credits on 16 ports, less than a 1,536-byte
+// packet, and the quota probe finds them missing on 8 ports. The model
+// follows every outlet cell of both flows.
+localparam int LAST_LOST_GAP_AGE = 20;
+localparam int LAST_LOST_WAIT = 500;
+
+int last_lost_corrupted;
+
+// Cycles from the push of the three later packets until all have left: the
+// 104 beats at the source, one grant a slot for the 26 cells with an
+// allowance reload after every 8, the reservation interval and pipeline
+// delay (N + 2 slots), P stages and the outlet, the gap of the class 1
+// cell (GAP_AGE slots and 8N cycles after it is held), 104 beats on the
+// wire and 100 cycles of ingress and egress pipelines.
+function automatic int last_lost_bound();
+  return 104 + 5 * (26 + 4 + N + 2 + STAGES + 2) + 5 * LAST_LOST_GAP_AGE + 8 * N + 104 + 100;
+endfunction
+
+// The probe packet is dropped when credits are missing, and the model
+// leaves its admission open, so the egress is waited on instead of the flow
+task automatic wait_egress_quiet(int e, longint quiet, longint limit);
+  longint start = cycle;
+  while ((sink[e].mid_packet() || sink[e].cycle - sink[e].last_beat_cycle < quiet) &&
+         cycle - start < limit)
+    cycles(10);
+endtask
+
+// Resequencer counters of egress e against the model, after the gap age
+task automatic last_lost_counters(int e, string tag);
+  longint gaps;
+  longint discarded;
+  longint failed;
+  read_count(e, `ATQ_EV_RSQ_GAP, gaps);
+  read_count(e, `ATQ_EV_RASM_DISC, discarded);
+  read_count(e, `ATQ_EV_RSQ_FAILED, failed);
+  $display("%s: egress %0d RSQ_FAILED %0d, RSQ_GAP %0d, RASM_DISC %0d at cycle %0d", tag, e,
+           failed, gaps, discarded, cycle);
+  if (failed != ref_rsq_failed(e) || gaps != ref_rsq_gaps(e))
+    fail($sformatf(
+         "%s: egress %0d RSQ_FAILED %0d and RSQ_GAP %0d, the model gives %0d and %0d",
+         tag,
+         e,
+         failed,
+         gaps,
+         ref_rsq_failed(
+             e
+         ),
+         ref_rsq_gaps(
+             e
+         )
+         ));
+  if (discarded != ref_rsq_discarded(e))
+    fail($sformatf(
+         "%s: RASM_DISC of egress %0d is %0d %0d cycles after the lost last cell, expected %0d",
+         tag,
+         e,
+         discarded,
+         LAST_LOST_WAIT,
+         ref_rsq_discarded(
+             e
+         )
+         ));
+endtask
+
+// One packet of cells cells with INJ_CTRL armed for the next cell of a on
+// plane 1. hit is set when the last cell was the one corrupted.
+task automatic last_lost_inject(int a, int e, int cells, inout int seq_number, output bit hit);
+  logic   [31:0] data;
+  longint        err1;
+  longint        err1_after;
+  longint        failed;
+  longint        failed_after;
+  longint        start;
+
+  hit = 1'b0;
+  read_count(e, `ATQ_EV_OUT_ERR_P1, err1);
+  read_count(e, `ATQ_EV_RSQ_FAILED, failed);
+  rsq_inj_src        = a;
+  rsq_inj_plane      = 1;
+  rsq_inj_left       = 1;
+  rsq_watch_dest     = e;
+  rsq_watch_seq[a]   = seq_number + cells - 1;
+  rsq_watch_cycle[a] = -1;
+  reg_write(`ATQ_REG_INJ_CTRL, (32'h1 << 16) | 32'(a << 4) | 32'h3);
+  send(a, e, 1, cells * 64, 0);
+  seq_number += cells;
+  wait_sources_idle_port(a, 5000);
+  start = cycle;
+  while (rsq_watch_cycle[a] < 0 && cycle - start < 5000) cycles(1);
+  cycles(LAST_LOST_WAIT);
+  if (rsq_watch_cycle[a] < 0) begin
+    fail($sformatf("last_lost: cell %0d of flow %0d->%0d never left a plane", seq_number - 1, a, e
+         ));
+    return;
+  end
+
+  // Both cells on plane 0 corrupt nothing
+  reg_read(`ATQ_REG_INJ_CTRL, data);
+  if (data[0]) begin
+    $display("last_lost: both cells of the packet went to plane 0, sent again");
+    reg_write(`ATQ_REG_INJ_CTRL, 32'h0);
+    rsq_inj_left = 0;
+    wait_flow_empty(a, e, 1, 5000, "last_lost");
+    return;
+  end
+
+  last_lost_corrupted++;
+  read_count(e, `ATQ_EV_OUT_ERR_P1, err1_after);
+  read_count(e, `ATQ_EV_RSQ_FAILED, failed_after);
+  if (err1_after != err1 + 1 || failed_after != failed + 1)
+    fail($sformatf(
+         "last_lost: OUT_ERR_P1 %0d -> %0d and RSQ_FAILED %0d -> %0d at egress %0d after one corrupted cell",
+         err1,
+         err1_after,
+         failed,
+         failed_after,
+         e
+         ));
+  hit = rsq_watch_plane[a] == 1;
+  $display("last_lost: cell %0d, the last of its packet, left on plane %0d at cycle %0d",
+           seq_number - 1, rsq_watch_plane[a], rsq_watch_cycle[a]);
+  if (!hit) wait_flow_empty(a, e, 1, 5000, "last_lost");
+endtask
+
+// The 1,536-byte class 3 packet, then one-cell packets of classes 1 and 2
+task automatic last_lost_later(int a, int e, string tag);
+  int          bound = last_lost_bound();
+  int          left;
+  longint      start = cycle;
+  atq_axis_pkt later                     [3];
+
+  later[0] = make_pkt(a, e, 3, 1536);
+  later[1] = make_pkt(a, e, 1, 64);
+  later[2] = make_pkt(a, e, 2, 64);
+  foreach (later[k]) src[a].push(later[k]);
+  do begin
+    cycles(1);
+    left = 0;
+    foreach (later[k]) left += !src[a].idle() || in_flight.exists(later[k].id);
+  end while (left > 0 && cycle - start < bound);
+  foreach (later[k])
+    if (src[a].idle() && later[k].outcome != REF_ADMIT)
+      fail($sformatf("%s: packet %0d of the three was not surely admitted", tag, k));
+  if (left > 0)
+    fail($sformatf(
+         "%s: %0d of the three packets from %0d to %0d not delivered %0d cycles after they were sent",
+         tag,
+         left,
+         a,
+         e,
+         bound
+         ));
+  else
+    $display("%s: the three packets left within %0d cycles, bound %0d", tag, cycle - start, bound);
+endtask
+
+task automatic test_last_lost();
+  int a = 1;
+  int e = 2;
+  int a2 = 3;
+  int e2 = 5;
+  int seq_number = 0;
+  int attempts = 0;
+  bit hit = 1'b0;
+
+  reg_write(`ATQ_REG_PMON_THRESH, 32'd255);
+  reg_write(`ATQ_REG_GAP_AGE, 32'(LAST_LOST_GAP_AGE));
+  set_quota(a, e, quota_prot_default(), 24);
+  ref_rsq_track(a, e, 1);
+  ref_rsq_track(a2, e2, 1);
+  rsq_start();
+
+  // Phase 1: two-cell packet, last cell corrupted by INJ_CTRL on plane 1
+  while (!hit && attempts < 4 && total_errors() == 0) begin
+    last_lost_inject(a, e, 2, seq_number, hit);
+    attempts++;
+  end
+  rsq_inj_left   = 0;
+  rsq_watch_dest = -1;
+  if (!hit)
+    fail($sformatf("last_lost: the last cell was not the one corrupted in %0d tries", attempts));
+  last_lost_counters(e, "last_lost");
+  last_lost_later(a, e, "last_lost");
+
+  // Phase 2: 14-cell packet at the reset quotas, last cell flipped
+  rsq_fail_dest = e2;
+  rsq_flip_owner.push_back(a2);
+  arm_flip(a2, e2, 1'b0, 22'h0, 128'h100, 13);
+  send(a2, e2, 1, 14 * 64, 0);
+  wait_flip(1, 20000, "last_lost reset quotas");
+  cycles(LAST_LOST_WAIT);
+  last_lost_counters(e2, "last_lost reset quotas");
+  sink[e2].hold = 1'b1;
+  quota_probe(16'(1 << a2), e2, quota_other_default(), 1'b1, "last_lost reset quotas", 2);
+  sink[e2].hold = 1'b0;
+  set_voq_thresh(a2, 64);
+  wait_egress_quiet(e2, 200, 20000);
+  last_lost_later(a2, e2, "last_lost reset quotas");
+
+  drain(20000);
+  rsq_stop();
+  for (int k = 0; k < 2; k++) begin
+    int port = k == 0 ? e : e2;
+    rsq_expect_counters(port);
+    ref_counter_allow(port, `ATQ_EV_RSQ_GAP, ref_rsq_gaps(port), ref_rsq_gaps(port));
+    ref_counter_allow(port, `ATQ_EV_RASM_DISC, ref_rsq_discarded(port), ref_rsq_discarded(port));
+  end
+  ref_counter_allow(e, `ATQ_EV_OUT_ERR_P0, 0, 0);
+  ref_counter_allow(e, `ATQ_EV_OUT_ERR_P1, last_lost_corrupted, last_lost_corrupted);
+  check_counters();
+  $display("last_lost: %0d tries, packets lost %0d, RASM_DISC from the model %0d and %0d",
+           attempts, ref_lost_count(), ref_rsq_discarded(e), ref_rsq_discarded(e2));
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+  reg_write(`ATQ_REG_PMON_THRESH, 32'd4);
+  set_quota(a, e, quota_prot_default(), quota_other_default());
+endtask
+
+// --------------------------------------------------------------------------
+// flush_gap: egress flushes during the gap age of corrupted cells
+// --------------------------------------------------------------------------
+// Every ingress sends at 50 percent load, 70 percent of it to egress e, of
+// every class and 64 to 700 bytes, with GAP_AGE 200. Each round INJ_CTRL
+// corrupts 1 to 3 cells of one ingress on one plane, which arms the gap
+// timers of their flows, and OUT_FLUSH of e is written at a random point
+// of the following gap age and waited to completion. In odd rounds the
+// sink of e is held from the write until the gap age has passed, with the
+// timer visit and a margin, so that the flush is still running when the
+// timers of the corrupted flows expire. Unprotected packets with a
+// corrupted cell may be lost on any flow, and packets to e that are
+// pending at a flush or end during it are uncertain. Every other packet
+// must arrive once and in order. PMON_THRESH 255 keeps both planes in
+// service.
+localparam int FLUSH_GAP_AGE = 200;
+localparam int FLUSH_GAP_ROUNDS = 8;
+
+task automatic test_flush_gap();
+  int     e = 3;
+  int     injected = 0;
+  longint span = duration_or(FLUSH_GAP_ROUNDS * 2000);
+  longint gap_end;
+  longint out_err;
+  longint lag;
+  longint count;
+  bit     seen;
+
+  reg_write(`ATQ_REG_PMON_THRESH, 32'd255);
+  reg_write(`ATQ_REG_GAP_AGE, 32'(FLUSH_GAP_AGE));
+  for (int p = 0; p < N; p++) allow_fault_counters(p);
+
+  // Half load, most of it to e
+  for (int i = 0; i < N; i++) begin
+    longint planned = 0;
+    while (planned < span) begin
+      int len = $urandom_range(700, 64);
+      int gap = gap_for(len, 0.5);
+      int dest = e;
+      if ($urandom_range(99) >= 70) begin
+        dest = $urandom_range(N - 2);
+        if (dest >= e) dest++;
+      end
+      send(i, dest, $urandom_range(3), len, gap);
+      planned += gap + (len + 15) / 16;
+    end
+  end
+
+  for (int round = 0; round < FLUSH_GAP_ROUNDS && total_errors() == 0; round++) begin
+    int     a = $urandom_range(N - 1);
+    int     plane = $urandom_range(1);
+    int     cells = $urandom_range(3, 1);
+    int     delay = $urandom_range(5 * FLUSH_GAP_AGE - 1);
+    bit     hold = round % 2;
+    longint injected_at;
+    longint flush_start;
+
+    // Corrupted cells, then a flush inside their gap age
+    cycles(200);
+    ref_allow_class_loss(4'b1110, cells);
+    reg_write(`ATQ_REG_INJ_CTRL, (32'(cells) << 16) | 32'(a << 4) | 32'(plane << 1) | 32'h1);
+    poll_bits(`ATQ_REG_INJ_CTRL, 32'h1, 32'h0, 5000, "flush_gap injection", seen);
+    injected += cells;
+    injected_at = cycle;
+    gap_end     = injected_at + 5 * FLUSH_GAP_AGE + 8 * N + 100;
+    cycles(delay);
+
+    out_flush_state[e] = REF_UNKNOWN;
+    ref_flush_egress(e);
+    flush_start  = cycle;
+    sink[e].hold = hold;
+    reg_write(`ATQ_REG_OUT_FLUSH, 32'(1 << e));
+    while (hold && cycle < gap_end) cycles(1);
+    sink[e].hold = 1'b0;
+    poll_bits(`ATQ_REG_OUT_FLUSH, 32'(1 << e), 32'h0, 50000, "flush_gap egress flush", seen);
+    expect_irq_bit(`ATQ_IRQ_FLUSH_DONE, 1'b1);
+    reg_write(`ATQ_REG_IRQ_STATUS, 32'(1 << `ATQ_IRQ_FLUSH_DONE));
+    ref_allow_loss(-1, e, -1);
+    out_flush_state[e] = REF_NO;
+    $display(
+        "flush_gap: round %0d, %0d cells of ingress %0d corrupted on plane %0d by cycle %0d, flush of egress %0d from cycle %0d (%0d cycles on) for %0d cycles, sink held %0d",
+        round, cells, a, plane, injected_at, e, flush_start, flush_start - injected_at,
+        cycle - flush_start, hold);
+  end
+
+  drain();
+  for (int p = 0; p < N; p++) begin
+    ref_counter_allow(p, `ATQ_EV_OUT_ERR_P0, 0, injected);
+    ref_counter_allow(p, `ATQ_EV_OUT_ERR_P1, 0, injected);
+  end
+  check_counters();
+
+  // Every corrupted cell reached its outlet unless its copy was dropped for lag
+  counter_total(`ATQ_EV_OUT_ERR_P0, out_err);
+  counter_total(`ATQ_EV_OUT_ERR_P1, count);
+  out_err += count;
+  counter_total(`ATQ_EV_LAG_DROP, lag);
+  $display(
+      "flush_gap: %0d cells corrupted, %0d failed outlet checks, %0d lag drops, %0d packets lost",
+      injected, out_err, lag, ref_lost_count());
+  if (out_err > injected || out_err + lag < injected)
+    fail($sformatf(
+         "flush_gap: %0d failed outlet checks after %0d corrupted cells and %0d lag drops",
+         out_err,
+         injected,
+         lag
+         ));
+
+  reg_write(`ATQ_REG_GAP_AGE, 32'd256);
+  reg_write(`ATQ_REG_PMON_THRESH, 32'd4);
 endtask

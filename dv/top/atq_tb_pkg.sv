@@ -72,12 +72,14 @@ package atq_tb_pkg;
 
   // Sideband and payload flips on the input links of last-stage elements.
   // A flip is armed for the next cell whose sideband names flip_src and
-  // flip_dest (and the paired flag when flip_paired), and flip_done counts
-  // the cells that were flipped.
+  // flip_dest (and the paired flag when flip_paired, and the sequence number
+  // flip_seq unless it is negative), and flip_done counts the cells that
+  // were flipped.
   bit flip_armed;
   int flip_src;
   int flip_dest;
   bit flip_paired;
+  int flip_seq = -1;
   logic [21:0] flip_sb_mask;
   logic [127:0] flip_data_mask;
   int flip_done;
@@ -162,6 +164,7 @@ package atq_tb_pkg;
     outlet_log_on = 1'b0;
     outlet_log.delete();
     flip_armed = 1'b0;
+    flip_seq   = -1;
     flip_done  = 0;
     flip_seqs.delete();
     pair_track = 1'b0;

@@ -159,9 +159,10 @@ module atq_tb_link_flip #(
   logic [`ATQ_SB_CODE_W-1:0] sb_value;
   logic [   `ATQ_BEAT_W-1:0] data_value;
 
-  function automatic bit wanted(logic [`ATQ_SB_CODE_W-1:0] sb);
+  function automatic bit wanted(logic [`ATQ_SB_CODE_W-1:0] sb, logic [`ATQ_BEAT_W-1:0] header);
     if (int'(sb[`ATQ_SB_SRC]) != flip_src || int'(sb[`ATQ_SB_DEST]) != flip_dest) return 1'b0;
     if (flip_paired && sb[`ATQ_SB_PAIRED] !== 1'b1) return 1'b0;
+    if (flip_seq >= 0 && int'(header[64+:16]) != flip_seq) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -189,8 +190,8 @@ module atq_tb_link_flip #(
 
       // Claim the next wanted header
       if (beat < 0 && flip_armed && slot_start === 1'b1) begin
-        if (s0_valid === 1'b1 && wanted(s0_sb)) side = 0;
-        else if (s1_valid === 1'b1 && wanted(s1_sb)) side = 1;
+        if (s0_valid === 1'b1 && wanted(s0_sb, s0_data)) side = 0;
+        else if (s1_valid === 1'b1 && wanted(s1_sb, s1_data)) side = 1;
         else side = -1;
         if (side >= 0) begin
           flip_armed = 1'b0;

@@ -1162,6 +1162,9 @@ task automatic run_test(string name);
     "half_sent":           test_half_sent();
     "late_cell":           test_late_cell();
     "prot_twin_rate":      test_prot_twin_rate();
+    "last_lost":           test_last_lost();
+    "aging_lower":         test_aging_lower();
+    "flush_gap":           test_flush_gap();
     default:               fail($sformatf("unknown test %s", name));
   endcase
 endtask
