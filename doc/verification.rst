@@ -465,7 +465,7 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - aging win; full tie; each role pairing
    * - Outlet check and gap recovery
      - top-level error-injection test, late_window, forced_stream,
-       forced_dr26, late_cell; atq_rsq unit test
+       forced_dr26, late_cell, last_lost; atq_rsq unit test
      - gap with cells held; gap with nothing held; two losses in one gap age;
        sequence wrap during a gap; window moved by a cell one window ahead;
        forcing cell ahead of the cell below it; late cell after a timed gap
@@ -486,7 +486,7 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - copy sum rule; both copies at their outlets in one slot; lag drop
        with the leader held at the egress; single and double sideband flips
    * - Twin records and pair contention
-     - twin_exhaust, twin_unid, pair_aging
+     - twin_exhaust, twin_unid, pair_aging, aging_lower
      - TWIN_WAIT above zero; every record held by a copy of no identity;
        pair wins by aging within the stated bound
    * - Failover of second copies
@@ -497,7 +497,7 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - seq_wrap
      - sole copy lost at sequence number 65,535
    * - Egress and ingress flush, disable
-     - out_flush, flush_unid, in_flush_disable, drops
+     - out_flush, flush_unid, in_flush_disable, drops, flush_gap
      - flush with grants, schedules, planes and wire busy; full quota after
        the flush; credit lost with a cell of no identity and recovered;
        ingress flush with a partly granted packet; ingress disable
@@ -680,6 +680,32 @@ with seed 1.
    * - reset_first_apb
      - top level, APB access held over reset
      - pass on both builds
+   * - last_lost
+     - top level, the last cell of a two-cell packet lost on plane 1 at an
+       OTHER quota of 24, and of a 14-cell packet at the reset quotas, with
+       nothing held behind it: RASM_DISC counts the open packet once by the
+       end of the gap age, the quota probe finds the whole OTHER quota, and a
+       1,536-byte class 3 packet and one-cell packets of classes 1 and 2
+       leave within the stated bound, against the model's resequencer
+     - fails on both builds (known issue): the open packet is kept when its
+       gap timer expires with nothing held, so its credits stall the pair
+   * - aging_lower
+     - top level, AGING lowered from 20 to each value from 1 to 6 while
+       protected copies wait behind singles at two busy egresses: no
+       assertion, every packet once and in order, the copy sum exact and no
+       lag drop
+     - fails on both builds (known issue): the wait-bound assertions of the
+       switch-element checkers compare the losses counted under AGING 20
+       with the lowered value
+   * - flush_gap
+     - top level, eight egress flushes of a hot egress at 50 percent load,
+       each written at a seeded point of the gap age after 1 to 3 corrupted
+       cells, every second one held over the timer expiry: every flush
+       completes, counters within the model's bounds, every certain packet
+       once and in order, no assertion
+     - fails on 8 ports (known issue): ``a_ready_served`` of the resequencer
+       checker fires while a flow waits for its release during a flush;
+       passes on 16 ports
 
 The states above come from the first run of ``.ci/run`` on a clean clone of
 this release, seed 1, which gave 104 passed and 1 failed. The 8-port set
@@ -689,6 +715,18 @@ forced_dr29 listed. The failure was ``make mutants``, in which M18 survived.
 The atq_rsq unit case settle_skip was added after that run and kills M18
 (section 9). The second run of ``.ci/run``, with that case, gave 105 passed
 and 0 failed with the same listed tests.
+
+The states of last_lost, aging_lower and flush_gap come from ``make
+test-top`` runs of those three tests alone (seed 1) on the RTL and checkers
+of this release, not from ``.ci/run``. With the assertions
+``a_wait_bound`` and ``a_ready_served`` turned off in a copy of the
+checkers, aging_lower and flush_gap passed on 8 ports, and aging_lower on 16
+ports. last_lost has not passed, because it needs the RTL to discard the
+open packet. The bound of last_lost is the testbench's own: 104 source
+cycles, 5(26 + 4 + N + 2 + P + 2) cycles for the grants, the reservation
+interval, the stages and the outlet, the gap of the class 1 cell (GAP_AGE
+slots and 8N cycles), 104 cycles on the wire and 100 cycles of pipelines,
+which is 697 cycles on 8 ports and 806 on 16.
 
 The states of forced_stream, forced_dr26, forced_dr29, forced_dr30,
 stale_pair, aging_worst and half_sent come from runs of those tests alone (seed 1) after
