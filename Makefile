@@ -192,6 +192,7 @@ TOP_SEEDS      ?= 1
 MEASURE_PORTS  ?= 16
 MEASURE_TESTS  ?= m_load85 m_hotspot m_hotspot_weights m_latency m_single m_failover seq_wrap
 MEASURE_SEEDS  ?= 1
+MEASURE_ARGS   ?=
 TOP_VFLAGS     := $(VFLAGS) -f dv/top/files.f
 
 top-build-%: FORCE | $(BUILD)
@@ -210,7 +211,8 @@ top-run-$(1)-$(2)-$(3)-$(4): top-build-$(2) top-clear-$(1)
 	  mkdir -p $(COV_DATA); \
 	  dv/scripts/run_test.sh $(BUILD)/$(1)_results.txt top$(2)/$(3) $(BUILD)/top$(2)/$(3).$(4).log \
 	    $(BUILD)/top$(2)/sim +verilator+rand+reset+2 +verilator+seed+$(4) \
-	    +test=$(3) +seed=$(4) $(if $(filter $(2),$(COV_PORTS)),+verilator+coverage+file+$(COV_DATA)/top$(2)_$(3)_$(4).dat) || true; \
+	    +test=$(3) +seed=$(4) $(if $(filter $(2),$(COV_PORTS)),+verilator+coverage+file+$(COV_DATA)/top$(2)_$(3)_$(4).dat) \
+	    $(if $(filter measure,$(1)),$(MEASURE_ARGS)) || true; \
 	else \
 	  echo "FAIL top$(2)/$(3) (build)"; echo "FAIL top$(2)/$(3)" >> $(BUILD)/$(1)_results.txt; \
 	fi

@@ -540,6 +540,93 @@ token bucket allows.
 state with both planes in service, and also check the copy sum rule.
 ``m_failover`` reports the unprotected packets lost with the corrupted cells.
 
+``m_latency`` offers 512-byte packets at 80 percent load on every ingress,
+20 percent of them protected and each to a uniformly drawn egress, for
+20,000 cycles. It samples every protected cell whose packet leaves between
+4,000 and 16,000 cycles after the traffic starts, and times each cell from
+its first beat in to its first beat out.
+The 99.9th percentile rests on the few slowest packets, so it moves with the
+seed and with the law of the idle gaps between packets, which the
+requirement leaves open. By default each gap is drawn uniformly from zero to
+twice its mean. ``MEASURE_ARGS=+exponential_gaps`` draws it from the
+exponential law of the same mean instead, which gives Poisson arrivals. The
+following table gives the 16-port runs of seeds 1 to 8 under both laws, made
+with ``make measure MEASURE_TESTS=m_latency MEASURE_SEEDS="1 2 3 4 5 6 7 8"
+JOBS=2``, and with ``MEASURE_ARGS=+exponential_gaps`` added.
+
+.. list-table:: Protected-cell latency of m_latency, 16 ports (cycles)
+   :header-rows: 1
+
+   * - Seed
+     - Uniform gaps, 99.9th percentile
+     - Uniform gaps, median
+     - Uniform gaps, cells
+     - Exponential gaps, 99.9th percentile
+     - Exponential gaps, median
+     - Exponential gaps, cells
+   * - 1
+     - 1,143
+     - 303
+     - 7,704
+     - 1,146
+     - 296
+     - 7,712
+   * - 2
+     - 1,180
+     - 290
+     - 7,712
+     - 1,458
+     - 296
+     - 7,800
+   * - 3
+     - 1,120
+     - 303
+     - 7,808
+     - 1,255
+     - 293
+     - 7,808
+   * - 4
+     - 1,755
+     - 308
+     - 7,984
+     - 921
+     - 301
+     - 8,016
+   * - 5
+     - 1,173
+     - 306
+     - 7,808
+     - 1,293
+     - 301
+     - 7,696
+   * - 6
+     - 1,212
+     - 294
+     - 8,056
+     - 1,012
+     - 322
+     - 8,136
+   * - 7
+     - 1,541
+     - 329
+     - 7,760
+     - 1,137
+     - 309
+     - 7,808
+   * - 8
+     - 1,589
+     - 317
+     - 7,944
+     - 1,240
+     - 301
+     - 7,928
+
+The figure that holds for this release is the largest of these runs: 1,755
+cycles at the 99.9th percentile with uniform gaps (seed 4) and 1,458 cycles
+with exponential gaps (seed 2), over seeds 1 to 8. Both miss the target of
+320 cycles. Seed 1 alone, which ``make measure`` runs by default, gives
+1,143 cycles.
+
 The line-rate quota of ``m_single`` comes from the credit loop. A cell's
 credit is taken at its grant and returns when its last beat leaves the
 egress. At line rate the last cell of a 1,536-byte packet is granted 92

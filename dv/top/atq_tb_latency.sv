@@ -339,6 +339,88 @@ module atq_tb_latency #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Credit hold of one flow of classes 1 to 3
+  // --------------------------------------------------------------------------
+  // Each grant from hold_ingress to hold_egress takes one OTHER credit, and
+  // each return is matched to the oldest grant still holding one. With
+  // +credit_trace every pick, return and packet start of the flow is printed.
+  int     hold_ingress = -1;
+  int     hold_egress = 0;
+  bit     hold_open;
+  bit     hold_trace;
+  bit     hold_mid_packet;
+  longint hold_grant        [$];
+  longint hold_sum;
+  longint hold_max;
+  longint hold_count;
+  int     hold_in_use_max;
+
+  function automatic void hold_watch(int ingress, int egress);
+    hold_ingress    = ingress;
+    hold_egress     = egress;
+    hold_open       = 1'b0;
+    hold_mid_packet = 1'b0;
+    hold_trace      = $test$plusargs("credit_trace");
+    hold_grant.delete();
+  endfunction
+
+  function automatic void hold_start();
+    hold_sum        = 0;
+    hold_max        = 0;
+    hold_count      = 0;
+    hold_in_use_max = hold_grant.size();
+    hold_open       = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    int     tau;
+    int     slot;
+    int     returned;
+    longint held;
+    if (hold_ingress >= 0) begin
+
+      // Pick of the flow, with the CRI of its slot
+      if (tb_top.u_dut.u_rsv.grant_valid_w[hold_ingress] === 1'b1 &&
+          tb_top.u_dut.u_rsv.grant_voq_w[hold_ingress*VW+PW+:2] != 2'd0 &&
+          int'(tb_top.u_dut.u_rsv.grant_voq_w[hold_ingress*VW+:PW]) == hold_egress) begin
+        hold_grant.push_back(now_cycle);
+        if (hold_trace) begin
+          tau  = int'(tb_top.u_dut.u_rsv.cfg_tau);
+          slot = int'(tb_top.u_dut.slot_count);
+          $display("CREDIT_TRACE pick %0d phase %0d cri %0d", now_cycle, tb_top.u_dut.slot_phase,
+                   (hold_ingress + tau * slot) % N);
+        end
+      end
+
+      // Credit returns
+      if (tb_top.u_dut.credit_valid[hold_egress] === 1'b1 &&
+          tb_top.u_dut.credit_prot[hold_egress] === 1'b0 &&
+          int'(tb_top.u_dut.credit_src[hold_egress*PW+:PW]) == hold_ingress) begin
+        returned = int'(tb_top.u_dut.credit_count[hold_egress*`ATQ_CREDIT_W+:`ATQ_CREDIT_W]);
+        if (hold_trace) $display("CREDIT_TRACE return %0d count %0d", now_cycle, returned);
+        if (returned > hold_grant.size()) mismatches = mismatches + 1;
+        while (returned > 0 && hold_grant.size() > 0) begin
+          held     = now_cycle - hold_grant.pop_front();
+          returned = returned - 1;
+          if (hold_open) begin
+            hold_sum += held;
+            hold_count += 1;
+            if (held > hold_max) hold_max = held;
+          end
+        end
+      end
+      if (hold_open && hold_grant.size() > hold_in_use_max) hold_in_use_max = hold_grant.size();
+
+      // Packet starts of the flow at its egress
+      if (m_axis_tvalid[hold_egress] === 1'b1 && m_axis_tready[hold_egress] === 1'b1) begin
+        if (hold_trace && !hold_mid_packet && int'(m_axis_tuser[hold_egress*UW+:4]) == hold_ingress)
+          $display("CREDIT_TRACE start %0d", now_cycle);
+        hold_mid_packet = (m_axis_tlast[hold_egress] !== 1'b1);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Report
   // --------------------------------------------------------------------------
   function automatic longint span(step_times_t sample, step_t from, step_t to);

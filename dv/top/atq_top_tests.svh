@@ -1001,20 +1001,16 @@ task automatic test_m_latency();
 endtask
 
 // One flow of back-to-back 1536-byte packets, first at the default quota
-// and then at the quota that the credit loop needs for line rate. A cell's
-// credit is held from its grant until its last beat leaves the egress.
-// The packet's last cell is granted 92 cycles after its first at line
-// rate, reaches its outlet at most 5 (N - 1 + 3 + P + 1) cycles after its
-// grant, and the packet then starts after the egress pipeline (10 cycles)
-// and sends cell k at 4k cycles. Every cell therefore holds its credit for
-// at most 92 + 5 (N + 3 + P) + 10 cycles, and line rate (one cell per 4
-// cycles) needs that divided by 4, plus one credit for the next grant.
+// and then at the line-rate quota of the Interface Specification, section
+// 6.4. At line rate a credit returns at most 5 (N + 2 + P) + 125 cycles
+// after its grant, two cycles after the last beat of its cell, and a pick
+// takes it again within three cycles.
 function automatic int line_rate_quota();
-  int hold = 92 + 5 * (N + 3 + STAGES) + 10;
-  return (hold + 3) / 4 + 1;
+  int hold = 5 * (N + 2 + STAGES) + 125;
+  return (hold + 3 + 3) / 4;
 endfunction
 
-task automatic single_flow(int quota, string tag);
+task automatic single_flow(int ingress, int egress, int cls, int quota, string tag);
   longint span = duration_or(10000);
   longint beats0;
   longint beats1;
@@ -1022,29 +1018,54 @@ task automatic single_flow(int quota, string tag);
   longint t1;
   real    fraction;
 
-  if (quota > quota_other_default()) raise_quotas(16'h0001, 1, quota);
-  for (longint t = 0; t < span; t += 96) send(0, 1, 1, 1536, 0);
+  if (quota != quota_other_default()) raise_quotas(16'(1 << ingress), egress, quota);
+  u_latency.hold_watch(ingress, egress);
+  for (longint t = 0; t < span; t += 96) send(ingress, egress, cls, 1536, 0);
   cycles(span / 4);
-  beats0 = sink[1].beats_taken;
+  beats0 = sink[egress].beats_taken;
   t0     = cycle;
+  u_latency.hold_start();
   cycles(span / 2);
-  beats1   = sink[1].beats_taken;
-  t1       = cycle;
-  fraction = real'(beats1 - beats0) / real'(t1 - t0);
+  u_latency.hold_open = 1'b0;
+  beats1              = sink[egress].beats_taken;
+  t1                  = cycle;
+  fraction            = real'(beats1 - beats0) / real'(t1 - t0);
   measure_line($sformatf("single_flow_%s_quota", tag), $sformatf("%0d", quota));
   measure_line($sformatf("single_flow_%s_throughput_fraction_of_line", tag), $sformatf(
                "%.4f", fraction));
+  measure_line($sformatf("single_flow_%s_credit_hold_mean_cycles", tag), $sformatf(
+               "%.1f", real'(u_latency.hold_sum) / real'(u_latency.hold_count)));
+  measure_line($sformatf("single_flow_%s_credit_hold_max_cycles", tag), $sformatf(
+               "%0d", u_latency.hold_max));
+  measure_line($sformatf("single_flow_%s_credits_in_use_max", tag), $sformatf(
+               "%0d", u_latency.hold_in_use_max));
   drain();
+  u_latency.hold_ingress = -1;
   if (tag == "line_rate" && fraction < 0.95)
     fail($sformatf("single flow at quota %0d reaches %.4f of line rate", quota, fraction));
 endtask
 
+// The flow runs from ingress 0 to egress 1 in class 1 unless +single_ingress,
+// +single_egress or +single_class say otherwise, and +single_quota replaces
+// the line-rate quota.
 task automatic test_m_single();
-  single_flow(quota_other_default(), "default");
-  if (line_rate_quota() > 1024 / N)
-    fail($sformatf("line-rate quota %0d exceeds the largest quota %0d", line_rate_quota(), 1024 / N
-         ));
-  else single_flow(line_rate_quota(), "line_rate");
+  int ingress = 0;
+  int egress = 1;
+  int cls = 1;
+  int quota = line_rate_quota();
+  void'($value$plusargs("single_ingress=%d", ingress));
+  void'($value$plusargs("single_egress=%d", egress));
+  void'($value$plusargs("single_class=%d", cls));
+  void'($value$plusargs("single_quota=%d", quota));
+  $display("m_single: ingress %0d egress %0d class %0d", ingress, egress, cls);
+  if (cls < 1 || cls > 3) begin
+    fail($sformatf("m_single takes classes 1 to 3, not %0d", cls));
+    return;
+  end
+  single_flow(ingress, egress, cls, quota_other_default(), "default");
+  if (quota > 1024 / N)
+    fail($sformatf("line-rate quota %0d exceeds the largest quota %0d", quota, 1024 / N));
+  else single_flow(ingress, egress, cls, quota, "line_rate");
   check_counters();
 endtask
 

@@ -244,12 +244,19 @@ module tb_top;
     src[ingress].push(make_pkt(ingress, dest, cls, len, gap));
   endtask
 
-  // Idle cycles before a packet for a mean load, drawn uniformly
+  // Idle cycles before a packet for a mean load, drawn uniformly from zero
+  // to twice the mean. With +exponential_gaps they are drawn from the
+  // exponential law of the same mean instead, which gives Poisson arrivals.
   function automatic int gap_for(int len, real load);
     int  nbeats = (len + 15) / 16;
     real mean;
+    real draw;
     if (load >= 1.0) return 0;
     mean = nbeats * (1.0 - load) / load;
+    if ($test$plusargs("exponential_gaps")) begin
+      draw = (real'($urandom) + 0.5) / 4294967296.0;
+      return int'(-mean * $ln(draw));
+    end
     return $urandom_range(int'(2.0 * mean + 0.5), 0);
   endfunction
 
