@@ -583,12 +583,20 @@ returns the credit of a copy dropped for lag and of a second copy that is not
 sent. A cell never enters a plane without a credit, so the egress never
 back-pressures a plane.
 
-A single flow of 1,536-byte packets reaches line rate only with a quota of
-at least 56 credits when N = 16 and 44 when N = 8. Each cell holds its
-credit for up to 92 + 5(N + 3 + P) + 10 cycles, from its grant until its
-last beat leaves the egress, and one cell is granted every four cycles. The
-default OTHER quota meets this for N = 8 and not for N = 16, where the
-defaults of one egress already sum to 1,024.
+A flow at line rate, one cell every four cycles, holds one credit for every
+four cycles that a credit takes to come back to a pick. A credit returns two
+cycles after the last beat of its cell leaves the egress. The longest loop
+is that of the last cell of a 1,536-byte packet granted at pick A of a slot
+whose CRI is N - 1. It takes up to 5(N + 2) - 1 cycles to the send slot,
+5 log2(N) through the plane, 29 from the outlet to the first beat of the
+packet (measured), 97 until the credit of that cell returns and 3 until the
+next pick, 5(N + 2 + log2(N)) + 128 cycles in all. A quota of
+ceil((5(N + 2 + log2(N)) + 128) / 4) credits, 49 when N = 8 and 60 when
+N = 16, therefore gives a single flow line rate from every ingress to every
+egress. The flows measured reached line rate with fewer credits, because the
+longest loop needs one phase of the packets against the slot ring (Verification
+Plan, section 4). The default OTHER quota meets the bound for N = 8 and not
+for N = 16, where the defaults of one egress already sum to 1,024.
 
 The egress DRR keeps the IN_WEIGHT shares of a congested egress (8.3) only
 while every sender keeps a packet of each of its classes queued at the

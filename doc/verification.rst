@@ -627,19 +627,132 @@ with exponential gaps (seed 2), over seeds 1 to 8. Both miss the target of
 320 cycles. Seed 1 alone, which ``make measure`` runs by default, gives
 1,143 cycles.
 
-The line-rate quota of ``m_single`` comes from the credit loop. A cell's
-credit is taken at its grant and returns when its last beat leaves the
-egress. At line rate the last cell of a 1,536-byte packet is granted 92
-cycles after its first. It reaches its outlet at most 5(N + 3 + P) cycles
-after its grant (reservation interval up to N - 1 slots, pipeline delay 3,
-P stages and the outlet). The packet then starts after the egress pipeline
-(10 cycles) and sends cell k at 4k cycles, so every cell holds its credit
-for at most 92 + 5(N + 3 + P) + 10 cycles. One cell per 4 cycles needs that
-time divided by 4, plus one credit for the next grant: 56 for N = 16 and 44
-for N = 8. The 8-port default (80) is above it. The 16-port default (36) is
-below it, and because the default quotas of one egress already sum to 1,024,
-the test lowers the OTHER quota of the other ingresses to 24 before it
-raises the flow's quota.
+``m_single`` offers one class 1 flow of back-to-back 1,536-byte packets,
+from ingress 0 to egress 1 unless ``+single_ingress``, ``+single_egress`` or
+``+single_class`` say otherwise. It runs first at the default OTHER quota and
+then at the line-rate quota of the interface specification (section 6.4),
+49 for N = 8 and 60 for N = 16, or at ``+single_quota``. Each leg offers
+10,000 cycles of packets and counts the beats out over its middle half. A
+quota other than the default is written after the OTHER quota of every
+other ingress at that egress is lowered to 24, because at N = 16 the default
+quotas of one egress already sum to 1,024. The latency probe matches each
+OTHER credit of the flow, in grant order, to its return, and the test prints
+the mean and longest hold and the most credits in use over the same half.
+``+credit_trace`` prints every pick of the flow with its slot phase and CRI,
+every credit return and every packet start.
+
+The credit loop of the interface specification (6.4) takes its slot timing
+from section 6 and one figure from these traces. The first beat of a packet
+whose port had been idle came 43 cycles after the start of the send slot of
+its last cell at N = 8 and 48 at N = 16, which is 5 log2(N) + 28, and one
+cycle later when two cells shared that slot. At line rate a credit returned
+5 cycles after the first beat of its cell.
+
+The following table gives the runs, each made with ``make measure
+MEASURE_TESTS=m_single`` on seed 1, with ``MEASURE_PORTS=8`` for N = 8. The
+flow and quota were set with ``MEASURE_ARGS="+single_ingress=i
++single_egress=e +single_quota=q"`` except in the rows marked default. The
+hold and the credits in use are those of the leg at the quota given, which
+in the default rows is the second leg. Every pair of N = 8 was run, and
+every flow from one ingress gave the same figures whatever its egress. At
+N = 16 the odd ingresses were run, each to one egress, because only they
+reach a CRI of N - 1 with tau = 2. The other 232 pairs of N = 16 were not
+run.
+
+.. list-table:: Single flow of 1,536-byte packets, class 1, seed 1
+   :header-rows: 1
+
+   * - N
+     - Flow (ingress to egress)
+     - OTHER quota
+     - Fraction of line rate
+     - Credit hold, mean and longest (cycles)
+     - Most credits in use
+   * - 8
+     - 0 to 1, default
+     - 49
+     - 1.000
+     - 166.9, 186
+     - 47
+   * - 8
+     - 5 to 3, 7 to 3
+     - 44
+     - 0.960
+     - 181.5, 183
+     - 44
+   * - 8
+     - 0 to 1, 1 to 3, 3 to 0
+     - 44
+     - 1.000
+     - 174.2, 175
+     - 44
+   * - 8
+     - Each of the 56 pairs
+     - 45
+     - 1.000
+     - 173.1 to 178.2, 179
+     - 45
+   * - 8
+     - 5 to 3
+     - 48
+     - 1.000
+     - 170.8, 190
+     - 48
+   * - 8
+     - 1 to 3, 3 to 0, 5 to 3, 7 to 3
+     - 49
+     - 1.000
+     - 170.8 to 170.9, 190
+     - 48
+   * - 16
+     - 0 to 1, default
+     - 60
+     - 1.000
+     - 194.8, 214
+     - 54
+   * - 16
+     - 0 to 1
+     - 56
+     - 1.000
+     - 194.8, 214
+     - 54
+   * - 16
+     - i to i + 5 mod 16, each odd i
+     - 64
+     - 1.000
+     - 202.8 to 203.9, 223
+     - 56
+   * - 16
+     - i to i + 5 mod 16, each odd i
+     - 60, 56, 55, 54 and 52
+     - 1.000
+     - 202.2 to 205.8, 207 to 223
+     - 52 to 56
+   * - 16
+     - 1 to 6, 5 to 10, 9 to 14
+     - 51
+     - 0.993
+     - 203.6, 207
+     - 51
+   * - 16
+     - 13 to 2
+     - 51
+     - 1.000
+     - 202.1, 203
+     - 51
+   * - 16
+     - 1 to 6, 5 to 10, 9 to 14, 13 to 2
+     - 50
+     - 0.988 to 0.989
+     - 200.4 to 200.7, 207
+     - 50
+
+The first legs, at the default quota, reached line rate at N = 8 (80) and
+0.653 of it at N = 16 (36, flow 0 to 1). Every flow run at a quota of 45
+for N = 8 or 52 for N = 16 reached line rate, below the bound of 49 and 60.
+In the traces a flow with fewer credits settled at a phase of its packets against
+the slot ring in which its loop was shorter, so these runs do not show that
+fewer credits than the bound suffice at every phase.
 
 The pair_aging test bounds the latency of each protected one-cell packet,
 first beat in to first beat out, behind singles from two busy ingresses by
