@@ -858,7 +858,7 @@ The findings are listed in the following table.
      - A quota below 56 caps a lone flow below line rate at 16 ports, and
        6.4 gives no figure for it.
      - low
-     - None yet. 6.4 gives the quotas for line rate (56 and 44).
+     - None yet. 6.4 gives the quotas for line rate (60 and 49).
      - m_single measures the reset quota
      - open
    * - DR-42

@@ -57,7 +57,7 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make mutant-equiv-slow` | the eqy proof of the surviving mutant M16, which takes longer than CI allows | no |
 | `make unit NAME=<name>` | one unit testbench from `dv/unit/<name>` | no |
 | `make test-top TOP_PORTS=8 TOP_TESTS=smoke` | chosen top-level tests | no |
-| `make measure` | the full-length measurement runs of the stated targets | no |
+| `make measure` | the full-length measurement runs of the stated targets; `MEASURE_SEEDS` and `MEASURE_ARGS` (for example `+exponential_gaps`) select seeds and options | no |
 | `make coverage` | line and branch coverage per unit and the cover points of the unit testbenches and the 8-port CI set | yes, through `make ci` |
 | `make formal` | SymbiYosys proofs at 4 ports (`formal/`) | yes |
 | `make model` | Murphi models of the egress ordering protocol (`model/`, needs `rumur`) | no |
@@ -76,10 +76,12 @@ at the time. Half the processor time, about 102 minutes, estimates a run on
 two idle cores, and no complete cold run on two cores was made (verification
 plan, section 2).
 
-A test listed in `dv/top/known_failures.txt` is run and reported but does not
-fail `make test`. The mutant rows are deliberate test bugs, each applied to a
-copy of the RTL, never to the product. A surviving mutant fails `make mutants`
-unless `dv/mutants/equivalent.tsv` names its equivalence proof or
+A test listed in `dv/top/known_failures.txt` is reported as KNOWN, and does
+not fail `make test`, only when every failure line of its log matches the
+patterns listed with it. Any other failure, a time-out or a crash fails. The
+mutant rows are deliberate test bugs, each applied to a copy of the RTL, never
+to the product. A surviving mutant fails `make mutants` unless
+`dv/mutants/equivalent.tsv` names its equivalence proof or
 `dv/mutants/waived.tsv` (at most two rows, none today) gives its argument.
 The unit and 8-port line and branch coverage, the proofs and the mutant
 history are in the verification plan (sections 6, 7 and 9).
@@ -100,12 +102,12 @@ unit testbench.
 | Target | Requirement | Measured | Make target | RTL |
 |---|---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % (8,410 of 8,410 packets), no fabric drop: met | `make measure` (`m_load85`) | this release |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,143 cycles (median 303) over 7,704 protected cells: missed | `make measure` (`m_latency`) | this release |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | at most 1,755 cycles over seeds 1 to 8 with uniform idle gaps (1,120 to 1,755, medians 290 to 329, 7,704 to 8,056 cells) and at most 1,458 with exponential gaps (921 to 1,458, medians 293 to 322): missed | `make measure MEASURE_TESTS=m_latency MEASURE_SEEDS="1 2 3 4 5 6 7 8"`, and with `MEASURE_ARGS=+exponential_gaps` | before the gap sent alone, which acts only after a lost cell |
 | Hot spot, 60 % load, half to one egress, equal weights | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 0.61 % from its weight: met. All 28,459 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot`) | this release |
 | Hot spot with unequal weights (IN_WEIGHT 1, 2, 3, 4 repeated, OTHER quotas from the rule of interface 6.4) | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 1.11 % from its weight: met. All 28,174 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot_weights`) | this release |
 | Shares of four senders with IN_WEIGHT 1 to 4 at a hot egress, on the rule's quotas | share within 5 % of weight | worst 4.44 % at 16 ports and 0.37 % at 8 ports: met | `make test-top` (`share_weights`) | this release |
 | One plane quarantined by CRC errors at 70 % load | no protected loss, duplicate or misorder | met: 22,424 protected cells delivered once and in order while each plane in turn was quarantined and re-admitted, and 17 of 13,937 unprotected packets lost with 17 failed outlet checks | `make measure` (`m_failover`) | this release |
-| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota (56) | `make measure` (`m_single`) | this release |
+| Single-flow throughput, 1,536-byte packets | no target | 65.3 % of line rate at the default quota (36), 100 % at the line-rate quota of interface 6.4 (60). Every odd ingress reached line rate at 52 and above, and 50 gave 98.8 % | `make measure` (`m_single`, pair and quota by `MEASURE_ARGS`) | before the gap sent alone |
 | Sequence number wrap during a gap timeout | later packets in order | met: 2,760 of 2,761 packets delivered in order and the packet with the corrupted cell lost, in 270,776 cycles | `make measure` (`seq_wrap`) | this release |
 
 ## Synthesis
@@ -165,7 +167,7 @@ the platform's setting until that run has shown its effect.
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | 1,143 cycles at the 99.9th percentile against 320 (`make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
+| Protected latency misses its target | up to 1,755 cycles at the 99.9th percentile against 320 over seeds 1 to 8 (1,458 with exponential gaps, `make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
 | atq_rsv at 16 ports has almost no timing margin | +0.01 ns estimated (`make synth`), from the `voq_pending` input through the pick to a pair-send count register, which leaves nothing for layout. The outputs and flush inputs are registered and the replica count is updated from the registered grant |
@@ -174,6 +176,8 @@ the platform's setting until that run has shown its effect.
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
 | A record leaked by a copy lost with no identity is held up to two timer periods | at the reset AGING of 16 that is 66 ms on 16 ports and 4.1 ms on 8 (interface 7.5). A link that corrupts both CRC and sideband can leak all 16 records of one ingress before its plane is quarantined (design review R2-11, not fixed) |
+| A gap timer can discard or skip good cells | a flow armed by a failure of unknown identity, or keeping its lost count after a window move, discards its open packet when the packet's next cell comes more than GAP_AGE after the timer starts, for example at a shaped egress (design review R4-1). The timer runs from the arming, not from the arrival of the held cell, so a gap can skip a slow cell sent just before it and leave a later loss without a timer (R4-2). Both are open, with their proposed fixes in the design review |
+| The Murphi model of the resequencer pipeline predates the gap sent alone | `model/atq_rsq_pipe.m` still moves an expiry with nothing held straight to waiting, and `make model` was not run on this release |
 | Open review findings on the egress | the lost count after a window move (R2-1), a move onto a held number (R2-2), a loss with no identity and the lost count (R2-3), a stale copy updating a reused record (R2-5), a third forcing cell onto a parked position (R2-6), a stale duplicate after a sequence wrap (R2-7) and the count of stale copies (R2-8) are open, each with its proposed fix in the design review |
 | A good cell can be dropped ahead of the window | a forcing cell of another flow while the park store is taken, or a cell whose window position is taken twice, which needs more than SEQ_WINDOW lost cells in its flow. Both count in RSQ_LATE (interface 8.1) |
 | Admission thresholds are not checked against each other | a setting can let one stalled egress take the class space of the others (design review R1-4) |
