@@ -76,6 +76,14 @@ The key figures of the two shipped builds are listed in the following table.
 Every unit runs on ``clk`` and takes the internal synchronous reset ``rst``
 (active high). ``atq_slot`` drives the slot counter shared by every unit.
 
+``atq_rst_sync`` asserts ``rst`` asynchronously from ``rst_n`` and releases it
+after a two-flop synchronizer and two further stages. Its last stage is one
+register per unit instance of ``atq_top`` and one for the slot counter (5N + 8
+copies), all loaded from the same stage, so every unit leaves reset on the
+same edge and its ``rst`` port is driven by a register output. The path into
+the copies is timed at the top level, and each unit's own layout buffers and
+times its reset tree from its ``rst`` port.
+
 .. list-table:: Slot counter signals
    :header-rows: 1
 

@@ -12,12 +12,6 @@ read_verilog $::env(ATQ_TOP_NETLIST)
 link_design $::env(ATQ_TOP)
 read_sdc $::env(ATQ_SDC)
 
-# The synchronized reset is left out, as in timing.tcl
-set reset_net [get_nets -quiet rst]
-if {[llength $reset_net] > 0} {
-  set_false_path -through $reset_net
-}
-
 set report $::env(ATQ_REPORT)
 set file [open $report w]
 puts $file "==== assembled"
@@ -27,6 +21,25 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -sort_by_slack -fields {fanout} -format full \
   -digits 3 >> $report
 report_checks -path_delay min -group_path_count 1 -format end >> $report
+
+# ----------------------------------------------------------------------------
+# Reset release
+# ----------------------------------------------------------------------------
+# Every unit takes its reset from a register of its own in the reset
+# synchronizer, and all of them are loaded from one stage, so this section
+# holds the worst path of that stage's net. The reset ports of the units are
+# not timed here, because each unit's run leaves its reset net out.
+set reset_copies [get_cells -quiet u_rst_sync.g_copy*]
+set file [open $report a]
+puts $file "\n==== reset"
+if {[llength $reset_copies] == 0} {
+  puts $file "no reset copies in the netlist"
+}
+close $file
+if {[llength $reset_copies] > 0} {
+  report_checks -path_delay max -to $reset_copies -group_path_count 1 -fields {fanout} \
+    -format full -digits 3 >> $report
+}
 
 # ----------------------------------------------------------------------------
 # Paths inside the top level

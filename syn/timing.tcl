@@ -81,8 +81,11 @@ foreach inst [$block getInsts] {
   $inst setPlacementStatus PLACED
 }
 
-# The reset net is left out, because the port buffer that buffer_ports puts
-# on it is not repaired here. Placement builds its tree.
+# The reset port is left out of this estimate alone, because the port buffer
+# that buffer_ports puts on it is not repaired here. At the top level the
+# port is driven by a reset register of its own, so it arrives within the
+# input budget of the SDC, and the layout run of the unit buffers and times
+# its reset tree from there. This estimate is not sign-off.
 set reset_net [get_nets -quiet rst]
 if {[llength $reset_net] > 0} {
   set_false_path -through $reset_net
@@ -94,6 +97,16 @@ repair_design
 estimate_parasitics -placement
 
 report_slow $report "buffered"
+
+# Failing paths from an input or to an output, one per endpoint, so that the
+# unit's side of every port budget can be read off
+set file [open $report a]
+puts $file "\n==== ports"
+close $file
+foreach {direction ports} [list -from [all_inputs -no_clocks] -to [all_outputs]] {
+  report_checks -path_delay max -scenes slow $direction $ports -group_path_count 5000 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0 -format summary >> $report
+}
 
 # ----------------------------------------------------------------------------
 # Timing model

@@ -94,7 +94,7 @@ bind atq_top atq_top_chk #(
     .N_PORTS(N_PORTS)
 ) u_atq_top_chk (
     .clk          (clk),
-    .rst          (rst),
+    .rst          (rst[RST_SLOT]),
     .s_axis_tready(s_axis_tready),
     .m_axis_tvalid(m_axis_tvalid),
     .s_apb_pready (s_apb_pready),

@@ -64,13 +64,33 @@ module atq_top #(
   // --------------------------------------------------------------------------
   // Reset and slot timing
   // --------------------------------------------------------------------------
-  wire                    rst;
+  // Every unit instance takes its own copy of the reset register, so that
+  // the reset of each unit is a register output at its port and the copies
+  // release on the same edge as the slot counter.
+  localparam RST_SLOT = 0;
+  localparam RST_RSV = 1;
+  localparam RST_PLANE0 = 2;
+  localparam RST_PLANE1 = 3;
+  localparam RST_PMON = 4;
+  localparam RST_TWIN = 5;
+  localparam RST_FLUSH = 6;
+  localparam RST_CSR = 7;
+  localparam RST_ING = 8;
+  localparam RST_DC = RST_ING + N;
+  localparam RST_RSQ = RST_DC + N;
+  localparam RST_RASM = RST_RSQ + N;
+  localparam RST_EGS = RST_RASM + N;
+  localparam RST_COPIES = RST_EGS + N;
+
+  wire [  RST_COPIES-1:0] rst;
   wire                    rst_last;
   wire [`ATQ_PHASE_W-1:0] slot_phase;
   wire                    slot_start;
   wire [ `ATQ_SLOT_W-1:0] slot_count;
 
-  atq_rst_sync u_rst_sync (
+  atq_rst_sync #(
+      .COPIES(RST_COPIES)
+  ) u_rst_sync (
       .clk     (clk),
       .rst_n_in(rst_n),
       .rst     (rst),
@@ -79,7 +99,7 @@ module atq_top #(
 
   atq_slot u_slot (
       .clk       (clk),
-      .rst       (rst),
+      .rst       (rst[RST_SLOT]),
       .slot_phase(slot_phase),
       .slot_start(slot_start),
       .slot_count(slot_count)
@@ -267,7 +287,7 @@ module atq_top #(
       .N_PORTS(N_PORTS)
   ) u_rsv (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst[RST_RSV]),
       .slot_phase         (slot_phase),
       .slot_start         (slot_start),
       .slot_count         (slot_count),
@@ -315,7 +335,7 @@ module atq_top #(
           .CELL_DEPTH(CELL_DEPTH)
       ) u_ing (
           .clk             (clk),
-          .rst             (rst),
+          .rst             (rst[RST_ING+port]),
           .s_axis_tvalid   (s_axis_tvalid[port]),
           .s_axis_tready   (s_axis_tready[port]),
           .s_axis_tdata    (s_axis_tdata[port*BW+:BW]),
@@ -355,7 +375,7 @@ module atq_top #(
           .PORT_INDEX(port)
       ) u_dc (
           .clk              (clk),
-          .rst              (rst),
+          .rst              (rst[RST_DC+port]),
           .slot_phase       (slot_phase),
           .slot_start       (slot_start),
           .slot_count       (slot_count),
@@ -421,7 +441,7 @@ module atq_top #(
       .PLANE  (0)
   ) u_plane0 (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst[RST_PLANE0]),
       .slot_phase     (slot_phase),
       .slot_start     (slot_start),
       .s_valid        (in_p0_valid),
@@ -451,7 +471,7 @@ module atq_top #(
       .PLANE  (1)
   ) u_plane1 (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (rst[RST_PLANE1]),
       .slot_phase     (slot_phase),
       .slot_start     (slot_start),
       .s_valid        (in_p1_valid),
@@ -483,7 +503,7 @@ module atq_top #(
       .N_PORTS(N_PORTS)
   ) u_pmon (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst[RST_PMON]),
       .slot_phase       (slot_phase),
       .slot_start       (slot_start),
       .slot_count       (slot_count),
@@ -518,7 +538,7 @@ module atq_top #(
       .N_PORTS(N_PORTS)
   ) u_twin (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (rst[RST_TWIN]),
       .slot_phase        (slot_phase),
       .slot_start        (slot_start),
       .cfg_lag           (cfg_lag),
@@ -581,7 +601,7 @@ module atq_top #(
       .N_PORTS(N_PORTS)
   ) u_flush (
       .clk                (clk),
-      .rst                (rst),
+      .rst                (rst[RST_FLUSH]),
       .slot_start         (slot_start),
       .flush_req          (flush_req),
       .flush_active       (flush_active),
@@ -663,7 +683,7 @@ module atq_top #(
           .SEQ_WINDOW(SEQ_WINDOW)
       ) u_rsq (
           .clk                (clk),
-          .rst                (rst),
+          .rst                (rst[RST_RSQ+port]),
           .slot_phase         (slot_phase),
           .slot_start         (slot_start),
           .slot_count         (slot_count),
@@ -730,7 +750,7 @@ module atq_top #(
           .CELL_DEPTH(CELL_DEPTH)
       ) u_rasm (
           .clk              (clk),
-          .rst              (rst),
+          .rst              (rst[RST_RASM+port]),
           .rel_valid        (rel_valid),
           .rel_addr         (rel_addr),
           .rel_src          (rel_src),
@@ -779,7 +799,7 @@ module atq_top #(
           .N_PORTS(N_PORTS)
       ) u_egs (
           .clk              (clk),
-          .rst              (rst),
+          .rst              (rst[RST_EGS+port]),
           .slot_start       (slot_start),
           .cfg_out_disable  (cfg_out_disable[port]),
           .flush_active     (flush_active[port]),
@@ -838,7 +858,7 @@ module atq_top #(
       .CELL_DEPTH(CELL_DEPTH)
   ) u_csr (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (rst[RST_CSR]),
       .rst_last         (rst_last),
       .s_apb_psel       (s_apb_psel),
       .s_apb_penable    (s_apb_penable),
