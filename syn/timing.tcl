@@ -98,15 +98,29 @@ estimate_parasitics -placement
 
 report_slow $report "buffered"
 
-# Failing paths from an input or to an output, one per endpoint, so that the
-# unit's side of every port budget can be read off
-set file [open $report a]
-puts $file "\n==== ports"
-close $file
-foreach {direction ports} [list -from [all_inputs -no_clocks] -to [all_outputs]] {
-  report_checks -path_delay max -scenes slow $direction $ports -group_path_count 5000 \
-    -endpoint_path_count 1 -unique_paths_to_endpoint -slack_max 0 -format summary >> $report
+# Failing paths from an input and from a register to an output, one per
+# endpoint, the worst register-to-output paths in full and the worst path
+# between registers, so that the unit's side of every port budget can be
+# read off apart from its internal paths
+set ports_report [file rootname $report]_ports.rpt
+close [open $ports_report w]
+proc ports_section { report title } {
+  set file [open $report a]
+  puts $file "==== $title"
+  close $file
 }
+set options {-path_delay max -scenes slow -endpoint_path_count 1 -unique_paths_to_endpoint}
+ports_section $ports_report "inputs"
+report_checks {*}$options -from [all_inputs -no_clocks] -group_path_count 5000 -slack_max 0 \
+  -format summary >> $ports_report
+ports_section $ports_report "register to output"
+report_checks {*}$options -from [all_registers] -to [all_outputs] -group_path_count 5000 \
+  -slack_max 0 -format summary >> $ports_report
+report_checks {*}$options -from [all_registers] -to [all_outputs] -group_path_count 20 \
+  -slack_max 0 -fields {fanout} -format full -digits 3 >> $ports_report
+ports_section $ports_report "register to register"
+report_checks {*}$options -from [all_registers] -to [all_registers] -group_path_count 1 \
+  -fields {fanout} -format full -digits 3 >> $ports_report
 
 # ----------------------------------------------------------------------------
 # Timing model
