@@ -81,8 +81,11 @@ foreach inst [$block getInsts] {
   $inst setPlacementStatus PLACED
 }
 
-# The reset net is left out, because the port buffer that buffer_ports puts
-# on it is not repaired here. Placement builds its tree.
+# The reset port is left out of this estimate alone, because the port buffer
+# that buffer_ports puts on it is not repaired here. At the top level the
+# port is driven by a reset register of its own, so it arrives within the
+# input budget of the SDC, and the layout run of the unit buffers and times
+# its reset tree from there. This estimate is not sign-off.
 set reset_net [get_nets -quiet rst]
 if {[llength $reset_net] > 0} {
   set_false_path -through $reset_net
@@ -94,6 +97,30 @@ repair_design
 estimate_parasitics -placement
 
 report_slow $report "buffered"
+
+# Failing paths from an input and from a register to an output, one per
+# endpoint, the worst register-to-output paths in full and the worst path
+# between registers, so that the unit's side of every port budget can be
+# read off apart from its internal paths
+set ports_report [file rootname $report]_ports.rpt
+close [open $ports_report w]
+proc ports_section { report title } {
+  set file [open $report a]
+  puts $file "==== $title"
+  close $file
+}
+set options {-path_delay max -scenes slow -endpoint_path_count 1 -unique_paths_to_endpoint}
+ports_section $ports_report "inputs"
+report_checks {*}$options -from [all_inputs -no_clocks] -group_path_count 5000 -slack_max 0 \
+  -format summary >> $ports_report
+ports_section $ports_report "register to output"
+report_checks {*}$options -from [all_registers] -to [all_outputs] -group_path_count 5000 \
+  -slack_max 0 -format summary >> $ports_report
+report_checks {*}$options -from [all_registers] -to [all_outputs] -group_path_count 20 \
+  -slack_max 0 -fields {fanout} -format full -digits 3 >> $ports_report
+ports_section $ports_report "register to register"
+report_checks {*}$options -from [all_registers] -to [all_registers] -group_path_count 1 \
+  -fields {fanout} -format full -digits 3 >> $ports_report
 
 # ----------------------------------------------------------------------------
 # Timing model
