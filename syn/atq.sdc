@@ -67,14 +67,14 @@ set late_interfaces {
                                                  atq_egs   {beat_data beat_keep beat_err beat_last beat_cell_end beat_src beat_class}
                                                                                                 7.5
   atq_rasm  {sel_ready beat_valid}               atq_egs   {sel_ready beat_valid}               4.5
-  atq_rasm  {free_valid free_addr}               atq_rsq   {free_valid free_addr}               8.5
+  atq_rasm  {free_valid free_addr}               atq_rsq   {free_valid free_addr}               8.4
   atq_rsq   {rel_valid gap_valid}                atq_rasm  {rel_valid gap_valid}                4.5
   atq_rsq   {rsq_credit_valid}                   atq_egs   {rsq_credit_valid}                   4.5
   atq_rsq   {rel_first rel_last rel_index rel_bytes rel_pkt_len}
                                                  atq_rasm  {rel_first rel_last rel_index rel_bytes rel_pkt_len}
                                                                                                 8.5
-  atq_flush {flush_restore_early}                atq_rsv   {flush_restore_early}                7.5
-  atq_flush {flush_restore_early}                atq_rsq   {flush_restore_early}                7.5
+  atq_flush {flush_restore_early}                atq_rsv   {flush_restore_early}                8.0
+  atq_flush {flush_restore_early}                atq_rsq   {flush_restore_early}                8.0
   atq_csr   {flush_req}                          atq_flush {flush_req}                          7.5
   atq_csr   {s_apb_pready s_apb_pslverr}         {}        {}                                   4.0
   atq_ing   {s_axis_tready}                      {}        {}                                   6.5
@@ -89,8 +89,6 @@ set late_interfaces {
   atq_dc    {m_p0_valid m_p1_valid}              atq_plane {s_valid}                            5.0
   atq_twin  {tw_query_passed tw_query_failed}    atq_dc    {tw_query_passed tw_query_failed}    9.5
   atq_twin  {tw_free_pair}                       atq_dc    {tw_free_pair}                       3.0
-  atq_plane {sb_unc_count}                       atq_csr   {sb_unc_count}                       9.0
-  atq_plane {sb_cor_count}                       atq_csr   {sb_cor_count}                       8.0
   atq_plane {plane_empty}                        atq_pmon  {plane_empty}                        7.0
   atq_plane {plane_empty}                        atq_csr   {plane_empty}                        7.0
   atq_plane {tw_offer_paired tw_offer_id}        atq_twin  {p0_tw_offer_paired p0_tw_offer_id p1_tw_offer_paired p1_tw_offer_id}
