@@ -118,43 +118,69 @@ V), with every cell and counter RAM mapped to the PDK's SRAM macros. The slack
 is the estimate after the flow's buffering step. Method, module-level
 figures and the area account are in section 10 of the verification plan.
 
-| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path | RTL |
-|---|---|---|---|---|---|---|---|
-| atq_csr, 16 ports | 185,324 | 16,925 | 2 | 2,787,351 | 1.99 | quota total register to the quota output of port 9 | before the AGING clamp and the SCHED_IDLE bit (194,641 cells before the shared counter select) |
-| atq_dc, 16 ports | 71,399 | 6,832 | 0 | 1,016,667 | 2.32 | plane in service to a twin sequence register | unchanged since measured |
-| atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration to the shaper token register | unchanged since measured |
-| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register | before the early flush restore and the park store wait |
-| atq_ing, 16 ports | 144,175 | 11,288 | 12 | 4,934,867 | 0.68 | grant link RAM read through the cell count to the VOQ cells-left register | previous release (before the admission count change) |
-| atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | 5.23 | plane 0 valid of link 12 through the CRC check to its check flag | unchanged since measured |
-| atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | before the registered walk discards |
-| atq_rasm, 8 ports | 37,865 | not reported | 2 | not reported | 1.09 alone; 1.12 in place in the whole 8-port build (was -1.25) | discard context register to the first-cell register of a walk entry | this release |
-| atq_rsq, 16 ports | 169,124 | 11,550 | 18 | 5,941,871 | 0.79 (was -7.30) | cell RAM macro output through the SECDED decoder to the read cell register | this release |
-| atq_rsq, 8 ports | 108,107 | 7,621 | 16 | 5,093,971 | 0.97 (was -5.93 in the 8-port build) | as at 16 ports | this release |
-| atq_rsv, 8 ports | 112,795 | 7,800 | 0 | 1,472,336 | 2.21 (was 1.54) | credit return source through the return select and the raise test to the applied quota register | before the delayed replica count |
-| atq_rsv, 16 ports | 446,471 (was 475,165) | 29,130 | 0 | 5,894,761 | 0.01 (was -1.38) | `voq_pending` input through the pick to a pair-send count register | this release |
-| atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | unchanged since measured |
-| atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place | sideband input through the stage 0 element and the plane's uncorrectable count to its output | before the per-stage phase copies |
-| atq_twin, 16 ports | 360,662 (697,222 before the shared lookup lanes) | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place (`make synth-units`, 2.73 before), 2.40 for the unit synthesized whole | whole unit: outlet check input to the original flag of a record | this release |
-| atq_top, 8 ports | 3,734,290 | 445,551 | 258 | 118,781,167 | -5.93 for atq_rsq alone, -1.66 with the units in place, every other unit positive | atq_rsq: arrival flow register to the cell RAM enable; in place: atq_rsv grant output to the atq_ing grant input | previous release |
+| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path | RTL  Constraints |
+|---|---|---|---|---|---|---|------|
+| atq_csr, 16 ports | 185,324 | 16,925 | 2 | 2,787,351 | 1.99 | quota total register to the quota output of port 9 | before the AGING clamp and the SCHED_IDLE bit (194,641 cells before the shared counter select) | earlier SDC |
+| atq_dc, 16 ports | 71,399 | 6,832 | 0 | 1,016,667 | 2.32 | plane in service to a twin sequence register | unchanged since measured | earlier SDC |
+| atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration to the shaper token register | unchanged since measured | earlier SDC |
+| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register | before the early flush restore and the park store wait | earlier SDC |
+| atq_ing, 16 ports | 144,175 | 11,288 | 12 | 4,934,867 | 0.68 | grant link RAM read through the cell count to the VOQ cells-left register | previous release (before the admission count change) | earlier SDC |
+| atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | 5.23 | plane 0 valid of link 12 through the CRC check to its check flag | unchanged since measured | earlier SDC |
+| atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | before the registered walk discards | earlier SDC |
+| atq_rasm, 8 ports | 37,865 | not reported | 2 | not reported | 1.09 alone; 1.12 in place in the whole 8-port build (was -1.25) | discard context register to the first-cell register of a walk entry | unchanged since measured | earlier SDC |
+| atq_rsq, 16 ports | 169,124 | 11,550 | 18 | 5,941,871 | 0.79 (was -7.30) | cell RAM macro output through the SECDED decoder to the read cell register | before the gap sent alone | earlier SDC |
+| atq_rsq, 8 ports | 108,107 | 7,621 | 16 | 5,093,971 | 0.97 (was -5.93 in the 8-port build) | as at 16 ports | before the gap sent alone | earlier SDC |
+| atq_rsv, 8 ports | 112,795 | 7,800 | 0 | 1,472,336 | 2.21 (was 1.54) | credit return source through the return select and the raise test to the applied quota register | before the delayed replica count | earlier SDC |
+| atq_rsv, 16 ports | 446,471 (was 475,165) | 29,130 | 0 | 5,894,761 | 0.01 (was -1.38) | `voq_pending` input through the pick to a pair-send count register | unchanged since measured | earlier SDC |
+| atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | unchanged since measured | earlier SDC |
+| atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place | sideband input through the stage 0 element and the plane's uncorrectable count to its output | before the per-stage phase copies and the registered sideband counts | earlier SDC |
+| atq_twin, 16 ports | 360,662 (697,222 before the shared lookup lanes) | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place (`make synth-units`, 2.73 before), 2.40 for the unit synthesized whole | whole unit: outlet check input to the original flag of a record | unchanged since measured | earlier SDC |
+| atq_top, 8 ports | 3,734,290 | 445,551 | 258 | 118,781,167 | -5.93 for atq_rsq alone, -1.66 with the units in place, every other unit positive | atq_rsq: arrival flow register to the cell RAM enable; in place: atq_rsv grant output to the atq_ing grant input | previous release | earlier SDC |
+| atq_top, 16 ports | 9,561,851 | 1,074,353 | 514 | 265,259,045 | not timed (see Known issues) | | before the gap sent alone, the registered sideband counts and the reset copies | |
+
+The earlier SDC gave 2.5 ns of every port path to the neighbour on both
+sides, so the budgets of two units did not compose. The shipped SDC splits
+each unit boundary into 2.0 ns for the sender, 0.5 ns of wire and the rest
+for the receiver, and states a later time for each interface whose sender
+output comes from a RAM macro or an input of the same cycle (design review
+DR-42). Every unit was timed against it with the estimate of `make synth`
+(`syn/timing.tcl` against the shipped SDC), at 4 ports and, for the three
+units shown, at 16 ports.
+
+| Run | Worst slack, shipped SDC (ns) | Worst path | RTL |
+|---|---|---|---|
+| atq_egs, 16 ports | +0.21 | `rsq_credit_valid` input to the `rsq_credit_ready` output | this release |
+| atq_flush, 16 ports | +1.17 | `egr_flush_idle` input to the `flush_restore_early` output | this release |
+| atq_rasm, 16 ports | -0.02 | `flush_active` input to a walk entry register (the `free_addr` output, at its stated 8.4 ns, has +0.08) | this release |
+| atq_rasm, 4 ports | +0.08 | link RAM macro output to the `free_addr` output | this release |
+| atq_rsq, 4 ports | +0.01 | `free_valid` input, at its stated 8.9 ns, to the free ring count | this release |
+| atq_rsv, 4 ports | +0.03 | quota used register to the `quota_full` output, which the top level leaves open | this release |
+| atq_ing, 4 ports | +0.29 | VOQ flush count register to the event output | this release |
+| atq_dc, 4 ports | +0.37 | `tw_query_failed` input, at its stated 10.0 ns, to a twin busy register | this release |
+| atq_plane, 4 ports | +0.45 | stage 1 queue register to the `m_data` output | this release |
+| atq_pmon, 4 ports | +1.02 | | this release |
+| atq_twin, 4 ports | +0.23 | `tw_take_valid` input, at its stated 8.0 ns, to a record register | this release |
+| atq_csr, 4 ports | +0.50 | | this release |
 
 ## Layout
 
 `make pnr` runs the flow from `syn/config.mk` and `syn/atq.sdc` through
-routing, and `syn/signoff.tcl` reads the routed design with its parasitics at
-the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. A run passes with
-every net routed, no router DRC violation and no negative setup or hold slack
-at either corner. Each side of a unit boundary gets 2.5 ns of the period,
-with separate minimum and maximum delays on every port.
+routing, and `syn/signoff.tcl` reads the routed design with its parasitics
+and the shipped SDC at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
+corners. A run passes with every net routed, no router DRC violation, no
+negative setup or hold slack at either corner, separate minimum and maximum
+delays on every port, and a sign-off SDC equal to the shipped one
+(`make pnr-report` prints its checksum). The Constraints column names the
+SDC that each row was signed off under.
 
-| Run | Cells | Area (um2) | Utilization | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) | DRC | Result | RTL |
-|---|---|---|---|---|---|---|---|---|
-| atq_egs, 16 ports | 15,397 | 238,307 | 50.7 % | 1.300 / 6.447 | 0.605 / 0.178 | 0 | pass | unchanged since measured (later changes are formatting only) |
-| atq_flush, 16 ports | 11,670 | 142,294 | 41.3 % | 5.154 / 8.006 | 0.462 / 0.168 | 0 | pass | before the early flush restore and the park store wait |
-| atq_rasm, 4 ports | 30,541 | 572,137 | 41.6 % | 0.706 / 5.933 | -0.152 / -0.099 | 0 | fail on hold into the SRAM macros (second attempt) | before the registered walk discards |
-| atq_rasm, 4 ports, third attempt | 28,618 after synthesis, 30,481 at global routing | 992,740 with macros, at global routing | 41.6 % at global routing | +0.21 estimated after global routing, not signed off | +0.10 estimated after global routing, not signed off | 0 after the main passes and both antenna repairs | not finished: detailed routing was done but its result was not written when the run was stopped, and a run from the global route was started again | this release |
-| atq_rsv, 4 ports, first attempt | 32,522 after synthesis, 34,124 at global routing | 414,338 at global routing | 41.5 % at global routing | +0.050 estimated after global routing (`flush_active[0]` input to `grant_pair[3]` output) | +0.107 estimated after global routing | 16,953 after the second detailed-routing pass | not finished: stopped in the third detailed-routing pass | before the registered scheduler outputs |
-| atq_pmon, 4 ports | 17,867 after synthesis | | 42 % at global routing | | | 15,991 after the first detailed-routing pass | not finished, mostly Metal2 shorts and spacing. A second attempt with the flow's default global-route layer adjustment and a placement density of 0.50 is configured and not run | unchanged since started |
-| atq_csr, 4 ports | | | 48 % | | | 17,780 after the third detailed-routing pass | not finished in two attempts, Metal2 shorts and spacing | previous release |
+| Run | Cells | Area (um2) | Utilization | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) | DRC | Result | RTL | Constraints |
+|---|---|---|---|---|---|---|---|---|---|
+| atq_egs, 16 ports | 14,060 | 216,590 | 46.1 % | 0.106 / 0.494 | 0.363 / 0.091 | 0 | pass | this release | shipped SDC |
+| atq_flush, 16 ports | 11,438 | 137,463 | 39.9 % | 0.177 / 1.096 | 0.377 / 0.073 | 0 | pass | this release | shipped SDC |
+| atq_rasm, 4 ports, third attempt | 30,593 | 574,040 | 41.6 % | 0.992 / 6.187 | 0.040 / 0.011 (descriptor RAM pin `A_DIN[5]`) | 0 | pass under the earlier SDC | unchanged since measured | earlier SDC, read from the run's own SDC |
+| atq_rsv, 4 ports, first attempt | 32,522 after synthesis, 34,124 at global routing | 414,338 at global routing | 41.5 % at global routing | +0.050 estimated after global routing (`flush_active[0]` input to `grant_pair[3]` output) | +0.107 estimated after global routing | 16,953 after the second detailed-routing pass | not finished: stopped in the third detailed-routing pass | before the registered scheduler outputs | earlier SDC |
+| atq_pmon, 4 ports | 17,867 after synthesis | | 42 % at global routing | | | 15,991 after the first detailed-routing pass | not finished, mostly Metal2 shorts and spacing. A second attempt with the flow's default global-route layer adjustment and a placement density of 0.50 is configured and not run | unchanged since started | earlier SDC |
+| atq_csr, 4 ports | | | 48 % | | | 17,780 after the third detailed-routing pass | not finished in two attempts, Metal2 shorts and spacing | previous release | earlier SDC |
 
 The IHP platform's global-route script keeps 95 % of each routing layer's
 tracks, so global routing puts 96 to 98 % of the wire on Metal2 and Metal3
@@ -170,9 +196,11 @@ the platform's setting until that run has shown its effect.
 | Protected latency misses its target | up to 1,755 cycles at the 99.9th percentile against 320 over seeds 1 to 8 (1,458 with exponential gaps, `make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
-| atq_rsv at 16 ports has almost no timing margin | +0.01 ns estimated (`make synth`), from the `voq_pending` input through the pick to a pair-send count register, which leaves nothing for layout. The outputs and flush inputs are registered and the replica count is updated from the registered grant |
-| The whole 8-port build is not timed on this release | the last full run (previous release) gave -1.66 ns on the atq_rsv grant into atq_ing with the units in place. atq_rsv now drives its grant from a register, and atq_rasm gives +1.12 ns in place, but the whole build was not timed again |
-| Layouts | atq_egs and atq_flush at 16 ports pass. atq_rasm at 4 ports failed hold into its SRAM macros on its second attempt, and the third, with a hold margin at the macro pins, routed with no violation but has not been signed off. atq_rsv at 4 ports did not finish detailed routing. atq_pmon and atq_csr at 4 ports did not finish detailed routing. atq_ing, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out, and atq_ing keeps 146,027 cells at 4 ports |
+| The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon, atq_rsq and atq_csr meet the port split at 4 ports only (`make synth`). atq_rsv at 16 ports gave +0.01 ns under the earlier SDC from its `voq_pending` input at 2.5 ns, and the shipped SDC states `voq_pending` at 4.5 ns, because the OUT_FLUSH mask passes through atq_ing in the same cycle. It is therefore expected to miss by about 2 ns until that path is registered |
+| The free list return has no margin | atq_rasm drives `free_addr` from its link RAM macro, and atq_rsq pushes it into its free ring in the same cycle. The stated time of 8.4 ns leaves +0.08 ns at atq_rasm (16 ports) and +0.01 ns at atq_rsq (4 ports) in the estimate, before layout |
+| atq_rasm at 16 ports misses by 0.02 ns | the estimate of `make synth` under the shipped SDC, from the `flush_active` input to a walk entry register |
+| The whole switch is not timed at either size on this release | `make synth SYNTH_RUNS=atq_top_16 SYNTH_NETLIST=atq_top_16` wrote the 16-port netlist (9,561,851 cells, 1,074,353 flops, 514 SRAM macros) in 3,715 s at 3.1 GB, on the RTL before the gap sent alone, the registered sideband counts and the reset copies. `make synth-units SYNTH_UNIT_RUN=atq_top_16` times its 41 unit instances one by one, which at about 20 minutes each on two jobs takes longer than a working session here, and it had not finished when this release was made, so no assembled 16-port figure exists. The last 8-port run (previous release) gave -1.66 ns on the atq_rsv grant into atq_ing, which now leaves from a register |
+| Layouts | atq_egs and atq_flush at 16 ports pass under the shipped SDC. atq_rasm at 4 ports passed on its third attempt under the earlier SDC and has not been laid out under the shipped one. atq_rsv, atq_pmon and atq_csr at 4 ports did not finish detailed routing, all under the earlier SDC. atq_ing, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out, and atq_ing keeps 146,027 cells at 4 ports |
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
 | A record leaked by a copy lost with no identity is held up to two timer periods | at the reset AGING of 16 that is 66 ms on 16 ports and 4.1 ms on 8 (interface 7.5). A link that corrupts both CRC and sideband can leak all 16 records of one ingress before its plane is quarantined (design review R2-11, not fixed) |
