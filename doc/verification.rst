@@ -2148,17 +2148,27 @@ at 16 ports names the cause:
 report, in its own folder under ``build/pnr``. ``syn/signoff.tcl`` then reads the
 routed design with its extracted parasitics and reports the worst setup and
 hold slack at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C) corners, and
-``syn/pnr_report.sh`` prints one row per run. A run passes when every net is
-routed, the detailed router reports no DRC violation and no slack is negative
-at either corner. A run that stops before its final report fails and is listed
+``syn/pnr_report.sh`` prints one row per run. The sign-off reads the shipped
+SDC, not the SDC that the flow wrote for its own steps, and the report gives
+its checksum. A run passes when every net is routed, the detailed router
+reports no DRC violation, no slack is negative at either corner and the
+sign-off SDC is the shipped one. A run that stops before its final report fails and is listed
 with the last stage that it reached.
 
-The port budgets of ``syn/atq.sdc`` are listed in the following table. Each
-side of a unit boundary gets a fifth of the 12.5 ns period. The delays are
-counted from the clock at one register of the unit (the first register clock
-pin by name), because the registers of the neighbouring units are clocked
-from the same tree. Counted from the clock port, a port path would be charged
-the whole insertion delay of the unit's own tree.
+The port budgets of ``syn/atq.sdc`` are listed in the following table. A
+path between two units is split into 2.0 ns for the sender, 0.5 ns of wire
+and the rest of the period for the receiver, and every sender keeps its
+output until 0.3 ns, the input minimum of every receiver. An interface whose
+sender output comes from a RAM macro or from an input of the same cycle has
+a stated time in the table of late interfaces of the SDC, which sets the
+sender's output delay and the receiver's input delay from the same number.
+The delays are counted from the clock at one register of the unit (the first
+register clock pin by name), because the registers of the neighbouring units
+are clocked from the same tree. Counted from the clock port, a port path
+would be charged the whole insertion delay of the unit's own tree. Each
+unit's ``rst`` port is driven by its own copy of the last reset stage, so it
+takes the ordinary input budget and is timed to every register in the
+unit's own run.
 
 .. list-table::
    :header-rows: 1
@@ -2167,11 +2177,11 @@ the whole insertion delay of the unit's own tree.
      - Inputs
      - Outputs
    * - Maximum delay
-     - 2.50 ns
-     - 2.50 ns
+     - 2.50 ns, or the stated time plus 0.50 ns
+     - 10.50 ns, or the period less the stated time
    * - Minimum delay
      - 0.30 ns
-     - 0.10 ns
+     - -0.20 ns
    * - Drive or load
      - ``sg13g2_buf_4``
      - 10 fF
@@ -2190,11 +2200,11 @@ are laid out whole at 16 ports, and every other unit at 4 ports, the
 smallest size that elaborates.
 
 The layout runs are listed in the following table. Each row was measured by
-``make pnr`` on the RTL named in its last column. The atq_egs, atq_flush and
-atq_csr runs were made with the delays counted from the clock port and a 0.2
-ns hold margin. The routed atq_egs and atq_flush results were timed again
-with the port check of the current sign-off script, which gave the same
-figures and no port without a delay.
+``make pnr`` on the RTL named in its last column. The atq_egs and atq_flush
+runs were made and signed off under the shipped SDC. The other rows were made
+under the earlier SDC, which gave 2.5 ns of every port path to the neighbour
+on both sides, and the atq_csr run also with the delays counted from the
+clock port and a 0.2 ns hold margin.
 
 The other 4-port units (``atq_ing``, ``atq_rsv``, ``atq_dc``, ``atq_plane``,
 ``atq_pmon``, ``atq_twin``, ``atq_rsq``) have not been laid out. Their sizes at 4
