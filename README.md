@@ -68,13 +68,12 @@ ccache and GNU make. `.ci/run` installs what is missing from Debian and calls
 | `make sched-probe` | the reference model's scheduler under the `m_latency` traffic at model speed, with timing models of the other steps, printing each step of the latency budget (architecture 4.5); `PROBE_ARGS` selects the case | no |
 | `make gate-top`, `make gate-top-reset` | the synthesized 4-port atq_top netlist in tb_top (`smoke`, Verilator), and leaving reset from unknown state (Icarus); both need the netlist of `make synth SYNTH_RUNS=atq_top_4 SYNTH_BARE=atq_top_4` | no |
 
-A cold run of `.ci/run` on the final commit of this release (clean clone,
-empty HOME, empty compiler cache) held to six cores with `taskset` took 3,253
-s wall and 12,266 s of processor time, with 121 passed and 0 failed. The
-machine was running measurements, a layout and a synthesis on the same cores
-at the time. Half the processor time, about 102 minutes, estimates a run on
-two idle cores, and no complete cold run on two cores was made (verification
-plan, section 2).
+A cold run of `.ci/run` on this release's last RTL commit (clean clone, empty
+HOME, empty compiler cache) on eight cores took 1,495 s wall and 8,170 s of
+processor time, with 127 passed and 0 failed. A synthesis and other runs
+were using the same cores at the time. Half the processor time, about 68
+minutes, estimates a run on two idle cores, and no complete cold run on two
+cores was made (verification plan, section 2).
 
 A test listed in `dv/top/known_failures.txt` is reported as KNOWN, and does
 not fail `make test`, only when every failure line of its log matches the
@@ -219,7 +218,7 @@ the platform's setting until that run has shown its effect.
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants over the verdict, lookup and arrival registers and the park store. The place proof closes by induction |
 | Mutant M16 is proved outside CI | its eqy proof (`make mutant-equiv-slow`) takes about 1,900 s of processor time |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
-| CI on two cores is not shown under the 90 minutes aimed at | no complete cold run on two idle cores exists. Half the processor time of the last cold run, taken on a loaded machine, is about 102 minutes, and 82 minutes for the previous release. The runs are limited by the design's own evaluation speed (verification plan, section 2) |
+| CI on two cores is not shown under the 60 minutes aimed at | no complete cold run on two idle cores exists. Half the processor time of the last cold run, taken on a loaded machine, is about 68 minutes. The runs are limited by the design's own evaluation speed (verification plan, section 2) |
 | `make synth-units` cannot time the atq_twin event decoder alone | the module has no clock or register for the reference pin of the SDC, so the figure of that module (+4.93 ns) was taken with a virtual clock |
 
 ## Documents
