@@ -22,6 +22,12 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -digits 3 >> $report
 report_checks -path_delay min -group_path_count 1 -format end >> $report
 
+# ATQ_MODEL writes the assembled unit as a Liberty cell, for a unit of
+# syn/unit_timing.sh that is timed from the models of its own modules
+if {[info exists ::env(ATQ_MODEL)] && $::env(ATQ_MODEL) ne ""} {
+  write_timing_model -cell_name $::env(ATQ_MODEL_CELL) $::env(ATQ_MODEL)
+}
+
 # ----------------------------------------------------------------------------
 # Reset release
 # ----------------------------------------------------------------------------

@@ -7,8 +7,10 @@
 units <netlist> <top>        print each module instantiated by the top level,
                              the cell name of its timing model and its
                              number of cells, largest first
-top <netlist> <top> <output> write the top-level module alone, with every
-                             unit type replaced by its model cell name
+top <netlist> <top> <output> [<name>]
+                             write the top-level module alone, with every
+                             unit type replaced by its model cell name, and
+                             the module renamed if a name is given
 module <netlist> <module> <output> <name>
                              write a module and its submodules, with the
                              module renamed, because OpenSTA does not link a
@@ -107,6 +109,8 @@ def main():
         for module in units:
             print(module, model_name(module), counts[module])
     elif mode == "top":
+        if len(sys.argv) > 5:
+            lines[0] = "module " + sys.argv[5] + lines[0][MODULE.match(lines[0]).end(1):]
         with open(sys.argv[4], "w", encoding="utf-8") as file:
             file.writelines(lines)
     else:

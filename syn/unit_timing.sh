@@ -6,6 +6,12 @@
 # Every unit module that the top level instantiates is timed in its own
 # OpenROAD run (timing.tcl with ATQ_MODULE) and written as a timing model.
 # The top level is then timed in OpenSTA with the models in place.
+#
+# The buffering estimate did not end on the 16-port plane in an hour, so the
+# units named by ATQ_NESTED, by default the plane of a 16-port run, are timed
+# the same way one level down: each of their kept modules is timed alone,
+# and the unit is then timed in OpenSTA with those models in place and
+# written as a model itself.
 set -u
 build=$1
 run=$2
@@ -20,6 +26,9 @@ reports=$dir/reports/$base
 objects=$dir/objects/$base
 ports=${run##*_}
 top=${run%_*}
+nested=${ATQ_NESTED-$([ "$ports" -ge 16 ] && echo atq_plane)}
+libs="$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
+libs+=" $(ls "$PDK_ROOT"/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib | tr '\n' ' ')"
 
 if [ ! -s "$netlist" ]; then
   echo "unit_timing: no netlist $netlist"
@@ -32,9 +41,13 @@ python3 "$root/syn/netlist_units.py" units "$netlist" "$top" > "$objects/atq_uni
 # Unit runs
 # ----------------------------------------------------------------------------
 unit() {
-  module=$1
-  model=$2
+  local module=$1
+  local model=$2
   cd "$dir" || exit 1
+  if [[ " $nested " == *" ${module%%\$*} "* ]]; then
+    nested_unit "$module" "$model"
+    return
+  fi
   python3 "$root/syn/netlist_units.py" module "$netlist" "$module" \
     "$results/atq_unit_$model.v" "$model" || { echo "unit_timing: $model not written"; return; }
   /usr/bin/time -f '%e s %M KB' -o "$reports/atq_unit_$model.time" \
@@ -49,8 +62,38 @@ unit() {
     echo "unit_timing: $model failed, $dir/unit_$model.log"
   fi
 }
-export -f unit
-export dir root run top ports netlist results reports objects limit
+
+# A unit timed from the models of its kept modules, one after another
+nested_unit() {
+  local module=$1
+  local model=$2
+  local unit_libs=$libs
+  local sub submodel
+  python3 "$root/syn/netlist_units.py" units "$netlist" "$module" > "$objects/atq_units_$model.txt" \
+    || { echo "unit_timing: $model failed, no list of its modules"; return; }
+  while read -r sub submodel _; do
+    [ -s "$objects/$submodel.lib" ] || unit "$sub" "$submodel"
+    if [ ! -s "$objects/$submodel.lib" ]; then
+      echo "unit_timing: $model failed, no model of $sub"
+      return
+    fi
+    unit_libs+=" $objects/$submodel.lib"
+  done < "$objects/atq_units_$model.txt"
+  python3 "$root/syn/netlist_units.py" top "$netlist" "$module" "$objects/atq_unit_$model.v" \
+    "$model" || { echo "unit_timing: $model not written"; return; }
+  ATQ_LIBS="$unit_libs" ATQ_TOP="$model" ATQ_TOP_NETLIST="$objects/atq_unit_$model.v" \
+    ATQ_SDC="$root/syn/atq.sdc" ATQ_REPORT="$reports/atq_unit_$model.rpt" \
+    ATQ_MODEL="$objects/$model.lib" ATQ_MODEL_CELL="$model" \
+    /usr/bin/time -f '%e s %M KB' -o "$reports/atq_unit_$model.time" \
+    timeout "$limit" sta -no_init -no_splash -exit "$root/syn/assemble.tcl" > "$dir/unit_$model.log" 2>&1
+  if [ -s "$objects/$model.lib" ] && grep -q '^==== assembled' "$reports/atq_unit_$model.rpt"; then
+    echo "unit_timing: $model done from its modules in $(cat "$reports/atq_unit_$model.time")"
+  else
+    echo "unit_timing: $model failed, $dir/unit_$model.log"
+  fi
+}
+export -f unit nested_unit
+export dir root run top ports netlist results reports objects limit nested libs
 
 # A unit whose model exists from an earlier run is not timed again
 awk '{ print $1, $2 }' "$objects/atq_units.txt" | while read -r module model; do
@@ -61,8 +104,6 @@ done | xargs -r -P "$jobs" -L 1 bash -c 'unit "$0" "$1"'
 # Assembled top level
 # ----------------------------------------------------------------------------
 status=0
-libs="$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
-libs+=" $(ls "$PDK_ROOT"/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib | tr '\n' ' ')"
 while read -r module model _; do
   if [ ! -s "$objects/$model.lib" ]; then
     echo "unit_timing: no model of $module, the top level is not timed"
