@@ -1641,8 +1641,8 @@ whole switch, atq_dc and atq_rsq take the port index and are kept once per
 port, and their submodules are mapped once.
 
 The flow's buffering estimate did not end on the whole plane (stopped after
-35 minutes at 4.9 GB), so a netlist with kept modules is timed by `make
-synth-units SYNTH_UNIT_RUN=<run>`` (``syn/unit_timing.sh`). Every module that
+35 minutes at 4.9 GB), so a netlist with kept modules is timed by ``make
+synth-units SYNTH_UNIT_RUN=<run>`` (``syn/unit_timing.sh``). Every module that
 the top level instantiates is timed on its own with the port budgets of
 ``syn/atq.sdc`` (``timing.tcl`` with ``ATQ_MODULE``) and written as a timing
 model. OpenSTA then times the top level with every instance in place, so a
@@ -1652,6 +1652,17 @@ because the models have no layout view for the buffering estimate. The
 worst slack of a whole unit is the lower of the assembled figure and the
 figures of its modules alone, because the models hold only the paths that
 reach a module port.
+
+The reset port of a unit is left out of the buffering estimate, because the
+estimate does not repair the port buffer that it puts on that net, and the
+estimate is not a sign-off. At the top level every unit takes ``rst`` from a
+register of its own in ``atq_rst_sync``, so the port arrives within the input
+budget, and the unit's layout buffers and times its reset tree. The path into
+those registers is an ordinary path of the assembled top level, and its worst
+case is listed in the reset section of ``atq_assembled.rpt``. Each estimate
+also writes ``atq_timing_ports.rpt``, with every failing path from an input
+and from a register to an output, one per endpoint, and the worst path
+between registers.
 
 The figures of the two 16-port units are listed in the following table.
 Between modules means a path from a register of one module to a register of
@@ -1698,6 +1709,46 @@ needs it 6.39 ns before the next, and atq_rasm alone -1.25 ns, although the
 16-port atq_rasm run passes with 0.91 ns. Every
 other unit passes in place.
 
+The 16-port build (``make synth SYNTH_RUNS=atq_top_16
+SYNTH_NETLIST=atq_top_16``) was synthesized on the RTL of commit e242e2e,
+where one shared reset register drives every unit, before the resequencer
+fix. It wrote the netlist in 3,715 s at 3.1 GB: 9,561,851 cells, 1,074,353
+flops and 514 SRAM macros (265,259,045 um2). ``make synth-units`` then
+timed it with the split port budgets of the current SDC. Within the hour
+that each unit run is given, the flat plane (718,977 cells) was still in
+its first buffering pass and the twin unit was still writing its timing
+model, so the top level was not timed. The plane was then timed from its
+four element models in 90 s (``ATQ_NESTED``, which names the plane by
+default in a 16-port run), and the twin unit alone with a two-hour limit in
+5,958 s at 3.3 GB. The top level was timed with all 41
+unit models in place in 8 s, with the same figures whether or not the reset
+net is left out. The following table lists the worst paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ns)
+   * - atq_csr register to the ``s_apb_pslverr`` output of the switch
+     - -2.73
+   * - atq_dc ``tw_take_valid`` output (8.44 ns) to an atq_twin register,
+       ingress ports 7, 11 and 13
+     - -2.10
+   * - atq_plane ``sb_unc_count`` output (9.60 ns) to an atq_csr register
+     - -1.56
+   * - ``s_apb_psel`` input to the ``s_apb_pready`` output of the switch
+     - -1.39
+   * - Worst hold path (``irq`` output)
+     - +0.05
+
+In the unit runs of the 16-port build every unit fails its port budgets
+except atq_pmon (+0.93 ns). The plane with its elements in place gives -7.96
+ns on its ``sb_unc_count`` output, through the element sideband counts,
+atq_dc -4.66 to -6.73 ns on the twin take outputs and ``sched_pop``, atq_rasm
+-6.32 ns, atq_rsq -5.79 ns, atq_csr -4.97 ns, the elements -3.23 to -3.89 ns
+on ``sb_unc``, atq_flush -2.75 ns, atq_twin -2.08 ns on ``tw_query_failed``,
+atq_egs -1.58 ns, atq_ing -1.51 ns and atq_rsv -0.39 ns on ``quota_full``.
+
 The scheduler keeps its credit block, pick, send schedule and replica
 modules, each mapped once. Each credit counter now holds the credits in
 use, so a QUOTA write changes only the applied quota and each counter has
@@ -1718,6 +1769,94 @@ kept one-hot, and the lookup distances are formed for every candidate base
 in parallel. This took the 16-port worst slack from -19.25 ns to -7.30 ns.
 The worst path now starts at the arrival flow register, which drives about
 1,000 loads, and the run took 1,617 s at 0.8 GB.
+
+Under the port budgets of ``syn/atq.sdc`` a sending unit reaches its output
+by 2.0 ns and a receiving unit sees its input at 2.5 ns. A path from an input
+of a unit to one of its outputs therefore cannot pass, because it starts at
+2.5 ns and must end by 1.75 ns, the sending budget less the setup
+uncertainty. Nor can an output read from an SRAM macro through logic alone,
+because the macros take 7.3 to 7.4 ns from clock to data at the slow corner.
+The estimates of the following table were made with that SDC on the unit RTL
+of this release. Between registers is the worst path from a register to a
+register of the unit. The port columns give the worst slack of every failing
+output, with the number of failing bits of a bus in parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst slack (ns)
+     - Between registers (ns)
+     - Outputs failing from inputs (ns)
+     - Outputs failing from registers (ns)
+   * - atq_egs, 16 ports
+     - -1.58
+     - +4.35
+     - rsq_credit_ready -1.58, rasm_credit_ready -1.48, sel_valid -1.40,
+       beat_ready -1.20, credit_valid -1.17, egr_flush_idle -1.15, from
+       flush_active, m_axis_tready and rsq_idle
+     - none
+   * - atq_flush, 16 ports
+     - -3.08
+     - +8.03
+     - flush_restore_early -3.08 (16), from ing_flush_busy, void_valid,
+       void_dest, tw_credit_dest, tw_credit_valid and chk_valid
+     - flush_restore_early -0.31 (15)
+   * - atq_rasm, 16 ports
+     - -6.32
+     - +0.76
+     - free_valid -5.82, free_addr -4.91 (10), sel_ready -1.52, beat_valid
+       -1.47, from rd_valid and flush_active
+     - free_addr -6.32 (10) from the link RAM macro, beat_data -5.24 (128),
+       beat_err -3.57, beat_keep -2.66 (15), beat_class -2.46 (2), beat_last
+       -2.19, beat_cell_end -1.89, beat_src -1.47 (4), free_valid -0.84
+   * - atq_dc, 16 ports
+     - -5.25
+     - +2.67
+     - tw_take_dest -5.25 (4), tw_take_seq -5.15 (16), sched_pop -5.08,
+       fetch_valid -4.76, fetch_mode -4.48, tw_take_valid -4.40,
+       tw_sent_second -2.49 (2), tw_sent_valid -2.32 (2), fetch_voq -2.04
+       (6), m_p0_valid -1.87, m_p1_valid -1.86, from planes_in_service and
+       sched_voq_a
+     - tw_take_dest -4.68 (4), tw_take_seq -4.59 (16), tw_take_valid -4.27,
+       tw_query_pair -4.26 (4), sched_pop -3.03, fetch_valid -2.70,
+       fetch_mode -2.42, fetch_voq -0.19, tw_sent_second -0.08
+   * - atq_pmon, 16 ports
+     - +0.91
+     - +7.53
+     - none
+     - none
+   * - atq_ing, 16 ports
+     - -1.46
+     - +0.88
+     - voq_pending -1.46 (64), from cfg_out_flush
+     - s_axis_tready -1.21, voq_pending -0.12 (7)
+   * - atq_csr, 16 ports
+     - -5.76
+     - +3.18
+     - flush_req -5.76 (16), s_apb_pslverr -1.41, s_apb_pready -1.39, from
+       s_apb_paddr and s_apb_psel
+     - flush_req -3.39 (16), s_apb_pslverr -2.44
+   * - atq_rsq, 16 ports
+     - -5.79
+     - +1.05
+     - gap_valid -2.52, rel_valid -2.40, rsq_credit_valid -2.26, from
+       flush_active
+     - rel_bytes (7), rel_first, rel_index (5), rel_last and rel_pkt_len
+       (11), each -5.79 from the information RAM macro of the release output
+   * - atq_rsv, 8 ports
+     - -1.42
+     - +3.18
+     - none
+     - quota_full -1.42 (8)
+   * - atq_rsv, 16 ports
+     - -0.30
+     - +0.08
+     - none
+     - quota_full -0.30 (16)
+
+The only failing input path that ends at a register is flush_active of
+atq_rasm (-0.02 ns).
 
 The cells, flops, SRAM macros and cell area of every unit at 16 ports are
 listed in the following table, with the number of instances of each unit
