@@ -135,7 +135,7 @@ figures and the area account are in section 10 of the verification plan.
 | atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place | sideband input through the stage 0 element and the plane's uncorrectable count to its output | before the per-stage phase copies and the registered sideband counts | earlier SDC |
 | atq_twin, 16 ports | 360,662 (697,222 before the shared lookup lanes) | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place (`make synth-units`, 2.73 before), 2.40 for the unit synthesized whole | whole unit: outlet check input to the original flag of a record | unchanged since measured | earlier SDC |
 | atq_top, 8 ports | 3,734,290 | 445,551 | 258 | 118,781,167 | -5.93 for atq_rsq alone, -1.66 with the units in place, every other unit positive | atq_rsq: arrival flow register to the cell RAM enable; in place: atq_rsv grant output to the atq_ing grant input | previous release | earlier SDC |
-| atq_top, 16 ports | 9,561,851 | 1,074,353 | 514 | 265,259,045 | not timed (see Known issues) | | before the gap sent alone, the registered sideband counts and the reset copies | |
+| atq_top, 16 ports | 9,561,851 | 1,074,353 | 514 | 265,259,045 | -2.73 with the units in place (`make synth-units`) | atq_csr register to the `s_apb_pslverr` output; next atq_dc `tw_take_valid` to atq_twin (-2.10) | before the gap sent alone, the registered sideband counts and the reset copies | split port budgets before the table of late interfaces |
 
 The earlier SDC gave 2.5 ns of every port path to the neighbour on both
 sides, so the budgets of two units did not compose. The shipped SDC splits
@@ -198,7 +198,7 @@ the platform's setting until that run has shown its effect.
 | The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon, atq_rsq and atq_csr meet the port split at 4 ports only (`make synth`). atq_rsv at 16 ports gave +0.01 ns under the earlier SDC from its `voq_pending` input at 2.5 ns, and the shipped SDC states `voq_pending` at 4.5 ns, because the OUT_FLUSH mask passes through atq_ing in the same cycle. It is therefore expected to miss by about 2 ns until that path is registered |
 | The free list return has no margin | atq_rasm drives `free_addr` from its link RAM macro, and atq_rsq pushes it into its free ring in the same cycle. The stated time of 8.4 ns leaves +0.08 ns at atq_rasm (16 ports) and +0.01 ns at atq_rsq (4 ports) in the estimate, before layout |
 | atq_rasm at 16 ports misses by 0.02 ns | the estimate of `make synth` under the shipped SDC, from the `flush_active` input to a walk entry register |
-| The whole switch is not timed at either size on this release | `make synth SYNTH_RUNS=atq_top_16 SYNTH_NETLIST=atq_top_16` wrote the 16-port netlist (9,561,851 cells, 1,074,353 flops, 514 SRAM macros) in 3,715 s at 3.1 GB, on the RTL before the gap sent alone, the registered sideband counts and the reset copies. `make synth-units SYNTH_UNIT_RUN=atq_top_16` times its 41 unit instances one by one before the assembly. The atq_plane run reached the one-hour limit of the target without a model and atq_rsv took 3,374 s, so no assembled 16-port figure exists (17 of the 41 models were written when this release was made). `syn/unit_timing.sh` now times the plane from the models of its elements, and that form was not run to the assembly on this release. The last 8-port run (previous release) gave -1.66 ns on the atq_rsv grant into atq_ing, which now leaves from a register |
+| The whole 16-port switch misses timing | `make synth SYNTH_RUNS=atq_top_16 SYNTH_NETLIST=atq_top_16` wrote the netlist (9,561,851 cells, 1,074,353 flops, 514 SRAM macros) in 3,715 s at 3.1 GB, and `make synth-units SYNTH_UNIT_RUN=atq_top_16` (the plane timed from its element models, atq_twin with a 7,200 s limit) timed it with all 41 unit models in place: -2.73 ns from an atq_csr register to the `s_apb_pslverr` output of the switch, then -2.10 ns from atq_dc `tw_take_valid` into atq_twin, -1.56 ns from the plane sideband counts into atq_csr (registered in the plane since) and -1.39 ns from `s_apb_psel` to `s_apb_pready`. Worst hold +0.05 ns. The run was on the RTL before the gap sent alone, the registered sideband counts and the reset copies, and under the SDC before its table of late interfaces, which does not change the assembled paths. The whole 8-port build was not timed on this release |
 | Layouts | atq_egs and atq_flush at 16 ports pass under the shipped SDC. atq_rasm at 4 ports passed on its third attempt under the earlier SDC and has not been laid out under the shipped one. atq_rsv, atq_pmon and atq_csr at 4 ports did not finish detailed routing, all under the earlier SDC. atq_ing, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out, and atq_ing keeps 146,027 cells at 4 ports |
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
