@@ -444,8 +444,9 @@ sideband when only the sideband decoded, and is unknown otherwise.
      - A gap was declared in flow (``gap_src``, ``gap_class``). The open
        packet of that flow is discarded before any later release of the flow.
        It is asserted together with ``rel_valid`` of the same flow, or alone
-       when the gap timer of the flow expires with no cell held and the flow
-       has released a cell since its last gap alone.
+       when the gap timer of the flow expires with no cell held, its
+       known-loss count above zero, and the flow has released a cell since
+       its last gap alone (interface 8.1).
    * - ``gap_src``, ``gap_class``
      - 4, 2
      - rsq to rasm

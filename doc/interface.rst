@@ -1057,30 +1057,85 @@ so the flow never waits for it. The flow of a forced release measures a
 stale copy from its target, like any other arrival.
 
 A failed cell whose flow is known arms that flow's gap timer, unless it is a
-paired copy whose twin can still deliver the cell (7.5). A failed cell
-with unknown flow arms every flow of every egress. An armed flow declares a
-gap after GAP_AGE slots: the expected number moves to the lowest held cell,
-which is released with every cell that continues from it, and the open packet
-of the flow is discarded. With nothing held, the open packet is discarded all
-the same, by a gap that reaches reassembly alone. The expected number stays,
-and the timer restarts when the next cell ahead of it is held. A flow whose
-expected cell is lost therefore never keeps credits on which its own recovery
-depends. The cells of its open packet hold credits that the next cell of the
-flow can need before it is sent, and the gap returns them whether or not a
-later cell has arrived. A flow stays armed while it has lost cells not yet
-covered by a declared gap. Without a failed cell no timer runs, so a held
-cell waits for its predecessor however long the planes take.
+paired copy whose twin can still deliver the cell (7.5). A failed cell with
+unknown flow arms every flow of every egress. Each flow keeps two counts of
+its lost cells: the lost count, which arms its timer, and the known-loss
+count, which decides what an expiry with nothing held does.
 
-A flow counts its lost cells. A declared gap reduces the count by the number
-of sequence numbers it skips, saturating at zero, and the timer of an armed
-flow restarts whenever the expected number moves. A gap is declared between
-GAP_AGE slots and GAP_AGE slots plus 8N cycles after its timer starts,
-because the timers are visited one flow per cycle. GAP_AGE must exceed the
-largest difference in fabric delay between two cells of one flow, or a gap
-can skip a slow cell that later arrives late. For an armed flow it must also
-exceed the longest pause between two cells of one packet, or a gap with
-nothing held discards a packet whose next cell is still to come. That cell
-is then discarded in reassembly (8.2).
+An armed flow whose timer reaches GAP_AGE slots with a cell held declares a
+gap: the expected number moves to the lowest held cell, which is released
+with every cell that continues from it, and the open packet of the flow is
+discarded. An expiry with nothing held declares no gap, and the expected
+number stays. When the known-loss count of the flow is above zero and the
+flow has released a cell since its last gap sent alone, its open packet is
+discarded all the same, by a gap that reaches reassembly alone. Otherwise
+nothing is sent. In both cases the timer then waits, and restarts when the
+next cell ahead of the expected number is held. Without a failed cell no
+timer runs, so a held cell waits for its predecessor however long the planes
+take.
+
+The timer of an armed flow starts when the flow is armed while its timer is
+stopped or waiting, and restarts:
+
+* at every failure of the flow's own known flow that arms it, and at every
+  good cell of the flow dropped as a lost cell (table below), whatever the
+  state of the timer;
+* when a cell of the flow is held and no cell between the expected number
+  and it is held, so that it becomes the lowest held cell;
+* whenever the expected number moves: at a release, a timed gap, a window
+  move and each step of a forced release.
+
+A failure of unknown flow starts the timers of the flows whose timers are
+stopped or waiting, and restarts no other. A timed gap therefore comes at
+least GAP_AGE slots after its lowest held cell arrived, and every good cell
+below that cell, which was sent before it, has arrived by then.
+
+The lost count rises by one at each failure that arms the flow, of known or
+unknown flow, and at each good cell of the flow dropped as a lost cell. A
+timed gap reduces it by the number of sequence numbers that it skips,
+saturating at zero, and a move leaves it unchanged (below). The flow is
+armed while its lost count is above zero. With the count at zero its timer
+stops.
+
+The known-loss count rises by one at each failure of the flow's own known
+flow that arms it, at each good cell of the flow dropped as a lost cell, and
+at each late cell of the flow. A failure of unknown flow leaves it
+unchanged. It falls by one for each sequence number that the flow skips
+without releasing it, at a timed gap, a window move or a forced release,
+saturating at zero. A late cell is a good cell whose number a gap or a move
+skipped although it had not been lost, so its arrival gives back the number
+that the skip took off, and a slow cell that fails after its number was
+skipped gives it back as a failure. A known-loss count above zero therefore
+means that a cell of the flow at or above the expected number was lost with
+known identity. Its failure restarted the timer, and every cell sent before
+it, the expected cell among them, reaches the egress within the largest
+difference in fabric delay between two cells of one flow, which GAP_AGE
+exceeds (below). At an expiry with nothing held and the count above zero,
+the expected cell has therefore been lost, and the open packet can never be
+completed.
+
+A flow whose expected cell is lost with known identity therefore never keeps
+credits on which its own recovery depends: the cells of its open packet hold
+credits that the next cell of the flow can need before it is sent, and the
+gap sent alone returns them whether or not a later cell has arrived. A
+packet whose next cell has not been lost is never discarded by a gap sent
+alone, however long the pause between two of its cells, such as an egress
+held by ``tready``, a shaped egress or credits taken by the other classes of
+the pair.
+
+A failure of unknown flow never leads to a gap sent alone, because it names
+no flow. The open packet of the flow that lost such a cell is discarded at
+the next timed gap of that flow, once a later cell of the flow is held, or
+at an egress flush. Such a cell returns no credit either (7.3), which is a
+known limit: a pair whose next packet needs the credits of that open packet
+waits for them until an egress flush.
+
+A gap is declared between GAP_AGE slots and GAP_AGE slots plus 8N cycles
+after its timer starts, because the timers are visited one flow per cycle.
+GAP_AGE must exceed the largest difference in fabric delay between two cells
+of one flow, or a timed gap can skip a slow cell that later arrives late,
+and a gap sent alone can discard a packet whose next cell is still in a
+plane. That cell is then discarded in reassembly (8.2).
 
 Every release that carries a gap counts once in RSQ_GAP, whether the gap was
 timed or follows a window move. A gap sent alone skips no number and is not
@@ -1094,7 +1149,9 @@ leaves the lost count of the flow unchanged. A skipped number can belong to
 a slow good cell while the lost cell lies inside the new window, and taking
 the skipped numbers off the count would leave that loss without a timer, so
 the flow would wait for it without end. The flow stays armed until timed
-gaps have covered its lost cells. When no held cell lies below the new
+gaps have covered its lost cells. The known-loss count does take the
+skipped numbers off, because a slow good cell among them gives its number
+back when it arrives late. When no held cell lies below the new
 expected number, which includes a flow with nothing held, the move takes
 effect at once. Held cells at or above the new expected number stay held,
 and s is held at once, because its window position is free. The next
@@ -1274,8 +1331,10 @@ not first and finds no packet open is discarded with the cells that follow it
 up to its last cell, a first cell or a gap, and counts once in RASM_DISC. A
 gap and a release of the same flow in one cycle apply the gap first. A gap
 that arrives alone (8.1) discards the open packet of its flow, which counts
-once in RASM_DISC, and does nothing to a flow with no open packet. Nothing
-else closes a packet whose next cell was lost, so this discard returns the
+once in RASM_DISC, and does nothing to a flow with no open packet. The
+resequencer sends a gap alone only when the next cell of the flow is known
+to have been lost, so no packet that can still be completed is discarded in
+this way. Nothing else closes a packet whose next cell was lost, so this discard returns the
 credits that the later cells of the flow can need. The credits of a
 discarded packet return in one return after its places are freed.
 
