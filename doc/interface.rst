@@ -1057,10 +1057,11 @@ so the flow never waits for it. The flow of a forced release measures a
 stale copy from its target, like any other arrival.
 
 A failed cell whose flow is known arms that flow's gap timer, unless it is a
-paired copy whose twin can still deliver the cell (7.5). A failed cell with
-unknown flow arms every flow of every egress. Each flow keeps two counts of
-its lost cells: the lost count, which arms its timer, and the known-loss
-count, which decides what an expiry with nothing held does.
+paired copy whose twin has delivered or can still deliver the cell (7.5). A
+failed cell with unknown flow arms every flow of every egress. Each flow
+keeps two counts of its lost cells: the lost count, which arms its timer,
+and the known-loss count, which decides what an expiry with nothing held
+does.
 
 An armed flow whose timer reaches GAP_AGE slots with a cell held declares a
 gap: the expected number moves to the lowest held cell, which is released
@@ -1078,17 +1079,21 @@ The timer of an armed flow starts when the flow is armed while its timer is
 stopped or waiting, and restarts:
 
 * at every failure of the flow's own known flow that arms it, and at every
-  good cell of the flow dropped as a lost cell (table below), whatever the
-  state of the timer;
+  good cell of the flow dropped as a lost cell (table below), when no cell
+  of the flow is held;
 * when a cell of the flow is held and no cell between the expected number
   and it is held, so that it becomes the lowest held cell;
 * whenever the expected number moves: at a release, a timed gap, a window
   move and each step of a forced release.
 
 A failure of unknown flow starts the timers of the flows whose timers are
-stopped or waiting, and restarts no other. A timed gap therefore comes at
-least GAP_AGE slots after its lowest held cell arrived, and every good cell
-below that cell, which was sent before it, has arrived by then.
+stopped or waiting, and restarts no other. A restart in the cycle in which
+the scan finds the same timer expired takes precedence, so the expiry has no
+effect. A timed gap therefore comes at least GAP_AGE slots after its lowest
+held cell arrived, and every good cell below that cell, which was sent
+before it, has arrived by then. A known failure while cells are held needs
+no restart, because the flow can only come to hold nothing again by a move
+of the expected number, which restarts the timer.
 
 The lost count rises by one at each failure that arms the flow, of known or
 unknown flow, and at each good cell of the flow dropped as a lost cell. A
@@ -1099,20 +1104,24 @@ stops.
 
 The known-loss count rises by one at each failure of the flow's own known
 flow that arms it, at each good cell of the flow dropped as a lost cell, and
-at each late cell of the flow. A failure of unknown flow leaves it
-unchanged. It falls by one for each sequence number that the flow skips
-without releasing it, at a timed gap, a window move or a forced release,
-saturating at zero. A late cell is a good cell whose number a gap or a move
-skipped although it had not been lost, so its arrival gives back the number
-that the skip took off, and a slow cell that fails after its number was
-skipped gives it back as a failure. A known-loss count above zero therefore
-means that a cell of the flow at or above the expected number was lost with
-known identity. Its failure restarted the timer, and every cell sent before
-it, the expected cell among them, reaches the egress within the largest
-difference in fabric delay between two cells of one flow, which GAP_AGE
-exceeds (below). At an expiry with nothing held and the count above zero,
-the expected cell has therefore been lost, and the open packet can never be
-completed.
+at each late cell of the flow, that is a good cell behind the expected
+number (or the target of a forced release) that counts in RSQ_LATE and not
+as a lost cell. A cell never raises it twice. A failure of unknown flow
+leaves it unchanged. It falls by one for each sequence number that the flow
+skips without releasing it, once, at the timed gap, the window move, the
+step of a forced release or the end of a forced release that skips that
+number, saturating at zero. Both counts are 16 bits wide and saturate at
+2^16 - 1. A late cell is a good cell whose number a gap or a move skipped
+although it had not been lost, so its arrival gives back the number that the
+skip took off, and a slow cell that fails after its number was skipped gives
+it back as a failure. A known-loss count above zero therefore means that a
+cell of the flow at or above the expected number was lost with known
+identity. Its failure restarted the timer, or a later move of the expected
+number did, and every cell sent before it, the expected cell among them,
+reaches the egress within the largest difference in fabric delay between two
+cells of one flow, which GAP_AGE exceeds (below). At an expiry with nothing
+held and the count above zero, the expected cell has therefore been lost,
+and the open packet can never be completed.
 
 A flow whose expected cell is lost with known identity therefore never keeps
 credits on which its own recovery depends: the cells of its open packet hold
@@ -1127,8 +1136,13 @@ A failure of unknown flow never leads to a gap sent alone, because it names
 no flow. The open packet of the flow that lost such a cell is discarded at
 the next timed gap of that flow, once a later cell of the flow is held, or
 at an egress flush. Such a cell returns no credit either (7.3), which is a
-known limit: a pair whose next packet needs the credits of that open packet
-waits for them until an egress flush.
+known limit with two further effects. A pair at the OTHER quota of 24 can no
+longer pass a 1,536-byte packet until an egress flush, and a pair whose next
+packet needs the credits of that open packet waits for them until an egress
+flush. A timed gap that skips a number lost with unknown identity also takes
+it off the known-loss count, which that loss never raised, so a known loss
+of the same flow can then be left without its gap sent alone, and its open
+packet waits in the same way.
 
 A gap is declared between GAP_AGE slots and GAP_AGE slots plus 8N cycles
 after its timer starts, because the timers are visited one flow per cycle.
@@ -1419,10 +1433,10 @@ the void slot of its replica pick. The flush also waits until the
 resequencer of e holds no cell and has no forced release in progress, that
 is until its park store is free (8.1). It then sets every credit counter of
 e to its quota and clears the sequence state of every flow to e at both ends
-(sequence numbers, expected numbers, lost counts and gap timers). Its
-OUT_FLUSH bit clears and status bit 8 is set in the next cycle. Completion
-does not wait for credits, so a credit lost with a cell of no identity (7.3)
-is recovered by a flush of its egress.
+(sequence numbers, expected numbers, lost counts, known-loss counts and gap
+timers). Its OUT_FLUSH bit clears and status bit 8 is set in the next cycle.
+Completion does not wait for credits, so a credit lost with a cell of no
+identity (7.3) is recovered by a flush of its egress.
 
 9 Registers
 ===========
