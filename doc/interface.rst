@@ -1248,14 +1248,15 @@ is the expected number that the forced release will leave.
 
 A second forcing cell moves the target rather than being dropped, because
 the cells that it skips are below it in any case and every good cell of the
-flow is then kept. For example, a flow that lost cells 100 and 105 and holds
-101 to 104 and 106 to 163 at SEQ_WINDOW = 64 receives 165 on plane 0 and
-166 on plane 1 in one slot. Cell 165 starts a forced release to 102 and is
-parked behind 101. Cell 166 moves the target to 103 and is parked behind
+flow is then kept. For example, a flow that lost cells 100, 105 and 164 and
+holds 101 to 104 and 106 to 163 at SEQ_WINDOW = 64 receives 165 on plane 0
+and 166 on plane 1 in one slot. Cell 165 starts a forced release to 102 and
+is parked behind 101. Cell 166 moves the target to 103 and is parked behind
 102. Cells 101 and 102 are released, 165 and 166 are placed, and the flow
-waits for 105 under the gap timer rules. In the same case with 164 and 165,
-cell 164 moves the window to 101 at once and 165 then starts a forced
-release to 102. No cell is late in either plane order.
+waits for 105 under the gap timer rules. In the same case with 164 not lost,
+and 164 and 165 arriving in one slot, cell 164 moves the window to 101 at
+once and 165 then starts a forced release to 102. No cell is late in either
+plane order.
 
 A dropped cell whose position is taken twice needs at least SEQ_WINDOW + 1
 lost cells of its flow between the held cell and itself, because credits
