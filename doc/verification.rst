@@ -1434,17 +1434,57 @@ delivered 78,746 cycles after it was queued, TWIN_WAIT of the ingress read
 16-port build in ``make ci`` (seed 1).
 
 The atq_rsq checker asserts that a gap leaves without a release only two
-cycles after the pick of a flow whose timer has expired with no cell held,
-no forced release and lost cells, that a timer which expires with nothing
-held waits without such a gap only in a flow that has released no cell
-since its last gap alone or flush, and that RSQ_GAP counts only releases
-that carry a gap. Outside an egress flush, a flow whose expected cell is held or
-whose timer has expired is stepped within 8N cycles in which no forced
-release takes the pick (``a_ready_served``, ``a_pend_served``). During a
+cycles after the pick of a flow whose timer has expired with no cell held
+and no forced release, whose known-loss count is above zero and which has
+released a cell since its last gap alone or flush. A timer that expires
+with nothing held becomes pending exactly when those two conditions hold
+and waits otherwise, and the pick of such a pending flow sends the gap
+alone exactly when they still hold. The checker rebuilds the known-loss
+count of every flow from the events of the interface specification
+(section 8.1) and compares it with the unit's count in every cycle
+(``a_known_count``). The numbers skipped by a step or a window move are
+taken off one cycle after it, as in the unit. ``a_restart`` checks the
+restarts at a loss of the flow's own, at a failure of unknown flow and at
+a newly lowest held cell, and ``a_gap_held_age`` that a timed gap that
+skips releases a cell held for at least the gap age that the scan
+compared. RSQ_GAP counts only releases that carry a gap. Outside an egress
+flush, a flow whose expected cell is held or whose timer has expired is
+stepped within 8N cycles in which no forced release takes the pick
+(``a_ready_served``, ``a_pend_served``). During a
 flush, held cells are discarded only at phases 1 to 3 and only while the
 discard queue has room, so ``a_flush_pace`` bounds instead the cycles of
 that kind without a discard to five while any cell is held. The atq_rsq
 unit cases last_lost and flush_ready drive these two cases.
+
+The atq_rsq unit cases move_pause, blind_pause, late_give_back,
+hold_restart and pend_hold drive the gap rule. In move_pause a window move
+skips the one lost cell of the flow, and in blind_pause a failure of
+unknown flow arms every flow. A packet that then pauses in its middle for
+longer than the gap age is released whole with no gap alone. In
+late_give_back a window move skips a slow cell and a lost cell, the slow
+cell arrives late and gives its number back, and the expiry after a lost
+last cell above the move sends the gap alone. A later pause of the same
+flow, still armed by the skipped loss, sends none. In hold_restart a cell
+is held shortly before the gap age of an earlier failure, and in pend_hold
+while the flow already waits for the pick of its gap alone. Its
+predecessor arrives less than the gap age after it and is released. The
+case pend_hold keeps that pick off with a forced release of another flow
+and eliminated copies of its own flow, and is timed from the timer of the
+unit. On the RTL before the rule (commit 86d42ea) all five fail at 8 and
+16 ports. So do forced_dr26, forced_dr29 and forced_dr30, whose flows send
+a gap alone without a known loss, and the random cases, in which the test
+reference finds timed gaps less than the gap age after a restart of the
+rule. With the rule the whole unit test passes at 8 and 16 ports.
+
+The case saturated_give_back runs only with the plusarg ``known_issues``
+and fails, because the rule of section 8.1 gives the outcome that it
+checks against. Cell 0 of a flow fails and cell 1 is slow, and the window
+move to cell ``SEQ_WINDOW`` + 1 skips both numbers. The known-loss count
+stops at zero for the second number, so the late arrival of cell 1 raises
+it to one although no cell at or above the expected number was lost. A
+later packet that pauses in its middle is then discarded by a gap alone.
+It is left out of the default run, because a failing unit test would also
+kill every mutant of the rsq unit.
 
 The resequencer tests follow the forced window move of the interface
 specification (8.1). The model applies the move at the forcing arrival and

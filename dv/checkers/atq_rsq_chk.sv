@@ -82,6 +82,11 @@ module atq_rsq_chk #(
     input logic                          force_move,
     input logic [        SEQ_WINDOW-1:0] pending,
     input logic                          case_slide,
+    input logic                          case_late,
+    input logic                          force_lost,
+    input logic                          fail_arm,
+    input logic [            FLOW_W-1:0] fail_flow,
+    input logic                          gap_arm_all,
     input logic                          force_on,
     input logic [            FLOW_W-1:0] force_flow,
     input logic [        SEQ_WINDOW-1:0] parked,
@@ -96,11 +101,14 @@ module atq_rsq_chk #(
     input logic [        `ATQ_SEQ_W-1:0] expected        [FLOWS],
     input logic [        SEQ_WINDOW-1:0] held            [FLOWS],
     input logic [        `ATQ_SEQ_W-1:0] lost            [FLOWS],
+    input logic [        `ATQ_SEQ_W-1:0] known           [FLOWS],
     input logic [                   1:0] timer           [FLOWS],
     input logic [        `ATQ_SEQ_W-1:0] timer_start     [FLOWS]
 );
 
   localparam int WIN_W = $clog2(SEQ_WINDOW);
+  localparam int SEQ_W = `ATQ_SEQ_W;
+  localparam logic [1:0] T_IDLE = 2'd0;
   localparam logic [1:0] T_RUN = 2'd1;
   localparam logic [1:0] T_WAIT = 2'd2;
   localparam logic [1:0] T_PEND = 2'd3;
@@ -114,6 +122,22 @@ module atq_rsq_chk #(
                                                                          : expected[index];
     end
   end
+
+  // Window positions from a base up to a cell, the cell left out
+  function automatic logic [SEQ_WINDOW-1:0] between(logic [SEQ_W-1:0] base, logic [SEQ_W-1:0] seq);
+    logic [SEQ_W-1:0] span = seq - base;
+    logic [WIN_W-1:0] offset;
+    for (int index = 0; index < SEQ_WINDOW; index++) begin
+      offset         = WIN_W'(index) - base[WIN_W-1:0];
+      between[index] = SEQ_W'(offset) < span;
+    end
+  endfunction
+
+  logic [     SEQ_W-1:0] arr_base;
+  logic [SEQ_WINDOW-1:0] arr_between;
+
+  assign arr_base    = arr_forced ? force_target : expected_view[arr_flow];
+  assign arr_between = between(arr_base, arr_seq);
 
   // --------------------------------------------------------------------------
   // Outlet verdicts
@@ -357,14 +381,125 @@ module atq_rsq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       gap_alone ##1 !flush_active ##1 !flush_active |-> gap_valid && !rel_valid);
 
+  // Reassembly can hold an open packet of a flow only if the flow has
+  // released a cell since its last gap alone or flush
+  logic [FLOWS-1:0] since_gap;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush_restore) begin
+      since_gap <= '0;
+    end else begin
+      if (rel_go) since_gap[rel_flow] <= 1'b1;
+      if (gap_alone) since_gap[rel_flow] <= 1'b0;
+    end
+  end
+
+  // A gap alone needs a known loss of its flow, which means that the
+  // expected cell has been lost
   a_gap_alone_expired :
   assert property (@(posedge clk) disable iff (rst)
       gap_alone
       |-> timer[rel_flow] == T_PEND && held[rel_flow] == '0 && lost[rel_flow] != '0
+          && known[rel_flow] != '0 && since_gap[rel_flow]
           && !(force_on && force_flow == rel_flow) && !flush_active);
 
   a_gap_alone_no_release :
   assert property (@(posedge clk) disable iff (rst) !(gap_alone && rel_go));
+
+  // --------------------------------------------------------------------------
+  // Known losses
+  // --------------------------------------------------------------------------
+  // The known-loss count of every flow is rebuilt from the events of its
+  // rule. It rises by one at a failure of the flow's own known flow that
+  // arms it, at a good cell dropped as lost and at a late cell. It falls by
+  // the numbers that a timed gap, a step of a forced release, the end of a
+  // forced release or a window move skips, measured from the expected
+  // number and taken off in the next cycle, saturating at zero.
+  function automatic logic [SEQ_W-1:0] less(logic [SEQ_W-1:0] count, logic [SEQ_W-1:0] taken);
+    return (count > taken) ? count - taken : '0;
+  endfunction
+
+  logic [ SEQ_W-1:0] known_model    [FLOWS];
+  logic              step_skip_due;
+  logic [FLOW_W-1:0] step_skip_flow;
+  logic [ SEQ_W-1:0] step_skip;
+  logic              move_skip_due;
+  logic [FLOW_W-1:0] move_skip_flow;
+  logic [ SEQ_W-1:0] move_skip;
+  logic              timed_step;
+  logic [ SEQ_W-1:0] step_span;
+
+  assign timed_step = rel_go && !rel_forced && timer[rel_flow] == T_PEND;
+  assign step_span  = rel_seq - expected_view[rel_flow];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      step_skip_due <= 1'b0;
+      move_skip_due <= 1'b0;
+      for (int index = 0; index < FLOWS; index++) known_model[index] <= '0;
+    end else begin
+      for (int index = 0; index < FLOWS; index++) begin
+        logic [SEQ_W-1:0] count;
+        logic             add;
+        count = known_model[index];
+        if (step_skip_due && step_skip_flow == FLOW_W'(index)) count = less(count, step_skip);
+        if (move_skip_due && move_skip_flow == FLOW_W'(index)) count = less(count, move_skip);
+        add = (fail_arm && fail_flow == FLOW_W'(index))
+           || ((force_lost || case_late) && arr_flow == FLOW_W'(index));
+        if (add && count != '1) count = count + 1'b1;
+        known_model[index] <= flush_restore ? '0 : count;
+      end
+      step_skip_due <= !flush_restore
+                    && ((rel_go && (timed_step || rel_forced) && step_span != '0) || rel_settle);
+      step_skip_flow <= rel_flow;
+      step_skip <= rel_settle ? force_target - expected_view[rel_flow] : step_span;
+      move_skip_due <= !flush_restore && case_slide;
+      move_skip_flow <= arr_flow;
+      move_skip <= arr_seq - SEQ_W'(SEQ_WINDOW - 1) - expected_view[arr_flow];
+    end
+  end
+
+  genvar known_flow;
+  generate
+    for (known_flow = 0; known_flow < FLOWS; known_flow++) begin : g_known
+      a_known_count :
+      assert property (@(posedge clk) disable iff (rst)
+          known[known_flow] == known_model[known_flow]);
+    end
+  endgenerate
+
+  // A timed gap that skips releases a cell held for at least the gap age
+  // that the scan compared when the timer expired, because every cell that
+  // becomes the lowest held cell restarts the timer or follows a restart.
+  // Slots are counted here in 32 bits, so that a cell held for longer than
+  // the slot counter takes to wrap is still measured.
+  int unsigned                   slot_index;
+  int unsigned                   slot_now;
+  logic        [      SEQ_W-1:0] slot_last;
+  int unsigned                   held_since [FLOWS] [SEQ_WINDOW];
+  logic        [`ATQ_SLOT_W-1:0] expiry_age [FLOWS];
+
+  assign slot_now = slot_index + ((SEQ_W'(slot_count) != slot_last) ? 1 : 0);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_index <= 0;
+      slot_last  <= '0;
+    end else begin
+      slot_index <= slot_now;
+      slot_last  <= SEQ_W'(slot_count);
+      if (store) held_since[arr_flow][store_pos] <= slot_now;
+      if (place) held_since[force_flow][place_pos] <= slot_now;
+    end
+    for (int index = 0; index < FLOWS; index++) begin
+      if (timer[index] == T_RUN) expiry_age[index] <= cfg_gap_age;
+    end
+  end
+
+  a_gap_held_age :
+  assert property (@(posedge clk) disable iff (rst)
+      timed_step && step_span != '0 && !flush_active
+      |-> slot_now - held_since[rel_flow][rel_seq[WIN_W-1:0]] >= 32'(expiry_age[rel_flow]));
 
   // Only a release that carries a gap counts in RSQ_GAP
   a_gap_event :
@@ -492,33 +627,78 @@ module atq_rsq_chk #(
       assert property (@(posedge clk) disable iff (rst)
           timer[flow] == T_PEND && timer_prev == T_RUN |-> aged_prev);
 
-      // Reassembly can hold an open packet of the flow only if the flow has
-      // released a cell since its last gap alone or flush. An expiry with
-      // nothing held may then leave the timer waiting only through a gap
-      // alone, and without such a release it needs none.
-      logic since_gap;
+      // An expiry with nothing held leaves the timer pending exactly when
+      // the flow has a known loss and has released a cell since its last
+      // gap alone, and the pick then sends the gap alone while the count is
+      // still above zero. Otherwise the timer waits.
       logic since_gap_prev;
+      logic known_prev;
+      logic held_prev;
       logic alone_prev;
+      logic alone_due;
+
+      assign alone_due = since_gap_prev && known_prev;
 
       always_ff @(posedge clk) begin
-        if (rst || flush_restore || (gap_alone && rel_flow == flow)) since_gap <= 1'b0;
-        else if (rel_go && rel_flow == flow) since_gap <= 1'b1;
         if (rst) begin
           since_gap_prev <= 1'b0;
+          known_prev     <= 1'b0;
+          held_prev      <= 1'b0;
           alone_prev     <= 1'b0;
         end else begin
-          since_gap_prev <= since_gap;
+          since_gap_prev <= since_gap[flow];
+          known_prev     <= known[flow] != '0;
+          held_prev      <= held[flow] != '0;
           alone_prev     <= gap_alone && rel_flow == flow;
         end
       end
 
       a_wait_needs_no_gap :
       assert property (@(posedge clk) disable iff (rst)
-          timer[flow] == T_WAIT && timer_prev == T_RUN |-> !since_gap_prev);
+          timer[flow] == T_WAIT && timer_prev == T_RUN |-> !held_prev && !alone_due);
+
+      a_pend_needs_loss :
+      assert property (@(posedge clk) disable iff (rst)
+          timer[flow] == T_PEND && timer_prev == T_RUN && !held_prev |-> alone_due);
 
       a_wait_after_gap_alone :
       assert property (@(posedge clk) disable iff (rst)
-          timer[flow] == T_WAIT && timer_prev == T_PEND |-> alone_prev);
+          timer[flow] == T_WAIT && timer_prev == T_PEND |-> alone_prev == alone_due);
+
+      // Restarts. A loss of the flow's own starts a stopped or waiting timer
+      // and restarts any timer of a flow that holds nothing, a failure of
+      // unknown flow starts only a stopped or waiting timer, and a cell held
+      // below every other held cell restarts any timer but a stopped one.
+      // The timer then runs from the slot of the event, whatever the scan
+      // found in that cycle.
+      logic             own_arm;
+      logic             resting;
+      logic             hold_lowest;
+      logic             restart_due;
+      logic [SEQ_W-1:0] restart_slot;
+
+      assign own_arm = (fail_arm && fail_flow == flow) || (force_lost && arr_flow == flow);
+      assign resting = timer[flow] == T_IDLE || timer[flow] == T_WAIT;
+      assign hold_lowest = store && !case_slide && !force_move && arr_flow == flow
+                        && arr_dist != '0 && (held[flow] & arr_between) == '0;
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          restart_due  <= 1'b0;
+          restart_slot <= '0;
+        end else begin
+          restart_due <= !flush_restore
+                      && ((own_arm && (held[flow] == '0 || resting)) || (gap_arm_all && resting)
+                          || (hold_lowest && timer[flow] != T_IDLE));
+          restart_slot <= SEQ_W'(slot_count);
+        end
+      end
+
+      a_restart :
+      assert property (@(posedge clk) disable iff (rst)
+          restart_due |-> timer[flow] == T_RUN && timer_start[flow] == restart_slot)
+      else
+        $error("timer %0d from slot %0d, due at %0d", timer[flow], timer_start[flow], restart_slot);
 
       // Outside a flush, a flow with its expected cell held, or with an
       // expired timer, is stepped within two rounds of the arbiter. The
@@ -710,6 +890,11 @@ bind atq_rsq atq_rsq_chk #(
     .force_move      (u_flow.force_move),
     .pending         (u_flow.pend_reg),
     .case_slide      (u_flow.case_slide),
+    .case_late       (u_flow.case_late),
+    .force_lost      (u_flow.force_lost),
+    .fail_arm        (fail_arm),
+    .fail_flow       (fail_flow),
+    .gap_arm_all     (gap_arm_all_in),
     .force_on        (u_flow.force_reg),
     .force_flow      (u_flow.force_flow_reg),
     .parked          (u_flow.park_reg),
@@ -724,6 +909,7 @@ bind atq_rsq atq_rsq_chk #(
     .expected        (u_flow.exp_reg),
     .held            (u_flow.held_reg),
     .lost            (u_flow.lost_reg),
+    .known           (u_flow.known_reg),
     .timer           (u_flow.timer_reg),
     .timer_start     (u_flow.start_reg)
 );

@@ -106,6 +106,8 @@ module atq_rsq_flow #(
   reg     [SEQ_WINDOW-1:0] held_next         [0:FLOWS-1];
   reg     [    LOST_W-1:0] lost_reg          [0:FLOWS-1];
   reg     [    LOST_W-1:0] lost_next         [0:FLOWS-1];
+  reg     [    LOST_W-1:0] known_reg         [0:FLOWS-1];
+  reg     [    LOST_W-1:0] known_next        [0:FLOWS-1];
   reg     [           1:0] timer_reg         [0:FLOWS-1];
   reg     [           1:0] timer_next        [0:FLOWS-1];
   reg     [     SEQ_W-1:0] start_reg         [0:FLOWS-1];
@@ -150,12 +152,14 @@ module atq_rsq_flow #(
 
   reg     [     FLOWS-1:0] held_any;
   reg     [     FLOWS-1:0] pend_any;
+  reg     [     FLOWS-1:0] known_any;
   integer                  any_index;
 
   always @* begin
     for (any_index = 0; any_index < FLOWS; any_index = any_index + 1) begin
-      held_any[any_index] = |held_reg[any_index];
-      pend_any[any_index] = timer_reg[any_index] == T_PEND;
+      held_any[any_index]  = |held_reg[any_index];
+      pend_any[any_index]  = timer_reg[any_index] == T_PEND;
+      known_any[any_index] = |known_reg[any_index];
     end
   end
 
@@ -205,6 +209,7 @@ module atq_rsq_flow #(
   reg  [SEQ_WINDOW-1:0] arr_below_reg;
   reg  [     FLOWS-1:0] arr_sel_reg;
   reg  [SEQ_WINDOW-1:0] arr_row_reg;
+  reg                   arr_lowest_reg;
 
   wire [SEQ_WINDOW-1:0] arr_held = arr_row_reg;
   wire                  arr_low = |(arr_held & arr_below_reg);
@@ -276,6 +281,23 @@ module atq_rsq_flow #(
     end
   endfunction
 
+  // Positions from the base up to the arriving cell, itself left out. Only
+  // a cell inside the window is held under this mask, so the low bits of
+  // the sequence numbers are enough.
+  function [SEQ_WINDOW-1:0] between_mask;
+    input [WIN_W-1:0] base;
+    input [WIN_W-1:0] pos;
+    reg     [WIN_W-1:0] place;
+    integer             index;
+    begin
+      for (index = 0; index < SEQ_WINDOW; index = index + 1) begin
+        place = index[WIN_W-1:0];
+        between_mask[index] = (base <= pos) ? (place >= base && place < pos)
+                                            : (place >= base || place < pos);
+      end
+    end
+  endfunction
+
   // Row of the arriving flow, read through its one-hot lookup
   reg     [     SEQ_W-1:0] lookup_exp_read;
   reg     [SEQ_WINDOW-1:0] lookup_row_read;
@@ -307,22 +329,40 @@ module atq_rsq_flow #(
   wire [SEQ_WINDOW-1:0] below_zero = below_mask(lookup_target, {SEQ_W{1'b0}});
   wire [SEQ_WINDOW-1:0] below_target = below_mask(lookup_target, force_target_reg);
 
+  // Lowest held cell: no held cell from the base up to the arrival. The
+  // read row and the forwarded writes are masked for both candidate bases,
+  // so that the case of the cell handled in the lookup cycle only selects.
+  wire [     WIN_W-1:0] lookup_pos = lookup_seq[WIN_W-1:0];
+  wire [     WIN_W-1:0] target_low = force_target_reg[WIN_W-1:0];
+  wire [     WIN_W-1:0] base_read = lookup_forced ? target_low : lookup_exp[WIN_W-1:0];
+  wire [SEQ_WINDOW-1:0] between_read = between_mask(base_read, lookup_pos);
+  wire [SEQ_WINDOW-1:0] between_slide = between_mask(arr_slide_reg[WIN_W-1:0], lookup_pos);
+  wire                  clear_read = ~|(lookup_row_read & between_read);
+  wire                  clear_slide = ~|(lookup_row_read & between_slide);
+
   reg  [     SEQ_W-1:0] dist_next;
   reg                   forced_next;
   reg  [SEQ_WINDOW-1:0] below_next;
   reg  [SEQ_WINDOW-1:0] row_next;
+  reg                   lowest_next;
 
   // The row takes the store of this cycle's arrival and the placement of a
   // parked cell, the only writes that can meet a lookup of the same flow
   wire [SEQ_WINDOW-1:0] store_bit = {{(SEQ_WINDOW - 1) {1'b0}}, 1'b1} << arr_pos_reg;
   wire [SEQ_WINDOW-1:0] place_bit = {{(SEQ_WINDOW - 1) {1'b0}}, 1'b1} << place_pos_reg;
+  wire                  lookup_stored = lookup_same && store;
+  wire                  lookup_moved = lookup_same && (case_slide || force_move);
+  wire                  store_read = |(store_bit & between_read);
+  wire                  store_slide = |(store_bit & between_slide);
+  wire                  place_read = |(place_bit & between_read);
+  wire                  place_slide = |(place_bit & between_slide);
 
   always @* begin
     dist_next   = lookup_forced ? dist_target : dist_exp;
     below_next  = lookup_forced ? below_target : below_exp;
     forced_next = lookup_forced;
     row_next    = lookup_row_read;
-    if (lookup_same && store) begin
+    if (lookup_stored) begin
       row_next = row_next | store_bit;
     end
     if (lookup_placed) begin
@@ -337,11 +377,18 @@ module atq_rsq_flow #(
       below_next  = below_slide;
       forced_next = 1'b1;
     end
+    if (lookup_moved) begin
+      lowest_next = clear_slide && !(lookup_stored && store_slide)
+                 && !(lookup_placed && place_slide);
+    end else begin
+      lowest_next = clear_read && !(lookup_stored && store_read) && !(lookup_placed && place_read);
+    end
     if (flush_restore) begin
       dist_next   = lookup_seq;
       below_next  = below_zero;
       forced_next = 1'b0;
       row_next    = {SEQ_WINDOW{1'b0}};
+      lowest_next = 1'b1;
     end
   end
 
@@ -355,6 +402,7 @@ module atq_rsq_flow #(
       arr_below_reg  <= {SEQ_WINDOW{1'b0}};
       arr_sel_reg    <= {{(FLOWS - 1) {1'b0}}, 1'b1};
       arr_row_reg    <= {SEQ_WINDOW{1'b0}};
+      arr_lowest_reg <= 1'b1;
     end else begin
       arr_flow_reg   <= lookup_flow;
       arr_pos_reg    <= lookup_seq[WIN_W-1:0];
@@ -364,6 +412,7 @@ module atq_rsq_flow #(
       arr_below_reg  <= below_next;
       arr_sel_reg    <= lookup_sel;
       arr_row_reg    <= row_next;
+      arr_lowest_reg <= lowest_next;
     end
   end
 
@@ -388,6 +437,8 @@ module atq_rsq_flow #(
   reg                      rel_ready;
   reg                      rel_pend;
   reg                      rel_gap_read;
+  reg                      rel_known;
+  reg                      rel_sent;
   integer                  pick_index;
 
   always @* begin
@@ -397,6 +448,8 @@ module atq_rsq_flow #(
     rel_ready    = 1'b0;
     rel_pend     = 1'b0;
     rel_gap_read = 1'b0;
+    rel_known    = 1'b0;
+    rel_sent     = 1'b0;
     for (pick_index = 0; pick_index < FLOWS; pick_index = pick_index + 1) begin
       rel_row      = rel_row | ({SEQ_WINDOW{pick_sel[pick_index]}} & held_reg[pick_index]);
       rel_exp_read = rel_exp_read | ({SEQ_W{pick_sel[pick_index]}} & exp_reg[pick_index]);
@@ -404,6 +457,8 @@ module atq_rsq_flow #(
       rel_ready    = rel_ready || (pick_sel[pick_index] && ready_view[pick_index]);
       rel_pend     = rel_pend || (pick_sel[pick_index] && pend_any[pick_index]);
       rel_gap_read = rel_gap_read || (pick_sel[pick_index] && gap_next_reg[pick_index]);
+      rel_known    = rel_known || (pick_sel[pick_index] && known_any[pick_index]);
+      rel_sent     = rel_sent || (pick_sel[pick_index] && sent_reg[pick_index]);
     end
   end
 
@@ -480,8 +535,10 @@ module atq_rsq_flow #(
 
   // A pending flow with nothing held sends its gap alone, so that reassembly
   // discards the open packet and returns its credits. The next cell of the
-  // flow may need exactly those credits to be sent.
-  assign gap_alone = rel_idle_pend;
+  // flow may need exactly those credits to be sent. The known-loss count is
+  // read again at the pick, because a skip can take it to zero after the
+  // expiry.
+  assign gap_alone = rel_idle_pend && rel_known && rel_sent;
 
   // The hard block keeps a release off the flow of the cell handled in the
   // same cycle. The mask of a move still leaves out such a release, so that
@@ -499,22 +556,48 @@ module atq_rsq_flow #(
   // ==========================================================================
   // Numbers skipped by a timed-out gap are taken off the lost count in the
   // next cycle, off the path of the search. In between the timer of the
-  // flow may read as running, which no decision depends on.
+  // flow may read as running, which no decision depends on. The known-loss
+  // count also takes off the numbers that a step of a forced release, its
+  // end or a window move skips, each one cycle later. No flow is stepped in
+  // the cycle of its own arrival, so the skip of a step and that of a move
+  // never fall on one flow in one cycle.
   reg              cover_valid_reg;
   reg [FLOW_W-1:0] cover_flow_reg;
   reg [ WIN_W-1:0] cover_count_reg;
+  reg              cover_forced_reg;
+  reg              settle_valid_reg;
+  reg [ SEQ_W-1:0] settle_count_reg;
+  reg              slide_valid_reg;
+  reg [FLOW_W-1:0] slide_flow_reg;
+  reg [ SEQ_W-1:0] slide_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      cover_valid_reg <= 1'b0;
-      cover_flow_reg  <= {FLOW_W{1'b0}};
-      cover_count_reg <= {WIN_W{1'b0}};
+      cover_valid_reg  <= 1'b0;
+      cover_flow_reg   <= {FLOW_W{1'b0}};
+      cover_count_reg  <= {WIN_W{1'b0}};
+      cover_forced_reg <= 1'b0;
+      settle_valid_reg <= 1'b0;
+      settle_count_reg <= {SEQ_W{1'b0}};
+      slide_valid_reg  <= 1'b0;
+      slide_flow_reg   <= {FLOW_W{1'b0}};
+      slide_count_reg  <= {SEQ_W{1'b0}};
     end else begin
-      cover_valid_reg <= rel_go && rel_skip && rel_pend && !rel_forced && !flush_restore;
-      cover_flow_reg  <= rel_flow;
-      cover_count_reg <= rel_offset;
+      cover_valid_reg  <= rel_go && rel_skip && rel_pend && !rel_forced && !flush_restore;
+      cover_flow_reg   <= rel_flow;
+      cover_count_reg  <= rel_offset;
+      cover_forced_reg <= rel_go && rel_skip && rel_forced && !flush_restore;
+      settle_valid_reg <= rel_settle && !flush_restore;
+      settle_count_reg <= force_target_reg - rel_exp;
+      slide_valid_reg  <= case_slide && !flush_restore;
+      slide_flow_reg   <= arr_flow_reg;
+      slide_count_reg  <= arr_dist_reg - (SEQ_WINDOW[SEQ_W-1:0] - 1'b1);
     end
   end
+
+  wire [SEQ_W-1:0] cover_count_wide = {{(SEQ_W - WIN_W) {1'b0}}, cover_count_reg};
+  wire             skip_valid = cover_valid_reg || cover_forced_reg || settle_valid_reg;
+  wire [SEQ_W-1:0] skip_count = settle_valid_reg ? settle_count_reg : cover_count_wide;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -539,6 +622,7 @@ module atq_rsq_flow #(
   reg                 scan_run;
   reg                 scan_held;
   reg                 scan_sent;
+  reg                 scan_known;
   integer             scan_index;
 
   always @* begin
@@ -546,11 +630,13 @@ module atq_rsq_flow #(
     scan_run   = 1'b0;
     scan_held  = 1'b0;
     scan_sent  = 1'b0;
+    scan_known = 1'b0;
     for (scan_index = 0; scan_index < FLOWS; scan_index = scan_index + 1) begin
       scan_start = scan_start | ({SEQ_W{scan_sel_reg[scan_index]}} & start_reg[scan_index]);
       scan_run   = scan_run || (scan_sel_reg[scan_index] && (timer_reg[scan_index] == T_RUN));
       scan_held  = scan_held || (scan_sel_reg[scan_index] && held_any[scan_index]);
       scan_sent  = scan_sent || (scan_sel_reg[scan_index] && sent_reg[scan_index]);
+      scan_known = scan_known || (scan_sel_reg[scan_index] && known_any[scan_index]);
     end
   end
 
@@ -566,6 +652,14 @@ module atq_rsq_flow #(
   reg                  lost_add;
   reg                  cover_hit;
   reg     [ FLOWS-1:0] lost_none;
+  reg                  own_add;
+  reg     [ FLOWS-1:0] arm_start;
+  reg                  skip_hit;
+  reg                  slide_hit;
+  reg     [ SEQ_W-1:0] known_drop;
+  reg     [LOST_W-1:0] known_base;
+  reg     [LOST_W-1:0] known_up;
+  reg                  known_add;
   integer              flow;
 
   always @* begin
@@ -573,6 +667,7 @@ module atq_rsq_flow #(
       exp_next[flow]   = exp_reg[flow];
       held_next[flow]  = held_reg[flow];
       lost_next[flow]  = lost_reg[flow];
+      known_next[flow] = known_reg[flow];
       timer_next[flow] = timer_reg[flow];
       start_next[flow] = start_reg[flow];
     end
@@ -591,6 +686,14 @@ module atq_rsq_flow #(
     lost_add          = 1'b0;
     cover_hit         = 1'b0;
     lost_none         = {FLOWS{1'b0}};
+    own_add           = 1'b0;
+    arm_start         = {FLOWS{1'b0}};
+    skip_hit          = 1'b0;
+    slide_hit         = 1'b0;
+    known_drop        = {SEQ_W{1'b0}};
+    known_base        = {LOST_W{1'b0}};
+    known_up          = {LOST_W{1'b0}};
+    known_add         = 1'b0;
 
     // Write of the last release step
     if (step_valid_reg) begin
@@ -599,11 +702,12 @@ module atq_rsq_flow #(
     end
 
     // Expiry found by the scan. A flow with nothing held is pending too when
-    // it has released a cell since its last gap alone, because reassembly
-    // can then hold its open packet, and its pick sends the gap alone.
+    // it has a known loss and has released a cell since its last gap alone,
+    // because reassembly can then hold an open packet that cannot complete,
+    // and its pick sends the gap alone. Every restart below overrides it.
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
       if (scan_expired && scan_sel_reg[flow]) begin
-        timer_next[flow] = (scan_held || scan_sent) ? T_PEND : T_WAIT;
+        timer_next[flow] = (scan_held || (scan_sent && scan_known)) ? T_PEND : T_WAIT;
       end
     end
 
@@ -624,16 +728,36 @@ module atq_rsq_flow #(
       lost_add = lost_count != 2'd0;
       lost_sum = {1'b0, lost_base} + {{(LOST_W - 1) {1'b0}}, lost_count};
       lost_next[flow] = lost_sum[LOST_W] ? {LOST_W{1'b1}} : lost_sum[LOST_W-1:0];
-      if (lost_add && (timer_reg[flow] == T_IDLE || timer_reg[flow] == T_WAIT)) begin
-        timer_next[flow] = T_RUN;
-        start_next[flow] = slot_count;
-      end
+
+      // A loss of the flow's own starts a stopped or waiting timer, and
+      // restarts it in any state while the flow holds nothing. With cells
+      // held the next move of the expected number restarts it.
+      own_add = (fail_arm && (fail_flow == flow[FLOW_W-1:0])) || (force_lost && arr_sel_reg[flow]);
+      arm_start[flow] = (lost_add && (timer_reg[flow] == T_IDLE || timer_reg[flow] == T_WAIT))
+                     || (own_add && !held_any[flow]);
 
       // The empty count is found from the registers, off the adders
       lost_none[flow] = !lost_add
                      && ((lost_reg[flow] == {LOST_W{1'b0}})
                          || (cover_hit
                              && (lost_reg[flow] <= {{(LOST_W - WIN_W) {1'b0}}, cover_count_reg})));
+    end
+
+    // Known losses: a loss of the flow's own or a late cell adds one, and
+    // the numbers skipped by the last step or move come off. The increment
+    // arrives late in the cycle, so it only selects.
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      skip_hit   = skip_valid && (cover_flow_reg == flow[FLOW_W-1:0]);
+      slide_hit  = slide_valid_reg && (slide_flow_reg == flow[FLOW_W-1:0]);
+      known_drop = skip_hit ? skip_count : slide_count_reg;
+      known_base = known_reg[flow];
+      if (skip_hit || slide_hit) begin
+        known_base = (known_reg[flow] > known_drop) ? known_reg[flow] - known_drop : {LOST_W{1'b0}};
+      end
+      known_up = (&known_base) ? known_base : known_base + 1'b1;
+      known_add = (fail_arm && (fail_flow == flow[FLOW_W-1:0]))
+               || ((force_lost || case_late) && arr_sel_reg[flow]);
+      known_next[flow] = known_add ? known_up : known_base;
     end
 
     // Arrival, written through the one-hot flow
@@ -648,10 +772,12 @@ module atq_rsq_flow #(
           ready_next[flow]    = arr_held[arr_slide_reg[WIN_W-1:0]];
           gap_next_next[flow] = 1'b1;
         end
+        // A cell held below every other held cell restarts the timer too,
+        // so that a timed gap never skips a cell sent before it
         if (case_slide && (lost_reg[flow] != {LOST_W{1'b0}})) begin
           timer_next[flow] = T_RUN;
           start_next[flow] = slot_count;
-        end else if (!arr_on_time && timer_reg[flow] == T_WAIT) begin
+        end else if (case_hold && !arr_on_time && arr_lowest_reg && timer_reg[flow] != T_IDLE) begin
           timer_next[flow] = T_RUN;
           start_next[flow] = slot_count;
         end
@@ -692,7 +818,9 @@ module atq_rsq_flow #(
       end
       if (rel_idle_pend && pick_sel[flow]) begin
         timer_next[flow] = T_WAIT;
-        sent_next[flow]  = 1'b0;
+      end
+      if (gap_alone && pick_sel[flow]) begin
+        sent_next[flow] = 1'b0;
       end
     end
     if (rel_go && rel_forced) begin
@@ -712,6 +840,14 @@ module atq_rsq_flow #(
       force_next = 1'b0;
     end
 
+    // Arming, after the release so that it overrides the wait of a pick
+    for (flow = 0; flow < FLOWS; flow = flow + 1) begin
+      if (arm_start[flow]) begin
+        timer_next[flow] = T_RUN;
+        start_next[flow] = slot_count;
+      end
+    end
+
     // A flow with no lost cell has no timer
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
       if (lost_none[flow]) begin
@@ -725,6 +861,7 @@ module atq_rsq_flow #(
         exp_next[flow]      = {SEQ_W{1'b0}};
         held_next[flow]     = {SEQ_WINDOW{1'b0}};
         lost_next[flow]     = {LOST_W{1'b0}};
+        known_next[flow]    = {LOST_W{1'b0}};
         timer_next[flow]    = T_IDLE;
         start_next[flow]    = {SEQ_W{1'b0}};
         ready_next[flow]    = 1'b0;
@@ -748,6 +885,7 @@ module atq_rsq_flow #(
         exp_reg[reg_index]   <= {SEQ_W{1'b0}};
         held_reg[reg_index]  <= {SEQ_WINDOW{1'b0}};
         lost_reg[reg_index]  <= {LOST_W{1'b0}};
+        known_reg[reg_index] <= {LOST_W{1'b0}};
         timer_reg[reg_index] <= T_IDLE;
         start_reg[reg_index] <= {SEQ_W{1'b0}};
       end
@@ -769,6 +907,7 @@ module atq_rsq_flow #(
         exp_reg[reg_index]   <= exp_next[reg_index];
         held_reg[reg_index]  <= held_next[reg_index];
         lost_reg[reg_index]  <= lost_next[reg_index];
+        known_reg[reg_index] <= known_next[reg_index];
         timer_reg[reg_index] <= timer_next[reg_index];
         start_reg[reg_index] <= start_next[reg_index];
       end

@@ -228,7 +228,7 @@ endtask
 // Random traffic with replicated protected cells. The twin answers follow
 // the arrival order and the losses, as the twin records give them.
 int rnd_next_seq[FLOWS];
-int rnd_sent[FLOWS];
+int rnd_sent    [FLOWS];
 
 task automatic random_reset();
   for (int f = 0; f < FLOWS; f++) begin
@@ -916,6 +916,246 @@ task automatic case_forced_dr30();
   dr30_run(9, 2, 1, 1);
 endtask
 
+// ==========================================================================
+// Known losses and the gap timer
+// ==========================================================================
+// The first cell of the first packet that starts above the window
+function automatic int packet_above(int seq);
+  return 24 * ((seq + 24) / 24);
+endfunction
+
+// Send the cells from first to last on alternate planes
+task automatic send_run(int src, int cls, int first, int last);
+  for (int seq = first; seq <= last; seq++) send(seq % 2, src, cls, seq);
+endtask
+
+// Cell 0 fails and a window move skips it, so the lost count stays and the
+// known-loss count is back at zero. A later packet pauses in its middle for
+// longer than the gap age, and is released whole with no gap alone.
+task automatic case_move_pause();
+  int errors_start = errors;
+  int flow = flow_of(11, 1);
+  int first = packet_above(SEQ_WINDOW);
+  int pause = first + 8;
+  send(0, 11, 1, 0, V_CRC);
+  wait_idle(4000, 0);
+  send(0, 11, 1, SEQ_WINDOW);
+  wait_slots(2);
+  send_run(11, 1, 1, SEQ_WINDOW - 1);
+  send_run(11, 1, SEQ_WINDOW + 1, pause);
+  wait_idle(8000, 0);
+  wait_slots(GAP_AGE + GAP_SLACK + 5);
+  if (got_alone[flow] != 0) begin
+    $display("ERROR: move_pause: gap alone during the pause of a packet");
+    errors++;
+  end
+  send_run(11, 1, pause + 1, first + 23);
+  settle_case("move_pause", 8000);
+  if (got_alone[flow] != 0 || released[flow] != first + 23 || ref_lost[flow] == 0) begin
+    $display("ERROR: move_pause: %0d gaps alone, %0d released, lost %0d", got_alone[flow],
+             released[flow], ref_lost[flow]);
+    errors++;
+  end
+  case_result("move_pause", errors_start);
+endtask
+
+// A failure of unknown flow arms every flow and names none. A packet that
+// pauses in its middle for longer than the gap age is released whole, and
+// no flow sends a gap alone. The failed cell was the first of another flow,
+// whose next cell is released behind a timed gap.
+task automatic case_blind_pause();
+  int errors_start = errors;
+  int flow = flow_of(12, 2);
+  int alone_before = total_alone;
+  send_run(12, 2, 0, 9);
+  wait_idle(4000, 0);
+  send(0, 13, 1, 0, V_BLIND);
+  wait_slots(2);
+  send_run(12, 2, 10, 13);
+  wait_idle(4000, 0);
+  wait_slots(GAP_AGE + GAP_SLACK + 5);
+  if (total_alone != alone_before) begin
+    $display("ERROR: blind_pause: %0d gaps alone during the pause", total_alone - alone_before);
+    errors++;
+  end
+  send_run(12, 2, 14, 23);
+  send(1, 13, 1, 1);
+  settle_case("blind_pause");
+  if (total_alone != alone_before || released[flow] != 24 || released[flow_of(13, 1)] != 1) begin
+    $display("ERROR: blind_pause: %0d gaps alone, %0d and %0d released",
+             total_alone - alone_before, released[flow], released[flow_of(13, 1)]);
+    errors++;
+  end
+  case_result("blind_pause", errors_start);
+endtask
+
+// Cell 1 is slow, the last cell x of the packet above the forcing cell and
+// then cell 0 fail, and the window move to the forcing cell skips 0 and 1,
+// which takes both known losses off. Cell 1 then arrives late and gives its
+// number back, so once the cells below x are released the expiry with
+// nothing held sends the gap alone. The timed gap at the next packet covers
+// x, and that packet then pauses in its middle with the flow still armed by
+// cell 0, without a gap alone.
+task automatic case_late_give_back();
+  int errors_start = errors;
+  int flow = flow_of(14, 2);
+  int last = packet_above(SEQ_WINDOW + 1) - 1;
+  int late_before = exp_late;
+  int alone_seen;
+  send_run(14, 2, 2, SEQ_WINDOW - 1);
+  wait_idle(8000, 0);
+  send(0, 14, 2, last, V_CRC);
+  send(1, 14, 2, 0, V_CRC);
+  send(0, 14, 2, SEQ_WINDOW + 1);
+  wait_slots(2);
+  send(1, 14, 2, SEQ_WINDOW);
+  send_run(14, 2, SEQ_WINDOW + 2, last - 1);
+  send(1, 14, 2, 1);
+  wait_idle(8000, 0);
+  wait_slots(GAP_AGE + GAP_SLACK);
+  alone_seen = got_alone[flow];
+  if (alone_seen != 1) begin
+    $display("ERROR: late_give_back: %0d gaps alone after the lost last cell", alone_seen);
+    errors++;
+  end
+  send_run(14, 2, last + 1, last + 12);
+  wait_idle(8000);
+  wait_slots(GAP_AGE + GAP_SLACK + 5);
+  if (got_alone[flow] != alone_seen) begin
+    $display("ERROR: late_give_back: gap alone during the pause of a packet");
+    errors++;
+  end
+  send_run(14, 2, last + 13, last + 24);
+  settle_case("late_give_back", 8000);
+  if (got_alone[flow] != 1 || released[flow] != last + 22 || exp_late != late_before + 1) begin
+    $display("ERROR: late_give_back: %0d gaps alone, %0d released, %0d late", got_alone[flow],
+             released[flow], exp_late - late_before);
+    errors++;
+  end
+  case_result("late_give_back", errors_start);
+endtask
+
+// Cell 0 fails, cell 2 is held shortly before the gap age of that failure,
+// and cell 1, sent before cell 2, arrives less than the gap age after it.
+// The held cell restarts the timer, so cell 1 is released and not late.
+task automatic case_hold_restart();
+  int errors_start = errors;
+  int flow = flow_of(2, 3);
+  int late_before = exp_late;
+  send(0, 2, 3, 0, V_CRC);
+  wait_slots(GAP_AGE - 2);
+  send(0, 2, 3, 2);
+  wait_slots(GAP_AGE - 4);
+  send(0, 2, 3, 1);
+  settle_case("hold_restart", 8000);
+  if (exp_late != late_before || released[flow] != 2) begin
+    $display("ERROR: hold_restart: %0d late, %0d released", exp_late - late_before, released[flow]);
+    errors++;
+  end
+  case_result("hold_restart", errors_start);
+endtask
+
+// The last cell of a packet of a protected flow fails, and its timer
+// expires with nothing held, so the flow waits for the pick of its gap
+// alone. A forced release of another flow takes phases 2 to 4, and
+// eliminated copies of the flow block its picks at phases 0 and 1, so the
+// next cell but one is held before that pick. The held cell restarts the
+// timer, and the cell before it, arriving less than the gap age later, is
+// released and not late. The case is timed from the timer of the unit,
+// and the probe below checks that the cell was held in that state.
+int aim_flow = -1;
+bit aim_seen;
+bit aim_reached;
+
+always @(posedge clk) begin
+  if (!rst && aim_flow >= 0 && u_dut.u_flow.store && u_dut.u_flow.arr_flow_reg == aim_flow
+      && !aim_seen) begin
+    aim_seen = 1'b1;
+    aim_reached = u_dut.u_flow.timer_reg[aim_flow] == 2'd3
+               && u_dut.u_flow.held_reg[aim_flow] == '0 && u_dut.u_flow.force_reg;
+    if (!aim_reached) begin
+      $display("pend_hold: cell held at cycle %0d with timer %0d, %0d cells held, forced %0d",
+               cycle, u_dut.u_flow.timer_reg[aim_flow],
+               $countones(u_dut.u_flow.held_reg[aim_flow]), u_dut.u_flow.force_reg);
+    end
+  end
+end
+
+task automatic case_pend_hold();
+  int errors_start = errors;
+  int flow = flow_of(4, 0);
+  int backlog = SEQ_WINDOW - 2;
+  int late_before;
+  bit pending = 0;
+  for (int seq = 1; seq <= backlog; seq++) send(seq % 2, 6, 3, seq);
+  wait_idle(8000, 0);
+  late_before = exp_late;
+  send_run(4, 0, 0, 22);
+  send(1, 4, 0, 23, V_CRC);
+  wait_idle(4000, 0);
+  while (u_dut.u_flow.timer_reg[flow] != 2'd1
+         || 16'(slot_count - u_dut.u_flow.start_reg[flow]) < GAP_AGE - 4) begin
+    @(posedge clk);
+  end
+  aim_flow = flow;
+  aim_seen = 0;
+  send(1, 6, 3, SEQ_WINDOW + backlog);
+  for (int slot = 0; slot < 2 * GAP_AGE && !pending; slot++) begin
+    send(0, 4, 0, 0, V_GOOD, 1);
+    for (int phase = 0; phase < `ATQ_SLOT_CYCLES; phase++) begin
+      @(posedge clk);
+      if (u_dut.u_flow.timer_reg[flow] == 2'd3) pending = 1;
+    end
+  end
+  send(0, 4, 0, 25);
+  wait_slots(GAP_AGE - 10);
+  send(0, 4, 0, 24);
+  send_run(6, 3, backlog + 1, SEQ_WINDOW + backlog - 1);
+  settle_case("pend_hold", 8000);
+  if (!aim_seen || !aim_reached) begin
+    $display("ERROR: pend_hold: cell 25 was not held while its flow waited with nothing held");
+    errors++;
+  end
+  if (exp_late != late_before || released[flow] != 25) begin
+    $display("ERROR: pend_hold: %0d late, %0d released", exp_late - late_before, released[flow]);
+    errors++;
+  end
+  aim_flow = -1;
+  case_result("pend_hold", errors_start);
+endtask
+
+// Cell 0 fails and cell 1 is slow. The window move to cell SEQ_WINDOW + 1
+// skips both numbers and takes the one known loss off, the count stopping
+// at zero for the other number. Cell 1 then arrives late and raises the
+// count again, although no cell at or above the expected number was lost,
+// so a packet that pauses in its middle for longer than the gap age is
+// discarded by a gap alone. The rule of the interface specification
+// (section 8.1) gives this outcome, so the case runs only with the plusarg
+// known_issues and fails there.
+task automatic case_saturated_give_back();
+  int errors_start = errors;
+  int flow = flow_of(15, 1);
+  int first = packet_above(SEQ_WINDOW + 1);
+  send_run(15, 1, 2, SEQ_WINDOW - 1);
+  wait_idle(8000, 0);
+  send(0, 15, 1, 0, V_CRC);
+  wait_slots(2);
+  send(0, 15, 1, SEQ_WINDOW + 1);
+  wait_slots(2);
+  send(1, 15, 1, 1);
+  send(0, 15, 1, SEQ_WINDOW);
+  send_run(15, 1, SEQ_WINDOW + 2, first + 8);
+  wait_idle(8000, 0);
+  wait_slots(GAP_AGE + GAP_SLACK + 5);
+  if (got_alone[flow] != 0) begin
+    $display("ERROR: saturated_give_back: gap alone during the pause of a packet");
+    errors++;
+  end
+  send_run(15, 1, first + 9, first + 23);
+  settle_case("saturated_give_back", 8000);
+  case_result("saturated_give_back", errors_start);
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -1000,4 +1240,18 @@ task automatic run_cases();
   case_stale_parked();
   do_reset(4);
   case_forced_dr30();
+  do_reset(4);
+  case_move_pause();
+  do_reset(4);
+  case_blind_pause();
+  do_reset(4);
+  case_late_give_back();
+  do_reset(4);
+  case_hold_restart();
+  do_reset(4);
+  case_pend_hold();
+  if ($test$plusargs("known_issues")) begin
+    do_reset(4);
+    case_saturated_give_back();
+  end
 endtask

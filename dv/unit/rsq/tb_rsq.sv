@@ -239,9 +239,13 @@ module tb_rsq;
 
   int     ref_exp       [FLOWS];
   int     ref_lost      [FLOWS];
+  int     ref_known     [FLOWS];
+  int     ref_known_cut [FLOWS];
   timer_e ref_timer     [FLOWS];
   int     ref_start_min [FLOWS];
   int     ref_start_max [FLOWS];
+  int     ref_start_prev[FLOWS];
+  int     ref_restarted [FLOWS];
   bit     ref_gap_next  [FLOWS];
   bit     ref_held      [FLOWS] [int];
   rel_t   ref_queue     [FLOWS] [$];
@@ -296,7 +300,14 @@ module tb_rsq;
     return best;
   endfunction
 
+  // The reference sees an arrival at its verdict, a few cycles before the
+  // unit holds it or moves its window, and a gap leaves two cycles after
+  // its step, so the reference allows the state of the last cycles before.
+  localparam int HOLD_LEAD = 8;
+
   function automatic void restart(int flow);
+    if (cycle - ref_restarted[flow] > HOLD_LEAD) ref_start_prev[flow] = ref_start_min[flow];
+    ref_restarted[flow] = cycle;
     ref_start_min[flow] = now_slot;
     ref_start_max[flow] = (ref_force_until[flow] > now_slot) ? ref_force_until[flow] : now_slot;
   endfunction
@@ -321,15 +332,26 @@ module tb_rsq;
     end
   endfunction
 
-  function automatic void arm(int flow);
+  // A failure of the flow's own known flow, or a good cell dropped as lost,
+  // also counts as a known loss and restarts the timer while nothing is held
+  function automatic void arm(int flow, bit own = 1);
     ref_lost[flow]++;
-    if (ref_timer[flow] != T_RUN) begin
+    if (own) ref_known[flow]++;
+    if (ref_timer[flow] != T_RUN || (own && !any_held(flow))) begin
       ref_timer[flow] = T_RUN;
       restart(flow);
     end else if (now_slot - ref_start_max[flow] >= GAP_AGE) begin
       // the timer may already have expired with nothing held
       ref_start_max[flow] = now_slot;
     end
+  endfunction
+
+  // Numbers skipped without release come off the known-loss count. The
+  // cycle is kept, because the unit takes them off a few cycles later.
+  function automatic void known_drop(int flow, int skipped);
+    if (skipped == 0) return;
+    ref_known[flow]     = (ref_known[flow] > skipped) ? ref_known[flow] - skipped : 0;
+    ref_known_cut[flow] = cycle;
   endfunction
 
   function automatic void credit(int src, int cls);
@@ -349,6 +371,7 @@ module tb_rsq;
     for (int f = 0; f < FLOWS; f++) begin
       ref_exp[f]         = 0;
       ref_lost[f]        = 0;
+      ref_known[f]       = 0;
       ref_timer[f]       = T_IDLE;
       ref_gap_next[f]    = 0;
       ref_force_until[f] = 0;
@@ -365,7 +388,7 @@ module tb_rsq;
       exp_flush++;
       failed[flow] += (c.verdict != V_GOOD);
       if (c.verdict == V_BLIND) begin
-        for (int f = 0; f < FLOWS; f++) arm(f);
+        for (int f = 0; f < FLOWS; f++) arm(f, 0);
       end
       return;
     end
@@ -373,7 +396,7 @@ module tb_rsq;
       exp_failed++;
       failed[flow]++;
       if (c.verdict == V_BLIND) begin
-        for (int f = 0; f < FLOWS; f++) arm(f);
+        for (int f = 0; f < FLOWS; f++) arm(f, 0);
       end else begin
         credit(c.src, c.cls);
         if (c.sole) arm(flow);
@@ -406,9 +429,12 @@ module tb_rsq;
     end
     d = seq_dist(c.seq, ref_exp[flow]);
     if (d >= 32768) begin
+      // a late cell gives back the number that a skip took off
       exp_late++;
       credit(c.src, c.cls);
+      ref_known[flow]++;
     end else if (d < SEQ_WINDOW) begin
+      bit lowest = lowest_offset(flow) > d;
       if (ref_held[flow].exists(c.seq)) begin
         $display("TB ERROR: stimulus holds flow %0d seq %0d twice", flow, c.seq);
         errors++;
@@ -416,8 +442,11 @@ module tb_rsq;
       if (!any_held(flow)) first_hold_cycle[flow] = cycle;
       ref_held[flow][c.seq] = 1;
       if (d != 0 && ref_lost[flow] != 0 && ref_timer[flow] != T_IDLE) begin
-        // An expired timer with nothing held may or may not have been seen
-        if (now_slot - ref_start_max[flow] >= GAP_AGE) begin
+        // The lowest held cell restarts the timer. An expired timer with
+        // nothing held may or may not have been seen.
+        if (lowest) begin
+          restart(flow);
+        end else if (now_slot - ref_start_max[flow] >= GAP_AGE) begin
           ref_start_max[flow] = now_slot;
         end
         ref_timer[flow] = T_RUN;
@@ -425,6 +454,7 @@ module tb_rsq;
       drain(flow);
     end else if (!any_held(flow)) begin
       // the window moves up to the cell, and the lost count stays
+      known_drop(flow, seq_dist(c.seq - SEQ_WINDOW + 1, ref_exp[flow]));
       ref_exp[flow]         = (c.seq - SEQ_WINDOW + 1) & 16'hFFFF;
       ref_gap_next[flow]    = 1;
       ref_held[flow][c.seq] = 1;
@@ -442,6 +472,7 @@ module tb_rsq;
         int o = lowest_offset(flow);
         if (o >= seq_dist(target, ref_exp[flow])) break;
         if (o != 0) ref_gap_next[flow] = 1;
+        known_drop(flow, o);
         ref_exp[flow] = (ref_exp[flow] + o) & 16'hFFFF;
         begin
           rel_t r;
@@ -454,6 +485,7 @@ module tb_rsq;
         ref_exp[flow]      = (ref_exp[flow] + 1) & 16'hFFFF;
       end
       if (ref_exp[flow] != target) ref_gap_next[flow] = 1;
+      known_drop(flow, seq_dist(target, ref_exp[flow]));
       ref_exp[flow]         = target;
       ref_held[flow][c.seq] = 1;
       if (ref_lost[flow] != 0) begin
@@ -464,6 +496,11 @@ module tb_rsq;
     end
   endfunction
 
+  // A timer restarted in those cycles is measured from the start before
+  function automatic int start_seen(int flow);
+    return (cycle - ref_restarted[flow] <= HOLD_LEAD) ? ref_start_prev[flow] : ref_start_min[flow];
+  endfunction
+
   // A gap found by the DUT timer must be allowed by the reference
   function automatic void ref_timer_gap(int flow);
     int o;
@@ -472,15 +509,16 @@ module tb_rsq;
       errors++;
       return;
     end
-    if (now_slot - ref_start_min[flow] < GAP_AGE) begin
-      $display("ERROR: gap in flow %0d after %0d slots, age %0d", flow,
-               now_slot - ref_start_min[flow], GAP_AGE);
+    if (now_slot - start_seen(flow) < GAP_AGE) begin
+      $display("ERROR: cycle %0d gap in flow %0d after %0d slots, age %0d", cycle, flow,
+               now_slot - start_seen(flow), GAP_AGE);
       errors++;
     end
     o                  = lowest_offset(flow);
     ref_lost[flow]     = (ref_lost[flow] > o) ? ref_lost[flow] - o : 0;
     ref_exp[flow]      = (ref_exp[flow] + o) & 16'hFFFF;
     ref_gap_next[flow] = 1;
+    known_drop(flow, o);
     drain(flow);
     if (ref_lost[flow] == 0) ref_timer[flow] = T_IDLE;
     else begin
@@ -489,12 +527,9 @@ module tb_rsq;
     end
   endfunction
 
-  // A gap alone is allowed for an armed flow whose timer has run out with
-  // no cell held and no release due. The reference sees an arrival at its
-  // verdict, a few cycles before the unit holds it, and the gap alone leaves
-  // two cycles after its step, so a cell held in the last slots is allowed.
-  localparam int HOLD_LEAD = 8;
 
+  // A gap alone is allowed for an armed flow with a known loss whose timer
+  // has run out with no cell held and no release due
   function automatic void ref_gap_alone(int flow);
     got_alone[flow]++;
     total_alone++;
@@ -505,9 +540,13 @@ module tb_rsq;
                cycle, flow, ref_lost[flow], ref_held[flow].size(), ref_queue[flow].size());
       errors++;
     end
-    if (now_slot - ref_start_min[flow] < GAP_AGE) begin
-      $display("ERROR: gap alone in flow %0d after %0d slots, age %0d", flow,
-               now_slot - ref_start_min[flow], GAP_AGE);
+    if (ref_known[flow] == 0 && cycle - ref_known_cut[flow] > HOLD_LEAD) begin
+      $display("ERROR: cycle %0d gap alone in flow %0d without a known loss", cycle, flow);
+      errors++;
+    end
+    if (now_slot - start_seen(flow) < GAP_AGE) begin
+      $display("ERROR: cycle %0d gap alone in flow %0d after %0d slots, age %0d", cycle, flow,
+               now_slot - start_seen(flow), GAP_AGE);
       errors++;
     end
   endfunction
@@ -846,9 +885,13 @@ module tb_rsq;
     for (int f = 0; f < FLOWS; f++) begin
       ref_exp[f]         = 0;
       ref_lost[f]        = 0;
+      ref_known[f]       = 0;
+      ref_known_cut[f]   = 0;
       ref_timer[f]       = T_IDLE;
       ref_start_min[f]   = 0;
       ref_start_max[f]   = 0;
+      ref_start_prev[f]  = 0;
+      ref_restarted[f]   = 0;
       ref_gap_next[f]    = 0;
       ref_force_until[f] = 0;
       ref_held[f].delete();
@@ -1011,12 +1054,20 @@ module tb_rsq;
     end
   endtask
 
-  task automatic finish_case(string name, int limit = 4000);
-    int errors_before = errors;
+  task automatic settle_case(string name, int limit = 4000);
     wait_idle(limit);
     expect_quiet(name);
     check_counts(name);
+  endtask
+
+  task automatic case_result(string name, int errors_before);
     $display("case %-28s %s", name, (errors == errors_before) ? "ok" : "FAILED");
+  endtask
+
+  task automatic finish_case(string name, int limit = 4000);
+    int errors_before = errors;
+    settle_case(name, limit);
+    case_result(name, errors_before);
   endtask
 
   // ==========================================================================
