@@ -1304,14 +1304,16 @@ phase 2. The flow state of a cell is read in the cycle before it is handled,
 and a slide, forced gap or settle that the arrival of that cycle makes on
 the same flow is forwarded to the lookup. A release step writes the expected
 number and the ready flag one cycle later, and every reader takes the
-pending values. The numbers that a timed-out gap skips leave the lost count
-one cycle after the step. The release pick is registered. It leaves alone
+pending values. The numbers that a timed-out gap skips leave the lost and
+known-loss counts one cycle after the step. The release pick is registered. It leaves alone
 the flow handled two cycles on (hard block) and, unless that flow owns the
 forced gap, the flow looked up two cycles on (soft block). A release returns
-its credit at once, which loses nothing because a send may wait. One outlet
-failure is allowed per run, and a second loss within one gap age is left to
-the message model, because with two an earlier form of this model ran past
-15 minutes.
+its credit at once, which loses nothing because a send may wait. The timer
+scan may find a running flow expired in any cycle, once every cell marked due
+at the last start of its timer has been handled. A cell is marked due when a
+cell of its flow sent after it had been handled by that start, which stands
+for a gap age above the spread of fabric delay within one flow. No time need
+have passed, so the model allows earlier expiries than atq_rsq does.
 
 The model follows the forced window move of interface 8.1. Flow 0 has a
 quota equal to the held window, so after a loss its next cell can move the
@@ -1319,11 +1321,10 @@ window. The forced release steps at phases 2 to 4, and a parked cell is
 placed in the cycle after the step that frees its position. Two outlet
 failures are allowed per run, so that a forced release can hold a cell below
 its target. To stay within the time limit, flow 1 is sent on plane 0 only,
-and the second failure is a failed cell of flow 0 after its first, while
-flow 0 holds cells. At a window of 2 and a quota of 2 no cell can arrive
-during a forced release, so the model does not cover that case, nor a
-second forcing cell or a forcing cell of another flow while the store is
-taken. The unit testbench covers them (forced_stream, forced_beyond,
+and the second failure is a failed cell of flow 0 after its first. At a
+window of 2 and a quota of 2 no cell can arrive during a forced release, so
+the model does not cover that case, nor a second forcing cell or a forcing
+cell of another flow while the store is taken. The unit testbench covers them (forced_stream, forced_beyond,
 forced_dr27).
 
 The first form of the park store had a fault that the model found. The
@@ -1338,22 +1339,85 @@ Two faults planted in copies of the model were found. Without the soft
 block a cell is lost, and without the forwarding of a window slide to the
 lookup the ready flag disagrees with the held window.
 
-The model's timer scan still sends a flow that expires with nothing held
-straight to waiting. In atq_rsq such a flow is pending instead when it has
-released a cell since its last gap alone, and its pick then sends the gap
-alone and leaves it waiting. In between, a cell ahead of the expected number
-that arrives is released at the pick with a gap, where the model waits a
-new gap age. The model has not been changed or run for this, and it leaves
-out reassembly, so the gap alone has no effect in it.
+The model follows the gap timer rules of interface 8.1. Each flow keeps a
+lost count, a known-loss count from 0 to 3 (the numbers that can be sent and
+not yet passed at this size) and a flag that it has released a cell since
+its last gap sent alone. An expiry with a cell held leaves the flow pending
+for a timed gap. An expiry with nothing held leaves it pending only while
+the known-loss count is above zero and the flag is set, and otherwise
+waiting. The pick of a pending flow with nothing held sends the gap alone,
+clears the flag and leaves the timer waiting. A failed cell of known flow
+and a dropped cell restart the timer in any state, and a failure of unknown
+flow starts only a stopped or waiting timer. A held cell with no held cell
+below it restarts the timer, as every move of the expected number does. A
+window move takes the numbers that it skips off the known-loss count at
+once, and a forced release takes off, at the forcing arrival, the numbers
+below its target that are not held.
 
-The results of the last runs are listed in the following table. The
-atq_rsq_pipe row is from a run of the window-move model alone
-(``make -C model atq_rsq_pipe``), and the atq_msg row from the last
-``make model`` run. Both models ran on two threads, the default of ``THREADS`` in
-``model/Makefile``, on a machine shared with other jobs at a load average of
-about 36. An earlier run of the same atq_rsq_pipe at a load average of about
-40 passed the 300-second limit after 71 seconds of processor time and
-failed.
+The model knows which cells were lost with known identity and which skipped
+cells are still to arrive, so it checks the rule exactly. The checks are
+listed in the following table.
+
+.. list-table:: Checks of the gap timer rule in the pipeline model
+   :header-rows: 1
+
+   * - Check
+     - Form
+   * - The known-loss count plus the skipped cells still to arrive is at
+       most the number of cells lost with known identity at or above the
+       expected number.
+     - invariant
+   * - The known-loss count is at most the lost count.
+     - invariant
+   * - A flow pending with nothing held, outside a forced release, has a
+       known-loss count above zero and has released a cell since its last
+       gap sent alone.
+     - invariant
+   * - A gap sent alone finds a cell lost with known identity at or above
+       the expected number.
+     - assertion at the pick
+   * - A gap sent alone finds its expected cell sent and lost.
+     - assertion at the pick
+   * - A timed gap skips no cell that is still to arrive.
+     - assertion at the step
+
+Covers show that a gap is sent alone, a flow is pending with nothing held, a
+timed gap is declared and a known loss meets a skipped cell still to come.
+At a window of 2, a move that skips a cell still to arrive leaves the
+known-loss count at zero, so a late cell that arrives while the count is
+above zero is not reached. Reassembly is left out, so the model checks when
+a gap is sent alone but not which packet it discards. Replication is left
+out too, and with it the paired copy whose twin can still deliver its cell,
+which arms no timer.
+
+Five faults planted in copies of the model were found, each in under 5
+seconds:
+
+* The known-loss count left out of the scan and the pick, so that every
+  flow that has released a cell since its last gap alone sends a gap alone
+  at an expiry with nothing held. The check of pending flows fails after
+  772 states. With that check and the known-loss assertion also removed,
+  the check of the expected cell fails. A failure of unknown flow arms flow
+  1 after it has released cell 0, and the gap goes out alone while cell 1 is
+  still to be sent.
+* No restart at a newly lowest held cell while the timer runs. A timed gap
+  skips a cell still in a plane.
+* A known failure that starts only a stopped or waiting timer. A gap goes
+  out alone while the expected cell is still in plane 1.
+* A window move that leaves the known-loss count unchanged. The count
+  exceeds the known losses.
+* A restart at a hold only for a timer that was waiting before the cycle.
+  When the scan finds the flow expired with nothing held in the cycle in
+  which its cell is held, the flow is left waiting with a cell held, and the
+  check that an armed flow with held cells has a timer fails.
+
+The results of the last ``make model`` run, on the model with the known-loss
+count, are listed in the following table. Both models ran on two threads,
+the default of ``THREADS`` in ``model/Makefile``, on a machine of 8 cores
+shared with other jobs at a load average of about 7, and the whole run took
+119 seconds. An earlier form of atq_rsq_pipe, before the known-loss count,
+explored 872,064 states in 167 seconds at a load average of about 36, so the
+present model can pass the 300-second limit on a machine loaded that much.
 
 .. list-table:: Murphi models
    :header-rows: 1
@@ -1364,11 +1428,11 @@ failed.
      - Result
    * - atq_msg
      - 962,112
-     - 130
+     - 22
      - no error
    * - atq_rsq_pipe
-     - 872,064
-     - 167
+     - 1,516,671
+     - 87
      - no error
 
 8 Not yet verified

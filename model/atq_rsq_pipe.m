@@ -8,9 +8,8 @@
 -- phases. Flow 1 meets flow 0 at the outlets, in the release pick and in
 -- the arming of every flow, which only a failure of flow 0 triggers here.
 -- Flow 1 is sent on plane 0 only, so it never reorders. A second failure
--- follows only a first failed cell of flow 0, and is a failed cell of flow 0
--- while flow 0 holds cells, the case in which a forced release has a cell
--- below its target.
+-- follows only a first failed cell of flow 0, and is a failed cell of flow
+-- 0 too.
 --
 -- A forced window move releases the held cells below its target at phases
 -- 2 to 4 ahead of the other flow. An arrival whose position is still taken
@@ -21,15 +20,22 @@
 -- the quota of 2 and the release ends within one slot, so the arrivals
 -- during a release are left to the unit testbench.
 --
+-- An expiry with nothing held leaves the flow pending only while its
+-- known-loss count is above zero and it has released a cell since its last
+-- gap alone, and its pick then sends the gap alone. Reassembly is left out,
+-- so the model checks when a gap goes out alone but not what it discards.
+--
 -- Left out: replication and elimination (the message model has them),
--- flushes, the cell RAM, the held-address and park tables and the two
--- release stages after the step, which only delay releases in order. A
--- release returns its credit at once, which loses nothing because a send
--- may wait any number of cycles.
+-- flushes, reassembly, the cell RAM, the held-address and park tables and
+-- the two release stages after the step, which only delay releases in
+-- order. A release returns its credit at once, which loses nothing because
+-- a send may wait any number of cycles.
 -- The round-robin choice among release candidates and the timer scan are
--- nondeterministic. An expiry is allowed only when no number it skips still
--- has a cell in a plane, which stands for a gap age above the spread of
--- fabric delay within one flow.
+-- nondeterministic. A gap age above the spread of fabric delay within one
+-- flow means that every cell sent before a cell handled by the time the
+-- timer last started has been handled when it expires. Those cells are
+-- marked due at each start, and an expiry is allowed only once none is
+-- left.
 
 const
   SEQ_MOD   : 8;
@@ -39,6 +45,7 @@ const
   QUOTA_1   : 1;
   QUEUE_LEN : 2;
   LOST_MAX  : 5;
+  KNOWN_MAX : SEQ_HALF - 1; -- numbers sent and not yet passed
   FAIL_MAX  : 2;
   PHASES    : 5;
   LINK_PHASE: 3;
@@ -53,13 +60,14 @@ type
   qcnt_t   : 0..QUEUE_LEN;
   credit_t : 0..QUOTA;
   lost_t   : 0..LOST_MAX;
+  known_t  : 0..KNOWN_MAX;
   phase_t  : 0..PHASES-1;
   choice_t : 0..2;          -- 0 none, 1 flow 0, 2 flow 1
   age_t    : 0..FORCE_MAX;
   outlet_t : 0..5;          -- 0 none, flow 0 good, fail, blind, flow 1 good, fail
 
   timer_t   : enum { T_IDLE, T_RUN, T_WAIT, T_PEND };
-  ghost_t   : enum { G_OUT, G_LATE, G_DONE };
+  ghost_t   : enum { G_OUT, G_LATE, G_KNOWN, G_DONE };
   verdict_t : enum { V_NONE, V_GOOD, V_FAIL, V_BLIND };
 
   queue_t : record
@@ -67,21 +75,27 @@ type
     seq   : array [qidx_t] of seq_t;
   end;
 
-  -- exp_reg, held_reg, ready_reg, lost_reg, timer_reg, gap_next_reg
+  -- exp_reg, held_reg, ready_reg, lost_reg, known_reg, timer_reg,
+  -- gap_next_reg, sent_reg
   flow_rec_t : record
     expected : seq_t;
     held     : array [win_t] of boolean;
     ready    : boolean;
     lost     : lost_t;
+    known    : known_t;
     timer    : timer_t;
     gap_next : boolean;
+    sent     : boolean;
   end;
 
+  -- A G_KNOWN number was lost with known identity, or dropped as lost, and
+  -- has not yet been passed by the expected number
   env_rec_t : record
     credit     : credit_t;
     next_seq   : seq_t;
     leaked     : credit_t;
     ghost      : array [seq_t] of ghost_t;
+    due        : array [seq_t] of boolean;
   end;
 
   cell_t : record
@@ -170,6 +184,30 @@ begin
     if step.flow = f then return step.more; endif;
   endif;
   return tab[f].ready;
+end;
+
+-- Lost and known-loss counts as read, less the numbers that the last
+-- timed gap skipped
+function lost_view(f : flow_t) : lost_t;
+begin
+  if covered.valid then
+    if covered.flow = f then
+      if tab[f].lost > covered.count then return tab[f].lost - covered.count; endif;
+      return 0;
+    endif;
+  endif;
+  return tab[f].lost;
+end;
+
+function known_view(f : flow_t) : known_t;
+begin
+  if covered.valid then
+    if covered.flow = f then
+      if tab[f].known > covered.count then return tab[f].known - covered.count; endif;
+      return 0;
+    endif;
+  endif;
+  return tab[f].known;
 end;
 
 function held_any(f : flow_t) : boolean;
@@ -278,6 +316,27 @@ begin
   return owns_force(f) & dist(s, force_target) < WINDOW & park[s % WINDOW];
 end;
 
+function ghost_count(f : flow_t; g : ghost_t) : 0..SEQ_MOD;
+var n : 0..SEQ_MOD;
+begin
+  n := 0;
+  for s : seq_t do
+    if env[f].ghost[s] = g then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- Numbers from a up to b that are not held, which a move skips
+function unheld_count(f : flow_t; a : seq_t; b : seq_t) : seq_t;
+var n : seq_t;
+begin
+  n := 0;
+  for k : seq_t do
+    if k < dist(b, a) & !is_held(f, (a + k) % SEQ_MOD) then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
 function every_cell_accounted(f : flow_t) : boolean;
 begin
   for s : seq_t do
@@ -366,19 +425,42 @@ begin
   return candidate(rel - 1);
 end;
 
--- Gap age above the delay spread: nothing skipped is still in a plane
+-- Gap age above the delay spread: every cell marked due at the last start
+-- of the timer has been handled
 function expiry_ok(x : choice_t) : boolean;
-var o : 0..WINDOW;
 begin
   if x = 0 then return true; endif;
   if tab[x - 1].timer != T_RUN then return false; endif;
-  o := lowest_held(x - 1);
-  for k : win_t do
-    if k < o & outstanding(x - 1, (exp_view(x - 1) + k) % SEQ_MOD) then
-      return false;
+  return !exists s : seq_t do env[x - 1].due[s] endexists;
+end;
+
+-- A cell still to be handled is due when a cell sent after it has been
+-- handled. Only the last SEQ_HALF numbers can be in flight.
+procedure mark_due(f : flow_t);
+var later : boolean;
+var s     : seq_t;
+begin
+  later := false;
+  s := env[f].next_seq;
+  for k : seq_t do
+    s := (s + SEQ_MOD - 1) % SEQ_MOD;
+    if k < SEQ_HALF then
+      if outstanding(f, s) then
+        env[f].due[s] := later;
+      else
+        env[f].due[s] := false;
+        later := true;
+      endif;
+    else
+      env[f].due[s] := false;
     endif;
   endfor;
-  return true;
+end;
+
+function known_less(n : known_t; k : seq_t) : known_t;
+begin
+  if n > k then return n - k; endif;
+  return 0;
 end;
 
 procedure pop_head(p : plane_t; f : flow_t);
@@ -413,6 +495,7 @@ begin
   for k : seq_t do
     if s != b then
       if env[f].ghost[s] = G_OUT then env[f].ghost[s] := G_LATE; endif;
+      if env[f].ghost[s] = G_KNOWN then env[f].ghost[s] := G_DONE; endif;
       s := (s + 1) % SEQ_MOD;
     endif;
   endfor;
@@ -426,6 +509,7 @@ begin
   for k : seq_t do
     if s != b then
       if env[f].ghost[s] = G_OUT & !is_held(f, s) then env[f].ghost[s] := G_LATE; endif;
+      if env[f].ghost[s] = G_KNOWN then env[f].ghost[s] := G_DONE; endif;
       s := (s + 1) % SEQ_MOD;
     endif;
   endfor;
@@ -442,6 +526,31 @@ begin
   last_gap[f] := false;
 end;
 
+-- A timed gap skips only numbers whose cells were lost
+procedure check_timed_gap(f : flow_t; a : seq_t; b : seq_t);
+var s : seq_t;
+begin
+  s := a;
+  for k : seq_t do
+    if s != b then
+      assert env[f].ghost[s] != G_OUT "timed gap skips a good cell";
+      s := (s + 1) % SEQ_MOD;
+    endif;
+  endfor;
+end;
+
+-- A gap sent alone needs a known loss at or above the expected number, and
+-- the expected cell must have been sent and lost
+procedure check_gap_alone(f : flow_t);
+var e : seq_t;
+begin
+  e := exp_view(f);
+  assert exists s : seq_t do env[f].ghost[s] = G_KNOWN endexists
+    "gap alone without a known loss at or above the expected number";
+  assert dist(env[f].next_seq, e) != 0 & env[f].ghost[e] != G_OUT
+    "gap alone while the expected cell can still arrive";
+end;
+
 -- ----------------------------------------------------------------------------
 -- Start
 -- ----------------------------------------------------------------------------
@@ -454,12 +563,17 @@ begin
     for i : win_t do tab[f].held[i] := false; endfor;
     tab[f].ready := false;
     tab[f].lost := 0;
+    tab[f].known := 0;
     tab[f].timer := T_IDLE;
     tab[f].gap_next := false;
+    tab[f].sent := false;
     env[f].credit := quota(f);
     env[f].next_seq := 0;
     env[f].leaked := 0;
-    for s : seq_t do env[f].ghost[s] := G_DONE; endfor;
+    for s : seq_t do
+      env[f].ghost[s] := G_DONE;
+      env[f].due[s] := false;
+    endfor;
     last_gap[f] := false;
     for p : plane_t do
       plane[p][f].count := 0;
@@ -530,10 +644,9 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     (phase = LINK_PHASE | (o0 = 0 & o1 = 0))
     & (o0 = 0 | plane[0][outlet_flow(o0)].count > 0)
     & (o1 = 0 | plane[1][outlet_flow(o1)].count > 0)
-    & (!is_failure(o0) | fails = 0 | (fails < FAIL_MAX & fail0 & o0 = 2 & held_any(0)))
+    & (!is_failure(o0) | fails = 0 | (fails < FAIL_MAX & fail0 & o0 = 2))
     & (!is_failure(o1) | (fails = 0 & !is_failure(o0))
-       | (fails + (is_failure(o0) ? 1 : 0) < FAIL_MAX & (o0 = 2 | fail0) & o1 = 2
-          & held_any(0)))
+       | (fails + (is_failure(o0) ? 1 : 0) < FAIL_MAX & (o0 = 2 | fail0) & o1 = 2))
     & expiry_ok(exp)
     & pick_choice_ok(rel)
   ==>
@@ -558,6 +671,12 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   var lost_add    : array [flow_t] of 0..3;
   var lost_base   : lost_t;
   var lost_none   : array [flow_t] of boolean;
+  var known_hit   : array [flow_t] of boolean;
+  var known_add   : 0..2;
+  var known_base  : known_t;
+  var skipped     : seq_t;
+  var restart     : array [flow_t] of boolean;
+  var lowest      : boolean;
   var nt          : array [flow_t] of flow_rec_t;
   var n_force     : boolean;
   var n_flow      : flow_t;
@@ -619,10 +738,16 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       n_park[place_pos] := false;
     endif;
 
-    -- Timer scan
+    for f : flow_t do restart[f] := false; endfor;
+
+    -- Timer scan. With nothing held the flow is pending only for a gap sent
+    -- alone.
     if exp != 0 then
-      if held_any(exp - 1) then nt[exp - 1].timer := T_PEND;
-      else nt[exp - 1].timer := T_WAIT; endif;
+      if held_any(exp - 1) | (tab[exp - 1].sent & known_view(exp - 1) > 0) then
+        nt[exp - 1].timer := T_PEND;
+      else
+        nt[exp - 1].timer := T_WAIT;
+      endif;
     endif;
 
     -- Cell handled: plane 0 at phase 1, plane 1 at phase 2
@@ -666,22 +791,27 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     force_lost  := case_force & !force_start;
     if a_valid & a_verd = V_FAIL then fail_arm := true; endif;
 
-    -- Lost counts, less the numbers that the last step skipped
+    -- Lost and known-loss counts, less the numbers that the last step
+    -- skipped. A known loss restarts the timer whatever its state, and a
+    -- failure of unknown flow only starts a stopped or waiting timer.
     for f : flow_t do
+      known_hit[f] := false;
+      if (fail_arm | force_lost) & a_flow = f then known_hit[f] := true; endif;
       lost_add[f] := 0;
       if arm_out then lost_add[f] := lost_add[f] + 1; endif;
-      if (fail_arm | force_lost) & a_flow = f then lost_add[f] := lost_add[f] + 1; endif;
-      lost_base := tab[f].lost;
-      if covered.valid then
-        if covered.flow = f then
-          if tab[f].lost > covered.count then lost_base := tab[f].lost - covered.count;
-          else lost_base := 0; endif;
-        endif;
-      endif;
+      if known_hit[f] then lost_add[f] := lost_add[f] + 1; endif;
+      lost_base := lost_view(f);
       assert lost_base + lost_add[f] <= LOST_MAX "lost count overflow";
       nt[f].lost := lost_base + lost_add[f];
-      if lost_add[f] > 0 & (tab[f].timer = T_IDLE | tab[f].timer = T_WAIT) then
+      known_add := 0;
+      if known_hit[f] then known_add := known_add + 1; endif;
+      if case_late & a_flow = f then known_add := known_add + 1; endif;
+      known_base := known_view(f);
+      assert known_base + known_add <= KNOWN_MAX "known-loss count overflow";
+      nt[f].known := known_base + known_add;
+      if known_hit[f] | (lost_add[f] > 0 & (tab[f].timer = T_IDLE | tab[f].timer = T_WAIT)) then
         nt[f].timer := T_RUN;
+        restart[f] := true;
       endif;
       lost_none[f] := lost_add[f] = 0 & lost_base = 0;
     endfor;
@@ -706,12 +836,15 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
         r_seq := (r_exp + o) % SEQ_MOD;
         r_pos_valid := true;
         r_pos := r_seq % WINDOW;
+        if !r_forced then check_timed_gap(rf, r_exp, r_seq); endif;
         mark_skipped(rf, r_exp, r_seq);
         if o > 0 | tab[rf].gap_next then last_gap[rf] := true; endif;
         check_release(rf, r_seq, tab[rf].gap_next | o > 0);
         nt[rf].held[r_pos] := false;
         nt[rf].gap_next := false;
+        nt[rf].sent := true;
         nt[rf].timer := T_RUN;
+        restart[rf] := true;
         n_step.valid := true;
         n_step.flow  := rf;
         n_step.exp   := (r_seq + 1) % SEQ_MOD;
@@ -736,9 +869,18 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
         nt[rf].gap_next := tab[rf].gap_next | r_exp != force_target;
         nt[rf].ready := tab[rf].held[force_target % WINDOW]
                         | (place & place_pos = force_target % WINDOW);
-        if tab[rf].lost != 0 then nt[rf].timer := T_RUN; endif;
+        if tab[rf].lost != 0 then
+          nt[rf].timer := T_RUN;
+          restart[rf] := true;
+        endif;
         n_force := false;
       elsif r_pick & o = WINDOW & r_pend & !r_forced then
+        -- Expiry with nothing held. The gap goes to reassembly alone.
+        if tab[rf].known != 0 & tab[rf].sent then
+          check_gap_alone(rf);
+          cover "gap sent alone" true;
+          nt[rf].sent := false;
+        endif;
         nt[rf].timer := T_WAIT;
       endif;
     endif;
@@ -747,10 +889,12 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     arm_out := false;
     if a_valid & a_verd = V_GOOD then
       if case_late then
-        assert env[a_flow].ghost[a_seq] != G_OUT "late cell that was not skipped";
+        assert env[a_flow].ghost[a_seq] = G_LATE "late cell that was not skipped";
         env[a_flow].ghost[a_seq] := G_DONE;
         give_credit(a_flow);
       elsif force_start then
+        skipped := unheld_count(a_flow, exp_view(a_flow), a_slide);
+        nt[a_flow].known := known_less(nt[a_flow].known, skipped);
         mark_unheld(a_flow, exp_view(a_flow), a_slide);
         n_force := true;
         n_flow := a_flow;
@@ -763,33 +907,33 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
           n_park[a_seq % WINDOW] := true;
         else
           nt[a_flow].held[a_seq % WINDOW] := true;
-          if tab[a_flow].timer = T_WAIT then nt[a_flow].timer := T_RUN; endif;
         endif;
       elsif force_lost then
-        env[a_flow].ghost[a_seq] := G_DONE;
+        assert env[a_flow].ghost[a_seq] = G_OUT "dropped cell that was not outstanding";
+        env[a_flow].ghost[a_seq] := G_KNOWN;
         give_credit(a_flow);
       elsif case_park then
         assert !park[a_seq % WINDOW] "second cell on one parked position";
         n_park[a_seq % WINDOW] := true;
       else
         assert !tab[a_flow].held[a_seq % WINDOW] "second cell on one held position";
+        lowest := case_hold & !look.forced & look.dist < lowest_held(a_flow);
         nt[a_flow].held[a_seq % WINDOW] := true;
         if case_hold & a_on_time then nt[a_flow].ready := true; endif;
         if case_slide then
+          nt[a_flow].known := known_less(nt[a_flow].known, dist(a_slide, exp_view(a_flow)));
           mark_skipped(a_flow, exp_view(a_flow), a_slide);
           nt[a_flow].expected := a_slide;
           nt[a_flow].gap_next := true;
         endif;
-        if case_slide & tab[a_flow].lost != 0 then
+        if (case_slide | lowest) & nt[a_flow].lost != 0 then
           nt[a_flow].timer := T_RUN;
-        elsif !a_on_time & tab[a_flow].timer = T_WAIT then
-          nt[a_flow].timer := T_RUN;
+          restart[a_flow] := true;
         endif;
       endif;
     elsif a_valid & a_verd = V_FAIL then
-      if env[a_flow].ghost[a_seq] = G_OUT | env[a_flow].ghost[a_seq] = G_LATE then
-        env[a_flow].ghost[a_seq] := G_DONE;
-      endif;
+      if env[a_flow].ghost[a_seq] = G_OUT then env[a_flow].ghost[a_seq] := G_KNOWN; endif;
+      if env[a_flow].ghost[a_seq] = G_LATE then env[a_flow].ghost[a_seq] := G_DONE; endif;
       give_credit(a_flow);
     elsif a_valid then
       if env[a_flow].ghost[a_seq] = G_OUT | env[a_flow].ghost[a_seq] = G_LATE then
@@ -921,6 +1065,14 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       undefine force_flow;
       undefine force_target;
     endif;
+
+    -- Cells due at a start of the timer, kept only while it runs
+    for f : flow_t do
+      if restart[f] & tab[f].timer = T_RUN then mark_due(f); endif;
+      for s : seq_t do
+        if tab[f].timer != T_RUN | !outstanding(f, s) then env[f].due[s] := false; endif;
+      endfor;
+    endfor;
     phase := (phase + 1) % PHASES;
   end;
 endruleset;
@@ -963,6 +1115,20 @@ invariant "armed flow with held cells has a timer"
     -> (tab[f].timer = T_RUN | tab[f].timer = T_PEND)
   endforall;
 
+invariant "known-loss count backed by known losses at or above the expected number"
+  forall f : flow_t do
+    known_view(f) + ghost_count(f, G_LATE) <= ghost_count(f, G_KNOWN)
+  endforall;
+
+invariant "known-loss count within the lost count"
+  forall f : flow_t do known_view(f) <= lost_view(f) endforall;
+
+invariant "pending with nothing held only for a gap sent alone"
+  forall f : flow_t do
+    tab[f].timer = T_PEND & !held_any(f) & !owns_force(f)
+    -> known_view(f) > 0 & tab[f].sent
+  endforall;
+
 invariant "cells still to release below the target are held"
   force_on -> forall i : win_t do force_mask[i] -> tab[force_flow].held[i] endforall;
 
@@ -989,3 +1155,11 @@ cover "cell parked during a forced release" force_on & park_any();
 cover "parked cell placed" place;
 
 cover "second loss during a forced release" force_on & fails = FAIL_MAX;
+
+cover "timed gap" covered.valid;
+
+cover "pending with nothing held"
+  exists f : flow_t do tab[f].timer = T_PEND & !held_any(f) endexists;
+
+cover "known loss and a late cell still to come"
+  exists f : flow_t do ghost_count(f, G_KNOWN) > 0 & ghost_count(f, G_LATE) > 0 endexists;
