@@ -1305,7 +1305,9 @@ and a slide, forced gap or settle that the arrival of that cycle makes on
 the same flow is forwarded to the lookup. A release step writes the expected
 number and the ready flag one cycle later, and every reader takes the
 pending values. The numbers that a timed-out gap skips leave the lost and
-known-loss counts one cycle after the step. The release pick is registered. It leaves alone
+known-loss counts one cycle after the step. The numbers that a window move,
+a step of a forced release or its end skip leave the known-loss count one
+cycle later too. The release pick is registered. It leaves alone
 the flow handled two cycles on (hard block) and, unless that flow owns the
 forced gap, the flow looked up two cycles on (soft block). A release returns
 its credit at once, which loses nothing because a send may wait. The timer
@@ -1345,18 +1347,19 @@ not yet passed at this size) and a flag that it has released a cell since
 its last gap sent alone. An expiry with a cell held leaves the flow pending
 for a timed gap. An expiry with nothing held leaves it pending only while
 the known-loss count is above zero and the flag is set, and otherwise
-waiting. The pick of a pending flow with nothing held sends the gap alone,
-clears the flag and leaves the timer waiting. A failed cell of known flow
-and a dropped cell restart the timer in any state, and a failure of unknown
-flow starts only a stopped or waiting timer. A held cell with no held cell
-below it restarts the timer, as every move of the expected number does. A
-window move takes the numbers that it skips off the known-loss count at
-once, and a forced release takes off, at the forcing arrival, the numbers
-below its target that are not held.
+waiting. The pick of a pending flow with nothing held reads the count and
+the flag again, sends the gap alone when both hold, clears the flag and
+leaves the timer waiting. A failed cell of known flow and a dropped cell
+restart the timer in any state while the flow holds nothing, and any loss
+starts a stopped or waiting timer. A held cell with no held cell below it
+restarts the timer, as every move of the expected number does, and a
+restart overrides an expiry of the same cycle.
 
 The model knows which cells were lost with known identity and which skipped
 cells are still to arrive, so it checks the rule exactly. The checks are
-listed in the following table.
+listed in the following table. During a forced release the numbers below
+its target that are not held are still to come off the known-loss count,
+and the first two checks take them off first.
 
 .. list-table:: Checks of the gap timer rule in the pipeline model
    :header-rows: 1
@@ -1365,13 +1368,12 @@ listed in the following table.
      - Form
    * - The known-loss count plus the skipped cells still to arrive is at
        most the number of cells lost with known identity at or above the
-       expected number.
+       expected number (or the target of a forced release).
      - invariant
    * - The known-loss count is at most the lost count.
      - invariant
-   * - A flow pending with nothing held, outside a forced release, has a
-       known-loss count above zero and has released a cell since its last
-       gap sent alone.
+   * - A flow pending with nothing held, outside a forced release, has
+       released a cell since its last gap sent alone.
      - invariant
    * - A gap sent alone finds a cell lost with known identity at or above
        the expected number.
@@ -1381,29 +1383,33 @@ listed in the following table.
    * - A timed gap skips no cell that is still to arrive.
      - assertion at the step
 
-Covers show that a gap is sent alone, a flow is pending with nothing held, a
-timed gap is declared and a known loss meets a skipped cell still to come.
-At a window of 2, a move that skips a cell still to arrive leaves the
-known-loss count at zero, so a late cell that arrives while the count is
-above zero is not reached. Reassembly is left out, so the model checks when
-a gap is sent alone but not which packet it discards. Replication is left
-out too, and with it the paired copy whose twin can still deliver its cell,
-which arms no timer.
+The scan reads the known-loss count before the numbers that a timed gap
+skipped in the cycle before come off, so a flow can be pending with nothing
+held and no known loss left. Its pick then sends nothing, which a cover
+shows. Further covers show that a gap is sent alone, a timed gap is declared
+and a known loss meets a skipped cell still to come. At a window of 2, a
+move that skips a cell still to arrive leaves the known-loss count at zero,
+so a late cell that arrives while the count is above zero is not reached.
+Reassembly is left out, so the model checks when a gap is sent alone but not
+which packet it discards. Replication is left out too, and with it the
+paired copy whose twin can still deliver its cell, which arms no timer.
 
-Five faults planted in copies of the model were found, each in under 5
+Six faults planted in copies of the model were found, each in under 5
 seconds:
 
 * The known-loss count left out of the scan and the pick, so that every
   flow that has released a cell since its last gap alone sends a gap alone
-  at an expiry with nothing held. The check of pending flows fails after
-  772 states. With that check and the known-loss assertion also removed,
-  the check of the expected cell fails. A failure of unknown flow arms flow
-  1 after it has released cell 0, and the gap goes out alone while cell 1 is
-  still to be sent.
+  at an expiry with nothing held. The known-loss assertion fails after
+  3,818 states. With that assertion removed, the check of the expected cell
+  fails. A failure of unknown flow arms flow 1 after it has released cell
+  0, and the gap goes out alone while cell 1 is still to be sent.
+* The known-loss count left out of the pick only. A timed gap skips cell 1
+  and releases cell 2, the scan of the next cycle still reads the count of
+  cell 1, and the pick sends a gap alone with no known loss left.
 * No restart at a newly lowest held cell while the timer runs. A timed gap
   skips a cell still in a plane.
-* A known failure that starts only a stopped or waiting timer. A gap goes
-  out alone while the expected cell is still in plane 1.
+* No restart at a known failure. A gap goes out alone while the expected
+  cell is still in plane 1.
 * A window move that leaves the known-loss count unchanged. The count
   exceeds the known losses.
 * A restart at a hold only for a timer that was waiting before the cycle.
@@ -1414,8 +1420,8 @@ seconds:
 The results of the last ``make model`` run, on the model with the known-loss
 count, are listed in the following table. Both models ran on two threads,
 the default of ``THREADS`` in ``model/Makefile``, on a machine of 8 cores
-shared with other jobs at a load average of about 7, and the whole run took
-119 seconds. An earlier form of atq_rsq_pipe, before the known-loss count,
+shared with other jobs at a load average of about 10, and the whole run took
+117 seconds. An earlier form of atq_rsq_pipe, before the known-loss count,
 explored 872,064 states in 167 seconds at a load average of about 36, so the
 present model can pass the 300-second limit on a machine loaded that much.
 
@@ -1428,10 +1434,10 @@ present model can pass the 300-second limit on a machine loaded that much.
      - Result
    * - atq_msg
      - 962,112
-     - 22
+     - 21
      - no error
    * - atq_rsq_pipe
-     - 1,516,671
+     - 1,572,625
      - 87
      - no error
 

@@ -121,11 +121,20 @@ type
     more  : boolean;
   end;
 
-  -- cover_valid_reg, cover_flow_reg, cover_count_reg
+  -- cover_valid_reg or cover_forced_reg or settle_valid_reg, cover_flow_reg
+  -- and the count. Only the numbers of a timed gap leave the lost count.
   cover_t : record
     valid : boolean;
     flow  : flow_t;
-    count : win_t;
+    count : seq_t;
+    timed : boolean;
+  end;
+
+  -- slide_valid_reg, slide_flow_reg, slide_count_reg
+  slide_t : record
+    valid : boolean;
+    flow  : flow_t;
+    count : seq_t;
   end;
 
 
@@ -140,6 +149,7 @@ var
   look        : lookup_t;
   step        : step_t;
   covered     : cover_t;
+  slid        : slide_t;
   pick        : choice_t;
   pick_forced : boolean;
   arm_out     : boolean;
@@ -186,11 +196,11 @@ begin
   return tab[f].ready;
 end;
 
--- Lost and known-loss counts as read, less the numbers that the last
--- timed gap skipped
+-- Lost and known-loss counts as the next cycle takes them, less the
+-- numbers skipped in the last cycle
 function lost_view(f : flow_t) : lost_t;
 begin
-  if covered.valid then
+  if covered.valid & covered.timed then
     if covered.flow = f then
       if tab[f].lost > covered.count then return tab[f].lost - covered.count; endif;
       return 0;
@@ -204,6 +214,12 @@ begin
   if covered.valid then
     if covered.flow = f then
       if tab[f].known > covered.count then return tab[f].known - covered.count; endif;
+      return 0;
+    endif;
+  endif;
+  if slid.valid then
+    if slid.flow = f then
+      if tab[f].known > slid.count then return tab[f].known - slid.count; endif;
       return 0;
     endif;
   endif;
@@ -333,6 +349,30 @@ begin
   n := 0;
   for k : seq_t do
     if k < dist(b, a) & !is_held(f, (a + k) % SEQ_MOD) then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- Numbers that a forced release has still to skip, and the known losses
+-- at or above its target
+function skips_left(f : flow_t) : seq_t;
+begin
+  if owns_force(f) then return unheld_count(f, exp_view(f), force_target); endif;
+  return 0;
+end;
+
+function known_losses(f : flow_t) : 0..SEQ_MOD;
+var n : 0..SEQ_MOD;
+begin
+  n := 0;
+  for s : seq_t do
+    if env[f].ghost[s] = G_KNOWN then
+      if !owns_force(f) then
+        n := n + 1;
+      elsif dist(s, exp_view(f)) >= dist(force_target, exp_view(f)) then
+        n := n + 1;
+      endif;
+    endif;
   endfor;
   return n;
 end;
@@ -509,7 +549,6 @@ begin
   for k : seq_t do
     if s != b then
       if env[f].ghost[s] = G_OUT & !is_held(f, s) then env[f].ghost[s] := G_LATE; endif;
-      if env[f].ghost[s] = G_KNOWN then env[f].ghost[s] := G_DONE; endif;
       s := (s + 1) % SEQ_MOD;
     endif;
   endfor;
@@ -596,6 +635,10 @@ begin
   covered.valid := false;
   undefine covered.flow;
   undefine covered.count;
+  undefine covered.timed;
+  slid.valid := false;
+  undefine slid.flow;
+  undefine slid.count;
   pick := 0;
   pick_forced := false;
   arm_out := false;
@@ -674,7 +717,6 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   var known_hit   : array [flow_t] of boolean;
   var known_add   : 0..2;
   var known_base  : known_t;
-  var skipped     : seq_t;
   var restart     : array [flow_t] of boolean;
   var lowest      : boolean;
   var nt          : array [flow_t] of flow_rec_t;
@@ -690,6 +732,7 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
   var n_look      : lookup_t;
   var n_step      : step_t;
   var n_cover     : cover_t;
+  var n_slide     : slide_t;
   var l_valid     : boolean;
   var l_cell      : cell_t;
   var l_base      : seq_t;
@@ -743,7 +786,7 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     -- Timer scan. With nothing held the flow is pending only for a gap sent
     -- alone.
     if exp != 0 then
-      if held_any(exp - 1) | (tab[exp - 1].sent & known_view(exp - 1) > 0) then
+      if held_any(exp - 1) | (tab[exp - 1].sent & tab[exp - 1].known > 0) then
         nt[exp - 1].timer := T_PEND;
       else
         nt[exp - 1].timer := T_WAIT;
@@ -792,8 +835,8 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     if a_valid & a_verd = V_FAIL then fail_arm := true; endif;
 
     -- Lost and known-loss counts, less the numbers that the last step
-    -- skipped. A known loss restarts the timer whatever its state, and a
-    -- failure of unknown flow only starts a stopped or waiting timer.
+    -- skipped. A known loss restarts the timer in any state while the flow
+    -- holds nothing, and any loss starts a stopped or waiting timer.
     for f : flow_t do
       known_hit[f] := false;
       if (fail_arm | force_lost) & a_flow = f then known_hit[f] := true; endif;
@@ -806,10 +849,16 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
       known_add := 0;
       if known_hit[f] then known_add := known_add + 1; endif;
       if case_late & a_flow = f then known_add := known_add + 1; endif;
+      if covered.valid & slid.valid then
+        if covered.flow = f & slid.flow = f then
+          error "two skips of one flow in one cycle";
+        endif;
+      endif;
       known_base := known_view(f);
       assert known_base + known_add <= KNOWN_MAX "known-loss count overflow";
       nt[f].known := known_base + known_add;
-      if known_hit[f] | (lost_add[f] > 0 & (tab[f].timer = T_IDLE | tab[f].timer = T_WAIT)) then
+      if (known_hit[f] & !held_any(f))
+         | (lost_add[f] > 0 & (tab[f].timer = T_IDLE | tab[f].timer = T_WAIT)) then
         nt[f].timer := T_RUN;
         restart[f] := true;
       endif;
@@ -820,6 +869,7 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     -- flow whose forced release started after the pick is void.
     n_step.valid := false;
     n_cover.valid := false;
+    n_slide.valid := false;
     r_pos_valid := false;
     if pick != 0 then
       rf       := pick - 1;
@@ -856,15 +906,22 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
             n_place_pos := r_pos;
           endif;
         endif;
-        if o > 0 & r_pend & !r_forced then
+        if o > 0 & (r_pend | r_forced) then
           n_cover.valid := true;
           n_cover.flow  := rf;
           n_cover.count := o;
+          n_cover.timed := !r_forced;
         endif;
       elsif r_pick & o = WINDOW & r_forced then
         -- The forced release ends and the expected number takes its target
         assert phase >= 2 "forced release ends outside phases 2 to 4";
         mark_skipped(rf, r_exp, force_target);
+        if r_exp != force_target then
+          n_cover.valid := true;
+          n_cover.flow  := rf;
+          n_cover.count := dist(force_target, r_exp);
+          n_cover.timed := false;
+        endif;
         nt[rf].expected := force_target;
         nt[rf].gap_next := tab[rf].gap_next | r_exp != force_target;
         nt[rf].ready := tab[rf].held[force_target % WINDOW]
@@ -880,6 +937,8 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
           check_gap_alone(rf);
           cover "gap sent alone" true;
           nt[rf].sent := false;
+        else
+          cover "no gap alone at the pick of a pending flow" true;
         endif;
         nt[rf].timer := T_WAIT;
       endif;
@@ -893,8 +952,6 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
         env[a_flow].ghost[a_seq] := G_DONE;
         give_credit(a_flow);
       elsif force_start then
-        skipped := unheld_count(a_flow, exp_view(a_flow), a_slide);
-        nt[a_flow].known := known_less(nt[a_flow].known, skipped);
         mark_unheld(a_flow, exp_view(a_flow), a_slide);
         n_force := true;
         n_flow := a_flow;
@@ -921,7 +978,9 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
         nt[a_flow].held[a_seq % WINDOW] := true;
         if case_hold & a_on_time then nt[a_flow].ready := true; endif;
         if case_slide then
-          nt[a_flow].known := known_less(nt[a_flow].known, dist(a_slide, exp_view(a_flow)));
+          n_slide.valid := true;
+          n_slide.flow  := a_flow;
+          n_slide.count := dist(a_slide, exp_view(a_flow));
           mark_skipped(a_flow, exp_view(a_flow), a_slide);
           nt[a_flow].expected := a_slide;
           nt[a_flow].gap_next := true;
@@ -1040,6 +1099,12 @@ ruleset o0 : outlet_t; o1 : outlet_t; rel : choice_t; exp : choice_t do
     if !covered.valid then
       undefine covered.flow;
       undefine covered.count;
+      undefine covered.timed;
+    endif;
+    slid := n_slide;
+    if !slid.valid then
+      undefine slid.flow;
+      undefine slid.count;
     endif;
     if force_on & n_force then
       assert force_age < FORCE_MAX "park store taken past its bound";
@@ -1115,18 +1180,21 @@ invariant "armed flow with held cells has a timer"
     -> (tab[f].timer = T_RUN | tab[f].timer = T_PEND)
   endforall;
 
+-- During a forced release the numbers below its target come off the
+-- known-loss count at its steps and its end
 invariant "known-loss count backed by known losses at or above the expected number"
   forall f : flow_t do
-    known_view(f) + ghost_count(f, G_LATE) <= ghost_count(f, G_KNOWN)
+    known_less(known_view(f), skips_left(f)) + ghost_count(f, G_LATE) <= known_losses(f)
   endforall;
 
 invariant "known-loss count within the lost count"
-  forall f : flow_t do known_view(f) <= lost_view(f) endforall;
+  forall f : flow_t do known_less(known_view(f), skips_left(f)) <= lost_view(f) endforall;
 
-invariant "pending with nothing held only for a gap sent alone"
+-- The scan reads the known-loss count before the skip of a timed gap in the
+-- last cycle comes off, so the pick checks the count again
+invariant "pending with nothing held only after a release"
   forall f : flow_t do
-    tab[f].timer = T_PEND & !held_any(f) & !owns_force(f)
-    -> known_view(f) > 0 & tab[f].sent
+    tab[f].timer = T_PEND & !held_any(f) & !owns_force(f) -> tab[f].sent
   endforall;
 
 invariant "cells still to release below the target are held"
@@ -1156,7 +1224,7 @@ cover "parked cell placed" place;
 
 cover "second loss during a forced release" force_on & fails = FAIL_MAX;
 
-cover "timed gap" covered.valid;
+cover "timed gap" covered.valid & covered.timed;
 
 cover "pending with nothing held"
   exists f : flow_t do tab[f].timer = T_PEND & !held_any(f) endexists;
