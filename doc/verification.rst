@@ -1001,11 +1001,12 @@ proofs were run from ``formal/Makefile``, two
 at a time, on the RTL of commit c4504e6 at a load average near 13, and
 equiv_M42 and equiv_M42_strength were run again in the same way on that RTL
 at a load average near 28, where they passed in 162 and 105 processor
-seconds. The three atq_rsq proofs were run again from ``formal/Makefile``,
-two at a time, on commit afc2db5 at a load average near 12. The times
+seconds. The four atq_rsq proofs and the two M28 proofs were run again from
+``formal/Makefile``, two at a time, on the merge of commit 8b8b350, which
+adds the known-loss count to atq_rsq, at a load average near 10. The times
 are processor seconds as SymbiYosys reports them, because at that load a
 proof took about three times as long in wall-clock time. The proofs need
-about 2,280 processor seconds in all, of which the four scheduler credit
+about 2,480 processor seconds in all, of which the four scheduler credit
 proofs take about 1,650.
 
 .. list-table:: Formal proofs at 4 ports
@@ -1071,13 +1072,13 @@ proofs take about 1,650.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 189
+     - 303
    * - rsq_place
      - Resequencer. No place of the cell RAM is written while it is in use.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 30
+     - 38
    * - rsq_reach
      - Covers for rsq_order. The watched cell is released, a later copy of
        it reaches the outlet after that release, and a forced gap, a window
@@ -1085,7 +1086,17 @@ proofs take about 1,650.
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 87
+     - 153
+   * - rsq_gap
+     - Resequencer. A gap goes out alone only from a pending flow with
+       nothing held, a known loss and a release since its last gap alone.
+       The known-loss count changes only at its events, and the timer
+       restarts at a loss of the flow's own and at a newly lowest held
+       cell.
+     - prove, 4
+     - smtbmc bitwuzla
+     - pass
+     - 24
    * - equiv_M42
      - Mutant M42 against the original switch element, inner and last
        stage, under the upstream credit rule. Every port of the element and
@@ -1107,14 +1118,14 @@ proofs take about 1,650.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 36
+     - 30
    * - equiv_M28_strength
      - The same miter with the compare of the M28 line inverted. The proof
        fails.
      - prove, 1
      - smtbmc bitwuzla
      - pass (not equivalent)
-     - 33
+     - 32
 
 An offered cell loses a decision in which its output has space only while
 its count of such losses is below max(AGING, 1) of that decision, because a
@@ -1209,7 +1220,40 @@ target of the watched flow against the issue counter, and the park table.
 These terms were not written. Note that a held cell may outlive a full turn
 of the 16-bit sequence space in the free environment, so the watched number
 can be issued again while an older copy is still held, and the terms must
-cover that state too.
+cover that state too. The proof leaves the known-loss counts free, which
+covers every value that they can take. With the counts kept, the search
+took 358 processor seconds, and with them free 262 and 303 in two runs at
+about the same load.
+
+The gap proof (rsq_gap) checks the gap timer rule of interface 8.1 and
+closes by k-induction at depth 4. A gap goes out alone only from a flow that
+is pending with nothing held and no forced release, outside a flush, whose
+known-loss count is above zero and which has released a cell since its last
+gap alone. The known-loss count of a flow is at most one above its value in
+the cycle before, and only after a loss of the flow's own, a dropped cell or
+a late cell, saturating at 2^16 - 1. It takes another value only in the
+second cycle after a step that skips numbers, the end of a forced release or
+a window move of the flow, and after a restore. A pending flow with nothing
+held outside a forced release has released a cell since its last gap alone.
+An armed flow with held cells and no ready cell has a running or pending
+timer, and a timer is idle exactly when its lost count is zero. A loss of
+the flow's own while nothing is held, and a held cell below every other held
+cell that is not on time, restart the timer at the current slot unless the
+flow is left unarmed. The induction needs four further terms: the
+lowest-cell flag of an arrival agrees with the held row, the timer scan is
+one-hot, the registered pick never names the flow handled in its cycle, and
+the plane 0 block at phase 0 names the flow looked up. With them it also
+holds the pick, row, block and restore terms of the place proof. The proof
+does not check how many numbers come off the count at a skip, which the
+pipeline model checks (section 7).
+
+Four faults planted in copies of atq_rsq_flow each fail the induction of
+rsq_gap: a pick that sends the gap alone without the known-loss count, a
+restart at a newly lowest held cell only from a waiting timer (which also
+leaves an armed flow with a held cell waiting), no restart at a loss of the
+flow's own, and a late cell that leaves the count unchanged. With the count
+left out of both the scan and the pick, the same task in bmc mode finds a
+gap alone with a zero count 12 cycles after reset.
 
 The scheduler takes the credits of a grant one cycle after the pick, from
 its registered copy of the grant. The credit proofs count those credits as
@@ -1390,6 +1434,17 @@ shows. Further covers show that a gap is sent alone, a timed gap is declared
 and a known loss meets a skipped cell still to come. At a window of 2, a
 move that skips a cell still to arrive leaves the known-loss count at zero,
 so a late cell that arrives while the count is above zero is not reached.
+
+The first check rests on the credits. A move that skips a cell still to
+arrive needs, for every such cell, a cell lost with known identity and its
+credit returned in the window of the move, so a number given back after the
+count stopped at zero is still backed by a known loss. In a copy of the
+model with a quota of 3 for flow 0, one above the window, the first check
+fails after 288 states. The unit case saturated_give_back holds SEQ_WINDOW +
+1 cells of its flow in the planes and the egress at once (cells 1 to
+SEQ_WINDOW + 1, of which cells 2 to SEQ_WINDOW - 1 are held), one more than
+the credits allow.
+
 Reassembly is left out, so the model checks when a gap is sent alone but not
 which packet it discards. Replication is left out too, and with it the
 paired copy whose twin can still deliver its cell, which arms no timer.

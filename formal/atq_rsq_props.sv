@@ -369,7 +369,8 @@ module atq_rsq_props #(
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
-  // Part 0 checks the order of one flow and part 1 the places of the RAM
+  // Part 0 checks the order of one flow, part 1 the places of the RAM and
+  // part 2 the gap timer rule
   always @* begin
     if (!rst && PART == 0) begin
       a_no_repeat : assert (delivered_reg <= 2'd1);
@@ -600,6 +601,142 @@ module atq_rsq_props #(
       a_rows : assert (rows_ok);
       a_force : assert (force_ok);
       a_clear : assert (clear_ok);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Gap timer rule
+  // --------------------------------------------------------------------------
+  // The numbers that a step, a window move or the end of a forced release
+  // skips come off the known-loss count two cycles after the pick or the
+  // arrival that skips them. Outside those cycles the count changes only by
+  // one at a loss of the flow's own or a late cell, saturating.
+  localparam [1:0] T_IDLE = 2'd0;
+  localparam [1:0] T_RUN = 2'd1;
+  localparam [1:0] T_PEND = 2'd3;
+  localparam WIN_W = $clog2(WINDOW);
+  localparam FLOW_W = $clog2(FLOWS);
+
+  wire [FLOWS-1:0] gap_pick = u_rsq.u_flow.pick_sel & {FLOWS{u_rsq.u_flow.gap_alone}};
+  wire arrival = u_rsq.u_arrive.v0_valid_reg || u_rsq.u_arrive.v1_valid_reg;
+  wire              lowest_store = u_rsq.u_flow.store && u_rsq.u_flow.case_hold &&
+      !u_rsq.u_flow.arr_on_time && !u_rsq.u_flow.arr_forced_reg;
+  wire [WIN_W-1:0] store_pos = u_rsq.u_flow.arr_pos_reg;
+  wire [SEQ_W-1:0] force_target = u_rsq.u_flow.force_target_reg;
+  reg [SEQ_W-1:0] slot_prev_reg;
+
+  always @(posedge clk) slot_prev_reg <= slot_count;
+
+  // Window positions from the base up to the arriving cell, itself left out
+  function [WINDOW-1:0] between;
+    input [WIN_W-1:0] base;
+    input [WIN_W-1:0] pos;
+    integer             index;
+    reg     [WIN_W-1:0] offset;
+    begin
+      for (index = 0; index < WINDOW; index = index + 1) begin
+        offset         = index[WIN_W-1:0] - base;
+        between[index] = offset < pos - base;
+      end
+    end
+  endfunction
+
+  // Timer scan one-hot
+  wire [FLOWS-1:0] scan_sel = u_rsq.u_flow.scan_sel_reg;
+  wire scan_ok = scan_sel != {FLOWS{1'b0}} && (scan_sel & (scan_sel - 1'b1)) == {FLOWS{1'b0}};
+
+  // No flow is stepped in the cycle in which its cell is handled. The pick
+  // of phase 1 leaves out the flow that plane 0 looks up at phase 0.
+  wire hard_ok = !(u_rsq.u_pick.pick_valid_reg && arrival &&
+                   u_rsq.u_pick.pick_flow_reg == u_rsq.u_flow.arr_flow_reg) &&
+      (slot_phase != 0 || (u_rsq.u_arrive.hard_valid_reg == verdict_reg[0] &&
+                           (!verdict_reg[0] || u_rsq.u_arrive.hard_flow_reg == u_rsq.lookup_flow)));
+
+  wire [FLOWS-1:0] alone_ok;
+  wire [FLOWS-1:0] bound_ok;
+  wire [FLOWS-1:0] events_ok;
+  wire [FLOWS-1:0] pend_ok;
+  wire [FLOWS-1:0] armed_ok;
+  wire [FLOWS-1:0] idle_ok;
+  wire [FLOWS-1:0] restart_ok;
+  wire [FLOWS-1:0] lowest_ok;
+
+  generate
+    for (flow_index = 0; flow_index < FLOWS; flow_index = flow_index + 1) begin : g_gap
+      localparam [FLOW_W-1:0] F = flow_index;
+
+      wire [SEQ_W-1:0] known = u_rsq.u_flow.known_reg[flow_index];
+      wire [SEQ_W-1:0] lost = u_rsq.u_flow.lost_reg[flow_index];
+      wire [1:0] timer = u_rsq.u_flow.timer_reg[flow_index];
+      wire [WINDOW-1:0] held = u_rsq.u_flow.held_reg[flow_index];
+      wire sent = u_rsq.u_flow.sent_reg[flow_index];
+      wire stepped = u_rsq.u_flow.step_valid_reg && u_rsq.u_flow.step_flow_reg == F;
+      wire [SEQ_W-1:0] expected = u_rsq.u_flow.exp_reg[flow_index];
+      wire [SEQ_W-1:0] exp_view = stepped ? u_rsq.u_flow.step_exp_reg : expected;
+      wire [SEQ_W-1:0] base = u_rsq.u_flow.arr_forced_reg ? force_target : exp_view;
+      wire forced = u_rsq.u_flow.force_reg && u_rsq.u_flow.force_flow_reg == F;
+      wire arrived = u_rsq.u_flow.arr_sel_reg[flow_index];
+      wire picked = u_rsq.u_flow.pick_sel[flow_index];
+      wire failed = u_rsq.u_flow.fail_arm && u_rsq.u_flow.fail_flow == F;
+      wire own_loss = failed || (u_rsq.u_flow.force_lost && arrived);
+      wire rise = own_loss || (u_rsq.u_flow.case_late && arrived);
+      wire              skip = (u_rsq.u_flow.rel_go && u_rsq.u_flow.rel_skip && picked) ||
+          (u_rsq.u_flow.rel_settle && picked) || (u_rsq.u_flow.case_slide && arrived);
+      wire none_below = (held & between(base[WIN_W-1:0], store_pos)) == {WINDOW{1'b0}};
+
+      reg [SEQ_W-1:0] known_prev_reg;
+      reg [1:0] skip_prev_reg;
+      reg rise_prev_reg;
+      reg restore_prev_reg;
+      reg restart_prev_reg;
+
+      always @(posedge clk) begin
+        known_prev_reg <= known;
+        skip_prev_reg <= {skip_prev_reg[0], skip};
+        rise_prev_reg <= rise;
+        restore_prev_reg <= rst || flush_restore;
+        restart_prev_reg <= !flush_restore && ((own_loss && held == {WINDOW{1'b0}}) ||
+                                               (lowest_store && arrived && none_below));
+      end
+
+      wire [SEQ_W:0] known_before = {1'b0, known_prev_reg} +
+          {{SEQ_W{1'b0}}, rise_prev_reg && known_prev_reg != {SEQ_W{1'b1}}};
+
+      assign alone_ok[flow_index] = !gap_pick[flow_index] ||
+          (known != {SEQ_W{1'b0}} && sent && held == {WINDOW{1'b0}} && timer == T_PEND &&
+           !forced && !flush_active);
+      assign bound_ok[flow_index] = restore_prev_reg || {1'b0, known} <= known_before;
+      assign events_ok[flow_index] = restore_prev_reg || skip_prev_reg[1] ||
+          {1'b0, known} == known_before;
+      assign pend_ok[flow_index] = timer != T_PEND || held != {WINDOW{1'b0}} || forced || sent;
+      assign armed_ok[flow_index] = lost == {SEQ_W{1'b0}} || held == {WINDOW{1'b0}} ||
+          u_rsq.u_flow.ready_view[flow_index] || forced || timer == T_RUN || timer == T_PEND;
+      assign idle_ok[flow_index] = (lost == {SEQ_W{1'b0}}) == (timer == T_IDLE);
+      assign restart_ok[flow_index] = !restart_prev_reg || lost == {SEQ_W{1'b0}} ||
+          (timer == T_RUN && u_rsq.u_flow.start_reg[flow_index] == slot_prev_reg);
+      assign lowest_ok[flow_index] = !(arrival && arrived) ||
+          u_rsq.u_flow.arr_lowest_reg == none_below;
+    end
+  endgenerate
+
+  // The rule, then the pick, row, block and scan terms that its induction
+  // needs
+  always @* begin
+    if (!rst && PART == 2) begin
+      a_gap_alone_known : assert (&alone_ok);
+      a_known_bound : assert (&bound_ok);
+      a_known_events : assert (&events_ok);
+      a_pend_released : assert (&pend_ok);
+      a_armed_timer : assert (&armed_ok);
+      a_idle_unarmed : assert (&idle_ok);
+      a_restart : assert (&restart_ok);
+      a_lowest_flag : assert (&lowest_ok);
+      a_gap_lists : assert (lists_ok);
+      a_gap_rows : assert (rows_ok);
+      a_gap_blocks : assert (blocks_ok);
+      a_gap_clear : assert (clear_ok);
+      a_gap_hard : assert (hard_ok);
+      a_gap_scan : assert (scan_ok);
     end
   end
 

@@ -2,6 +2,7 @@
 order
 place
 reach
+gap
 
 [options]
 # Bounded at 20 cycles, the reset cycle and almost four slots after it
@@ -11,16 +12,20 @@ place: mode prove
 place: depth 1
 reach: mode cover
 reach: depth 20
+gap: mode prove
+gap: depth 4
 
 [engines]
 order: smtbmc bitwuzla
 place: smtbmc bitwuzla
 reach: smtbmc bitwuzla
+gap: smtbmc bitwuzla
 
 [script]
 order: read_slang -G N_PORTS=4 -G PART=0 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_first.v atq_rsq_flow.v atq_rsq_pick.v atq_rsq_out.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
 place: read_slang -G N_PORTS=4 -G PART=1 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_first.v atq_rsq_flow.v atq_rsq_pick.v atq_rsq_out.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
 reach: read_slang -G N_PORTS=4 -G PART=0 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_first.v atq_rsq_flow.v atq_rsq_pick.v atq_rsq_out.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
+gap: read_slang -G N_PORTS=4 -G PART=2 --top atq_rsq_props atq_slot.v atq_fifo.v atq_rr_arb.v atq_ram_2p.v atq_ram_sp.v atq_secded_enc.v atq_secded_dec.v atq_rsq_arrive.v atq_rsq_first.v atq_rsq_flow.v atq_rsq_pick.v atq_rsq_out.v atq_rsq_buf.v atq_rsq_free.v atq_rsq.v atq_rsq_props.sv
 prep -top atq_rsq_props
 flatten
 # The cell contents past the header and the packet fields play no part in
@@ -28,6 +33,9 @@ flatten
 cutpoint w:u_rsq.u_buf.ram_rdata w:u_rsq.u_out.info_rdata
 opt_clean
 memory_map
+# A gap sent alone releases no cell, so the order proof leaves the
+# known-loss counts free
+order: cutpoint w:u_rsq.u_flow.known_reg*
 # A place is freed only through the release pipeline or a flush, whatever
 # the expected numbers, gap timers, lost counts, ready flags and forced-gap
 # target, so the place proof leaves all of them free
