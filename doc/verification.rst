@@ -1001,11 +1001,12 @@ proofs were run from ``formal/Makefile``, two
 at a time, on the RTL of commit c4504e6 at a load average near 13, and
 equiv_M42 and equiv_M42_strength were run again in the same way on that RTL
 at a load average near 28, where they passed in 162 and 105 processor
-seconds. The three atq_rsq proofs were run again from ``formal/Makefile``,
-two at a time, on commit afc2db5 at a load average near 12. The times
+seconds. The four atq_rsq proofs and the two M28 proofs were run again from
+``formal/Makefile``, two at a time, on the merge of commit 8b8b350, which
+adds the known-loss count to atq_rsq, at a load average near 10. The times
 are processor seconds as SymbiYosys reports them, because at that load a
 proof took about three times as long in wall-clock time. The proofs need
-about 2,280 processor seconds in all, of which the four scheduler credit
+about 2,480 processor seconds in all, of which the four scheduler credit
 proofs take about 1,650.
 
 .. list-table:: Formal proofs at 4 ports
@@ -1071,13 +1072,13 @@ proofs take about 1,650.
      - bmc, 20
      - smtbmc bitwuzla
      - pass
-     - 189
+     - 303
    * - rsq_place
      - Resequencer. No place of the cell RAM is written while it is in use.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 30
+     - 38
    * - rsq_reach
      - Covers for rsq_order. The watched cell is released, a later copy of
        it reaches the outlet after that release, and a forced gap, a window
@@ -1085,7 +1086,17 @@ proofs take about 1,650.
      - cover, 20
      - smtbmc bitwuzla
      - pass
-     - 87
+     - 153
+   * - rsq_gap
+     - Resequencer. A gap goes out alone only from a pending flow with
+       nothing held, a known loss and a release since its last gap alone.
+       The known-loss count changes only at its events, and the timer
+       restarts at a loss of the flow's own and at a newly lowest held
+       cell.
+     - prove, 4
+     - smtbmc bitwuzla
+     - pass
+     - 24
    * - equiv_M42
      - Mutant M42 against the original switch element, inner and last
        stage, under the upstream credit rule. Every port of the element and
@@ -1107,14 +1118,14 @@ proofs take about 1,650.
      - prove, 1
      - smtbmc bitwuzla
      - pass
-     - 36
+     - 30
    * - equiv_M28_strength
      - The same miter with the compare of the M28 line inverted. The proof
        fails.
      - prove, 1
      - smtbmc bitwuzla
      - pass (not equivalent)
-     - 33
+     - 32
 
 An offered cell loses a decision in which its output has space only while
 its count of such losses is below max(AGING, 1) of that decision, because a
@@ -1209,7 +1220,40 @@ target of the watched flow against the issue counter, and the park table.
 These terms were not written. Note that a held cell may outlive a full turn
 of the 16-bit sequence space in the free environment, so the watched number
 can be issued again while an older copy is still held, and the terms must
-cover that state too.
+cover that state too. The proof leaves the known-loss counts free, which
+covers every value that they can take. With the counts kept, the search
+took 358 processor seconds, and with them free 262 and 303 in two runs at
+about the same load.
+
+The gap proof (rsq_gap) checks the gap timer rule of interface 8.1 and
+closes by k-induction at depth 4. A gap goes out alone only from a flow that
+is pending with nothing held and no forced release, outside a flush, whose
+known-loss count is above zero and which has released a cell since its last
+gap alone. The known-loss count of a flow is at most one above its value in
+the cycle before, and only after a loss of the flow's own, a dropped cell or
+a late cell, saturating at 2^16 - 1. It takes another value only in the
+second cycle after a step that skips numbers, the end of a forced release or
+a window move of the flow, and after a restore. A pending flow with nothing
+held outside a forced release has released a cell since its last gap alone.
+An armed flow with held cells and no ready cell has a running or pending
+timer, and a timer is idle exactly when its lost count is zero. A loss of
+the flow's own while nothing is held, and a held cell below every other held
+cell that is not on time, restart the timer at the current slot unless the
+flow is left unarmed. The induction needs four further terms: the
+lowest-cell flag of an arrival agrees with the held row, the timer scan is
+one-hot, the registered pick never names the flow handled in its cycle, and
+the plane 0 block at phase 0 names the flow looked up. With them it also
+holds the pick, row, block and restore terms of the place proof. The proof
+does not check how many numbers come off the count at a skip, which the
+pipeline model checks (section 7).
+
+Four faults planted in copies of atq_rsq_flow each fail the induction of
+rsq_gap: a pick that sends the gap alone without the known-loss count, a
+restart at a newly lowest held cell only from a waiting timer (which also
+leaves an armed flow with a held cell waiting), no restart at a loss of the
+flow's own, and a late cell that leaves the count unchanged. With the count
+left out of both the scan and the pick, the same task in bmc mode finds a
+gap alone with a zero count 12 cycles after reset.
 
 The scheduler takes the credits of a grant one cycle after the pick, from
 its registered copy of the grant. The credit proofs count those credits as
@@ -1304,14 +1348,18 @@ phase 2. The flow state of a cell is read in the cycle before it is handled,
 and a slide, forced gap or settle that the arrival of that cycle makes on
 the same flow is forwarded to the lookup. A release step writes the expected
 number and the ready flag one cycle later, and every reader takes the
-pending values. The numbers that a timed-out gap skips leave the lost count
-one cycle after the step. The release pick is registered. It leaves alone
+pending values. The numbers that a timed-out gap skips leave the lost and
+known-loss counts one cycle after the step. The numbers that a window move,
+a step of a forced release or its end skip leave the known-loss count one
+cycle later too. The release pick is registered. It leaves alone
 the flow handled two cycles on (hard block) and, unless that flow owns the
 forced gap, the flow looked up two cycles on (soft block). A release returns
-its credit at once, which loses nothing because a send may wait. One outlet
-failure is allowed per run, and a second loss within one gap age is left to
-the message model, because with two an earlier form of this model ran past
-15 minutes.
+its credit at once, which loses nothing because a send may wait. The timer
+scan may find a running flow expired in any cycle, once every cell marked due
+at the last start of its timer has been handled. A cell is marked due when a
+cell of its flow sent after it had been handled by that start, which stands
+for a gap age above the spread of fabric delay within one flow. No time need
+have passed, so the model allows earlier expiries than atq_rsq does.
 
 The model follows the forced window move of interface 8.1. Flow 0 has a
 quota equal to the held window, so after a loss its next cell can move the
@@ -1319,11 +1367,10 @@ window. The forced release steps at phases 2 to 4, and a parked cell is
 placed in the cycle after the step that frees its position. Two outlet
 failures are allowed per run, so that a forced release can hold a cell below
 its target. To stay within the time limit, flow 1 is sent on plane 0 only,
-and the second failure is a failed cell of flow 0 after its first, while
-flow 0 holds cells. At a window of 2 and a quota of 2 no cell can arrive
-during a forced release, so the model does not cover that case, nor a
-second forcing cell or a forcing cell of another flow while the store is
-taken. The unit testbench covers them (forced_stream, forced_beyond,
+and the second failure is a failed cell of flow 0 after its first. At a
+window of 2 and a quota of 2 no cell can arrive during a forced release, so
+the model does not cover that case, nor a second forcing cell or a forcing
+cell of another flow while the store is taken. The unit testbench covers them (forced_stream, forced_beyond,
 forced_dr27).
 
 The first form of the park store had a fault that the model found. The
@@ -1338,22 +1385,100 @@ Two faults planted in copies of the model were found. Without the soft
 block a cell is lost, and without the forwarding of a window slide to the
 lookup the ready flag disagrees with the held window.
 
-The model's timer scan still sends a flow that expires with nothing held
-straight to waiting. In atq_rsq such a flow is pending instead when it has
-released a cell since its last gap alone, and its pick then sends the gap
-alone and leaves it waiting. In between, a cell ahead of the expected number
-that arrives is released at the pick with a gap, where the model waits a
-new gap age. The model has not been changed or run for this, and it leaves
-out reassembly, so the gap alone has no effect in it.
+The model follows the gap timer rules of interface 8.1. Each flow keeps a
+lost count, a known-loss count from 0 to 3 (the numbers that can be sent and
+not yet passed at this size) and a flag that it has released a cell since
+its last gap sent alone. An expiry with a cell held leaves the flow pending
+for a timed gap. An expiry with nothing held leaves it pending only while
+the known-loss count is above zero and the flag is set, and otherwise
+waiting. The pick of a pending flow with nothing held reads the count and
+the flag again, sends the gap alone when both hold, clears the flag and
+leaves the timer waiting. A failed cell of known flow and a dropped cell
+restart the timer in any state while the flow holds nothing, and any loss
+starts a stopped or waiting timer. A held cell with no held cell below it
+restarts the timer, as every move of the expected number does, and a
+restart overrides an expiry of the same cycle.
 
-The results of the last runs are listed in the following table. The
-atq_rsq_pipe row is from a run of the window-move model alone
-(``make -C model atq_rsq_pipe``), and the atq_msg row from the last
-``make model`` run. Both models ran on two threads, the default of ``THREADS`` in
-``model/Makefile``, on a machine shared with other jobs at a load average of
-about 36. An earlier run of the same atq_rsq_pipe at a load average of about
-40 passed the 300-second limit after 71 seconds of processor time and
-failed.
+The model knows which cells were lost with known identity and which skipped
+cells are still to arrive, so it checks the rule exactly. The checks are
+listed in the following table. During a forced release the numbers below
+its target that are not held are still to come off the known-loss count,
+and the first two checks take them off first.
+
+.. list-table:: Checks of the gap timer rule in the pipeline model
+   :header-rows: 1
+
+   * - Check
+     - Form
+   * - The known-loss count plus the skipped cells still to arrive is at
+       most the number of cells lost with known identity at or above the
+       expected number (or the target of a forced release).
+     - invariant
+   * - The known-loss count is at most the lost count.
+     - invariant
+   * - A flow pending with nothing held, outside a forced release, has
+       released a cell since its last gap sent alone.
+     - invariant
+   * - A gap sent alone finds a cell lost with known identity at or above
+       the expected number.
+     - assertion at the pick
+   * - A gap sent alone finds its expected cell sent and lost.
+     - assertion at the pick
+   * - A timed gap skips no cell that is still to arrive.
+     - assertion at the step
+
+The scan reads the known-loss count before the numbers that a timed gap
+skipped in the cycle before come off, so a flow can be pending with nothing
+held and no known loss left. Its pick then sends nothing, which a cover
+shows. Further covers show that a gap is sent alone, a timed gap is declared
+and a known loss meets a skipped cell still to come. At a window of 2, a
+move that skips a cell still to arrive leaves the known-loss count at zero,
+so a late cell that arrives while the count is above zero is not reached.
+
+The first check rests on the credits. A move that skips a cell still to
+arrive needs, for every such cell, a cell lost with known identity and its
+credit returned in the window of the move, so a number given back after the
+count stopped at zero is still backed by a known loss. In a copy of the
+model with a quota of 3 for flow 0, one above the window, the first check
+fails after 288 states. The unit case saturated_give_back holds SEQ_WINDOW +
+1 cells of its flow in the planes and the egress at once (cells 1 to
+SEQ_WINDOW + 1, of which cells 2 to SEQ_WINDOW - 1 are held), one more than
+the credits allow.
+
+Reassembly is left out, so the model checks when a gap is sent alone but not
+which packet it discards. Replication is left out too, and with it the
+paired copy whose twin can still deliver its cell, which arms no timer.
+
+Six faults planted in copies of the model were found, each in under 5
+seconds:
+
+* The known-loss count left out of the scan and the pick, so that every
+  flow that has released a cell since its last gap alone sends a gap alone
+  at an expiry with nothing held. The known-loss assertion fails after
+  3,818 states. With that assertion removed, the check of the expected cell
+  fails. A failure of unknown flow arms flow 1 after it has released cell
+  0, and the gap goes out alone while cell 1 is still to be sent.
+* The known-loss count left out of the pick only. A timed gap skips cell 1
+  and releases cell 2, the scan of the next cycle still reads the count of
+  cell 1, and the pick sends a gap alone with no known loss left.
+* No restart at a newly lowest held cell while the timer runs. A timed gap
+  skips a cell still in a plane.
+* No restart at a known failure. A gap goes out alone while the expected
+  cell is still in plane 1.
+* A window move that leaves the known-loss count unchanged. The count
+  exceeds the known losses.
+* A restart at a hold only for a timer that was waiting before the cycle.
+  When the scan finds the flow expired with nothing held in the cycle in
+  which its cell is held, the flow is left waiting with a cell held, and the
+  check that an armed flow with held cells has a timer fails.
+
+The results of the last ``make model`` run, on the model with the known-loss
+count, are listed in the following table. Both models ran on two threads,
+the default of ``THREADS`` in ``model/Makefile``, on a machine of 8 cores
+shared with other jobs at a load average of about 10, and the whole run took
+117 seconds. An earlier form of atq_rsq_pipe, before the known-loss count,
+explored 872,064 states in 167 seconds at a load average of about 36, so the
+present model can pass the 300-second limit on a machine loaded that much.
 
 .. list-table:: Murphi models
    :header-rows: 1
@@ -1364,11 +1489,11 @@ failed.
      - Result
    * - atq_msg
      - 962,112
-     - 130
+     - 21
      - no error
    * - atq_rsq_pipe
-     - 872,064
-     - 167
+     - 1,572,625
+     - 87
      - no error
 
 8 Not yet verified
