@@ -710,13 +710,20 @@ typedef struct {
   long long      timed_gaps;
   long long      second_kept;
   long long      discarded;
+  long long      alone;
+  int            released_since_alone;
 
-  /* Gap timer: lost cells not yet covered by a timed gap, and the outlet
-   * cycles between which the running timer declares its gap. Numbers from
-   * doubt_lo below doubt_hi were skipped by a move that a timed gap may
-   * have come before, so an arrival among them cannot be decided. */
+  /* Gap timer: lost cells not yet covered by a timed gap, lost cells of
+   * known identity at or above the expected number, the outlet cycles
+   * between which the running timer started and between which it declares
+   * its gap. Numbers from doubt_lo below doubt_hi were skipped by a move
+   * that a timed gap may have come before, so an arrival among them cannot
+   * be decided. */
   long long      lost_count;
+  long long      known_count;
   int            timer_on;
+  long long      start_lo;
+  long long      start_hi;
   long long      gap_lo;
   long long      gap_hi;
   long long      doubt_lo;
@@ -903,6 +910,7 @@ static void rsq_release(rsq_flow_t *flow, long long seq) {
   *state &= (unsigned char)~(RSQ_HELD | RSQ_PARKED);
   *rsq_state(flow, seq + RSQ_SEQ_SPAN / 2) = 0;
   flow->gaps += gap;
+  flow->released_since_alone = 1;
   flow->last_released = seq;
   flow->expected      = seq + 1;
   flow->released++;
@@ -936,18 +944,46 @@ static long long rsq_gap_late(long long start) {
  * cells are not covered by a timed gap. */
 static void rsq_timer_start(rsq_flow_t *flow, long long lo, long long hi) {
   flow->timer_on = flow->lost_count > 0;
+  flow->start_lo = lo;
+  flow->start_hi = hi;
   flow->gap_lo   = lo + rsq_gap_span();
   flow->gap_hi   = rsq_gap_late(hi);
 }
 
-/* Whether a further loss restarts a running timer is not stated, so the
- * gap may come as late as a restart would make it. */
+/* Restart at the current cycle. The steps of a forced release restart the
+ * timer too, so it runs from the last step at the latest. */
+static void rsq_restart(rsq_flow_t *flow) {
+  rsq_timer_start(flow, rsq_now, flow->release_end > rsq_now ? flow->release_end : rsq_now);
+}
+
+/* A failure of the flow's own known flow, or a good cell dropped as lost,
+ * restarts the timer whatever its state */
 static void rsq_arm(rsq_flow_t *flow) {
   flow->lost_count++;
+  flow->known_count++;
+  rsq_restart(flow);
+}
+
+/* A failure of unknown flow leaves the known-loss count alone, starts a
+ * stopped or waiting timer and restarts no running one. A timer past its
+ * earliest expiry with nothing held may be waiting already, so its end
+ * may also be as late as a new start would make it. */
+static void rsq_arm_unknown(rsq_flow_t *flow, long long cycle) {
+  flow->lost_count++;
   if (!flow->timer_on) {
-    rsq_timer_start(flow, rsq_now, rsq_now);
-  } else if (rsq_gap_late(rsq_now) > flow->gap_hi) {
-    flow->gap_hi = rsq_gap_late(rsq_now);
+    rsq_timer_start(flow, cycle, cycle);
+  } else if (flow->held == 0 && cycle >= flow->gap_lo && rsq_gap_late(cycle) > flow->gap_hi) {
+    flow->start_hi = cycle;
+    flow->gap_hi   = rsq_gap_late(cycle);
+  }
+}
+
+/* Numbers skipped without a release, at a timed gap, a window move or a
+ * forced release */
+static void rsq_skip_known(rsq_flow_t *flow, long long skipped) {
+  flow->known_count -= skipped;
+  if (flow->known_count < 0) {
+    flow->known_count = 0;
   }
 }
 
@@ -966,8 +1002,8 @@ static long long rsq_lowest_held(rsq_flow_t *flow) {
 
 static void rsq_release_chain(rsq_flow_t *flow, long long seq);
 
-/* Timed gap to the lowest held cell. The skipped numbers come off the lost
- * count, and the timer restarts at the gap. */
+/* Timed gap to the lowest held cell. The skipped numbers come off both
+ * counts, and the timer restarts at the gap. */
 static void rsq_gap(rsq_flow_t *flow) {
   long long low = rsq_lowest_held(flow);
   long long v;
@@ -985,16 +1021,25 @@ static void rsq_gap(rsq_flow_t *flow) {
   if (flow->lost_count < 0) {
     flow->lost_count = 0;
   }
+  rsq_skip_known(flow, low - flow->expected);
   flow->timed_gaps++;
   flow->expected = low;
   rsq_release_chain(flow, low);
   rsq_timer_start(flow, start_lo, start_hi);
 }
 
-/* An expiry with nothing held declares no gap and the timer waits for the
- * next held cell. The open packet of the flow is discarded all the same,
- * because its credits can be the ones that the flow's next cell waits for. */
+/* An expiry with nothing held declares no gap, and the timer waits for the
+ * next held cell. A known loss at or above the expected number means that
+ * the open packet can never be completed, so a gap sent alone discards it
+ * and frees the credits that the next cell of the flow can wait for. No
+ * second gap alone goes before the flow releases another cell, so the
+ * only packet that a gap alone can find is one opened since the last. */
 static void rsq_expire_open(rsq_flow_t *flow) {
+  if (flow->known_count == 0 || !flow->released_since_alone) {
+    return;
+  }
+  flow->alone++;
+  flow->released_since_alone = 0;
   if (flow->open == RSQ_NONE) {
     return;
   }
@@ -1014,14 +1059,16 @@ static void rsq_timer_due(rsq_flow_t *flow, long long cycle) {
   }
 }
 
+/* A cell that becomes the lowest held cell restarts the timer of an armed
+ * flow. The model releases the cells below the target of a forced release
+ * at once, while the egress still holds them, but its steps restart the
+ * timer up to the end of the release, which the running timer covers. */
 static void rsq_hold(rsq_flow_t *flow, long long seq, int parked) {
   unsigned char *state = rsq_state(flow, seq);
   if (!(*state & RSQ_HELD)) {
-    if (flow->lost_count > 0 && !flow->timer_on) {
-      rsq_timer_start(flow, rsq_now, rsq_now);
-    } else if (flow->timer_on && flow->held == 0 && rsq_now >= flow->gap_lo &&
-               rsq_gap_late(rsq_now) > flow->gap_hi) {
-      flow->gap_hi = rsq_gap_late(rsq_now);
+    if (flow->lost_count > 0 && (flow->held == 0 || seq < rsq_lowest_held(flow)) &&
+        !(flow->timer_on && rsq_now < flow->release_end)) {
+      rsq_restart(flow);
     }
     flow->held++;
   }
@@ -1034,7 +1081,8 @@ static void rsq_hold(rsq_flow_t *flow, long long seq, int parked) {
  * move to a cell a window ahead keeps every cell when the gap could only
  * have taken the window to the same number, and otherwise the numbers that
  * the move skips and the gap would not have (doubt_lo to doubt_hi) are
- * left undecided. */
+ * left undecided. With nothing held, the next cell of an open packet races
+ * an expiry that sends a gap alone. */
 static int rsq_gap_doubt(rsq_flow_t *flow, long long seq, long long cycle) {
   long long low;
   long long base = seq - rsq_window() + 1;
@@ -1043,9 +1091,8 @@ static int rsq_gap_doubt(rsq_flow_t *flow, long long seq, long long cycle) {
     return 1;
   }
 
-  /* The next cell of an open packet races the expiry that discards it */
   if (flow->timer_on && cycle >= flow->gap_lo && flow->held == 0) {
-    return seq == flow->expected && flow->open != RSQ_NONE;
+    return seq == flow->expected && flow->open != RSQ_NONE && flow->known_count > 0;
   }
   if (!flow->timer_on || cycle < flow->gap_lo || flow->held == 0) {
     return 0;
@@ -1141,9 +1188,12 @@ static int rsq_store_taken(int egress, long long cycle) {
   return during;
 }
 
-/* A late cell is dropped, and its packet can no longer be completed */
+/* A late cell is dropped, and its packet can no longer be completed. Its
+ * number was skipped although it had not been lost, so it gives back to
+ * the known-loss count what the skip took off. */
 static int rsq_late(rsq_flow_t *flow, long long seq) {
   flow->late++;
+  flow->known_count++;
   rsq_lose(flow, rsq_find(flow, seq));
   return REF_RSQ_LATE;
 }
@@ -1171,7 +1221,7 @@ static int rsq_place(rsq_flow_t *flow, long long seq, int parked) {
   }
   if (seq == flow->expected) {
     rsq_release_chain(flow, seq);
-    rsq_timer_start(flow, rsq_now, flow->release_end > rsq_now ? flow->release_end : rsq_now);
+    rsq_restart(flow);
     return parked ? REF_RSQ_PARKED : REF_RSQ_RELEASED;
   }
   rsq_hold(flow, seq, parked);
@@ -1243,12 +1293,17 @@ static void rsq_force_start(rsq_flow_t *flow, long long seq, long long base, int
 static int rsq_move(rsq_flow_t *flow, long long seq, int owed, int plane, long long cycle) {
   long long base = seq - rsq_window() + 1;
   long long v;
+  long long skipped = 0;
 
+  /* The lost count keeps the skipped numbers and the known-loss count
+   * drops them */
   for (v = flow->expected; v < base; v++) {
     if (!(*rsq_state(flow, v) & RSQ_HELD)) {
       rsq_lose(flow, rsq_find(flow, v));
+      skipped++;
     }
   }
+  rsq_skip_known(flow, skipped);
   rsq_force_start(flow, seq, base, owed, plane, cycle);
 
   for (v = flow->expected; v < base && owed > 0; v++) {
@@ -1531,6 +1586,9 @@ static long long rsq_sum(int egress, int what) {
         case 10: n += flow->second_kept; break;
         case 11: n += flow->lost_count; break;
         case 12: n += flow->discarded; break;
+        case 13: n += flow->known_count; break;
+        case 14: n += flow->alone; break;
+        case 15: n += flow->gaps; break;
         default: n += flow->held; break;
       }
     }
@@ -1551,10 +1609,40 @@ long long ref_rsq_gaps(int egress)    { return rsq_sum(egress, 9); }
 long long ref_rsq_second_kept(int egress) { return rsq_sum(egress, 10); }
 long long ref_rsq_lost_open(int egress) { return rsq_sum(egress, 11); }
 long long ref_rsq_discarded(int egress) { return rsq_sum(egress, 12); }
+long long ref_rsq_known(int egress)   { return rsq_sum(egress, 13); }
+long long ref_rsq_alone(int egress)   { return rsq_sum(egress, 14); }
+long long ref_rsq_gap_releases(int egress) { return rsq_sum(egress, 15); }
 
+/* Whether a GAP_AGE write applies to a running timer is not stated, so its
+ * gap may come at either age */
 void ref_rsq_set_gap_age(int slots) {
-  if (slots > 0) {
-    rsq_gap_age = slots;
+  int k;
+  if (slots <= 0 || slots == rsq_gap_age) {
+    return;
+  }
+  for (k = 0; k < rsq_n_tracked; k++) {
+    rsq_flow_t *flow = rsq_tracked[k];
+    long long   lo   = flow->start_lo + RSQ_SLOT_CYCLES * (long long)slots;
+    long long   hi   = flow->start_hi + RSQ_SLOT_CYCLES * (long long)slots + 8 * n_ports +
+                   RSQ_HANDLE_CYCLES;
+    if (!flow->timer_on) {
+      continue;
+    }
+    if (lo < flow->gap_lo) {
+      flow->gap_lo = lo;
+    }
+    if (hi > flow->gap_hi) {
+      flow->gap_hi = hi;
+    }
+  }
+  rsq_gap_age = slots;
+}
+
+void ref_rsq_unknown(long long cycle) {
+  int k;
+  ref_rsq_tick(cycle);
+  for (k = 0; k < rsq_n_tracked; k++) {
+    rsq_arm_unknown(rsq_tracked[k], cycle);
   }
 }
 

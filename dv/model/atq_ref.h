@@ -133,7 +133,8 @@ void        ref_counter_allow(int port, int index, long long lo,
  * counted in ref_rsq_unsure instead of being guessed. The testbench calls
  * ref_rsq_tick every cycle, so that a timed gap is declared with no cell
  * arriving, and reports every GAP_AGE write. A failed cell of unknown flow
- * is not modelled.
+ * is reported with ref_rsq_unknown at its outlet cycle, and arms every
+ * tracked flow.
  * -------------------------------------------------------------------------- */
 #define REF_RSQ_RELEASED  0
 #define REF_RSQ_HELD      1
@@ -166,15 +167,21 @@ long long   ref_rsq_held(int egress);
 long long   ref_rsq_behind(int egress);
 
 /* Timed gaps declared, second forcing cells kept (design review DR-30),
- * lost cells not yet covered by a timed gap, and packets discarded in
- * reassembly (RASM_DISC of the tracked flows). A flow whose gap timer
- * expires with nothing held discards its open packet. */
+ * lost cells not yet covered by a timed gap, packets discarded in
+ * reassembly (RASM_DISC of the tracked flows), known-loss counts, gaps
+ * sent alone, and releases that carry a gap (RSQ_GAP). A flow whose gap timer expires with nothing held sends a gap
+ * alone, which discards its open packet, only while its known-loss count
+ * is above zero and once per released cell. */
 long long   ref_rsq_gaps(int egress);
 long long   ref_rsq_second_kept(int egress);
 long long   ref_rsq_lost_open(int egress);
 long long   ref_rsq_discarded(int egress);
+long long   ref_rsq_known(int egress);
+long long   ref_rsq_alone(int egress);
+long long   ref_rsq_gap_releases(int egress);
 void        ref_rsq_set_gap_age(int slots);
 void        ref_rsq_tick(long long cycle);
+void        ref_rsq_unknown(long long cycle);
 
 /* Window moves of two flows of one egress in one slot, both flows with
  * cells held. Only a move with a held cell below its new expected number

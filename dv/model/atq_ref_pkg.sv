@@ -164,8 +164,12 @@ package atq_ref_pkg;
   import "DPI-C" function longint ref_rsq_second_kept(input int egress);
   import "DPI-C" function longint ref_rsq_lost_open(input int egress);
   import "DPI-C" function longint ref_rsq_discarded(input int egress);
+  import "DPI-C" function longint ref_rsq_known(input int egress);
+  import "DPI-C" function longint ref_rsq_alone(input int egress);
+  import "DPI-C" function longint ref_rsq_gap_releases(input int egress);
   import "DPI-C" function void ref_rsq_set_gap_age(input int slots);
   import "DPI-C" function void ref_rsq_tick(input longint cycle);
+  import "DPI-C" function void ref_rsq_unknown(input longint cycle);
   import "DPI-C" function longint ref_rsq_meetings(input int egress);
   import "DPI-C" function string ref_rsq_meet_msg();
   import "DPI-C" function longint ref_rsq_expected(

@@ -1186,6 +1186,8 @@ task automatic run_test(string name);
     "last_lost":           test_last_lost();
     "aging_lower":         test_aging_lower();
     "flush_gap":           test_flush_gap();
+    "armed_pause":         test_armed_pause();
+    "blind_pause":         test_blind_pause();
     default:               fail($sformatf("unknown test %s", name));
   endcase
 endtask
