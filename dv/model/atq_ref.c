@@ -956,12 +956,25 @@ static void rsq_restart(rsq_flow_t *flow) {
   rsq_timer_start(flow, rsq_now, flow->release_end > rsq_now ? flow->release_end : rsq_now);
 }
 
+/* Both counts are 16 bits wide and saturate */
+#define RSQ_COUNT_MAX 65535
+
+static void rsq_count_up(long long *count) {
+  if (*count < RSQ_COUNT_MAX) {
+    (*count)++;
+  }
+}
+
 /* A failure of the flow's own known flow, or a good cell dropped as lost,
- * restarts the timer whatever its state */
+ * restarts the timer while nothing is held. With cells held it only starts
+ * a stopped timer, because the flow can hold nothing again only after a
+ * move of the expected number, which restarts the timer. */
 static void rsq_arm(rsq_flow_t *flow) {
-  flow->lost_count++;
-  flow->known_count++;
-  rsq_restart(flow);
+  rsq_count_up(&flow->lost_count);
+  rsq_count_up(&flow->known_count);
+  if (flow->held == 0 || !flow->timer_on) {
+    rsq_restart(flow);
+  }
 }
 
 /* A failure of unknown flow leaves the known-loss count alone, starts a
@@ -969,7 +982,7 @@ static void rsq_arm(rsq_flow_t *flow) {
  * earliest expiry with nothing held may be waiting already, so its end
  * may also be as late as a new start would make it. */
 static void rsq_arm_unknown(rsq_flow_t *flow, long long cycle) {
-  flow->lost_count++;
+  rsq_count_up(&flow->lost_count);
   if (!flow->timer_on) {
     rsq_timer_start(flow, cycle, cycle);
   } else if (flow->held == 0 && cycle >= flow->gap_lo && rsq_gap_late(cycle) > flow->gap_hi) {
@@ -1193,7 +1206,7 @@ static int rsq_store_taken(int egress, long long cycle) {
  * the known-loss count what the skip took off. */
 static int rsq_late(rsq_flow_t *flow, long long seq) {
   flow->late++;
-  flow->known_count++;
+  rsq_count_up(&flow->known_count);
   rsq_lose(flow, rsq_find(flow, seq));
   return REF_RSQ_LATE;
 }
