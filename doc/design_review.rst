@@ -35,7 +35,10 @@ the units against composed port budgets and by running the bound checkers
 against legal register writes. Cases R4-1 to R4-7 were found by an
 independent review of the gap sent alone, the registered sideband counts and
 the wait bound under AGING writes, made from the requirements and the rules
-alone. Each fault, its fix and the test or run that covers it are listed
+alone. Cases R5-1 to R5-11 were found by such a review of the known-loss
+count and the timer restarts that fix R4-1 and R4-2, and DR-48 to DR-51 by
+reading the resequencer, reassembly and twin records for other places of
+the same cause. Each fault, its fix and the test or run that covers it are listed
 below. The status column says whether that test runs
 today.
 
@@ -117,19 +120,20 @@ The findings are listed in the following table.
      - Measurement m_load85 on the 16-port build
      - passes: 100 percent delivered at full length, no fabric drop
    * - DR-08
-     - The last cells of two packets of one (ingress, egress) fail their
-       outlet check. Nothing is held, the open contexts keep their credits,
-       and the flows deadlock.
+     - The last cells of two packets of one (ingress, egress) fail their outlet
+       check. Nothing is held, the open contexts keep their credits, and the
+       flows deadlock.
      - high
-     - A sole-copy discard arms the gap timer even with nothing held. A
-       timer that expires with nothing held sends its gap to reassembly
-       alone, which discards the open packet and returns its credits, so a
-       flow whose expected cell is lost never keeps credits on which its own
-       recovery depends (8.1, 8.2).
-     - Top-level tests crc and last_lost; atq_rsq unit cases
-       gap_nothing_held and last_lost
-     - unit cases pass (8 and 16 ports), crc passes (8 ports); last_lost
-       not yet run
+     - A sole-copy discard arms the gap timer even with nothing held. A timer
+       that expires with nothing held sends its gap to reassembly alone when
+       the known-loss count of the flow is above zero, which discards the open
+       packet and returns its credits, so a flow whose expected cell is lost
+       with known identity never keeps credits on which its own recovery
+       depends (8.1, 8.2).
+     - Top-level tests crc and last_lost; atq_rsq unit cases gap_nothing_held,
+       last_lost and late_give_back
+     - fixed; unit cases pass at 8 and 16 ports, crc and last_lost pass at 8
+       and 16 ports
    * - DR-09
      - A flipped pair identifier in an unchecked sideband releases the wrong
        pair, and a flipped destination misroutes a cell.
@@ -935,30 +939,37 @@ The findings are listed in the following table.
      - fixed; rsq unit testbench passes at 8 and 16 ports
    * - R4-1
      - A flow armed by a failure of unknown identity, or one that keeps its
-       lost count after a window move, has not lost its expected cell. When
-       its open packet's next cell comes more than GAP_AGE after the timer
-       starts (for example an ingress waiting for credit at a shaped
-       egress), the gap sent alone discards a good packet, protected ones
-       included.
+       lost count after a window move, has not lost its expected cell. When its
+       open packet's next cell comes more than GAP_AGE after the timer starts
+       (for example an ingress waiting for credit at a shaped egress), the gap
+       sent alone discards a good packet, protected ones included.
      - high
-     - Not fixed. 8.1 states that GAP_AGE must exceed the longest pause
-       between two cells of one packet of an armed flow. A flow could be
-       armed only by a failure of known identity and number, with an
-       unknown failure resolved through the ingress's next sequence number.
-     - none yet (a failure of unknown identity with a credit-starved flow
-       at a shaped egress)
-     - open
+     - Each flow keeps a known-loss count beside its lost count. It rises at a
+       failure of its own known flow, at a good cell dropped as lost and at a
+       late cell, falls by one for each number skipped by a timed gap, a window
+       move or a forced release, and is left alone by a failure of unknown
+       identity. A gap is sent alone only while it is above zero, and a known
+       failure with nothing held restarts the timer (8.1).
+     - Top-level tests armed_pause, blind_pause and loss_rounds; atq_rsq unit
+       cases move_pause, blind_pause and late_give_back; proof rsq_gap; Murphi
+       model atq_rsq_pipe
+     - fixed; armed_pause and blind_pause fail on the RTL before the fix and
+       pass after it at 8 and 16 ports
    * - R4-2
-     - The timer of an armed flow runs from the arming or from the last move
-       of the expected number, not from the arrival of the held cell. A
-       cell sent just before a held cell on a slow plane can be skipped by
-       the gap and dropped as late, and when the lost count then reaches
-       zero with a later loss still ahead, that loss has no timer.
+     - The timer of an armed flow runs from the arming or from the last move of
+       the expected number, not from the arrival of the held cell. A cell sent
+       just before a held cell on a slow plane can be skipped by the gap and
+       dropped as late, and when the lost count then reaches zero with a later
+       loss still ahead, that loss has no timer.
      - high
-     - Not fixed. Restart the timer when the lowest held cell changes, or
-       keep the highest failed number of the flow in place of the count.
-     - none yet
-     - open
+     - A cell held with no held cell between the expected number and it
+       restarts the timer in every state but stopped, the pending state
+       included, so a timed gap comes at least GAP_AGE slots after its lowest
+       held cell arrived (8.1).
+     - atq_rsq unit cases hold_restart and pend_hold; checker assertion
+       a_gap_held_age
+     - fixed; both cases fail on the RTL before the fix and pass after it at 8
+       and 16 ports
    * - R4-3
      - Both copies of a pair fail, or the original fails and the replica is
        dropped for lag in the next cycle, and nothing arms.
@@ -1000,6 +1011,138 @@ The findings are listed in the following table.
        input that finds one.
      - sb_flip
      - open; the count per stage is not stated
+   * - R5-1
+     - A protected copy fails after its twin was delivered and arms the flow,
+       so a gap sent alone discards a good protected packet.
+     - high
+     - No change. A failed copy whose twin has passed arms no timer (7.5), and
+       the text of 8.1 now says so.
+     - repl and twins_same_cycle
+     - not a fault of the specification
+   * - R5-2
+     - A PROT quota above SEQ_WINDOW credits would let more than SEQ_WINDOW
+       numbers of a protected flow be out at once, so a move could skip a slow
+       copy.
+     - low
+     - No change. QUOTA rejects a PROT or OTHER quota above SEQ_WINDOW (9.1),
+       and a pair takes two credits.
+     - regs
+     - not a fault of the specification
+   * - R5-3
+     - A good cell dropped as lost also counts in RSQ_LATE, so a count keyed on
+       RSQ_LATE raises the known-loss count twice.
+     - medium
+     - 8.1 states that a late cell for the count is one that counts in RSQ_LATE
+       and not as lost, and that a cell never raises the count twice.
+     - checker assertion a_known_count; proof rsq_gap
+     - fixed
+   * - R5-4
+     - An expiry and a hold or a known failure of the same flow in one cycle:
+       the wait of the expiry can overwrite the restart and leave a held cell
+       with no timer.
+     - medium
+     - A restart takes precedence over an expiry in the same cycle (8.1).
+     - checker assertion a_restart; proof rsq_gap; a planted fault in the
+       Murphi model
+     - fixed
+   * - R5-5
+     - A restart at every known failure postpones a timed gap without bound
+       while later cells of the flow keep failing.
+     - medium
+     - A known failure restarts the timer only while nothing is held. With
+       cells held the move of the expected number that empties them restarts it
+       (8.1).
+     - checker assertion a_restart
+     - fixed
+   * - R5-6
+     - The widths of the two counts are not stated, and a count that wraps
+       stops the timer of a flow with held cells.
+     - medium
+     - Both counts are 16 bits and saturate at 2^16 - 1 (8.1).
+     - checker assertion a_known_count
+     - fixed
+   * - R5-7
+     - An egress flush that leaves the known-loss count can discard the first
+       good packet after it.
+     - medium
+     - The flush clears the known-loss counts with the other sequence state
+       (8.4).
+     - flush_gap
+     - fixed
+   * - R5-8
+     - A cell removed from a quarantined plane reaches no egress, so its flow
+       neither arms nor sends a gap alone.
+     - medium
+     - No change. A plane out of service drains through its outlet checks
+       (7.4), so every cell in flight on it reaches its egress as a good or a
+       failed cell.
+     - plane, m_failover
+     - not a fault of the specification
+   * - R5-9
+     - A count that falls at a forced move and again at its steps takes a
+       skipped number off twice.
+     - low
+     - 8.1 states that the count falls once for each number, at the step or
+       move that skips it.
+     - checker assertion a_known_count
+     - fixed
+   * - R5-10
+     - A loss of unknown identity leaks its credit, and a timed gap that skips
+       its number takes one off the known-loss count, which can leave a later
+       known loss of the flow without its gap sent alone.
+     - low
+     - Stated in 8.1 as part of the known limit of a loss of unknown identity
+       (7.3). The open packet waits until a timed gap of the flow or an egress
+       flush.
+     - none
+     - open; known limit, listed in the README
+   * - R5-11
+     - The example of a second forcing cell holds 65 cells of one flow, more
+       than its credits allow.
+     - low
+     - Cell 164 of the example is lost too (8.1).
+     - none, a text change
+     - fixed
+   * - DR-48
+     - With GAP_AGE at 65,524 or above (16 ports) or 65,530 or above (8 ports),
+       the age of a running timer stays at or above GAP_AGE for fewer cycles
+       than the scan takes to visit all flows, and the scan can miss the expiry
+       on every turn of the slot count, so the held cells of the flow wait
+       until an egress flush.
+     - medium
+     - Not fixed. A saturating age, or an upper limit of GAP_AGE below 65,524.
+     - none
+     - open, listed in the README
+   * - DR-49
+     - A window move skips the number of a slow good cell when a later cell of
+       the flow was lost and its credit returned, so a good packet is lost (8.1
+       states that such a cell is late).
+     - high
+     - Not fixed. A failed cell could keep its credit until its number is
+       released or skipped, so that no cell can land beyond the window.
+     - none
+     - open, listed in the README
+   * - DR-50
+     - A failure of unknown identity adds one to the lost count of every flow
+       of every egress, and only a timed gap of the flow takes it off, so after
+       one such failure the flows stay armed until their egress is flushed, and
+       a timed gap can skip a slow cell whenever the fabric delay difference
+       exceeds GAP_AGE. At AGING 10 or more on 16 ports the plane residence
+       bound exceeds the largest GAP_AGE.
+     - medium
+     - Not fixed. The known-loss count keeps the gap sent alone off such flows,
+       and a timed gap waits GAP_AGE from its lowest held cell.
+     - none
+     - open, listed in the README
+   * - DR-51
+     - A copy of known identity fails while its twin is in flight, so it arms
+       nothing, and the twin then fails with no identity, so the cell raises no
+       known-loss count although its flow was known.
+     - low
+     - Not fixed. Part of the known limit of a loss of unknown identity (7.3,
+       8.1).
+     - none
+     - open; known limit, listed in the README
 
 3 Status
 ========

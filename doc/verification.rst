@@ -1601,15 +1601,18 @@ a gap alone without a known loss, and the random cases, in which the test
 reference finds timed gaps less than the gap age after a restart of the
 rule. With the rule the whole unit test passes at 8 and 16 ports.
 
-The case saturated_give_back runs only with the plusarg ``known_issues``
-and fails, because the rule of section 8.1 gives the outcome that it
-checks against. Cell 0 of a flow fails and cell 1 is slow, and the window
-move to cell ``SEQ_WINDOW`` + 1 skips both numbers. The known-loss count
-stops at zero for the second number, so the late arrival of cell 1 raises
-it to one although no cell at or above the expected number was lost. A
-later packet that pauses in its middle is then discarded by a gap alone.
-It is left out of the default run, because a failing unit test would also
-kill every mutant of the rsq unit.
+The case saturated_give_back runs only with the plusarg ``known_issues`` and
+fails, because the rule of section 8.1 gives the outcome that it checks
+against. Cell 0 of a flow fails and cell 1 is slow, and the window move to
+cell ``SEQ_WINDOW`` + 1 skips both numbers. The known-loss count stops at
+zero for the second number, so the late arrival of cell 1 raises it to one
+although no cell at or above the expected number was lost. A later packet
+that pauses in its middle is then discarded by a gap alone. The input holds
+SEQ_WINDOW + 1 cells of one flow in the planes and the egress at once, one
+more than the credits of the flow allow (interface specification, section
+8.1), so the switch cannot produce it. The case is listed in the README
+known issues. It is left out of the default run, because a failing unit test
+would also kill every mutant of the rsq unit.
 
 The resequencer tests follow the forced window move of the interface
 specification (8.1). The model applies the move at the forcing arrival and

@@ -1131,7 +1131,8 @@ endtask
 // so a packet that pauses in its middle for longer than the gap age is
 // discarded by a gap alone. The rule of the interface specification
 // (section 8.1) gives this outcome, so the case runs only with the plusarg
-// known_issues and fails there.
+// known_issues and fails there. The input holds SEQ_WINDOW + 1 cells of the
+// flow at once, one more than its credits allow at the top level.
 task automatic case_saturated_give_back();
   int errors_start = errors;
   int flow = flow_of(15, 1);
