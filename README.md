@@ -203,8 +203,11 @@ the platform's setting until that run has shown its effect.
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
 | A record leaked by a copy lost with no identity is held up to two timer periods | at the reset AGING of 16 that is 66 ms on 16 ports and 4.1 ms on 8 (interface 7.5). A link that corrupts both CRC and sideband can leak all 16 records of one ingress before its plane is quarantined (design review R2-11, not fixed) |
-| A gap timer can discard or skip good cells | a flow armed by a failure of unknown identity, or keeping its lost count after a window move, discards its open packet when the packet's next cell comes more than GAP_AGE after the timer starts, for example at a shaped egress (design review R4-1). The timer runs from the arming, not from the arrival of the held cell, so a gap can skip a slow cell sent just before it and leave a later loss without a timer (R4-2). Both are open, with their proposed fixes in the design review |
-| The Murphi model of the resequencer pipeline predates the gap sent alone | `model/atq_rsq_pipe.m` still moves an expiry with nothing held straight to waiting, and `make model` was not run on this release |
+| A loss of unknown identity can leave an open packet waiting | such a cell names no flow and returns no credit (interface 7.3, 8.1), so no gap is sent alone for it. The open packet of its flow waits for a timed gap of that flow or an egress flush, a pair at the OTHER quota of 24 passes no 1,536-byte packet until a flush, and a timed gap that skips its number can leave a later known loss of the same flow without its gap sent alone (design review R5-10, DR-51) |
+| The gap timer can miss its expiry at the top of GAP_AGE | at GAP_AGE of 65,524 or above on 16 ports (65,530 on 8) the age stays above GAP_AGE for fewer cycles than the scan of the flows takes, and the scan can miss it on every turn of the slot count, so the held cells of the flow wait until an egress flush. GAP_AGE at or below 65,523 avoids it (design review DR-48, not fixed) |
+| A window move can skip a slow good cell | when a later cell of the flow was lost and its credit returned, a cell one window ahead can arrive before a slow earlier cell, and the move makes that cell late, so its packet is lost although none of its cells was (interface 8.1, design review DR-49, not fixed) |
+| Flows stay armed after a failure of unknown identity | it adds one to the lost count of every flow of every egress, which only a timed gap of each flow takes off, so a timed gap can skip a slow cell whenever the fabric delay difference exceeds GAP_AGE, which the plane residence bound allows at AGING 10 or more on 16 ports. The gap sent alone is not affected (design review DR-50, not fixed) |
+| The atq_rsq unit case `saturated_give_back` fails | it runs with `make unit NAME=rsq ARGS=+known_issues` and holds SEQ_WINDOW + 1 cells of one flow at once, one more than the credits of a flow allow, so the known-loss count, which stops at zero, rises again at a late cell and a gap sent alone discards a good packet. The switch cannot produce the input (verification plan, rsq unit cases) |
 | Open review findings on the egress | the lost count after a window move (R2-1), a move onto a held number (R2-2), a loss with no identity and the lost count (R2-3), a stale copy updating a reused record (R2-5), a third forcing cell onto a parked position (R2-6), a stale duplicate after a sequence wrap (R2-7) and the count of stale copies (R2-8) are open, each with its proposed fix in the design review |
 | A good cell can be dropped ahead of the window | a forcing cell of another flow while the park store is taken, or a cell whose window position is taken twice, which needs more than SEQ_WINDOW lost cells in its flow. Both count in RSQ_LATE (interface 8.1) |
 | Admission thresholds are not checked against each other | a setting can let one stalled egress take the class space of the others (design review R1-4) |
