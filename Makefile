@@ -188,7 +188,7 @@ TOP_TESTS      ?= smoke regs counters drops drop_order reset reset_first_apb crc
                   voq_burst \
                   forced_stream prot_twin_rate forced_dr26 forced_dr29 late_cell \
                   forced_dr30 stale_pair aging_worst half_sent \
-                  last_lost aging_lower flush_gap
+                  last_lost aging_lower flush_gap loss_rounds
 TOP_SEEDS      ?= 1
 MEASURE_PORTS  ?= 16
 MEASURE_TESTS  ?= m_load85 m_hotspot m_hotspot_weights m_latency m_single m_failover seq_wrap

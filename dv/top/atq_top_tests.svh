@@ -1156,6 +1156,7 @@ task automatic run_test(string name);
     "m_hotspot":           test_m_hotspot();
     "m_hotspot_weights":   test_m_hotspot_weights();
     "m_latency":           test_m_latency();
+    "loss_rounds":         test_loss_rounds();
     "m_single":            test_m_single();
     "repl":                test_repl();
     "twins_same_cycle":    test_twins_same_cycle();

@@ -462,6 +462,7 @@ module tb_top;
   `include "atq_repl_tests.svh"
   `include "atq_share_tests.svh"
   `include "atq_rsq_tests.svh"
+  `include "atq_loss_tests.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
