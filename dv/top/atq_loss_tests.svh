@@ -431,9 +431,10 @@ task automatic test_loss_rounds();
     loss_check_round(rounds, good, lost, lost_last, pause_peak, pauses_over);
     loss_check_alone(a, alone_checked, alone_errors);
     $display(
-        "loss_rounds: round %0d, %0d cells on plane %0d after packet %0d, class %0d leads at %0d%%, %0d cycles, moves %0d, timed gaps %0d, gaps alone %0d, lost count %0d, lost last cells %0d",
+        "loss_rounds: round %0d, %0d cells on plane %0d after packet %0d, class %0d leads at %0d%%, %0d cycles, moves %0d, timed gaps %0d, gaps alone %0d (model %0d), lost count %0d, known-loss count %0d, lost last cells %0d",
         rounds, cells, plane, inject_after, lead, lead_pct, cycle - start, ref_rsq_forced(e),
-        ref_rsq_gaps(e), loss_alone_cycle.size(), ref_rsq_lost_open(e), lost_last);
+        ref_rsq_gaps(e), loss_alone_cycle.size(), ref_rsq_alone(e), ref_rsq_lost_open(e),
+        ref_rsq_known(e), lost_last);
     rounds++;
     reached = loss_reached(e, lost_last);
   end
@@ -455,6 +456,14 @@ task automatic test_loss_rounds();
   read_count(e, `ATQ_EV_RSQ_FAILED, failed);
   read_count(e, `ATQ_EV_OUT_ERR_P0, errors0);
   read_count(e, `ATQ_EV_OUT_ERR_P1, errors1);
+  if (alone_flow != ref_rsq_alone(e))
+    fail($sformatf(
+         "loss_rounds: %0d gaps sent alone into reassembly, the model gives %0d",
+         alone_flow,
+         ref_rsq_alone(
+             e
+         )
+         ));
   if (gaps != loss_gap_releases())
     fail($sformatf(
          "loss_rounds: RSQ_GAP %0d, but %0d releases follow a skipped number",
@@ -480,9 +489,9 @@ task automatic test_loss_rounds();
       "loss_rounds: %0d rounds (%0d without a new injection), %0d cells corrupted (%0d on plane 0), %0d of them last cells, %0d packets hit, %0d good packets",
       rounds, skipped, loss_marked[0] + loss_marked[1], loss_marked[0], lost_last, lost, good);
   $display(
-      "loss_rounds: window moves %0d, timed gaps %0d, gaps sent alone %0d, RSQ_GAP %0d, RASM_DISC %0d (model %0d), lost count left %0d, held peak %0d cells",
-      ref_rsq_forced(e), ref_rsq_gaps(e), alone_flow, gaps, discarded, ref_rsq_discarded(e),
-      ref_rsq_lost_open(e), held_peak);
+      "loss_rounds: window moves %0d, timed gaps %0d, gaps sent alone %0d (model %0d), RSQ_GAP %0d (model %0d), RASM_DISC %0d (model %0d), lost count left %0d, known-loss count left %0d, held peak %0d cells",
+      ref_rsq_forced(e), ref_rsq_gaps(e), alone_flow, ref_rsq_alone(e), gaps, ref_rsq_gap_releases(
+      e), discarded, ref_rsq_discarded(e), ref_rsq_lost_open(e), ref_rsq_known(e), held_peak);
   $display(
       "loss_rounds: longest outlet pause inside a good packet %0d cycles, %0d good packets paused longer than GAP_AGE (%0d cycles)",
       pause_peak, pauses_over, `ATQ_SLOT_CYCLES * LOSS_GAP_AGE);
