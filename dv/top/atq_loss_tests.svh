@@ -187,9 +187,10 @@ function automatic int loss_expected_at(int cls, longint when);
   return 0;
 endfunction
 
-// Window moves, timed gaps and lost last cells have all been seen
+// Window moves, timed gaps, lost last cells and gaps sent alone have all
+// been seen
 function automatic bit loss_reached(int e, int lost_last);
-  return ref_rsq_forced(e) > 0 && ref_rsq_gaps(e) > 0 && lost_last > 0;
+  return ref_rsq_forced(e) > 0 && ref_rsq_gaps(e) > 0 && lost_last > 0 && ref_rsq_alone(e) > 0;
 endfunction
 
 // Stop the scheduler, let every granted cell of a cross its plane, and
@@ -346,6 +347,9 @@ task automatic test_loss_rounds();
   longint failed;
   longint errors0;
   longint errors1;
+  longint moves;
+  longint timed;
+  longint alone_model;
 
   reg_write(`ATQ_REG_PMON_THRESH, 32'd255);
   reg_write(`ATQ_REG_GAP_AGE, 32'(LOSS_GAP_AGE));
@@ -367,10 +371,10 @@ task automatic test_loss_rounds();
     loss_follow(a, e);
   join_none
 
-  // Rounds until the window has moved, a timed gap has been declared and a
-  // last cell has been lost, within the round limits. A gap sent alone
-  // that broke the rule leaves the rounds running, so that the packet it
-  // may have discarded is seen.
+  // Rounds until the window has moved, a timed gap has been declared, a
+  // last cell has been lost and a gap has been sent alone, within the round
+  // limits. A gap sent alone that broke the rule leaves the rounds running,
+  // so that the packet it may have discarded is seen.
   while ((rounds < LOSS_ROUNDS_MIN || (rounds < LOSS_ROUNDS_MAX && !reached)) &&
          total_errors() == alone_errors) begin
     int     cells = $urandom_range(4, 1);
@@ -396,7 +400,9 @@ task automatic test_loss_rounds();
     end
 
     // Every fourth round opens with a two-cell packet whose cells share a
-    // send slot, so that plane 1 carries its last cell
+    // send slot, so that plane 1 carries its last cell. No other packet of
+    // the round has its class, so its flow holds nothing when its timer
+    // expires, and the gap sent alone discards the open first cell.
     if (last_round) begin
       plane        = 1;
       inject_after = 0;
@@ -409,6 +415,7 @@ task automatic test_loss_rounds();
       int len = 1536;
       int draw = $urandom_range(99);
       if (k > 0 && $urandom_range(99) >= lead_pct) cls = $urandom_range(3, 1);
+      if (k > 0 && last_round && cls == lead) cls = 1 + lead % 3;
       if (open_round) draw = 0;
       if (k == 0 && last_round) len = $urandom_range(128, 65);
       else if (draw >= 85) len = $urandom_range(192, 1);
@@ -485,26 +492,27 @@ task automatic test_loss_rounds();
   ref_counter_allow(e, `ATQ_EV_RASM_DISC, ref_rsq_discarded(e), ref_rsq_discarded(e));
   check_counters();
 
+  moves       = ref_rsq_forced(e);
+  timed       = ref_rsq_gaps(e);
+  alone_model = ref_rsq_alone(e);
   $display(
       "loss_rounds: %0d rounds (%0d without a new injection), %0d cells corrupted (%0d on plane 0), %0d of them last cells, %0d packets hit, %0d good packets",
       rounds, skipped, loss_marked[0] + loss_marked[1], loss_marked[0], lost_last, lost, good);
   $display(
-      "loss_rounds: window moves %0d, timed gaps %0d, gaps sent alone %0d (model %0d), RSQ_GAP %0d (model %0d), RASM_DISC %0d (model %0d), lost count left %0d, known-loss count left %0d, held peak %0d cells",
-      ref_rsq_forced(e), ref_rsq_gaps(e), alone_flow, ref_rsq_alone(e), gaps, ref_rsq_gap_releases(
-      e), discarded, ref_rsq_discarded(e), ref_rsq_lost_open(e), ref_rsq_known(e), held_peak);
+      "loss_rounds: window moves %0d, timed gaps %0d, gaps sent alone %0d (model %0d), RSQ_GAP %0d (model %0d), RASM_DISC %0d (model %0d)",
+      moves, timed, alone_flow, alone_model, gaps, ref_rsq_gap_releases(e), discarded,
+      ref_rsq_discarded(e));
   $display(
-      "loss_rounds: longest outlet pause inside a good packet %0d cycles, %0d good packets paused longer than GAP_AGE (%0d cycles)",
-      pause_peak, pauses_over, `ATQ_SLOT_CYCLES * LOSS_GAP_AGE);
+      "loss_rounds: lost count left %0d, known-loss count left %0d, held peak %0d cells, longest outlet pause inside a good packet %0d cycles, %0d good packets paused longer than GAP_AGE (%0d cycles)",
+      ref_rsq_lost_open(e), ref_rsq_known(e), held_peak, pause_peak, pauses_over,
+      `ATQ_SLOT_CYCLES * LOSS_GAP_AGE);
   if (!loss_reached(e, lost_last))
     fail($sformatf(
-         "loss_rounds: %0d moves, %0d timed gaps and %0d lost last cells in %0d rounds, the stimulus needs each",
-         ref_rsq_forced(
-             e
-         ),
-         ref_rsq_gaps(
-             e
-         ),
+         "loss_rounds: %0d moves, %0d timed gaps, %0d lost last cells and %0d gaps sent alone in %0d rounds, the stimulus needs each",
+         moves,
+         timed,
          lost_last,
+         alone_model,
          rounds
          ));
 
