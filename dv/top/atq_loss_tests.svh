@@ -63,11 +63,19 @@ longint    loss_alone_cycle[$];
 int        loss_alone_src  [$];
 int        loss_alone_cls  [$];
 
+// Packets that left egress e, by the identifier in their first four bytes
+bit        loss_out_id     [int];
+bit        loss_out_busy;
+
 function automatic int loss_key(int cls, int seq_number);
   return cls * 65536 + seq_number;
 endfunction
 
 always @(posedge clk) begin
+  if (loss_probe_on && m_axis_tvalid[LOSS_DEST] === 1'b1 && m_axis_tready[LOSS_DEST] === 1'b1) begin
+    if (!loss_out_busy) loss_out_id[int'(m_axis_tdata[LOSS_DEST*BEATS+:32])] = 1'b1;
+    loss_out_busy = m_axis_tlast[LOSS_DEST] !== 1'b1;
+  end
   if (loss_probe_on && u_dut.g_egress[LOSS_DEST].gap_valid === 1'b1 &&
       u_dut.g_egress[LOSS_DEST].rel_valid !== 1'b1) begin
     loss_alone_cycle.push_back(cycle);
@@ -261,7 +269,7 @@ task automatic loss_check_round(int round, ref int good, ref int lost, ref int l
       $display("loss_rounds: round %0d packet %0d of class %0d waited %0d cycles after cell %0d",
                round, entry.id, entry.cls, pause, after);
     end
-    if (!in_flight.exists(entry.id)) continue;
+    if (entry.len >= 4 ? loss_out_id.exists(entry.id) : !in_flight.exists(entry.id)) continue;
     missing++;
     if (missing > 3) continue;
     opened = loss_good_at.exists(loss_key(entry.cls, entry.first)) ?
