@@ -463,6 +463,7 @@ module tb_top;
   `include "atq_share_tests.svh"
   `include "atq_rsq_tests.svh"
   `include "atq_gap_tests.svh"
+  `include "atq_loss_tests.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
