@@ -127,8 +127,8 @@ figures and the area account are in section 10 of the verification plan.
 | atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | 5.23 | plane 0 valid of link 12 through the CRC check to its check flag | unchanged since measured | earlier SDC |
 | atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | before the registered walk discards | earlier SDC |
 | atq_rasm, 8 ports | 37,865 | not reported | 2 | not reported | 1.09 alone; 1.12 in place in the whole 8-port build (was -1.25) | discard context register to the first-cell register of a walk entry | unchanged since measured | earlier SDC |
-| atq_rsq, 16 ports | 169,124 | 11,550 | 18 | 5,941,871 | 0.79 (was -7.30) | cell RAM macro output through the SECDED decoder to the read cell register | before the gap sent alone | earlier SDC |
-| atq_rsq, 8 ports | 108,107 | 7,621 | 16 | 5,093,971 | 0.97 (was -5.93 in the 8-port build) | as at 16 ports | before the gap sent alone | earlier SDC |
+| atq_rsq, 16 ports | 218,914 | 12,682 | 18 | 6,403,165 | 0.31 | release step register through the forced-release search to the forced mask register | this release | shipped SDC |
+| atq_rsq, 8 ports | 135,282 | 8,208 | 16 | 5,442,979 | 0.40 | `free_valid` input, at its stated 8.9 ns, to the free ring write pointer | this release | shipped SDC |
 | atq_rsv, 8 ports | 112,795 | 7,800 | 0 | 1,472,336 | 2.21 (was 1.54) | credit return source through the return select and the raise test to the applied quota register | before the delayed replica count | earlier SDC |
 | atq_rsv, 16 ports | 446,471 (was 475,165) | 29,130 | 0 | 5,894,761 | 0.01 (was -1.38) | `voq_pending` input through the pick to a pair-send count register | unchanged since measured | earlier SDC |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | unchanged since measured | earlier SDC |
@@ -143,7 +143,7 @@ each unit boundary into 2.0 ns for the sender, 0.5 ns of wire and the rest
 for the receiver, and states a later time for each interface whose sender
 output comes from a RAM macro or an input of the same cycle (design review
 DR-42). Every unit was timed against it with the estimate of `make synth`
-(`syn/timing.tcl` against the shipped SDC), at 4 ports and, for the three
+(`syn/timing.tcl` against the shipped SDC), at 4 ports and, for the four
 units shown, at 16 ports.
 
 | Run | Worst slack, shipped SDC (ns) | Worst path | RTL |
@@ -152,7 +152,8 @@ units shown, at 16 ports.
 | atq_flush, 16 ports | +1.17 | `egr_flush_idle` input to the `flush_restore_early` output | this release |
 | atq_rasm, 16 ports | -0.02 | `flush_active` input to a walk entry register (the `free_addr` output, at its stated 8.4 ns, has +0.08) | this release |
 | atq_rasm, 4 ports | +0.08 | link RAM macro output to the `free_addr` output | this release |
-| atq_rsq, 4 ports | +0.01 | `free_valid` input, at its stated 8.9 ns, to the free ring count | this release |
+| atq_rsq, 16 ports | +0.31 | release step register through the forced-release search to the forced mask register | this release |
+| atq_rsq, 4 ports | -0.04 | `free_valid` input, at its stated 8.9 ns, to the free ring count (register to register +1.01) | this release |
 | atq_rsv, 4 ports | +0.03 | quota used register to the `quota_full` output, which the top level leaves open | this release |
 | atq_ing, 4 ports | +0.29 | VOQ flush count register to the event output | this release |
 | atq_dc, 4 ports | +0.37 | `tw_query_failed` input, at its stated 10.0 ns, to a twin busy register | this release |
@@ -195,8 +196,8 @@ the platform's setting until that run has shown its effect.
 | Protected latency misses its target | up to 1,755 cycles at the 99.9th percentile against 320 over seeds 1 to 8 (1,458 with exponential gaps, `make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
-| The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon, atq_rsq and atq_csr meet the port split at 4 ports only (`make synth`). atq_rsv at 16 ports gave +0.01 ns under the earlier SDC from its `voq_pending` input at 2.5 ns, and the shipped SDC states `voq_pending` at 4.5 ns, because the OUT_FLUSH mask passes through atq_ing in the same cycle. It is therefore expected to miss by about 2 ns until that path is registered |
-| The free list return has no margin | atq_rasm drives `free_addr` from its link RAM macro, and atq_rsq pushes it into its free ring in the same cycle. The stated time of 8.4 ns leaves +0.08 ns at atq_rasm (16 ports) and +0.01 ns at atq_rsq (4 ports) in the estimate, before layout |
+| The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon and atq_csr meet the port split at 4 ports only (`make synth`). atq_rsv at 16 ports gave +0.01 ns under the earlier SDC from its `voq_pending` input at 2.5 ns, and the shipped SDC states `voq_pending` at 4.5 ns, because the OUT_FLUSH mask passes through atq_ing in the same cycle. It is therefore expected to miss by about 2 ns until that path is registered |
+| The free list return has no margin | atq_rasm drives `free_addr` from its link RAM macro, and atq_rsq pushes it into its free ring in the same cycle. The stated time of 8.4 ns leaves +0.08 ns at atq_rasm (16 ports) in the estimate, before layout. At atq_rsq the `free_valid` input, at its stated 8.9 ns, misses by 0.04 ns at 4 ports and leaves +0.40 ns at 8 ports and +0.43 ns at 16 ports |
 | atq_rasm at 16 ports misses by 0.02 ns | the estimate of `make synth` under the shipped SDC, from the `flush_active` input to a walk entry register |
 | The whole 16-port switch misses timing | `make synth SYNTH_RUNS=atq_top_16 SYNTH_NETLIST=atq_top_16` wrote the netlist (9,561,851 cells, 1,074,353 flops, 514 SRAM macros) in 3,715 s at 3.1 GB, and `make synth-units SYNTH_UNIT_RUN=atq_top_16` (the plane timed from its element models, atq_twin with a 7,200 s limit) timed it with all 41 unit models in place: -2.73 ns from an atq_csr register to the `s_apb_pslverr` output of the switch, then -2.10 ns from atq_dc `tw_take_valid` into atq_twin, -1.56 ns from the plane sideband counts into atq_csr (registered in the plane since) and -1.39 ns from `s_apb_psel` to `s_apb_pready`. Worst hold +0.05 ns. The run was on the RTL before the gap sent alone, the registered sideband counts and the reset copies, and under the SDC before its table of late interfaces, which does not change the assembled paths. The whole 8-port build was not timed on this release |
 | Layouts | atq_egs and atq_flush at 16 ports pass under the shipped SDC. atq_rasm at 4 ports passed on its third attempt under the earlier SDC and has not been laid out under the shipped one. atq_rsv, atq_pmon and atq_csr at 4 ports did not finish detailed routing, all under the earlier SDC. atq_ing, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out, and atq_ing keeps 146,027 cells at 4 ports |
