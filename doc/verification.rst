@@ -570,83 +570,60 @@ The 99.9th percentile rests on the few slowest packets, so it moves with the
 seed and with the law of the idle gaps between packets, which the
 requirement leaves open. By default each gap is drawn uniformly from zero to
 twice its mean. ``MEASURE_ARGS=+exponential_gaps`` draws it from the
-exponential law of the same mean instead, which gives Poisson arrivals. The
-following table gives the 16-port runs of seeds 1 to 8 under both laws, made
-with ``make measure MEASURE_TESTS=m_latency MEASURE_SEEDS="1 2 3 4 5 6 7 8"
-JOBS=2``, and with ``MEASURE_ARGS=+exponential_gaps`` added.
+exponential law of the same mean instead, which gives Poisson arrivals, and
+``+cycles`` sets the length of the traffic, of which the middle three fifths
+are sampled. The default window of 12,000 cycles holds about 950 protected
+packets, and the cells of one packet leave with nearly the same latency, so
+its 99.9th percentile is the latency of the slowest one or two packets. A
+window of 600,000 cycles rests the percentile on about 48 packets. The
+following table gives the 16-port runs, each made with ``make measure
+MEASURE_TESTS=m_latency`` and the seeds and arguments shown.
 
 .. list-table:: Protected-cell latency of m_latency, 16 ports (cycles)
    :header-rows: 1
 
-   * - Seed
-     - Uniform gaps, 99.9th percentile
-     - Uniform gaps, median
-     - Uniform gaps, cells
-     - Exponential gaps, 99.9th percentile
-     - Exponential gaps, median
-     - Exponential gaps, cells
-   * - 1
-     - 1,143
-     - 303
-     - 7,704
-     - 1,146
-     - 296
-     - 7,712
-   * - 2
-     - 1,180
-     - 290
-     - 7,712
-     - 1,458
-     - 296
-     - 7,800
-   * - 3
-     - 1,120
-     - 303
-     - 7,808
-     - 1,255
-     - 293
-     - 7,808
-   * - 4
-     - 1,755
-     - 308
-     - 7,984
-     - 921
-     - 301
-     - 8,016
-   * - 5
-     - 1,173
-     - 306
-     - 7,808
-     - 1,293
-     - 301
-     - 7,696
-   * - 6
-     - 1,212
-     - 294
-     - 8,056
-     - 1,012
-     - 322
-     - 8,136
-   * - 7
-     - 1,541
-     - 329
-     - 7,760
-     - 1,137
-     - 309
-     - 7,808
-   * - 8
-     - 1,589
-     - 317
-     - 7,944
-     - 1,240
-     - 301
-     - 7,928
+   * - Gaps
+     - Window (cycles)
+     - Seeds
+     - 99.9th percentile
+     - Median of the 99.9th percentiles
+     - Medians
+     - Cells per run
+   * - uniform
+     - 12,000
+     - 1 to 48
+     - 908 to 1,898
+     - 1,230
+     - 281 to 335
+     - 7,224 to 8,224
+   * - exponential
+     - 12,000
+     - 1 to 48
+     - 818 to 2,556
+     - 1,147
+     - 284 to 335
+     - 7,344 to 8,136
+   * - exponential (``+cycles=200000``)
+     - 120,000
+     - 101 to 103
+     - 1,211, 1,348 and 1,419
+     - 1,348
+     - 303 to 313
+     - 76,656 to 76,984
+   * - exponential (``+cycles=1000000 +max_cycles=1300000``)
+     - 600,000
+     - 201 to 204
+     - 1,320, 1,327, 1,272 and 1,369
+     - 1,324
+     - 304 and 305
+     - 382,104 to 385,880
 
-The figure that holds for this release is the largest of these runs: 1,755
-cycles at the 99.9th percentile with uniform gaps (seed 4) and 1,458 cycles
-with exponential gaps (seed 2), over seeds 1 to 8. Both miss the target of
-320 cycles. Seed 1 alone, which ``make measure`` runs by default, gives
-1,143 cycles.
+Over 48 seeds of the default window, three exponential and four uniform
+runs lie above the largest value of seeds 1 to 8 (1,755), so a range over a
+few seeds of that window is no bound. The figure of this release is that of
+the 600,000-cycle window, 1,272 to 1,369 cycles, which misses the target of
+320 cycles. All runs were made on the RTL before the known-loss count of
+interface 8.1, which acts only after a lost cell, and these runs lose none.
 
 ``m_single`` offers one class 1 flow of back-to-back 1,536-byte packets,
 from ingress 0 to egress 1 unless ``+single_ingress``, ``+single_egress`` or

@@ -101,7 +101,7 @@ unit testbench.
 | Target | Requirement | Measured | Make target | RTL |
 |---|---|---|---|---|
 | Delivered fraction, uniform, 512-byte packets, 85 % load, 20 % protected | at least 99.5 %, no fabric drop | 100 % (8,410 of 8,410 packets), no fabric drop: met | `make measure` (`m_load85`) | this release |
-| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | at most 1,755 cycles over seeds 1 to 8 with uniform idle gaps (1,120 to 1,755, medians 290 to 329, 7,704 to 8,056 cells) and at most 1,458 with exponential gaps (921 to 1,458, medians 293 to 322): missed | `make measure MEASURE_TESTS=m_latency MEASURE_SEEDS="1 2 3 4 5 6 7 8"`, and with `MEASURE_ARGS=+exponential_gaps` | before the gap sent alone, which acts only after a lost cell |
+| Protected-cell latency, 99.9th percentile, 80 % load | at most 320 cycles | 1,272 to 1,369 cycles (medians 304 and 305) over a 600,000-cycle window, with exponential idle gaps, on seeds 201 to 204; the 12,000-cycle window of the default run rests on one or two packets and gives 818 to 2,556 on seeds 1 to 48 (908 to 1,898 with uniform gaps): missed | `make measure MEASURE_TESTS=m_latency MEASURE_SEEDS="201 202 203 204" MEASURE_ARGS="+exponential_gaps +cycles=1000000 +max_cycles=1300000"` | before the known-loss count, which acts only after a lost cell |
 | Hot spot, 60 % load, half to one egress, equal weights | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 0.61 % from its weight: met. All 28,459 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot`) | this release |
 | Hot spot with unequal weights (IN_WEIGHT 1, 2, 3, 4 repeated, OTHER quotas from the rule of interface 6.4) | at least 99 % to cold egresses, share within 5 % of weight | cold egresses 100 %: met. Worst share 1.11 % from its weight: met. All 28,174 undelivered packets are VOQ-threshold drops for the hot egress, and the counter check passes | `make measure` (`m_hotspot_weights`) | this release |
 | Shares of four senders with IN_WEIGHT 1 to 4 at a hot egress, on the rule's quotas | share within 5 % of weight | worst 4.44 % at 16 ports and 0.37 % at 8 ports: met | `make test-top` (`share_weights`) | this release |
@@ -193,7 +193,7 @@ the platform's setting until that run has shown its effect.
 
 | Item | Reason |
 |---|---|
-| Protected latency misses its target | up to 1,755 cycles at the 99.9th percentile against 320 over seeds 1 to 8 (1,458 with exponential gaps, `make measure`, `m_latency`). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
+| Protected latency misses its target | the 99.9th percentile is several times the 320 cycles of the target (measured results above). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
 | The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon and atq_csr meet the port split at 4 ports only (`make synth`). atq_rsv at 16 ports gave +0.01 ns under the earlier SDC from its `voq_pending` input at 2.5 ns, and the shipped SDC states `voq_pending` at 4.5 ns, because the OUT_FLUSH mask passes through atq_ing in the same cycle. It is therefore expected to miss by about 2 ns until that path is registered |
