@@ -209,6 +209,7 @@ the platform's setting until that run has shown its effect.
 | A window move can skip a slow good cell | when a later cell of the flow was lost and its credit returned, a cell one window ahead can arrive before a slow earlier cell, and the move makes that cell late, so its packet is lost although none of its cells was (interface 8.1, design review DR-49, not fixed) |
 | Flows stay armed after a failure of unknown identity | it adds one to the lost count of every flow of every egress, which only a timed gap of each flow takes off, so a timed gap can skip a slow cell whenever the fabric delay difference exceeds GAP_AGE, which the plane residence bound allows at AGING 10 or more on 16 ports. The gap sent alone is not affected (design review DR-50, not fixed) |
 | The atq_rsq unit case `saturated_give_back` fails | it runs with `make unit NAME=rsq ARGS=+known_issues` and holds SEQ_WINDOW + 1 cells of one flow at once, one more than the credits of a flow allow, so the known-loss count, which stops at zero, rises again at a late cell and a gap sent alone discards a good packet. The switch cannot produce the input (verification plan, rsq unit cases) |
+| `loss_rounds` fails on seed 5 of the 16-port build | the reference model and the RTL disagree, and the RTL is within the rule: a cell that could move the window arrives inside the window of a timed gap (GAP_AGE to GAP_AGE plus 8N cycles), the RTL declares the gap first, and its restarted timer declares the next gap before the earliest time the model allows, because the model restarts the timer at the arrival. The model must widen the restart to the earliest gap time. Seeds 1 to 4 at 16 ports and 1 to 5 at 8 ports pass, and `make ci` runs seed 1 (`build/top16/sim +test=loss_rounds +seed=5`) |
 | Open review findings on the egress | the lost count after a window move (R2-1), a move onto a held number (R2-2), a loss with no identity and the lost count (R2-3), a stale copy updating a reused record (R2-5), a third forcing cell onto a parked position (R2-6), a stale duplicate after a sequence wrap (R2-7) and the count of stale copies (R2-8) are open, each with its proposed fix in the design review |
 | A good cell can be dropped ahead of the window | a forcing cell of another flow while the park store is taken, or a cell whose window position is taken twice, which needs more than SEQ_WINDOW lost cells in its flow. Both count in RSQ_LATE (interface 8.1) |
 | Admission thresholds are not checked against each other | a setting can let one stalled egress take the class space of the others (design review R1-4) |
