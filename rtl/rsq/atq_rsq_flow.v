@@ -112,6 +112,8 @@ module atq_rsq_flow #(
   reg     [           1:0] timer_next        [0:FLOWS-1];
   reg     [     SEQ_W-1:0] start_reg         [0:FLOWS-1];
   reg     [     SEQ_W-1:0] start_next        [0:FLOWS-1];
+  reg     [     FLOWS-1:0] start_turn_reg;
+  reg     [     FLOWS-1:0] start_turn_next;
   reg     [     FLOWS-1:0] ready_reg;
   reg     [     FLOWS-1:0] ready_next;
   reg     [     FLOWS-1:0] gap_next_reg;
@@ -614,11 +616,36 @@ module atq_rsq_flow #(
   end
 
   // ==========================================================================
+  // Slot count turn
+  // ==========================================================================
+  // Timer starts and ages carry one bit above the slot count, which toggles
+  // when the count wraps. A running timer then stays at or above any GAP_AGE
+  // for more than a turn of the count, far longer than the scan takes to
+  // reach it. The bit is formed from the count itself, so that it is exact
+  // in the cycle of the wrap too.
+  reg  slot_top_reg;
+  reg  slot_turn_reg;
+
+  wire slot_wrap = slot_top_reg && !slot_count[`ATQ_SLOT_W-1];
+  wire slot_turn = slot_turn_reg ^ slot_wrap;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_top_reg  <= 1'b0;
+      slot_turn_reg <= 1'b0;
+    end else begin
+      slot_top_reg  <= slot_count[`ATQ_SLOT_W-1];
+      slot_turn_reg <= slot_turn;
+    end
+  end
+
+  // ==========================================================================
   // Timer scan
   // ==========================================================================
   // One flow is compared per cycle, so an expiry is seen at most FLOWS
   // cycles after the gap age is reached. The flow is kept one-hot.
   reg     [SEQ_W-1:0] scan_start;
+  reg                 scan_turn;
   reg                 scan_run;
   reg                 scan_held;
   reg                 scan_sent;
@@ -627,12 +654,14 @@ module atq_rsq_flow #(
 
   always @* begin
     scan_start = {SEQ_W{1'b0}};
+    scan_turn  = 1'b0;
     scan_run   = 1'b0;
     scan_held  = 1'b0;
     scan_sent  = 1'b0;
     scan_known = 1'b0;
     for (scan_index = 0; scan_index < FLOWS; scan_index = scan_index + 1) begin
       scan_start = scan_start | ({SEQ_W{scan_sel_reg[scan_index]}} & start_reg[scan_index]);
+      scan_turn  = scan_turn || (scan_sel_reg[scan_index] && start_turn_reg[scan_index]);
       scan_run   = scan_run || (scan_sel_reg[scan_index] && (timer_reg[scan_index] == T_RUN));
       scan_held  = scan_held || (scan_sel_reg[scan_index] && held_any[scan_index]);
       scan_sent  = scan_sent || (scan_sel_reg[scan_index] && sent_reg[scan_index]);
@@ -640,8 +669,8 @@ module atq_rsq_flow #(
     end
   end
 
-  wire    [ SEQ_W-1:0] scan_age = slot_count - scan_start;
-  wire                 scan_expired = scan_run && (scan_age >= cfg_gap_age);
+  wire    [   SEQ_W:0] scan_age = {slot_turn, slot_count} - {scan_turn, scan_start};
+  wire                 scan_expired = scan_run && (scan_age >= {1'b0, cfg_gap_age});
 
   // ==========================================================================
   // Flow state update
@@ -672,6 +701,7 @@ module atq_rsq_flow #(
       start_next[flow] = start_reg[flow];
     end
     ready_next        = ready_reg;
+    start_turn_next   = start_turn_reg;
     gap_next_next     = gap_next_reg;
     sent_next         = sent_reg;
     force_next        = force_reg;
@@ -775,11 +805,13 @@ module atq_rsq_flow #(
         // A cell held below every other held cell restarts the timer too,
         // so that a timed gap never skips a cell sent before it
         if (case_slide && (lost_reg[flow] != {LOST_W{1'b0}})) begin
-          timer_next[flow] = T_RUN;
-          start_next[flow] = slot_count;
+          timer_next[flow]      = T_RUN;
+          start_next[flow]      = slot_count;
+          start_turn_next[flow] = slot_turn;
         end else if (case_hold && !arr_on_time && arr_lowest_reg && timer_reg[flow] != T_IDLE) begin
-          timer_next[flow] = T_RUN;
-          start_next[flow] = slot_count;
+          timer_next[flow]      = T_RUN;
+          start_next[flow]      = slot_count;
+          start_turn_next[flow] = slot_turn;
         end
       end
     end
@@ -806,14 +838,16 @@ module atq_rsq_flow #(
         sent_next[flow]          = 1'b1;
         timer_next[flow]         = T_RUN;
         start_next[flow]         = slot_count;
+        start_turn_next[flow]    = slot_turn;
       end
       if (rel_settle && pick_sel[flow]) begin
         exp_next[flow]      = force_target_reg;
         gap_next_next[flow] = gap_next_reg[flow] || settle_skip;
         ready_next[flow]    = settle_ready;
         if (lost_reg[flow] != {LOST_W{1'b0}}) begin
-          timer_next[flow] = T_RUN;
-          start_next[flow] = slot_count;
+          timer_next[flow]      = T_RUN;
+          start_next[flow]      = slot_count;
+          start_turn_next[flow] = slot_turn;
         end
       end
       if (rel_idle_pend && pick_sel[flow]) begin
@@ -843,8 +877,9 @@ module atq_rsq_flow #(
     // Arming, after the release so that it overrides the wait of a pick
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
       if (arm_start[flow]) begin
-        timer_next[flow] = T_RUN;
-        start_next[flow] = slot_count;
+        timer_next[flow]      = T_RUN;
+        start_next[flow]      = slot_count;
+        start_turn_next[flow] = slot_turn;
       end
     end
 
@@ -858,15 +893,16 @@ module atq_rsq_flow #(
     // Restore at the end of an egress flush
     for (flow = 0; flow < FLOWS; flow = flow + 1) begin
       if (clear_copy[flow>>CLEAR_SHIFT]) begin
-        exp_next[flow]      = {SEQ_W{1'b0}};
-        held_next[flow]     = {SEQ_WINDOW{1'b0}};
-        lost_next[flow]     = {LOST_W{1'b0}};
-        known_next[flow]    = {LOST_W{1'b0}};
-        timer_next[flow]    = T_IDLE;
-        start_next[flow]    = {SEQ_W{1'b0}};
-        ready_next[flow]    = 1'b0;
-        gap_next_next[flow] = 1'b0;
-        sent_next[flow]     = 1'b0;
+        exp_next[flow]        = {SEQ_W{1'b0}};
+        held_next[flow]       = {SEQ_WINDOW{1'b0}};
+        lost_next[flow]       = {LOST_W{1'b0}};
+        known_next[flow]      = {LOST_W{1'b0}};
+        timer_next[flow]      = T_IDLE;
+        start_next[flow]      = {SEQ_W{1'b0}};
+        start_turn_next[flow] = 1'b0;
+        ready_next[flow]      = 1'b0;
+        gap_next_next[flow]   = 1'b0;
+        sent_next[flow]       = 1'b0;
       end
     end
     if (clear_copy[CLEAR_FORCE]) begin
@@ -889,6 +925,7 @@ module atq_rsq_flow #(
         timer_reg[reg_index] <= T_IDLE;
         start_reg[reg_index] <= {SEQ_W{1'b0}};
       end
+      start_turn_reg   <= {FLOWS{1'b0}};
       ready_reg        <= {FLOWS{1'b0}};
       gap_next_reg     <= {FLOWS{1'b0}};
       sent_reg         <= {FLOWS{1'b0}};
@@ -911,6 +948,7 @@ module atq_rsq_flow #(
         timer_reg[reg_index] <= timer_next[reg_index];
         start_reg[reg_index] <= start_next[reg_index];
       end
+      start_turn_reg <= start_turn_next;
       ready_reg <= ready_next;
       gap_next_reg <= gap_next_next;
       sent_reg <= sent_next;
