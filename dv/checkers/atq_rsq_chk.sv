@@ -603,29 +603,14 @@ module atq_rsq_chk #(
       a_lost_room :
       assert property (@(posedge clk) disable iff (rst) lost[flow] != '1);
 
-      // A timer expires only once the gap age has run, compared with the
-      // value of GAP_AGE in the cycle of the expiry, which can change while
-      // the timer runs. The previous values are kept in registers, because
-      // $past of these per-flow signals was sampled wrongly in simulation.
+      // The previous values are kept in registers, because $past of these
+      // per-flow signals was sampled wrongly in simulation
       logic [1:0] timer_prev;
-      logic       aged;
-      logic       aged_prev;
-
-      assign aged = `ATQ_SEQ_W'(slot_count) - timer_start[flow] >= `ATQ_SEQ_W'(cfg_gap_age);
 
       always_ff @(posedge clk) begin
-        if (rst) begin
-          timer_prev <= 2'd0;
-          aged_prev  <= 1'b0;
-        end else begin
-          timer_prev <= timer[flow];
-          aged_prev  <= aged;
-        end
+        if (rst) timer_prev <= 2'd0;
+        else timer_prev <= timer[flow];
       end
-
-      a_expiry_age :
-      assert property (@(posedge clk) disable iff (rst)
-          timer[flow] == T_PEND && timer_prev == T_RUN |-> aged_prev);
 
       // An expiry with nothing held leaves the timer pending exactly when
       // the flow has a known loss and has released a cell since its last
@@ -699,6 +684,56 @@ module atq_rsq_chk #(
           restart_due |-> timer[flow] == T_RUN && timer_start[flow] == restart_slot)
       else
         $error("timer %0d from slot %0d, due at %0d", timer[flow], timer_start[flow], restart_slot);
+
+      // Age of the timer in the 32-bit slot count, from the last event that
+      // starts or restarts it: those above, a release and, while the flow is
+      // armed, a window move or the end of a forced release. A restart at the
+      // same slot count one turn later is still a new start here.
+      logic        start_due;
+      int unsigned start_slot;
+      int unsigned age;
+      logic        aged;
+      logic        aged_prev;
+      int unsigned overdue;
+
+      assign start_due = (own_arm && (held[flow] == '0 || resting)) || (gap_arm_all && resting)
+                      || (hold_lowest && timer[flow] != T_IDLE) || (rel_go && rel_flow == flow)
+                      || (((case_slide && arr_flow == flow) || (rel_settle && rel_flow == flow))
+                          && lost[flow] != '0);
+      assign age = slot_now - start_slot;
+      assign aged = age >= 32'(cfg_gap_age);
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          start_slot <= 0;
+          aged_prev  <= 1'b0;
+          overdue    <= 0;
+        end else begin
+          if (start_due) start_slot <= slot_now;
+          aged_prev <= aged;
+          overdue   <= (timer[flow] == T_RUN && aged) ? overdue + 1 : 0;
+        end
+      end
+
+      // A timer expires only once the gap age has run, compared with the
+      // value of GAP_AGE in the cycle of the expiry, which can change while
+      // the timer runs
+      a_expiry_age :
+      assert property (@(posedge clk) disable iff (rst)
+          (timer[flow] == T_PEND || timer[flow] == T_WAIT) && timer_prev == T_RUN |-> aged_prev)
+      else
+        $error("expiry from slot %0d at slot %0d, GAP_AGE %0d", start_slot, slot_now, cfg_gap_age);
+
+      // A running timer whose age has reached GAP_AGE expires within FLOWS
+      // cycles, as the scan visits every flow once in that time, and leaves
+      // T_RUN in the next cycle. The count passes FLOWS + 1 once, so a timer
+      // that never leaves is reported once. GAP_AGE is taken as the unit sees
+      // it on cfg_gap_age in each cycle. A write below the age of a running
+      // timer starts the count from that cycle, and a write above it ends the
+      // count. A flush restore or a reset stops the timer and clears it.
+      a_expiry_due :
+      assert property (@(posedge clk) disable iff (rst) overdue != FLOWS + 1)
+      else $error("timer running at age %0d, GAP_AGE %0d", age, cfg_gap_age);
 
       // Outside a flush, a flow with its expected cell held, or with an
       // expired timer, is stepped within two rounds of the arbiter. The
