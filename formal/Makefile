@@ -11,12 +11,12 @@ OUT    ?= ../build/formal
 # atq_rsq_flow, both from dv/mutants.
 PROOFS := se_inner se_last plane_count plane_route rsv_tables \
           rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3 \
-          rsq_order rsq_place rsq_reach rsq_gap equiv_M42 equiv_M42_strength \
+          rsq_order rsq_place rsq_reach rsq_gap rsq_expiry equiv_M42 equiv_M42_strength \
           equiv_M28 equiv_M28_strength
 
 # Longest first, so that a parallel run ends with the short ones
 ORDER  := rsv_credits_e0 rsv_credits_e1 rsv_credits_e2 rsv_credits_e3 rsq_order rsq_place \
-          rsq_reach equiv_M42 equiv_M42_strength equiv_M28 equiv_M28_strength rsq_gap plane_count \
+          rsq_reach rsq_expiry equiv_M42 equiv_M42_strength equiv_M28 equiv_M28_strength rsq_gap plane_count \
           plane_route rsv_tables se_inner se_last
 
 VERDICTS := $(addprefix $(OUT)/,$(addsuffix .verdict,$(ORDER)))

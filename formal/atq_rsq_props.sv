@@ -33,7 +33,8 @@ module atq_rsq_props #(
     input wire                      issue,
     input wire [   `ATQ_PORT_W-1:0] watch_src,
     input wire [  `ATQ_CLASS_W-1:0] watch_class,
-    input wire [    `ATQ_SEQ_W-1:0] watch_seq
+    input wire [    `ATQ_SEQ_W-1:0] watch_seq,
+    input wire [   `ATQ_SLOT_W-1:0] slot_free
 );
 
   localparam BEAT_W = `ATQ_BEAT_W;
@@ -107,11 +108,14 @@ module atq_rsq_props #(
   // --------------------------------------------------------------------------
   // Resequencer under proof
   // --------------------------------------------------------------------------
-  wire               rel_valid;
-  wire [ ADDR_W-1:0] rel_addr;
-  wire [ PORT_W-1:0] rel_src;
-  wire [CLASS_W-1:0] rel_class;
-  wire               rsq_idle;
+  wire                   rel_valid;
+  wire [     ADDR_W-1:0] rel_addr;
+  wire [     PORT_W-1:0] rel_src;
+  wire [    CLASS_W-1:0] rel_class;
+  wire                   rsq_idle;
+
+  // Part 3 drives the slot count of the resequencer from a free input
+  wire [`ATQ_SLOT_W-1:0] slot_rsq = (PART == 3) ? slot_free : slot_count;
 
   atq_rsq #(
       .N_PORTS   (N_PORTS),
@@ -123,7 +127,7 @@ module atq_rsq_props #(
       .rst                (rst),
       .slot_phase         (slot_phase),
       .slot_start         (slot_start),
-      .slot_count         (slot_count),
+      .slot_count         (slot_rsq),
       .s_p0_valid         (link_valid[0]),
       .s_p0_data          (link_data0),
       .s_p0_sb            ({`ATQ_SB_CODE_W{1'b0}}),
@@ -334,43 +338,47 @@ module atq_rsq_props #(
     end
     assume (watch_src < N_PORTS);
 
-    // Headers name this egress and a real ingress. A corrupted header fails
-    // its verdict, and its sideband identity stays free.
-    if (slot_start && link_request[0]) begin
-      assume (link_data0[`ATQ_HDR_SRC] < N_PORTS && link_data0[`ATQ_HDR_DEST] == 0);
-      assume (issued_recently(link_data0));
-    end
-    if (slot_start && link_request[1]) begin
-      assume (link_data1[`ATQ_HDR_SRC] < N_PORTS && link_data1[`ATQ_HDR_DEST] == 0);
-      assume (issued_recently(link_data1));
-    end
+    // Part 3 leaves the inputs of the flow tables free and needs none of
+    // the rules below
+    if (PART != 3) begin
+      // Headers name this egress and a real ingress. A corrupted header fails
+      // its verdict, and its sideband identity stays free.
+      if (slot_start && link_request[0]) begin
+        assume (link_data0[`ATQ_HDR_SRC] < N_PORTS && link_data0[`ATQ_HDR_DEST] == 0);
+        assume (issued_recently(link_data0));
+      end
+      if (slot_start && link_request[1]) begin
+        assume (link_data1[`ATQ_HDR_SRC] < N_PORTS && link_data1[`ATQ_HDR_DEST] == 0);
+        assume (issued_recently(link_data1));
+      end
 
-    // Elimination by the twin records
-    if (answer_watched[0]) begin
-      assume (answer_stale[0] ? !answer_elim[0] : (answer_elim[0] == passed_reg));
+      // Elimination by the twin records
+      if (answer_watched[0]) begin
+        assume (answer_stale[0] ? !answer_elim[0] : (answer_elim[0] == passed_reg));
+      end
+      if (answer_watched[1]) begin
+        assume (answer_stale[1] ? !answer_elim[1]
+                                : (answer_elim[1] == (passed_reg || answer_watched[0])));
+      end
+
+      // Room in the egress RAM
+      if (verdict != 2'b00) assume (places_taken <= CELL_DEPTH);
+
+      // Frees of released places only
+      if (free_valid) assume (free_addr < CELL_DEPTH && released_reg[free_addr[RAM_AW-1:0]]);
+
+      // Flush sequence of the flush control
+      if (flush_restore) assume (flush_active && rsq_idle);
+      if (flush_restore_reg) assume (!flush_active);
+      if (flush_active_reg && !flush_restore_reg) assume (flush_active);
     end
-    if (answer_watched[1]) begin
-      assume (answer_stale[1] ? !answer_elim[1]
-                              : (answer_elim[1] == (passed_reg || answer_watched[0])));
-    end
-
-    // Room in the egress RAM
-    if (verdict != 2'b00) assume (places_taken <= CELL_DEPTH);
-
-    // Frees of released places only
-    if (free_valid) assume (free_addr < CELL_DEPTH && released_reg[free_addr[RAM_AW-1:0]]);
-
-    // Flush sequence of the flush control
-    if (flush_restore) assume (flush_active && rsq_idle);
-    if (flush_restore_reg) assume (!flush_active);
-    if (flush_active_reg && !flush_restore_reg) assume (flush_active);
   end
 
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
-  // Part 0 checks the order of one flow, part 1 the places of the RAM and
-  // part 2 the gap timer rule
+  // Part 0 checks the order of one flow, part 1 the places of the RAM,
+  // part 2 the gap timer rule and part 3 the expiry of the gap timer
   always @* begin
     if (!rst && PART == 0) begin
       a_no_repeat : assert (delivered_reg <= 2'd1);
@@ -737,6 +745,125 @@ module atq_rsq_props #(
       a_gap_clear : assert (clear_ok);
       a_gap_hard : assert (hard_ok);
       a_gap_scan : assert (scan_ok);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Gap timer expiry
+  // --------------------------------------------------------------------------
+  // The slot count takes 327,680 cycles to turn, too many for a proof, so in
+  // part 3 the resequencer reads a free slot count that is zero in reset, as
+  // the slot counter is, and then advances by 0 to SLOT_STEP slots per
+  // cycle. The real count advances by 0 or 1, which is among these steps. In atq_rsq only the gap timer reads the
+  // slot count, and the phases still come from the slot counter, so every
+  // arrival, verdict and step keeps its timing. GAP_AGE is free in every
+  // cycle, as software may write it at any time, and never zero.
+  //
+  // The age of the watched flow's timer is counted here in slots from its
+  // last start or restart, in a register that stops at its top value. A
+  // restart shows as a new start slot or an entry into T_RUN. A running timer
+  // whose age has reached GAP_AGE must leave T_RUN within FLOWS cycles: up to
+  // FLOWS - 1 cycles until the scan compares the flow, and one for the timer
+  // register.
+  //
+  // The timer keeps the age modulo 2^17, which stays at or above GAP_AGE for
+  // 2^17 - GAP_AGE slot values, at least 65,537. An expiry is missed only if
+  // the age crosses that window between two compares of the flow, so
+  // SLOT_STEP is 65,537 / (FLOWS + 1), and 17 x 3,855 = 65,535 slots at 4
+  // ports. The 16-bit age of 65,536 - GAP_AGE values is crossed at this step
+  // for every GAP_AGE above 3,855.
+  //
+  // The scan period scales with the build and the window does not. The same
+  // rule gives 65,537 / (4N + 1) slots per cycle, 1,985 at 8 ports and 1,008
+  // at 16, and the real count moves at most one slot per cycle, so
+  // (4N + 1) x 1 <= 65,537 at every build. The timer of one flow is the same
+  // logic at every port count but for FLOWS, so the result at 4 ports
+  // carries to 8 and 16.
+  localparam SLOT_STEP = 65537 / (FLOWS + 1);
+  localparam AGE_W = `ATQ_SLOT_W + 2;
+  localparam LATE_W = $clog2(FLOWS + 1) + 1;
+  localparam [AGE_W-1:0] AGE_TOP = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] AGE_BELOW_TOP = 65534;
+
+  wire [FLOW_W-1:0] watch_flow = {watch_src[FLOW_W-CLASS_W-1:0], watch_class};
+  wire [1:0] run_timer = u_rsq.u_flow.timer_reg[watch_flow];
+  wire [SEQ_W:0] run_start = u_rsq.u_flow.start_reg[watch_flow];
+
+  reg [`ATQ_SLOT_W-1:0] slot_free_prev_reg;
+  reg [SEQ_W:0] run_start_prev_reg;
+  reg [1:0] run_timer_prev_reg;
+  reg [AGE_W-1:0] run_age_reg;
+  reg [LATE_W-1:0] overdue_reg;
+
+  wire [`ATQ_SLOT_W-1:0] slot_step = slot_free - slot_free_prev_reg;
+  wire restarted = run_start != run_start_prev_reg ||
+      (run_timer == T_RUN && run_timer_prev_reg != T_RUN);
+  wire [AGE_W:0] age_sum = (restarted ? {(AGE_W + 1) {1'b0}} : {1'b0, run_age_reg}) +
+      {{(AGE_W + 1 - `ATQ_SLOT_W) {1'b0}}, slot_step};
+  wire [AGE_W-1:0] run_age = age_sum[AGE_W] ? AGE_TOP : age_sum[AGE_W-1:0];
+  wire overdue = run_timer == T_RUN && run_age >= {{(AGE_W - `ATQ_SLOT_W) {1'b0}}, gap_age};
+  wire [LATE_W-1:0] overdue_cycles = !overdue ? {LATE_W{1'b0}} :
+      restarted ? {{(LATE_W - 1) {1'b0}}, 1'b1} : overdue_reg + 1'b1;
+
+  always @(posedge clk) begin
+    slot_free_prev_reg <= slot_free;
+    if (rst) begin
+      run_start_prev_reg <= {(SEQ_W + 1) {1'b0}};
+      run_timer_prev_reg <= T_IDLE;
+      run_age_reg        <= {AGE_W{1'b0}};
+      overdue_reg        <= {LATE_W{1'b0}};
+    end else begin
+      run_start_prev_reg <= run_start;
+      run_timer_prev_reg <= run_timer;
+      run_age_reg        <= run_age;
+      overdue_reg        <= overdue_cycles;
+    end
+  end
+
+  // A restart in the slot of the last start leaves the start unchanged and is
+  // not seen here, which is harmless only because the age is then zero and
+  // GAP_AGE is at least one, as the register rejects a zero
+  always @* begin
+    if (PART == 3) begin
+      assume (slot_step <= SLOT_STEP);
+      if (rst) assume (slot_free == {`ATQ_SLOT_W{1'b0}});
+      assume (gap_age != {`ATQ_SLOT_W{1'b0}});
+    end
+  end
+
+  // Cycles since the scan last compared the watched flow, 1 to FLOWS
+  reg     [FLOW_W-1:0] scan_flow;
+  integer              scan_index;
+
+  always @* begin
+    scan_flow = {FLOW_W{1'b0}};
+    for (scan_index = 0; scan_index < FLOWS; scan_index = scan_index + 1)
+    if (scan_sel[scan_index]) scan_flow = scan_index[FLOW_W-1:0];
+  end
+
+  wire    [ FLOW_W:0] since_compare = FLOWS[FLOW_W:0] - {1'b0, watch_flow - scan_flow};
+  reg     [AGE_W-1:0] age_limit;
+  integer             limit_index;
+
+  // Table of the limit, which keeps a multiplier out of the proof
+  always @* begin
+    age_limit = AGE_BELOW_TOP;
+    for (limit_index = 1; limit_index <= FLOWS; limit_index = limit_index + 1)
+    if (since_compare == limit_index) age_limit = AGE_BELOW_TOP + limit_index * SLOT_STEP;
+  end
+
+  // Age of the timer as the resequencer keeps it
+  wire [SEQ_W-1:0] rtl_age = slot_rsq - run_start[SEQ_W-1:0];
+  wire             age_agrees = rtl_age == run_age[SEQ_W-1:0];
+
+  // The rule, then the age and scan terms that its induction needs
+  always @* begin
+    if (!rst && PART == 3) begin
+      a_expiry_found : assert (overdue_cycles <= FLOWS);
+      a_expiry_since_compare : assert (overdue_cycles <= since_compare);
+      a_expiry_age_limit : assert (run_timer != T_RUN || run_age <= age_limit);
+      a_expiry_age_kept : assert (run_timer != T_RUN || age_agrees);
+      a_expiry_scan : assert (scan_ok);
     end
   end
 
