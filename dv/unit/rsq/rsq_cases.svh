@@ -1157,6 +1157,80 @@ task automatic case_saturated_give_back();
   case_result("saturated_give_back", errors_start);
 endtask
 
+// GAP_AGE at the top of its range. Several flows each lose a cell and hold
+// three cells behind it, their timers started a few slots apart, so at
+// different points of the scan. The slot count wraps while the timers run.
+// Each gap must come between GAP_AGE slots and GAP_AGE slots plus 8N cycles
+// after the first held cell of its flow, measured here from its verdict to
+// the release, which adds the few cycles of the unit's pipeline.
+localparam int TOP_FLOWS = 7;
+localparam int TOP_PIPE = 10;
+
+bit top_watch = 0;
+int top_gap_cycle [FLOWS];
+
+always @(posedge clk) begin
+  if (!rst && top_watch && rel_valid && gap_valid) begin
+    automatic int flow = flow_of(rel_src, rel_class);
+    if (top_gap_cycle[flow] == 0) top_gap_cycle[flow] = cycle;
+  end
+end
+
+task automatic gap_age_top_run(int age, int first);
+  int    errors_start = errors;
+  int    flows                 [TOP_FLOWS];
+  int    released_before       [TOP_FLOWS];
+  int    earliest = 0;
+  int    latest = 0;
+  string name;
+  name      = $sformatf("gap_age_top_%0d", age);
+  gap_age   = age;
+  top_watch = 1;
+  for (int index = 0; index < TOP_FLOWS; index++) begin
+    int src = (index < PORT_INDEX) ? index : index + 1;
+    flows[index]                = flow_of(src, 1);
+    released_before[index]      = released[flows[index]];
+    top_gap_cycle[flows[index]] = 0;
+    send(0, src, 1, first, V_CRC);
+    wait_slots(4);
+    for (int seq = first + 1; seq <= first + 3; seq++) send(seq % 2, src, 1, seq);
+    wait_slots(3 + 2 * index);
+  end
+  wait_slots(age + GAP_SLACK + 10);
+  settle_case(name, 8000);
+  for (int index = 0; index < TOP_FLOWS; index++) begin
+    int flow = flows[index];
+    int waited = top_gap_cycle[flow] - first_hold_cycle[flow];
+    if (index == 0 || waited < earliest) earliest = waited;
+    if (index == 0 || waited > latest) latest = waited;
+    if (top_gap_cycle[flow] == 0) begin
+      $display("ERROR: %s: no gap in flow %0d", name, flow);
+      errors++;
+    end else if (waited < `ATQ_SLOT_CYCLES * age
+                 || waited > `ATQ_SLOT_CYCLES * age + 2 * FLOWS + TOP_PIPE) begin
+      $display("ERROR: %s: gap in flow %0d %0d cycles after its first held cell", name, flow,
+               waited);
+      errors++;
+    end
+    if (released[flow] != released_before[index] + 3) begin
+      $display("ERROR: %s: flow %0d released %0d cells of 3", name, flow,
+               released[flow] - released_before[index]);
+      errors++;
+    end
+  end
+  $display("%s: gaps %0d to %0d cycles after the first held cell", name, earliest, latest);
+  top_watch = 0;
+  gap_age   = GAP_AGE;
+  case_result(name, errors_start);
+endtask
+
+// The second run follows the first without a reset, so its timers run from
+// the second turn of the slot count into the third
+task automatic case_gap_age_top();
+  gap_age_top_run(65535, 0);
+  gap_age_top_run(65530, 4);
+endtask
+
 task automatic run_cases();
   case_in_order();
   case_same_cycle();
@@ -1251,6 +1325,8 @@ task automatic run_cases();
   case_hold_restart();
   do_reset(4);
   case_pend_hold();
+  do_reset(4);
+  case_gap_age_top();
   if ($test$plusargs("known_issues")) begin
     do_reset(4);
     case_saturated_give_back();

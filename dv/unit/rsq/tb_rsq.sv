@@ -18,6 +18,9 @@ module tb_rsq;
   localparam int GAP_AGE = 24;
   localparam int WATCHDOG = 3000000;
 
+  // GAP_AGE of the unit, changed only by the cases that time other values
+  int gap_age = GAP_AGE;
+
   // A gap is declared within this many slots after its age is reached: the
   // scan visits every flow in FLOWS cycles and the release engine serves a
   // pending flow within FLOWS more.
@@ -162,7 +165,7 @@ module tb_rsq;
       .rsq_credit_src     (rsq_credit_src),
       .rsq_credit_prot    (rsq_credit_prot),
       .rsq_credit_count   (rsq_credit_count),
-      .cfg_gap_age        (GAP_AGE[`ATQ_SLOT_W-1:0]),
+      .cfg_gap_age        (gap_age[`ATQ_SLOT_W-1:0]),
       .flush_active       (flush_active),
       .flush_restore_early(flush_restore_early),
       .rsq_idle           (rsq_idle),
@@ -340,7 +343,7 @@ module tb_rsq;
     if (ref_timer[flow] != T_RUN || (own && !any_held(flow))) begin
       ref_timer[flow] = T_RUN;
       restart(flow);
-    end else if (now_slot - ref_start_max[flow] >= GAP_AGE) begin
+    end else if (now_slot - ref_start_max[flow] >= gap_age) begin
       // the timer may already have expired with nothing held
       ref_start_max[flow] = now_slot;
     end
@@ -446,7 +449,7 @@ module tb_rsq;
         // nothing held may or may not have been seen.
         if (lowest) begin
           restart(flow);
-        end else if (now_slot - ref_start_max[flow] >= GAP_AGE) begin
+        end else if (now_slot - ref_start_max[flow] >= gap_age) begin
           ref_start_max[flow] = now_slot;
         end
         ref_timer[flow] = T_RUN;
@@ -509,9 +512,9 @@ module tb_rsq;
       errors++;
       return;
     end
-    if (now_slot - start_seen(flow) < GAP_AGE) begin
+    if (now_slot - start_seen(flow) < gap_age) begin
       $display("ERROR: cycle %0d gap in flow %0d after %0d slots, age %0d", cycle, flow,
-               now_slot - start_seen(flow), GAP_AGE);
+               now_slot - start_seen(flow), gap_age);
       errors++;
     end
     o                  = lowest_offset(flow);
@@ -544,9 +547,9 @@ module tb_rsq;
       $display("ERROR: cycle %0d gap alone in flow %0d without a known loss", cycle, flow);
       errors++;
     end
-    if (now_slot - start_seen(flow) < GAP_AGE) begin
+    if (now_slot - start_seen(flow) < gap_age) begin
       $display("ERROR: cycle %0d gap alone in flow %0d after %0d slots, age %0d", cycle, flow,
-               now_slot - start_seen(flow), GAP_AGE);
+               now_slot - start_seen(flow), gap_age);
       errors++;
     end
   endfunction
@@ -558,7 +561,7 @@ module tb_rsq;
         if (ref_lost[f] != 0 && any_held(
                 f
             ) && ref_queue[f].size() == 0 &&
-                now_slot - ref_start_max[f] > GAP_AGE + GAP_SLACK) begin
+                now_slot - ref_start_max[f] > gap_age + GAP_SLACK) begin
           $display("ERROR: flow %0d holds cells %0d slots after its timer started", f,
                    now_slot - ref_start_max[f]);
           errors++;
