@@ -101,6 +101,12 @@ times its reset tree from its ``rst`` port.
      - Slot number, incremented at phase 0, wraps modulo 2^16. Zero in the
        first slot after reset.
 
+The gap timers of ``atq_rsq`` measure their ages across wraps of
+``slot_count``. The unit keeps a turn bit above the count, which toggles when
+the top bit of the count falls and is formed from the count in the wrap cycle
+itself. Every timer stores its start slot with that bit, so its age is 17 bits
+wide and stays at or above any GAP_AGE for more than a turn of the count.
+
 A unit that uses the phase in many places keeps registered copies of it,
 each decoded a cycle ahead from ``slot_phase`` and ``slot_start``, or from
 another copy turned one phase on, and reset with ``rst``. Every copy

@@ -1146,6 +1146,8 @@ packet waits in the same way.
 
 A gap is declared between GAP_AGE slots and GAP_AGE slots plus 8N cycles
 after its timer starts, because the timers are visited one flow per cycle.
+This holds for every value of GAP_AGE, also when the slot count wraps while
+the timer runs.
 GAP_AGE must exceed the largest difference in fabric delay between two cells
 of one flow, or a timed gap can skip a slow cell that later arrives late,
 and a gap sent alone can discard a packet whose next cell is still in a
