@@ -189,7 +189,7 @@ TOP_TESTS      ?= smoke regs counters drops drop_order reset reset_first_apb crc
                   forced_stream prot_twin_rate forced_dr26 forced_dr29 late_cell \
                   forced_dr30 stale_pair aging_worst half_sent \
                   last_lost aging_lower flush_gap \
-                  armed_pause blind_pause loss_rounds
+                  armed_pause blind_pause loss_rounds gap_age_top
 TOP_SEEDS      ?= 1
 MEASURE_PORTS  ?= 16
 MEASURE_TESTS  ?= m_load85 m_hotspot m_hotspot_weights m_latency m_single m_failover seq_wrap
@@ -224,8 +224,16 @@ endef
 top_runs = $(foreach p,$(2),$(foreach t,$(3),$(foreach s,$(4),top-run-$(1)-$(p)-$(t)-$(s))))
 
 # Top-level runs of a minute or more on two cores, started first
-LONG_TESTS ?= late_cell twin_unid forced_dr26 share_weights share_weights_reset half_sent \
+LONG_TESTS ?= gap_age_top late_cell twin_unid forced_dr26 share_weights share_weights_reset half_sent \
               out_flush forced_stream
+
+# gap_age_top waits 65,535 slots, over 330,000 cycles, which took 790 s on
+# 16 ports on a loaded machine, so its wall-clock limit is raised from the
+# default of 900 seconds.
+SLOW_TESTS ?= gap_age_top
+$(call top_runs,top,$(TOP_PORTS),$(SLOW_TESTS),$(TOP_SEEDS)) \
+$(call top_runs,top8,8,$(SLOW_TESTS),$(TOP_SEEDS)) \
+$(call top_runs,top16,16,$(SLOW_TESTS),$(TOP_SEEDS)): export TEST_TIMEOUT ?= 2400
 
 define top_set
 $(foreach p,$(2),$(foreach t,$(3),$(foreach s,$(4),$(eval $(call top_run_rule,$(1),$(p),$(t),$(s))))))

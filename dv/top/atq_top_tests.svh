@@ -1189,6 +1189,7 @@ task automatic run_test(string name);
     "flush_gap":           test_flush_gap();
     "armed_pause":         test_armed_pause();
     "blind_pause":         test_blind_pause();
+    "gap_age_top":         test_gap_age_top();
     default:               fail($sformatf("unknown test %s", name));
   endcase
 endtask
