@@ -38,7 +38,9 @@ the wait bound under AGING writes, made from the requirements and the rules
 alone. Cases R5-1 to R5-11 were found by such a review of the known-loss
 count and the timer restarts that fix R4-1 and R4-2, and DR-48 to DR-51 by
 reading the resequencer, reassembly and twin records for other places of
-the same cause. Each fault, its fix and the test or run that covers it are listed
+the same cause. Cases DR-52 to DR-55 were found by reading every unit, bound
+checker, model and proof harness for other ages and counts that can pass
+their modulus, after the gap timer fault DR-48. Each fault, its fix and the test or run that covers it are listed
 below. The status column says whether that test runs
 today.
 
@@ -1110,9 +1112,14 @@ The findings are listed in the following table.
        on every turn of the slot count, so the held cells of the flow wait
        until an egress flush.
      - medium
-     - Not fixed. A saturating age, or an upper limit of GAP_AGE below 65,524.
-     - none
-     - open, listed in the README
+     - The resequencer keeps a turn bit above the slot count, formed from the
+       count in the wrap cycle itself, and every gap timer stores it with its
+       start slot. The scan compares a 17-bit age with GAP_AGE, so a running
+       timer stays at or above any GAP_AGE from 1 to 65535 for at least 65,537
+       slots and the scan finds every expiry within 4N cycles.
+     - atq_rsq unit case gap_age_top; top-level test gap_age_top; checker
+       assertions a_expiry_due and a_expiry_age; proof rsq_expiry
+     - fixed
    * - DR-49
      - A window move skips the number of a slow good cell when a later cell of
        the flow was lost and its credit returned, so a good packet is lost (8.1
@@ -1143,6 +1150,55 @@ The findings are listed in the following table.
        8.1).
      - none
      - open; known limit, listed in the README
+   * - DR-52
+     - The send schedule of atq_rsv reads its lag behind the slot count from
+       the sign of a 16-bit difference. When the data path stops its read
+       pointer for 32,768 slots or more, which a twin record held for up to two
+       timer periods allows (R2-11, at the reset AGING on 8 ports), the lag
+       reads as negative, so grants resume while the pointer is behind and the
+       ingress sends nothing until the difference wraps, up to 32,768 slots
+       later. No cell is lost.
+     - medium
+     - Not fixed. A late flag set when the lag reaches N and cleared only when
+       the pointer steps to within N, or a saturating count of slots behind.
+     - none
+     - open, listed in the README
+   * - DR-53
+     - The bound of 8N cycles on a gap after GAP_AGE slots (8.1) covers the
+       scan and one round of the pick. A timer started at phase 0 of a slot
+       can reach the pick one cycle after it, and while a forced release of
+       another flow takes the pick the wait grows to about 14N cycles. The
+       checker counts only the cycles in which no forced release takes the
+       pick (a_pend_served), and the reference model allows 8N + 12 cycles.
+     - low
+     - Not fixed. State the bound as GAP_AGE slots plus 4N cycles plus the
+       pick bound with its forced-release cycles, or give pending flows
+       priority at the pick. Found by reading, no run shows it.
+     - none
+     - open, listed in the README
+   * - DR-54
+     - Sequence distances are 16 bits. A good cell that a timed gap skipped,
+       and that arrives after its flow has advanced by 32,768 numbers or more,
+       is held as a new number and delivered in its place. This needs a
+       plane delay of at least 26,215 slots, which the plane residence bound
+       allows from AGING 8 on 16 ports and from AGING 18 on 8 ports. The fix
+       proposed for R2-7 reads the same 16-bit timestamp and has the same
+       limit.
+     - medium
+     - Not fixed. An upper limit of AGING that keeps the residence bound under
+       26,214 slots, or a wider timestamp in the cell. Found by reading, no
+       run shows it.
+     - none
+     - open, listed in the README
+   * - DR-55
+     - A shaper BURST or RATE of zero is accepted and keeps the token count
+       of the egress from ever becoming positive, so the port sends nothing.
+       The register table states no range for these fields.
+     - low
+     - Not fixed. State the range and reject zero, or state that zero stops
+       the port.
+     - none
+     - open, listed in the README
 
 3 Status
 ========

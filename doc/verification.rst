@@ -1074,6 +1074,14 @@ proofs take about 1,650.
      - smtbmc bitwuzla
      - pass
      - 24
+   * - rsq_expiry
+     - Resequencer. A running gap timer whose age has reached GAP_AGE
+       leaves T_RUN within FLOWS cycles, for every GAP_AGE from 1 to 65535
+       and across wraps of the slot count.
+     - prove, 24
+     - smtbmc yices
+     - pass
+     - 67
    * - equiv_M42
      - Mutant M42 against the original switch element, inner and last
        stage, under the upstream credit rule. Every port of the element and
@@ -1223,6 +1231,25 @@ the plane 0 block at phase 0 names the flow looked up. With them it also
 holds the pick, row, block and restore terms of the place proof. The proof
 does not check how many numbers come off the count at a skip, which the
 pipeline model checks (section 7).
+
+The expiry proof (rsq_expiry) gives the resequencer a free slot count,
+zero in reset, that advances by 0 to 65,537 / (FLOWS + 1) slots per cycle,
+because the real count takes 327,680 cycles to turn. The real count
+advances by 0 or 1 slots per cycle, which is among these steps, and the
+phases still come from the slot counter. GAP_AGE is free in every cycle but
+never zero. The flow tables other than the timers, the start slots and the
+scan are left free, because a timer leaves T_RUN only by an expiry, a stop
+or a wait, and every entry into T_RUN writes the start slot. The harness
+counts the age of one watched flow's timer in a wide register from its last
+start and checks that a running timer whose age has reached GAP_AGE leaves
+T_RUN within FLOWS cycles. The 17-bit age stays at or above GAP_AGE for at
+least 65,537 slot values, which the largest step cannot cross between two
+compares of the flow. The 16-bit age of the RTL before the turn bit
+(commit 1492f59) fails the proof, as its window of 65,536 - GAP_AGE values
+is crossed at this step for every GAP_AGE above 3,855. The proof runs at 4
+ports. At N ports the same argument needs steps of at most 65,537 / (4N + 1)
+slots, 1,985 at 8 ports and 1,008 at 16, and the real count steps by at most
+one, so the result carries to both builds.
 
 Four faults planted in copies of atq_rsq_flow each fail the induction of
 rsq_gap: a pick that sends the gap alone without the known-loss count, a
@@ -1552,7 +1579,13 @@ skips releases a cell held for at least the gap age that the scan
 compared. RSQ_GAP counts only releases that carry a gap. Outside an egress
 flush, a flow whose expected cell is held or whose timer has expired is
 stepped within 8N cycles in which no forced release takes the pick
-(``a_ready_served``, ``a_pend_served``). During a
+(``a_ready_served``, ``a_pend_served``). The checker also measures the age of
+every gap timer in its own 32-bit slot count, from the last event that
+starts or restarts it. ``a_expiry_age`` checks that an expiry comes no
+earlier than the GAP_AGE of its cycle, and ``a_expiry_due`` that a running
+timer leaves T_RUN within FLOWS cycles after its age reaches the GAP_AGE in
+force. A write of GAP_AGE below the age starts that count, and a write
+above it ends it. During a
 flush, held cells are discarded only at phases 1 to 3 and only while the
 discard queue has room, so ``a_flush_pace`` bounds instead the cycles of
 that kind without a discard to five while any cell is held. The atq_rsq
@@ -1577,6 +1610,25 @@ unit. On the RTL before the rule (commit 86d42ea) all five fail at 8 and
 a gap alone without a known loss, and the random cases, in which the test
 reference finds timed gaps less than the gap age after a restart of the
 rule. With the rule the whole unit test passes at 8 and 16 ports.
+
+The atq_rsq unit case gap_age_top sets GAP_AGE to 65535 and loses a cell
+in each of seven flows, each with three cells held behind the loss and its
+timer started at a different point of the scan. Each flow must declare its
+gap between 5 x GAP_AGE cycles and 5 x GAP_AGE + 8N + 10 cycles after the
+verdict of its first held cell, and release its held cells in order. A
+second pass at GAP_AGE 65530 follows without a reset, so its timers run
+across the next wrap of the slot count. With the 16-bit timer age (commit
+1492f59) the case fails at 8 ports, where six of seven flows stall, and at
+16 ports, where all seven stall. It passes at both with the 17-bit age.
+``make unit NAME=rsq`` and CI run it at 16 ports.
+The top-level test gap_age_top gives the same input at the switch ports
+of both builds. Every ingress but egress 2 loses its lone first cell to
+egress 2 through an injected fault and then sends three packets held behind
+it, at GAP_AGE 65535. Each flow must release its held packets within
+GAP_AGE slots plus 8N cycles of its timer start, as seen at the egress, and
+RSQ_GAP must count one gap per flow. Before the turn bit six of seven flows
+at 8 ports declared no gap. With it the test passes at 8 ports (337 s) and
+16 ports (727 s), each run on one core of a loaded machine.
 
 The case saturated_give_back runs only with the plusarg ``known_issues`` and
 fails, because the rule of section 8.1 gives the outcome that it checks

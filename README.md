@@ -127,8 +127,8 @@ figures and the area account are in section 10 of the verification plan.
 | atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | 5.23 | plane 0 valid of link 12 through the CRC check to its check flag | unchanged since measured | earlier SDC |
 | atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | before the registered walk discards | earlier SDC |
 | atq_rasm, 8 ports | 37,865 | not reported | 2 | not reported | 1.09 alone; 1.12 in place in the whole 8-port build (was -1.25) | discard context register to the first-cell register of a walk entry | unchanged since measured | earlier SDC |
-| atq_rsq, 16 ports | 218,914 | 12,682 | 18 | 6,403,165 | 0.31 | release step register through the forced-release search to the forced mask register | this release | shipped SDC |
-| atq_rsq, 8 ports | 135,282 | 8,208 | 16 | 5,442,979 | 0.40 | `free_valid` input, at its stated 8.9 ns, to the free ring write pointer | this release | shipped SDC |
+| atq_rsq, 16 ports | 220,599 | 12,748 | 18 | 6,412,366 | 0.08 | `free_valid` input, at its stated 8.9 ns, to the free ring count | this release | shipped SDC |
+| atq_rsq, 8 ports | 135,213 | 8,242 | 16 | 5,460,051 | 0.08 | `flush_active` input to the `gap_valid` output, at its stated 4.5 ns (the `free_valid` input has +0.21) | this release | shipped SDC |
 | atq_rsv, 8 ports | 112,795 | 7,800 | 0 | 1,472,336 | 2.21 (was 1.54) | credit return source through the return select and the raise test to the applied quota register | before the delayed replica count | earlier SDC |
 | atq_rsv, 16 ports | 446,471 (was 475,165) | 29,130 | 0 | 5,894,761 | 0.01 (was -1.38) | `voq_pending` input through the pick to a pair-send count register | unchanged since measured | earlier SDC |
 | atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | unchanged since measured | earlier SDC |
@@ -152,8 +152,8 @@ units shown, at 16 ports.
 | atq_flush, 16 ports | +1.17 | `egr_flush_idle` input to the `flush_restore_early` output | this release |
 | atq_rasm, 16 ports | -0.02 | `flush_active` input to a walk entry register (the `free_addr` output, at its stated 8.4 ns, has +0.08) | this release |
 | atq_rasm, 4 ports | +0.08 | link RAM macro output to the `free_addr` output | this release |
-| atq_rsq, 16 ports | +0.31 | release step register through the forced-release search to the forced mask register | this release |
-| atq_rsq, 4 ports | -0.04 | `free_valid` input, at its stated 8.9 ns, to the free ring count (register to register +1.01) | this release |
+| atq_rsq, 16 ports | +0.08 | `free_valid` input, at its stated 8.9 ns, to the free ring count (register to register +0.75) | this release |
+| atq_rsq, 4 ports | -0.06 | `free_valid` input, at its stated 8.9 ns, to the free ring count (register to register +0.84) | this release |
 | atq_rsv, 4 ports | +0.03 | quota used register to the `quota_full` output, which the top level leaves open | this release |
 | atq_ing, 4 ports | +0.29 | VOQ flush count register to the event output | this release |
 | atq_dc, 4 ports | +0.37 | `tw_query_failed` input, at its stated 10.0 ns, to a twin busy register | this release |
@@ -197,7 +197,7 @@ the platform's setting until that run has shown its effect.
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
 | The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon and atq_csr meet the port split at 4 ports only (`make synth`). atq_rsv at 16 ports gave +0.01 ns under the earlier SDC from its `voq_pending` input at 2.5 ns, and the shipped SDC states `voq_pending` at 4.5 ns, because the OUT_FLUSH mask passes through atq_ing in the same cycle. It is therefore expected to miss by about 2 ns until that path is registered |
-| The free list return has no margin | atq_rasm drives `free_addr` from its link RAM macro, and atq_rsq pushes it into its free ring in the same cycle. The stated time of 8.4 ns leaves +0.08 ns at atq_rasm (16 ports) in the estimate, before layout. At atq_rsq the `free_valid` input, at its stated 8.9 ns, misses by 0.04 ns at 4 ports and leaves +0.40 ns at 8 ports and +0.43 ns at 16 ports |
+| The free list return has no margin | atq_rasm drives `free_addr` from its link RAM macro, and atq_rsq pushes it into its free ring in the same cycle. The stated time of 8.4 ns leaves +0.08 ns at atq_rasm (16 ports) in the estimate, before layout. At atq_rsq the `free_valid` input, at its stated 8.9 ns, misses by 0.06 ns at 4 ports and leaves +0.21 ns at 8 ports and +0.08 ns at 16 ports |
 | atq_rasm at 16 ports misses by 0.02 ns | the estimate of `make synth` under the shipped SDC, from the `flush_active` input to a walk entry register |
 | The whole 16-port switch misses timing | `make synth SYNTH_RUNS=atq_top_16 SYNTH_NETLIST=atq_top_16` wrote the netlist (9,561,851 cells, 1,074,353 flops, 514 SRAM macros) in 3,715 s at 3.1 GB, and `make synth-units SYNTH_UNIT_RUN=atq_top_16` (the plane timed from its element models, atq_twin with a 7,200 s limit) timed it with all 41 unit models in place: -2.73 ns from an atq_csr register to the `s_apb_pslverr` output of the switch, then -2.10 ns from atq_dc `tw_take_valid` into atq_twin, -1.56 ns from the plane sideband counts into atq_csr (registered in the plane since) and -1.39 ns from `s_apb_psel` to `s_apb_pready`. Worst hold +0.05 ns. The run was on the RTL before the gap sent alone, the registered sideband counts and the reset copies, and under the SDC before its table of late interfaces, which does not change the assembled paths. The whole 8-port build was not timed on this release |
 | Layouts | atq_egs and atq_flush at 16 ports pass under the shipped SDC. atq_rasm at 4 ports passed on its third attempt under the earlier SDC and has not been laid out under the shipped one. atq_rsv, atq_pmon and atq_csr at 4 ports did not finish detailed routing, all under the earlier SDC. atq_ing, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out, and atq_ing keeps 146,027 cells at 4 ports |
@@ -205,8 +205,11 @@ the platform's setting until that run has shown its effect.
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
 | A record leaked by a copy lost with no identity is held up to two timer periods | at the reset AGING of 16 that is 66 ms on 16 ports and 4.1 ms on 8 (interface 7.5). A link that corrupts both CRC and sideband can leak all 16 records of one ingress before its plane is quarantined (design review R2-11, not fixed) |
 | A loss of unknown identity can leave an open packet waiting | such a cell names no flow and returns no credit (interface 7.3, 8.1), so no gap is sent alone for it. The open packet of its flow waits for a timed gap of that flow or an egress flush, a pair at the OTHER quota of 24 passes no 1,536-byte packet until a flush, and a timed gap that skips its number can leave a later known loss of the same flow without its gap sent alone (design review R5-10, DR-51) |
-| The gap timer can miss its expiry at the top of GAP_AGE | at GAP_AGE of 65,524 or above on 16 ports (65,530 on 8) the age stays above GAP_AGE for fewer cycles than the scan of the flows takes, and the scan can miss it on every turn of the slot count, so the held cells of the flow wait until an egress flush. GAP_AGE at or below 65,523 avoids it (design review DR-48, not fixed) |
 | A window move can skip a slow good cell | when a later cell of the flow was lost and its credit returned, a cell one window ahead can arrive before a slow earlier cell, and the move makes that cell late, so its packet is lost although none of its cells was (interface 8.1, design review DR-49, not fixed) |
+| The send schedule misreads a lag of 32,768 slots | atq_rsv takes its lag behind the slot count from the sign of a 16-bit difference, so a read pointer stopped for 32,768 slots or more, which a held twin record allows (R2-11), lets grants resume while it is behind and stops the ingress for up to 32,768 more slots. No cell is lost (design review DR-52, not fixed) |
+| A gap can come later than GAP_AGE slots plus 8N cycles | the bound covers the scan and one round of the pick, and a forced release of another flow can hold the pick to about 14N cycles. Found by reading, not shown by a run (design review DR-53, not fixed) |
+| A very slow cell can be taken for a new number | sequence distances are 16 bits, so a cell skipped by a timed gap that arrives after its flow has advanced 32,768 numbers is delivered in place of a new one. It needs a plane delay of 26,215 slots, which the residence bound allows from AGING 8 on 16 ports and 18 on 8. Found by reading, not shown by a run (design review DR-54, not fixed) |
+| A shaper BURST or RATE of zero stops the port | the register table states no range and zero is accepted (design review DR-55, not fixed) |
 | Flows stay armed after a failure of unknown identity | it adds one to the lost count of every flow of every egress, which only a timed gap of each flow takes off, so a timed gap can skip a slow cell whenever the fabric delay difference exceeds GAP_AGE, which the plane residence bound allows at AGING 10 or more on 16 ports. The gap sent alone is not affected (design review DR-50, not fixed) |
 | The atq_rsq unit case `saturated_give_back` fails | it runs with `make unit NAME=rsq ARGS=+known_issues` and holds SEQ_WINDOW + 1 cells of one flow at once, one more than the credits of a flow allow, so the known-loss count, which stops at zero, rises again at a late cell and a gap sent alone discards a good packet. The switch cannot produce the input (verification plan, rsq unit cases) |
 | `loss_rounds` fails on seed 5 of the 16-port build | the reference model and the RTL disagree, and the RTL is within the rule: a cell that could move the window arrives inside the window of a timed gap (GAP_AGE to GAP_AGE plus 8N cycles), the RTL declares the gap first, and its restarted timer declares the next gap before the earliest time the model allows, because the model restarts the timer at the arrival. The model must widen the restart to the earliest gap time. Seeds 1 to 4 at 16 ports and 1 to 5 at 8 ports pass, and `make ci` runs seed 1 (`build/top16/sim +test=loss_rounds +seed=5`) |
