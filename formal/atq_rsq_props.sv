@@ -753,32 +753,34 @@ module atq_rsq_props #(
   // --------------------------------------------------------------------------
   // The slot count takes 327,680 cycles to turn, too many for a proof, so in
   // part 3 the resequencer reads a free slot count that is zero in reset, as
-  // the slot counter is, and then advances by 0 to SLOT_STEP slots per
-  // cycle. The real count advances by 0 or 1, which is among these steps. In atq_rsq only the gap timer reads the
-  // slot count, and the phases still come from the slot counter, so every
-  // arrival, verdict and step keeps its timing. GAP_AGE is free in every
-  // cycle, as software may write it at any time, and never zero.
+  // the slot counter is, and then advances by 0 to SLOT_STEP slots per cycle.
+  // The real count advances by 0 or 1, which is among these steps. In
+  // atq_rsq only the gap timer reads the slot count, and the phases still
+  // come from the slot counter, so every arrival, verdict and step keeps its
+  // timing. GAP_AGE is free in every cycle, as software may write it at any
+  // time, and never zero.
   //
-  // The age of the watched flow's timer is counted here in slots from its
-  // last start or restart, in a register that stops at its top value. A
-  // restart shows as a new start slot or an entry into T_RUN. A running timer
-  // whose age has reached GAP_AGE must leave T_RUN within FLOWS cycles: up to
-  // FLOWS - 1 cycles until the scan compares the flow, and one for the timer
-  // register.
+  // The age of the timer of the watched flow (watch_src, watch_class) is
+  // counted here in slots from its last start or restart, in a register that
+  // stops at its top value. A restart shows as a new start slot or an entry
+  // into T_RUN. A running timer whose age has reached GAP_AGE must leave
+  // T_RUN within FLOWS cycles: up to FLOWS - 1 cycles until the scan compares
+  // the flow, and one for the timer register.
   //
   // The timer keeps the age modulo 2^17, which stays at or above GAP_AGE for
   // 2^17 - GAP_AGE slot values, at least 65,537. An expiry is missed only if
-  // the age crosses that window between two compares of the flow, so
-  // SLOT_STEP is 65,537 / (FLOWS + 1), and 17 x 3,855 = 65,535 slots at 4
-  // ports. The 16-bit age of 65,536 - GAP_AGE values is crossed at this step
-  // for every GAP_AGE above 3,855.
+  // the age passes that window between two compares of the flow, FLOWS
+  // cycles apart, so SLOT_STEP is 65,537 / (FLOWS + 1), which at 4 ports
+  // gives 17 x 3,855 = 65,535 slots. A 16-bit age, at or above GAP_AGE for
+  // 65,536 - GAP_AGE values, can be passed at this step for any GAP_AGE of
+  // 3,857 or more.
   //
-  // The scan period scales with the build and the window does not. The same
-  // rule gives 65,537 / (4N + 1) slots per cycle, 1,985 at 8 ports and 1,008
-  // at 16, and the real count moves at most one slot per cycle, so
-  // (4N + 1) x 1 <= 65,537 at every build. The timer of one flow is the same
-  // logic at every port count but for FLOWS, so the result at 4 ports
-  // carries to 8 and 16.
+  // The scan period grows with the build and the window does not. At N
+  // ports the rule is (4N + 1) x step <= 65,537, which allows 1,985 slots per
+  // cycle at 8 ports and 1,008 at 16, and the real count moves at most one
+  // slot per cycle, far inside both. The timer of one flow
+  // and the turn of the slot count are the same logic at every port count
+  // but for FLOWS, so the result at 4 ports carries to 8 and 16.
   localparam SLOT_STEP = 65537 / (FLOWS + 1);
   localparam AGE_W = `ATQ_SLOT_W + 2;
   localparam LATE_W = $clog2(FLOWS + 1) + 1;
@@ -787,7 +789,9 @@ module atq_rsq_props #(
 
   wire [FLOW_W-1:0] watch_flow = {watch_src[FLOW_W-CLASS_W-1:0], watch_class};
   wire [1:0] run_timer = u_rsq.u_flow.timer_reg[watch_flow];
-  wire [SEQ_W:0] run_start = u_rsq.u_flow.start_reg[watch_flow];
+  wire [SEQ_W:0] run_start = {
+    u_rsq.u_flow.start_turn_reg[watch_flow], u_rsq.u_flow.start_reg[watch_flow]
+  };
 
   reg [`ATQ_SLOT_W-1:0] slot_free_prev_reg;
   reg [SEQ_W:0] run_start_prev_reg;
@@ -852,17 +856,20 @@ module atq_rsq_props #(
     if (since_compare == limit_index) age_limit = AGE_BELOW_TOP + limit_index * SLOT_STEP;
   end
 
-  // Age of the timer as the resequencer keeps it
-  wire [SEQ_W-1:0] rtl_age = slot_rsq - run_start[SEQ_W-1:0];
-  wire             age_agrees = rtl_age == run_age[SEQ_W-1:0];
+  // Age of the timer as the resequencer keeps it, and the top bit of the
+  // last slot count, from which it finds the turn
+  wire [SEQ_W:0] rtl_age = {u_rsq.u_flow.slot_turn, slot_rsq} - run_start;
+  wire           age_agrees = rtl_age == run_age[SEQ_W:0];
+  wire           turn_agrees = u_rsq.u_flow.slot_top_reg == slot_free_prev_reg[`ATQ_SLOT_W-1];
 
-  // The rule, then the age and scan terms that its induction needs
+  // The rule, then the age, turn and scan terms that its induction needs
   always @* begin
     if (!rst && PART == 3) begin
       a_expiry_found : assert (overdue_cycles <= FLOWS);
       a_expiry_since_compare : assert (overdue_cycles <= since_compare);
       a_expiry_age_limit : assert (run_timer != T_RUN || run_age <= age_limit);
       a_expiry_age_kept : assert (run_timer != T_RUN || age_agrees);
+      a_expiry_turn : assert (turn_agrees);
       a_expiry_scan : assert (scan_ok);
     end
   end

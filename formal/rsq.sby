@@ -50,8 +50,9 @@ place: cutpoint w:u_rsq.u_flow.step_exp_reg w:u_rsq.u_flow.step_more_reg
 # A timer leaves T_RUN only by an expiry, a stop or a wait, and every entry
 # into T_RUN writes the start slot, whatever the other flow state and the
 # events from the rest of the unit. The expiry proof therefore leaves every
-# register of the flow tables free but the timers, start slots and scan.
-expiry: cutpoint w:u_rsq.u_flow.*_reg* w:u_rsq.u_flow.timer_reg* %d w:u_rsq.u_flow.start_reg* %d w:u_rsq.u_flow.scan_sel_reg %d
+# register of the flow tables free but the timers, start slots, slot turn
+# and scan.
+expiry: cutpoint w:u_rsq.u_flow.*_reg* w:u_rsq.u_flow.timer_reg* %d w:u_rsq.u_flow.start_reg* %d w:u_rsq.u_flow.scan_sel_reg %d w:u_rsq.u_flow.start_turn_reg %d w:u_rsq.u_flow.slot_*_reg %d
 expiry: cutpoint w:u_rsq.u_flow.flush_* w:u_rsq.u_flow.gap_arm_all_in w:u_rsq.u_flow.lookup_* w:u_rsq.u_flow.arr_good
 expiry: cutpoint w:u_rsq.u_flow.arr_stale w:u_rsq.u_flow.fail_* w:u_rsq.u_flow.pick_*
 opt_clean
