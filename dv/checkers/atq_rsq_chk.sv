@@ -711,7 +711,7 @@ module atq_rsq_chk #(
         end else begin
           if (start_due) start_slot <= slot_now;
           aged_prev <= aged;
-          overdue   <= (timer[flow] == T_RUN && aged) ? overdue + 1 : 0;
+          overdue   <= (timer[flow] == T_RUN && aged && !start_due) ? overdue + 1 : 0;
         end
       end
 
@@ -727,8 +727,10 @@ module atq_rsq_chk #(
       // A running timer whose age has reached GAP_AGE expires within FLOWS
       // cycles, as the scan visits every flow once in that time, and leaves
       // T_RUN in the next cycle. The count passes FLOWS + 1 once, so a timer
-      // that never leaves is reported once. GAP_AGE is taken as the unit sees
-      // it on cfg_gap_age in each cycle. A write below the age of a running
+      // that never leaves is reported once. A restart clears the count,
+      // because it also cancels an expiry that the scan finds in its cycle.
+      // GAP_AGE is taken as the unit sees it on cfg_gap_age in each cycle.
+      // A write below the age of a running
       // timer starts the count from that cycle, and a write above it ends the
       // count. A flush restore or a reset stops the timer and clears it.
       a_expiry_due :
