@@ -438,10 +438,11 @@ wrote the same code as by default.
 The time on two cores of a machine with no other load is about half the
 processor time of a run, while make keeps both job slots busy, which the
 job order is meant to hold to the end. For the 9,875 processor seconds of the
-last run of the previous release that is 82 minutes, and for the 12,266 of
-the final run of this release, taken on a loaded machine, about 102
-minutes, within the limit of two hours but not at the aim of 60 minutes. The limit of 90 minutes has not been
-shown by a complete run on two cores.
+last run of the previous release that is 82 minutes, and for the 15,876
+of the last run of this release, taken on a loaded machine, about 132
+minutes, over the limit of 90 minutes. The two runs of gap_age_top, which
+must wait 65,535 slots, take 1,636 of those processor seconds. No complete
+run on two cores has been made.
 
 3 Features and tests
 ====================
