@@ -226,7 +226,7 @@ the platform's setting until that run has shown its effect.
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants over the verdict, lookup and arrival registers and the park store. The place proof closes by induction |
 | Mutant M16 is proved outside CI | its eqy proof (`make mutant-equiv-slow`) takes about 1,900 s of processor time |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
-| CI on two cores is not shown under the 60 minutes aimed at | no complete cold run on two idle cores exists. Half the processor time of the last cold run (`make ci` through `.ci/run`, 15,876 processor seconds on a loaded 8-core machine, 51 minutes wall) is about 132 minutes, over the limit of 90, of which the two runs of `gap_age_top` take about 14. The runs are limited by the design's own evaluation speed (verification plan, section 2) |
+| CI on two cores is estimated over its limit of 90 minutes | no complete cold run on two idle cores exists. Half the processor time of the last cold run (`make ci` through `.ci/run`, 15,876 processor seconds on a loaded 8-core machine, 51 minutes wall) is about 132 minutes, over the limit of 90, of which the two runs of `gap_age_top` take about 14. The runs are limited by the design's own evaluation speed (verification plan, section 2) |
 | `make synth-units` cannot time the atq_twin event decoder alone | the module has no clock or register for the reference pin of the SDC, so the figure of that module (+4.93 ns) was taken with a virtual clock |
 
 ## Documents
