@@ -118,13 +118,11 @@ export PDN_TCL            = $(ATQ_ROOT)/syn/pdn.tcl
 # flow's default, so that the global router and the routability mode of
 # placement see the congestion of its CRC check trees, and a lower placement
 # density to spread its cells over the core.
-ATQ_ROUTING_ADJUSTMENT_atq_pmon := 0.50
-ATQ_PLACE_DENSITY_atq_pmon      := 0.50
+ATQ_ROUTING_ADJUSTMENT ?= 0.50
+ATQ_PLACE_DENSITY_atq_pmon := 0.50
 
-ifneq ($(ATQ_ROUTING_ADJUSTMENT_$(ATQ_TOP)),)
-export ATQ_ROUTING_ADJUSTMENT = $(ATQ_ROUTING_ADJUSTMENT_$(ATQ_TOP))
-export FASTROUTE_TCL          = $(ATQ_ROOT)/syn/fastroute.tcl
-endif
+export ATQ_ROUTING_ADJUSTMENT
+export FASTROUTE_TCL = $(ATQ_ROOT)/syn/fastroute.tcl
 ifneq ($(ATQ_PLACE_DENSITY_$(ATQ_TOP)),)
 export PLACE_DENSITY          = $(ATQ_PLACE_DENSITY_$(ATQ_TOP))
 endif
