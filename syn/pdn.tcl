@@ -1,7 +1,35 @@
 # ============================================================================
 # pdn.tcl : standard cell grid and SRAM macro grid
 # ============================================================================
-source $::env(PLATFORM_DIR)/pdn.tcl
+
+# ----------------------------------------------------------------------------
+# Standard cell grid
+# ----------------------------------------------------------------------------
+# The platform grid, except that the Metal1 rails end at the core edge. Rails
+# run out to the core ring put a via stack from Metal1 to TopMetal1 at every
+# rail end, and detailed routing could not clear the Metal3 spacing
+# violations between those stacks and the pin wires that cross the ring. The
+# rails are joined by the TopMetal1 stripes instead.
+add_global_connection -net {VDD} -pin_pattern {^VDD$} -power
+add_global_connection -net {VDD} -pin_pattern {^VDDPE$}
+add_global_connection -net {VDD} -pin_pattern {^VDDCE$}
+add_global_connection -net {VSS} -pin_pattern {^VSS$} -ground
+add_global_connection -net {VSS} -pin_pattern {^VSSE$}
+global_connect
+
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+define_pdn_grid -name {grid} -voltage_domains {CORE} -pins {TopMetal1 TopMetal2}
+add_pdn_ring -grid {grid} -layers {TopMetal1 TopMetal2} -widths {5.0} -spacings {2.0} \
+  -core_offsets {4.5} -connect_to_pads
+add_pdn_stripe -grid {grid} -layer {Metal1}    -width {0.44}  -pitch {7.56} -offset {0} \
+  -followpins
+add_pdn_stripe -grid {grid} -layer {TopMetal1} -width {2.200} -pitch {75.6} -offset {13.600} \
+  -extend_to_core_ring
+add_pdn_stripe -grid {grid} -layer {TopMetal2} -width {2.200} -pitch {75.6} -offset {13.600} \
+  -extend_to_core_ring
+add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
+add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # ----------------------------------------------------------------------------
 # SRAM macros
