@@ -8,26 +8,60 @@
 # A run is named <top>_<ports> as in make synth. Each one runs the OpenROAD
 # flow to the final report in its own build folder, then times the routed
 # design at both corners. Units past 40,000 cells at 16 ports are laid out at
-# 4 ports, the smallest size that elaborates.
-PNR_UNITS ?= atq_ing atq_rsv atq_dc atq_plane atq_pmon atq_twin atq_rsq atq_rasm atq_csr
-PNR_RUNS  ?= atq_egs_16 atq_flush_16 $(addsuffix _4,$(PNR_UNITS))
-PNR_JOBS  ?= 1
-PNR_CORES ?= 2
+# 4 ports, the smallest size that elaborates, and a unit that stays too
+# large there is listed as runs of its submodules instead. The runs are
+# listed longest first, because make starts them in that order.
+PNR_RUNS ?= atq_ing_4 atq_plane_4 atq_dc_4 atq_twin_4 atq_rsv_4 atq_rsq_4 atq_csr_4 \
+            atq_rasm_4 atq_pmon_4 atq_egs_16 atq_flush_16
 PNR_BUILD := $(abspath $(BUILD))/pnr
 
-.PHONY: pnr pnr-report
+# Threads and runs side by side
+# A run takes two threads, or more when there are fewer runs than thread
+# pairs, and no more runs start at once than the memory holds at PNR_RUN_GB
+# each. Detailed routing of 47,000 cells peaked at 2.6 GB on two threads.
+PNR_THREADS := $(shell nproc)
+PNR_RUN_GB  ?= 5
+ifeq ($(origin PNR_CORES),undefined)
+PNR_CORES   := $(shell awk -v threads=$(PNR_THREADS) -v runs=$(words $(PNR_RUNS)) \
+                 'BEGIN { cores = int(threads / runs); print (cores < 2 ? 2 : cores) }')
+endif
+ifeq ($(origin PNR_JOBS),undefined)
+PNR_JOBS    := $(shell awk -v threads=$(PNR_THREADS) -v cores=$(PNR_CORES) -v runs=$(words $(PNR_RUNS)) \
+                 -v run_gb=$(PNR_RUN_GB) '$$1 == "MemTotal:" { jobs = int(threads / cores); \
+                 memory = int($$2 / 1048576 / run_gb); if (memory < jobs) jobs = memory; \
+                 if (runs < jobs) jobs = runs; print (jobs < 1 ? 1 : jobs) }' /proc/meminfo)
+endif
+
+.PHONY: pnr pnr-report pnr-signoff
 
 pnr:
 	@mkdir -p $(PNR_BUILD)
 	@rm -f $(addprefix $(PNR_BUILD)/,$(addsuffix /done,$(PNR_RUNS)))
+	@echo "pnr: $(PNR_RUNS), $(PNR_JOBS) at a time on $(PNR_CORES) threads each"
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) PNR_CORES=$(PNR_CORES) \
 	  $(addprefix $(PNR_BUILD)/,$(addsuffix /done,$(PNR_RUNS))) || status=1; \
 	syn/pnr_report.sh $(PNR_BUILD) $(PNR_RUNS) || status=1; \
 	exit $$status
 
 pnr-report:
 	@syn/pnr_report.sh $(PNR_BUILD) $(PNR_RUNS)
+
+# The sign-off step alone, on the routed designs of earlier runs and against
+# the SDC of this checkout, for a layout whose SDC rows have changed since.
+pnr-signoff:
+	@status=0; for run in $(PNR_RUNS); do \
+	  if [ ! -s $(PNR_BUILD)/$$run/results/ihp-sg13g2/$$run/base/6_final.odb ]; then \
+	    echo "pnr-signoff: $$run has no routed design"; status=1; continue; \
+	  fi; \
+	  ( cd $(PNR_BUILD)/$$run && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	      DESIGN_CONFIG=$(abspath syn/config.mk) ATQ_RUN=$$run ATQ_TOP=$${run%_*} ATQ_PORTS=$${run##*_} \
+	      NUM_CORES=$(PNR_CORES) run RUN_SCRIPT=$(abspath syn/signoff.tcl) \
+	      RUN_LOG_NAME_STEM=atq_signoff > signoff.log 2>&1 ) \
+	  || { echo "pnr-signoff: $$run failed, $(PNR_BUILD)/$$run/signoff.log"; status=1; }; \
+	done; \
+	syn/pnr_report.sh $(PNR_BUILD) $(PNR_RUNS) || status=1; \
+	exit $$status
 
 # The flow stops at its first error even under make -k, because the timing
 # script would otherwise start the failed step again.

@@ -32,8 +32,8 @@ slack() {
 root=$(cd "$(dirname "$0")/.." && pwd)
 shipped=$(md5sum "$root/syn/atq.sdc" | cut -c1-8)
 
-printf "%-14s %8s %10s %6s %9s %9s %9s %9s %5s %7s %7s %8s %s\n" run cells area_um2 util \
-  setup_slow hold_slow setup_fast hold_fast drc routed no_delay sdc result
+printf "%-14s %8s %10s %6s %9s %9s %9s %9s %5s %7s %7s %8s %7s %7s %s\n" run cells area_um2 util \
+  setup_slow hold_slow setup_fast hold_fast drc routed no_delay sdc wall_h peak_gb result
 status=0
 for run in "$@"; do
   logs=$build/$run/logs/ihp-sg13g2/$run/base
@@ -61,6 +61,8 @@ for run in "$@"; do
   hold_fast=$(slack "$signoff" fast hold)
   missing=$(awk '$1 == "ports" && $4 == "missing_delays" { print $5 }' "$signoff" 2>/dev/null)
   sdc=$(awk '$1 == "sdc" { print substr($2, 1, 8) }' "$signoff" 2>/dev/null)
+  wall=$(awk '$2 == "s" && $4 == "KB" { printf "%.2f", $1 / 3600 }' "$build/$run/time.txt" 2>/dev/null)
+  peak=$(awk '$2 == "s" && $4 == "KB" { printf "%.1f", $3 / 1048576 }' "$build/$run/time.txt" 2>/dev/null)
 
   number='^-?[0-9]+(\.[0-9]+)?(e[-+]?[0-9]+)?$'
   complete=1
@@ -81,9 +83,10 @@ for run in "$@"; do
     result=FAIL
     status=1
   fi
-  printf "%-14s %8d %10.0f %6.3f %9.3f %9.3f %9.3f %9.3f %5d %7s %7d %8s %s\n" "$run" "$cells" "$area" \
-    "$util" "$setup_slow" "$hold_slow" "$setup_fast" "$hold_fast" "$drc" \
-    "$([ "$routed" = 1 ] && echo yes || echo no)" "$missing" "${sdc:-none}" "$result"
+  printf "%-14s %8d %10.0f %6.3f %9.3f %9.3f %9.3f %9.3f %5d %7s %7d %8s %7s %7s %s\n" "$run" "$cells" \
+    "$area" "$util" "$setup_slow" "$hold_slow" "$setup_fast" "$hold_fast" "$drc" \
+    "$([ "$routed" = 1 ] && echo yes || echo no)" "$missing" "${sdc:-none}" "${wall:-none}" "${peak:-none}" \
+    "$result"
 done
 
 # Macro hold slack after global routing and at sign-off, for runs with macros

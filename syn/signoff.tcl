@@ -12,6 +12,21 @@ load_design 6_final.odb atq_signoff.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
+# A repeated sign-off replaces the routed lines and paths of the last one
+set macro_summary $::env(REPORTS_DIR)/atq_macro_hold.rpt
+if {[file exists $macro_summary]} {
+  set file [open $macro_summary]
+  set kept [lsearch -all -inline -not -glob [split [string trimright [read $file] \n] \n] "macro routed *"]
+  close $file
+  set file [open $macro_summary w]
+  if {[llength $kept] > 0} {
+    puts $file [join $kept \n]
+  }
+  close $file
+}
+set paths $::env(REPORTS_DIR)/atq_signoff_paths.rpt
+file delete -force $paths
+
 set report [open $::env(REPORTS_DIR)/atq_signoff.rpt w]
 puts $report "routed [design_is_routed]"
 puts $report "sdc [lindex [exec md5sum $shipped_sdc] 0]"
@@ -31,8 +46,7 @@ foreach corner $::env(CORNERS) {
 # SRAM macro hold
 # ----------------------------------------------------------------------------
 source [file join [file dirname [info script]] macro_hold.tcl]
-atq_macro_hold_report routed $::env(REPORTS_DIR)/atq_macro_hold.rpt \
-  $::env(REPORTS_DIR)/atq_macro_hold_paths.rpt
+atq_macro_hold_report routed $macro_summary $paths
 
 # ----------------------------------------------------------------------------
 # Port delays
@@ -69,7 +83,6 @@ close $report
 # ----------------------------------------------------------------------------
 # Worst paths
 # ----------------------------------------------------------------------------
-set paths $::env(REPORTS_DIR)/atq_signoff_paths.rpt
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     set file [open $paths a]
