@@ -121,6 +121,12 @@ export PDN_TCL            = $(ATQ_ROOT)/syn/pdn.tcl
 ATQ_ROUTING_ADJUSTMENT ?= 0.50
 ATQ_PLACE_DENSITY_atq_pmon := 0.50
 
+# The plane is laid out one switch element at a time (run atq_se_16, the
+# first-stage element of the 16-port plane), because the whole 4-port plane
+# holds about 100,000 instances. The element takes the lower density of
+# atq_pmon.
+ATQ_PLACE_DENSITY_atq_se   := 0.50
+
 export ATQ_ROUTING_ADJUSTMENT
 export FASTROUTE_TCL = $(ATQ_ROOT)/syn/fastroute.tcl
 ifneq ($(ATQ_PLACE_DENSITY_$(ATQ_TOP)),)
