@@ -121,10 +121,10 @@ export PDN_TCL            = $(ATQ_ROOT)/syn/pdn.tcl
 ATQ_ROUTING_ADJUSTMENT ?= 0.50
 ATQ_PLACE_DENSITY_atq_pmon := 0.50
 
-# The plane is laid out one switch element at a time (run atq_se_16, the
-# first-stage element of the 16-port plane), because the whole 4-port plane
-# holds about 100,000 instances. The element takes the lower density of
-# atq_pmon.
+# A switch element laid out alone (run atq_se_16, the first-stage element of
+# the 16-port plane) takes the lower density of atq_pmon. Its sideband check
+# and empty flags come from its inputs in the same cycle, so that run cannot
+# meet the port budgets of the SDC.
 ATQ_PLACE_DENSITY_atq_se   := 0.50
 
 export ATQ_ROUTING_ADJUSTMENT
