@@ -228,7 +228,11 @@ taken as zero. Byte k of beat b is ``data[8k+7:8k]`` and is cell byte
    * - ``voq_pending``
      - 64
      - ing to rsv
-     - The VOQ holds at least one admitted cell that has not been granted.
+     - The VOQ holds at least one admitted cell that has not been granted,
+       and neither an ingress flush nor the flush cut sequence holds it
+       back. It leaves registers and carries no egress flush mask. The
+       scheduler hides the VOQs of an egress under flush itself, from the
+       cycle in which its ``flush_active`` input rises.
    * - ``voq_head_last``
      - 64
      - ing to rsv

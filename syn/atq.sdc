@@ -78,7 +78,6 @@ set late_interfaces {
   atq_csr   {flush_req}                          atq_flush {flush_req}                          7.5
   atq_csr   {s_apb_pready s_apb_pslverr}         {}        {}                                   4.0
   atq_ing   {s_axis_tready}                      {}        {}                                   6.5
-  atq_ing   {voq_pending}                        atq_rsv   {voq_pending}                        4.0
   atq_dc    {tw_take_valid}                      atq_twin  {tw_take_valid}                      7.5
   atq_dc    {tw_take_dest tw_take_seq}           atq_twin  {tw_take_dest tw_take_seq}           8.5
   atq_dc    {tw_query_pair}                      atq_twin  {tw_query_pair}                      7.0

@@ -191,18 +191,23 @@ module atq_ing_chk #(
   // Egress flush
   // --------------------------------------------------------------------------
   logic [N_PORTS-1:0] ungranted_egress;
-  logic [   VOQS-1:0] flushed_voqs;
+  logic [N_PORTS-1:0] out_flush_last;
   always_comb begin
     ungranted_egress = '0;
     for (int voq = 0; voq < VOQS; voq++) begin
-      flushed_voqs[voq] = ((voq % `ATQ_MAX_PORTS) < N_PORTS) && cfg_out_flush[voq%`ATQ_MAX_PORTS];
       if ((voq % `ATQ_MAX_PORTS) < N_PORTS && ungranted_flat[voq*COUNT_W+:COUNT_W] != 0)
         ungranted_egress[voq%`ATQ_MAX_PORTS] = 1'b1;
     end
   end
 
-  a_flushed_hidden :
-  assert property (@(posedge clk) disable iff (rst) (voq_pending & flushed_voqs) == '0);
+  // The pending flags carry no flush mask, so the scheduler hides the VOQs
+  // of a flushed egress itself, from the first cycle of the flush input
+  always_ff @(posedge clk) out_flush_last <= cfg_out_flush;
+
+  a_flushed_no_grant :
+  assert property (@(posedge clk) disable iff (rst)
+      grant_valid && (grant_voq[`ATQ_PORT_W-1:0] < N_PORTS) |->
+      !out_flush_last[grant_voq[`ATQ_PORT_W-1:0]]);
 
   // A grant arriving for the last ungranted cell of a VOQ already counts
   logic [N_PORTS-1:0] ungranted_egress_seen;

@@ -213,8 +213,9 @@ module atq_rsv_chk #(
   logic                         grant_phase_ok;
 
   // Pick-cycle terms of the grants on the registered outputs. The flush
-  // reaches the pick one cycle after the port and ends one cycle after the
-  // restore, which comes a cycle after its early input.
+  // input hides its VOQs from the pick of its own cycle, and the registered
+  // flush ends one cycle after the restore, which comes a cycle after its
+  // early input.
   logic [N_PORTS*`ATQ_VOQS-1:0] pending_last;
   logic                         sched_en_last;
   logic [          N_PORTS-1:0] flush_last;
@@ -261,7 +262,8 @@ module atq_rsv_chk #(
           (voq[VOQ_W-1:PORT_W] == `ATQ_PROT_CLASS) && (planes_prev == 2'b11));
       pick_unreported[i]  = grant_valid[i] &&
           (!pick_valid[i] || (pick_dest[i*PORT_W+:PORT_W] != voq[PORT_W-1:0]));
-      grant_flushed[i] = grant_valid[i] && (egress < N_PORTS) && flush_prev[egress];
+      grant_flushed[i] = grant_valid[i] && (egress < N_PORTS) &&
+          (flush_last[egress] || flush_prev[egress]);
       // The count stays within the limit plus one pair grant, and a pair grant
       // is never made above the limit
       pair_sends_over[i] = pair_send_reg[i*5+:5] > 5'd14;

@@ -179,6 +179,7 @@ module atq_ing_voq #(
   reg  [                1:0] cut_state_next;
   reg  [          VOQ_W-1:0] flush_voq_reg;
   reg  [          VOQ_W-1:0] flush_voq_next;
+  reg  [           VOQS-1:0] hide_reg;
   reg  [                1:0] flush_wait_reg;
   reg  [                1:0] flush_wait_next;
   reg                        flush_level_reg;
@@ -394,7 +395,8 @@ module atq_ing_voq #(
                                        (grant_valid && (grant_voq == flush_voq_reg)) ||
                                        (grant_pend_reg && (grant_wait_voq_reg == flush_voq_reg));
   wire flush_cut = (cut_state_reg == CUT_ACT) && !flush_blocked && cut_want[flush_voq_reg];
-  wire flush_hiding = cut_state_reg != CUT_IDLE;
+  wire [VOQS-1:0] hide_onehot = onehot_of(flush_voq_next);
+  wire [VOQS-1:0] hide_next = {VOQS{cut_state_next != CUT_IDLE}} & hide_onehot;
   wire in_flush_start = cfg_in_flush && !flush_level_reg && !in_flush_reg;
 
   always @* begin
@@ -586,6 +588,7 @@ module atq_ing_voq #(
       fetch_fill_reg     <= 1'b0;
       cut_state_reg      <= CUT_IDLE;
       flush_voq_reg      <= {VOQ_W{1'b0}};
+      hide_reg           <= {VOQS{1'b0}};
       flush_wait_reg     <= 2'd0;
       flush_level_reg    <= 1'b0;
       in_flush_reg       <= 1'b0;
@@ -616,6 +619,7 @@ module atq_ing_voq #(
       fetch_fill_reg     <= fetch_fill;
       cut_state_reg      <= cut_state_next;
       flush_voq_reg      <= flush_voq_next;
+      hide_reg           <= hide_next;
       flush_wait_reg     <= flush_wait_next;
       flush_level_reg    <= cfg_in_flush;
       in_flush_reg       <= in_flush_next;
@@ -654,9 +658,11 @@ module atq_ing_voq #(
   genvar out_voq;
   generate
     for (out_voq = 0; out_voq < VOQS; out_voq = out_voq + 1) begin : g_status
+      // The egress flush mask is left to the scheduler, which takes the same
+      // flush input, and the hidden VOQ is kept decoded, so that the pending
+      // flags leave from registers
       assign voq_pending[out_voq] = has_ungranted[out_voq] && !in_hold[out_voq] &&
-                                    !out_flush_voq[out_voq] &&
-                                    !(flush_hiding && (flush_voq_reg == out_voq));
+                                    !hide_reg[out_voq];
       // The last-cell flag has no flush mask, because the scheduler reads it
       // for a grant that a flush may hide in the same cycle
       assign voq_head_last[out_voq] = has_ungranted[out_voq] && left_one[out_voq];

@@ -313,7 +313,9 @@ module atq_rsv #(
   // replica pick, and each pair cell taken by the data path removes one. A
   // pair grant waits while more than PAIR_SEND_MAX are outstanding, so that
   // a first copy waiting for a twin record never holds back the second
-  // copies of every record.
+  // copies of every record. The count takes a pair grant from its register,
+  // which keeps the adder off the pick path. The next pick comes two cycles
+  // after the grant and sees it.
   localparam PAIR_SEND_W = 5;
   localparam [PAIR_SEND_W-1:0] PAIR_SEND_MAX = 5'd12;
 
@@ -325,7 +327,7 @@ module atq_rsv #(
     for (i = 0; i < N_PORTS; i = i + 1) begin : g_pair_send
       wire [PAIR_SEND_W-1:0] count = pair_send_reg[i*PAIR_SEND_W+:PAIR_SEND_W];
       wire [PAIR_SEND_W-1:0] count_next = count +
-          (pair_grant_w[i] ? 5'd2 : 5'd0) - {3'd0, pop_pairs_w[i*2+:2]};
+          (grant_pair_reg[i] ? 5'd2 : 5'd0) - {3'd0, pop_pairs_w[i*2+:2]};
 
       assign pair_room[i] = count <= PAIR_SEND_MAX;
 
@@ -351,9 +353,12 @@ module atq_rsv #(
         for (e = 0; e < CLASS_VOQ; e = e + 1) begin : g_voq
           localparam V = i * VOQS + class_idx * CLASS_VOQ + e;
 
-          // Egress numbers above the port count are never candidates
+          // atq_ing leaves the egress flush out of its pending flags, so that
+          // they leave from registers. The flush input hides the VOQs here
+          // from its first cycle, beside the registered flush of voq_ok, and
+          // the egress block takes it into its demand alike.
           if (e < N_PORTS) begin : g_port
-            assign voq_candidate[V] = voq_pending[V] &&
+            assign voq_candidate[V] = voq_pending[V] && !flush_active[e] &&
                 egress_voq_ok[(e*N_PORTS+i)*CLASSES+class_idx] &&
                 ((class_idx != 0) || !pair_mode || pair_room[i]);
             assign voq_eligible[V] = voq_candidate[V] && table_room[i*N_PORTS+e];
@@ -502,22 +507,27 @@ module atq_rsv #(
   // A table is cleared at most N slot starts after its last pick, so with no
   // pick for N slot starts, SCHED_EN clear and no replica owed every table is
   // empty and stays empty. Only then may tau change.
+  //
+  // The count takes a pick from its register, one cycle late, which keeps the
+  // pick path off the idle flag. No slot starts in the cycle after a pick, so
+  // the count is the same wherever the flag reads it. In the cycle of a pick,
+  // SCHED_EN clear leaves only a replica pick, which needs a replica owed.
   localparam QUIET_W = RING_W + 1;
   localparam [QUIET_W-1:0] QUIET_FULL = N_PORTS[QUIET_W-1:0];
 
   reg  [QUIET_W-1:0] quiet_reg;
   reg                sched_idle_reg;
-  wire               any_pick = |pick_valid_w;
-  wire               any_owed = |replica_owed_next || |replica_owed_reg;
+  wire               picked = |pick_valid_reg;
+  wire               any_owed = |replica_owed_next || |replica_owed_reg || |replica_owed_by;
 
   always @(posedge clk) begin
     if (rst) begin
       quiet_reg      <= {QUIET_W{1'b0}};
       sched_idle_reg <= 1'b0;
     end else begin
-      if (any_pick) quiet_reg <= {QUIET_W{1'b0}};
+      if (picked) quiet_reg <= {QUIET_W{1'b0}};
       else if (slot_start && (quiet_reg != QUIET_FULL)) quiet_reg <= quiet_reg + 1'b1;
-      sched_idle_reg <= !cfg_sched_en && !any_owed && !any_pick && (quiet_reg == QUIET_FULL);
+      sched_idle_reg <= !cfg_sched_en && !any_owed && !picked && (quiet_reg == QUIET_FULL);
     end
   end
 
@@ -530,7 +540,7 @@ module atq_rsv #(
   assign replica_owed = replica_owed_reg;
 
   // Ring arithmetic uses tau modulo N. A lag drop and a cancelled copy return
-  // their credit alike. The owed flags per ingress are kept for the checker.
-  wire unused_in = &{1'b0, cfg_tau, tw_credit_lag, replica_owed_by};
+  // their credit alike.
+  wire unused_in = &{1'b0, cfg_tau, tw_credit_lag};
 
 endmodule

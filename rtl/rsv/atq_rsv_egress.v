@@ -166,7 +166,7 @@ module atq_rsv_egress #(
         voq_ok[ingress*CLASSES+class_idx] = credit_ok[ingress*GROUPS+group_of_class] &&
             lock_free[ingress*CLASSES+class_idx] && allowance_ok[ingress] && !flush_on;
         demand[ingress] = demand[ingress] ||
-            (voq_pending[ingress*CLASSES+class_idx] && !flush_on &&
+            (voq_pending[ingress*CLASSES+class_idx] && !flush_active && !flush_on &&
              credit_ok[ingress*GROUPS+group_of_class] &&
              lock_free[ingress*CLASSES+class_idx]);
       end
@@ -180,7 +180,7 @@ module atq_rsv_egress #(
   // only the applied quota and never passes through the counter adder. The
   // live counter is the applied quota less the credits in use.
   wire [         COUNTERS-1:0] base_negative;
-  wire [         COUNTERS-1:0] counter_full;
+  wire [         COUNTERS-1:0] full_next;
   wire [         COUNTERS-1:0] return_hit;
   wire [COUNTERS*CREDIT_W-1:0] used_base;
   wire [       COUNTERS*2-1:0] take_amount;
@@ -289,7 +289,7 @@ module atq_rsv_egress #(
       wire lowered_negative = quota_lower && ({1'b0, quota_new} < used_base[counter*CREDIT_W+:CREDIT_W]);
 
       assign base_negative[counter] = applied_negative || lowered_negative;
-      assign counter_full[counter]  = used_now == {CREDIT_W{1'b0}};
+      assign full_next[counter]     = used_next[counter*CREDIT_W+:CREDIT_W] == {CREDIT_W{1'b0}};
 
       // The restore also applies an increase that was still held
       wire quota_applies = flush_restore_reg || raise_allowed || quota_lower;
@@ -301,7 +301,18 @@ module atq_rsv_egress #(
     end
   endgenerate
 
-  assign quota_full = &counter_full;
+  // The full flag leaves from a register, set from the next counts
+  reg quota_full_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quota_full_reg <= 1'b1;
+    end else begin
+      quota_full_reg <= &full_next;
+    end
+  end
+
+  assign quota_full = quota_full_reg;
 
   // --------------------------------------------------------------------------
   // Allowances and in-progress locks

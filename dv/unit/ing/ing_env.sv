@@ -522,7 +522,8 @@ module ing_env #(
         for (int k = 0; k < VOQS && !found; k++) begin
           automatic int v = (pick + k) % VOQS;
           if (grant_target >= 0 && (v != grant_target || grant_budget == 0)) continue;
-          if (voq_pending[v] && ungranted[v] != 0 && !(grant_valid && int'(grant_voq) == v)) begin
+          if (voq_pending[v] && ungranted[v] != 0 && !(grant_valid && int'(grant_voq) == v) &&
+              !((v % 16) < N_PORTS && cfg_out_flush[v%16])) begin
             if (grant_target >= 0) grant_budget--;
             found        = 1;
             inflight_voq = v;
@@ -547,10 +548,13 @@ module ing_env #(
       end
       if (ev[`ATQ_EV_ING_FLUSH]) flush_events++;
 
-      // Status against the model once settled
+      // Status against the model once settled. The model cuts the VOQs of a
+      // flushed egress at once, and the design shows them until its own cut,
+      // which ends when ing_flush_busy falls.
       for (int v = 0; v < VOQS; v++) begin
         if (cycle - last_change[v] > 3 && !dut.u_voq.flush_busy &&
-            voq_pending[v] !== (ungranted[v] != 0 && !((v % 16) < N_PORTS && cfg_out_flush[v%16]))) begin
+            !((v % 16) < N_PORTS && cfg_out_flush[v%16] && ing_flush_busy) &&
+            voq_pending[v] !== (ungranted[v] != 0)) begin
           fail($sformatf(
                "voq_pending[%0d]=%b, model holds %0d ungranted", v, voq_pending[v], ungranted[v]));
           last_change[v] = cycle;
