@@ -67,7 +67,6 @@ set late_interfaces {
                                                  atq_egs   {beat_data beat_keep beat_err beat_last beat_cell_end beat_src beat_class}
                                                                                                 7.5
   atq_rasm  {sel_ready beat_valid}               atq_egs   {sel_ready beat_valid}               4.5
-  atq_rasm  {free_valid free_addr}               atq_rsq   {free_valid free_addr}               8.4
   atq_rsq   {rel_valid gap_valid}                atq_rasm  {rel_valid gap_valid}                4.5
   atq_rsq   {rsq_credit_valid}                   atq_egs   {rsq_credit_valid}                   4.5
   atq_rsq   {rel_first rel_last rel_index rel_bytes rel_pkt_len}

@@ -166,10 +166,28 @@ module atq_rasm #(
   );
 
   // Readout owns the link read port and the free port whenever it needs them
-  wire walk_go = !read_link_ren && !read_free_valid;
+  wire              walk_go = !read_link_ren && !read_free_valid;
 
-  assign free_valid = read_free_valid || walk_free_valid;
-  assign free_addr  = read_free_valid ? read_free_addr : walk_free_addr;
+  // The walker frees the address that the link RAM has just read, so the
+  // return to the free list leaves from a register. atq_rsq counts the place
+  // in use until it arrives there a cycle later.
+  reg               free_valid_reg;
+  reg  [ADDR_W-1:0] free_addr_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_valid_reg <= 1'b0;
+    end else begin
+      free_valid_reg <= read_free_valid || walk_free_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    free_addr_reg <= read_free_valid ? read_free_addr : walk_free_addr;
+  end
+
+  assign free_valid = free_valid_reg;
+  assign free_addr  = free_addr_reg;
 
   // --------------------------------------------------------------------------
   // Discarded packets
@@ -292,7 +310,8 @@ module atq_rasm #(
       pending_reg <= pending_next;
       flush_pend_reg <= flush_pend_next;
       crc_event_reg <= crc_fail;
-      idle_reg <= ctx_idle && !(|ctx_pkt) && walk_idle && read_idle && !rel_valid && !gap_valid;
+      idle_reg <= ctx_idle && !(|ctx_pkt) && walk_idle && read_idle && !free_valid_reg &&
+                  !rel_valid && !gap_valid;
     end
   end
 

@@ -177,15 +177,14 @@ module atq_rasm_ctx #(
   wire scan_step = scan_on && !scan_open && !scan_queued;
   wire pop_go = pop_valid || scan_pop;
   wire [CTX_W-1:0] pop_index = scan_on ? scan_ctx_reg : pop_ctx;
-  wire [CHAIN_W-1:0] pop_cells   = {{(CHAIN_W - LEN_W + 6) {1'b0}}, pop_len[LEN_W-1:6]}
-                                + {{(CHAIN_W - 1) {1'b0}}, |pop_len[5:0]};
+  wire scan_last = scan_ctx_reg == CTXS[CTX_W-1:0] - 1'b1;
 
   always @(posedge clk) begin
     if (rst || !flush_active) begin
       scan_done_reg <= 1'b0;
       scan_ctx_reg  <= {CTX_W{1'b0}};
     end else if (scan_step) begin
-      if (scan_ctx_reg == CTXS[CTX_W-1:0] - 1'b1) begin
+      if (scan_last) begin
         scan_done_reg <= 1'b1;
       end else begin
         scan_ctx_reg <= scan_ctx_reg + 1'b1;
@@ -193,10 +192,31 @@ module atq_rasm_ctx #(
     end
   end
 
-  wire [ ADDR_W-1:0] chain_head = new_chain ? r_addr_reg : cur_head;
+  // The discard of the scan is read through a copy of the scan context, and
+  // the flush input only picks it over the discard of a gap. A shared index
+  // would put the flush input ahead of the 64-way reads that feed the
+  // walker. The copy is kept, because synthesis would merge it with
+  // scan_ctx_reg.
+  reg [CTX_W-1:0] scan_read_reg;
+
+  (* keep *) always @(posedge clk) begin
+    if (rst || !flush_active) begin
+      scan_read_reg <= {CTX_W{1'b0}};
+    end else if (scan_step && !scan_last) begin
+      scan_read_reg <= scan_read_reg + 1'b1;
+    end
+  end
+
+  wire [LEN_W-1:0] scan_len = head_len_reg[scan_read_reg];
+  wire [CHAIN_W-1:0] scan_pop_cells = {{(CHAIN_W - LEN_W + 6) {1'b0}}, scan_len[LEN_W-1:6]}
+                                    + {{(CHAIN_W - 1) {1'b0}}, |scan_len[5:0]};
+  wire [ADDR_W-1:0] scan_head = scan_open ? chain_head_reg[scan_read_reg] : head_first_reg[scan_read_reg];
+  wire [CHAIN_W-1:0] scan_cells = scan_open ? chain_cells_reg[scan_read_reg] : scan_pop_cells;
+
+  wire [ADDR_W-1:0] chain_head = new_chain ? r_addr_reg : cur_head;
   wire [CHAIN_W-1:0] chain_cells = new_chain ? {{(CHAIN_W - 1) {1'b0}}, 1'b1} : cur_cells + 1'b1;
-  wire               chain_end = r_valid_reg && r_last_reg;
-  wire               chain_drop = chain_end && !cell_ok;
+  wire chain_end = r_valid_reg && r_last_reg;
+  wire chain_drop = chain_end && !cell_ok;
 
   // --------------------------------------------------------------------------
   // Release outcome
@@ -243,17 +263,16 @@ module atq_rasm_ctx #(
 
   // Gap on a flow with no release this cycle. The flush scan shares this
   // discard port, which a flush leaves unused otherwise.
-  wire             gap_alone = g_valid_reg && !gap_hit && !flush_active;
-  wire [CTX_W-1:0] side_ctx = scan_on ? scan_ctx_reg : g_ctx_reg;
+  wire gap_alone = g_valid_reg && !gap_hit && !flush_active;
 
   always @* begin
     disc_gap_valid = (gap_alone && open_reg[g_ctx_reg]) || scan_close || scan_pop;
   end
 
   assign disc_gap_flush = scan_on;
-  assign disc_gap_head  = scan_pop ? pop_first : chain_head_reg[side_ctx];
-  assign disc_gap_cells = scan_pop ? pop_cells : chain_cells_reg[side_ctx];
-  assign disc_gap_ctx   = side_ctx;
+  assign disc_gap_head  = scan_on ? scan_head : chain_head_reg[g_ctx_reg];
+  assign disc_gap_cells = scan_on ? scan_cells : chain_cells_reg[g_ctx_reg];
+  assign disc_gap_ctx   = scan_on ? scan_ctx_reg : g_ctx_reg;
 
   // --------------------------------------------------------------------------
   // Context update
@@ -302,6 +321,13 @@ module atq_rasm_ctx #(
                                    (pop_same && push_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
   wire pop_more = pop_count > {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
+  // Every queue count steps on its own. A pop then needs no read of its
+  // count through the pop index, which the flush input selects late. The
+  // packet flags to the scheduler are registers kept beside the counts.
+  reg [CTXS-1:0] queued_reg;
+  wire [CTXS-1:0] count_up = {{(CTXS - 1) {1'b0}}, complete} << r_ctx_reg;
+  wire [CTXS-1:0] count_down = {{(CTXS - 1) {1'b0}}, pop_go} << pop_index;
+
   wire desc_wen = complete && !push_direct;
   wire desc_ren = pop_go && pop_more;
   wire [DESC_W-1:0] desc_rdata;
@@ -329,6 +355,7 @@ module atq_rasm_ctx #(
         queue_count_reg[k] <= {COUNT_W{1'b0}};
       end
       head_valid_reg <= {CTXS{1'b0}};
+      queued_reg     <= {CTXS{1'b0}};
       refetch_reg    <= 1'b0;
     end else begin
       refetch_reg <= desc_ren;
@@ -342,14 +369,13 @@ module atq_rasm_ctx #(
         head_valid_reg[r_ctx_reg] <= 1'b1;
       end
 
-      if (complete && pop_same) begin
-        queue_count_reg[r_ctx_reg] <= push_count;
-      end else begin
-        if (complete) begin
-          queue_count_reg[r_ctx_reg] <= push_count + 1'b1;
-        end
-        if (pop_go) begin
-          queue_count_reg[pop_index] <= pop_count - 1'b1;
+      for (k = 0; k < CTXS; k = k + 1) begin
+        if (count_up[k] && !count_down[k]) begin
+          queue_count_reg[k] <= queue_count_reg[k] + 1'b1;
+          queued_reg[k]      <= 1'b1;
+        end else if (count_down[k] && !count_up[k]) begin
+          queue_count_reg[k] <= queue_count_reg[k] - 1'b1;
+          queued_reg[k]      <= queue_count_reg[k] != {{(COUNT_W - 1) {1'b0}}, 1'b1};
         end
       end
     end
@@ -378,7 +404,7 @@ module atq_rasm_ctx #(
   genvar ctx;
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_status
-      assign ctx_pkt[ctx]                   = queue_count_reg[ctx] != {COUNT_W{1'b0}};
+      assign ctx_pkt[ctx]                   = queued_reg[ctx];
       assign ctx_head_valid[ctx]            = head_valid_reg[ctx];
       assign ctx_head_len[ctx*LEN_W+:LEN_W] = head_len_reg[ctx];
     end

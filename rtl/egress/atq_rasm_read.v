@@ -72,23 +72,31 @@ module atq_rasm_read #(
   reg  [        1:0] spacing_next;
   reg  [LEVEL_W-1:0] flight_reg;
   reg  [LEVEL_W-1:0] flight_next;
+  reg                active_reg;
+  reg                spaced_reg;
+  reg                req_active_reg;
+  reg                req_wait_reg;
+  reg                req_spaced_reg;
 
   wire [LEVEL_W-1:0] fifo_level;
   wire               cell_push;
 
   wire [  LEN_W-1:0] len_m1 = pop_len - 1'b1;
   wire [CELLS_W-1:0] pop_cells = len_m1[LEN_W-1:6] + 1'b1;
-  wire               pkt_active = left_reg != {CELLS_W{1'b0}};
+  wire               pkt_active = active_reg;
   wire               room = ({1'b0, flight_reg} + {1'b0, fifo_level}) < FIFO_CELLS[LEVEL_W:0];
   wire               last_cell = left_reg == {{(CELLS_W - 1) {1'b0}}, 1'b1};
 
-  // Requests are spaced four cycles apart, the rate the egress RAM allows
-  wire               issue = pkt_active && !link_wait_reg && (spacing_reg == 2'd0) && room;
+  // Requests are spaced four cycles apart, the rate the egress RAM allows.
+  // Whether cells are left and whether the spacing has run out are kept in
+  // registers of their own, so that the request output meets its budget. A
+  // popped packet always has a cell to read.
+  wire               issue = pkt_active && !link_wait_reg && spaced_reg && room;
 
   assign sel_ready  = !pkt_active && !flush_active;
   assign pop_valid  = sel_valid && sel_ready;
   assign pop_ctx    = sel_ctx;
-  assign rd_req     = issue;
+  assign rd_req     = req_active_reg && !req_wait_reg && req_spaced_reg && room;
   assign rd_addr    = addr_reg;
   assign link_ren   = issue && !last_cell;
   assign link_raddr = addr_reg;
@@ -133,13 +141,33 @@ module atq_rasm_read #(
       link_wait_reg <= 1'b0;
       spacing_reg   <= 2'd0;
       flight_reg    <= {LEVEL_W{1'b0}};
+      active_reg    <= 1'b0;
+      spaced_reg    <= 1'b1;
     end else begin
       left_reg      <= left_next;
       link_wait_reg <= link_wait_next;
       spacing_reg   <= spacing_next;
       flight_reg    <= flight_next;
+      active_reg    <= pop_valid || (pkt_active && !(issue && last_cell));
+      spaced_reg    <= spacing_next == 2'd0;
     end
   end
+
+  // The request output is formed from copies of the same three registers,
+  // so that it drives no other load. The copies are kept, because synthesis
+  // would merge them with the originals.
+  (* keep *) always
+    @(posedge clk) begin
+      if (rst) begin
+        req_active_reg <= 1'b0;
+        req_wait_reg   <= 1'b0;
+        req_spaced_reg <= 1'b1;
+      end else begin
+        req_active_reg <= pop_valid || (pkt_active && !(issue && last_cell));
+        req_wait_reg   <= link_wait_next;
+        req_spaced_reg <= spacing_next == 2'd0;
+      end
+    end
 
   always @(posedge clk) begin
     addr_reg       <= addr_next;
