@@ -406,30 +406,54 @@ mutant-equiv-slow: | $(BUILD)
 # Synthesis and pre-placement timing, IHP SG13G2 (outside CI)
 # ============================================================================
 # A run is named <top>_<ports>. Each one runs the OpenROAD flow through
-# synthesis and the first floorplan step in its own build folder, at most
-# SYNTH_JOBS side by side on SYNTH_CORES cores each.
-SYNTH_UNITS ?= atq_ing atq_rsv atq_dc atq_plane atq_pmon atq_rsq atq_rasm atq_egs atq_csr
-SYNTH_RUNS  ?= $(addsuffix _16,$(SYNTH_UNITS)) atq_top_8
-SYNTH_JOBS  ?= 3
-SYNTH_CORES ?= 2
+# synthesis and the first floorplan step in its own build folder. Every unit
+# runs at the full size of 16 ports, and so does the whole switch, which
+# stops at the Yosys netlist and is then timed unit by unit. make starts the
+# runs in the order given, the longest first.
+SYNTH_UNITS ?= atq_plane atq_rsv atq_twin atq_rsq atq_csr atq_pmon atq_ing atq_rasm atq_dc \
+               atq_egs atq_flush
+SYNTH_WHOLE ?= atq_top_16
+SYNTH_RUNS  ?= $(SYNTH_WHOLE) $(addsuffix _16,$(SYNTH_UNITS))
+
+# One job per SYNTH_CORES processors and at most one per 4 GiB of memory,
+# because the largest runs peak at 5.5 GB (atq_plane_16), 3.2 GB
+# (atq_rsv_16) and 3.1 GB (the 16-port netlist), and most others below
+# 1.5 GB. nproc counts the processors that the process may use, so a
+# make synth run under taskset keeps to its share of the machine.
+SYNTH_CORES  ?= 1
+SYNTH_MEMORY ?= $(shell awk '/^MemTotal:/ { print int($$2 / 4194304) }' /proc/meminfo)
+SYNTH_JOBS   ?= $(shell jobs=$$(( $$(nproc) / $(SYNTH_CORES) )); \
+                  [ $(SYNTH_MEMORY) -lt $$jobs ] && jobs=$(SYNTH_MEMORY); \
+                  echo $$(( jobs < 1 ? 1 : jobs )))
+
 # These runs skip the flow's floorplan step, which did not end on them in an
 # hour, and time the synthesized netlist in a bare core area instead.
 SYNTH_BARE  ?= atq_plane_16 atq_twin_16
-# These runs stop at the Yosys netlist and its statistics. The timing step
-# links the netlist flat, where the 16-port plane of 717,000 cells reached
-# 4.9 GB, and the whole 8-port build is several times larger.
-SYNTH_NETLIST ?= atq_top_8
+
+# These runs stop at the Yosys netlist, because the timing step links the
+# netlist flat, where the 16-port plane of 717,000 cells reached 4.9 GB.
+# Every unit of the netlist is then timed in its own run and written as a
+# timing model, and the top level is timed with the models in place
+# (syn/unit_timing.sh), in the job slots of make synth.
+SYNTH_NETLIST    ?= $(SYNTH_WHOLE)
+SYNTH_UNIT_LIMIT ?= 7200
 SYNTH_BUILD := $(abspath $(BUILD))/synth
 FLOW_HOME   ?= /opt/orfs/flow
 
-.PHONY: synth synth-report
+synth_goal = $(SYNTH_BUILD)/$(1)/$(if $(filter $(1),$(SYNTH_NETLIST)),timed,done)
+
+# The netlist of a timed run is kept when its unit timing fails
+.PRECIOUS: $(SYNTH_BUILD)/%/done
+
+.PHONY: synth synth-report synth-units
 
 synth:
 	@mkdir -p $(SYNTH_BUILD)
-	@rm -f $(addprefix $(SYNTH_BUILD)/,$(addsuffix /done,$(SYNTH_RUNS)))
+	@rm -f $(foreach run,$(SYNTH_RUNS),$(SYNTH_BUILD)/$(run)/done $(SYNTH_BUILD)/$(run)/timed)
+	@echo "synth: $(SYNTH_JOBS) jobs of $(SYNTH_CORES) cores"
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) \
-	  $(addprefix $(SYNTH_BUILD)/,$(addsuffix /done,$(SYNTH_RUNS))) || status=1; \
+	  $(foreach run,$(SYNTH_RUNS),$(call synth_goal,$(run))) || status=1; \
 	syn/report.sh $(SYNTH_BUILD) $(SYNTH_RUNS) || status=1; \
 	exit $$status
 
@@ -455,17 +479,22 @@ $(SYNTH_BUILD)/%/done: syn/config.mk syn/atq.sdc syn/timing.tcl syn/merge.tcl sy
 	@echo "synth: $* done in $$(cat $(SYNTH_BUILD)/$*/time.txt)"
 	@touch $@
 
-# Every unit of a whole-switch netlist is timed in its own run and written
-# as a timing model, and the top level is then timed with the models in
-# place. The buffering estimate did not end on a whole plane, so the whole
-# switch is not timed flat.
-SYNTH_UNIT_RUN   ?= atq_top_8
-SYNTH_UNIT_JOBS  ?= 2
-SYNTH_UNIT_LIMIT ?= 3600
+# The unit runs of a netlist take the job slots of the calling make
+$(SYNTH_BUILD)/%/timed: $(SYNTH_BUILD)/%/done syn/unit_timing.sh syn/netlist_units.py syn/assemble.tcl
+	@echo "synth: $* unit timing started"
+	+@cd $(SYNTH_BUILD)/$* && FLOW_HOME=$(FLOW_HOME) /usr/bin/time -f '%e s %M KB %U %S' \
+	  -o units_time.txt $(CURDIR)/syn/unit_timing.sh $(SYNTH_BUILD) $* $(SYNTH_JOBS) \
+	  $(SYNTH_UNIT_LIMIT) > units.log 2>&1 \
+	  || { echo "synth: $* unit timing failed, $(SYNTH_BUILD)/$*/units.log"; tail -5 units.log; exit 1; }
+	@echo "synth: $* timed in $$(cat $(SYNTH_BUILD)/$*/units_time.txt)"
+	@touch $@
 
-.PHONY: synth-units
+# The unit timing of a netlist run again, where a unit model is missing
+SYNTH_UNIT_RUN  ?= $(SYNTH_WHOLE)
+SYNTH_UNIT_JOBS ?= $(SYNTH_JOBS)
+
 synth-units:
-	FLOW_HOME=$(FLOW_HOME) syn/unit_timing.sh $(SYNTH_BUILD) $(SYNTH_UNIT_RUN) \
+	+FLOW_HOME=$(FLOW_HOME) syn/unit_timing.sh $(SYNTH_BUILD) $(SYNTH_UNIT_RUN) \
 	  $(SYNTH_UNIT_JOBS) $(SYNTH_UNIT_LIMIT)
 
 include dv/coverage.mk
