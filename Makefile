@@ -415,27 +415,29 @@ SYNTH_UNITS ?= atq_plane atq_rsv atq_twin atq_rsq atq_csr atq_pmon atq_ing atq_r
 SYNTH_WHOLE ?= atq_top_16
 SYNTH_RUNS  ?= $(SYNTH_WHOLE) $(addsuffix _16,$(SYNTH_UNITS))
 
-# One job per SYNTH_CORES processors and at most one per 4 GiB of memory,
-# because the largest runs peak at 5.5 GB (atq_plane_16), 3.2 GB
-# (atq_rsv_16) and 3.1 GB (the 16-port netlist), and most others below
-# 1.5 GB. nproc counts the processors that the process may use, so a
-# make synth run under taskset keeps to its share of the machine.
+# One job per SYNTH_CORES processors and at most one per 4 GiB of memory
+# available at the start, because the largest runs peak at 5.5 GB
+# (atq_plane_16), 3.2 GB (atq_rsv_16) and 3.1 GB (the 16-port netlist), and
+# most others below 1.5 GB. nproc counts the processors that the process
+# may use, so a make synth run under taskset keeps to its share of the
+# machine.
 SYNTH_CORES  ?= 1
-SYNTH_MEMORY ?= $(shell awk '/^MemTotal:/ { print int($$2 / 4194304) }' /proc/meminfo)
+SYNTH_MEMORY ?= $(shell awk '/^MemAvailable:/ { print int($$2 / 4194304) }' /proc/meminfo)
 SYNTH_JOBS   ?= $(shell jobs=$$(( $$(nproc) / $(SYNTH_CORES) )); \
                   [ $(SYNTH_MEMORY) -lt $$jobs ] && jobs=$(SYNTH_MEMORY); \
                   echo $$(( jobs < 1 ? 1 : jobs )))
+SYNTH_JOBS   := $(SYNTH_JOBS)
 
 # These runs skip the flow's floorplan step, which did not end on them in an
 # hour, and time the synthesized netlist in a bare core area instead.
 SYNTH_BARE  ?= atq_plane_16 atq_twin_16
 
-# These runs stop at the Yosys netlist, because the timing step links the
-# netlist flat, where the 16-port plane of 717,000 cells reached 4.9 GB.
-# Every unit of the netlist is then timed in its own run and written as a
-# timing model, and the top level is timed with the models in place
+# The whole-switch runs stop at the Yosys netlist, because the timing step
+# links the netlist flat, where the 16-port plane of 717,000 cells reached
+# 4.9 GB. Every unit of the netlist is then timed in its own run and written
+# as a timing model, and the top level is timed with the models in place
 # (syn/unit_timing.sh), in the job slots of make synth.
-SYNTH_NETLIST    ?= $(SYNTH_WHOLE)
+SYNTH_NETLIST    ?= $(filter-out $(SYNTH_BARE),$(filter atq_top_%,$(SYNTH_RUNS)))
 SYNTH_UNIT_LIMIT ?= 7200
 SYNTH_BUILD := $(abspath $(BUILD))/synth
 FLOW_HOME   ?= /opt/orfs/flow
@@ -452,7 +454,7 @@ synth:
 	@rm -f $(foreach run,$(SYNTH_RUNS),$(SYNTH_BUILD)/$(run)/done $(SYNTH_BUILD)/$(run)/timed)
 	@echo "synth: $(SYNTH_JOBS) jobs of $(SYNTH_CORES) cores"
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) \
+	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) SYNTH_JOBS=$(SYNTH_JOBS) \
 	  $(foreach run,$(SYNTH_RUNS),$(call synth_goal,$(run))) || status=1; \
 	syn/report.sh $(SYNTH_BUILD) $(SYNTH_RUNS) || status=1; \
 	exit $$status
