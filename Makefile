@@ -407,22 +407,24 @@ mutant-equiv-slow: | $(BUILD)
 # ============================================================================
 # A run is named <top>_<ports>. Each one runs the OpenROAD flow through
 # synthesis and the first floorplan step in its own build folder. Every unit
-# runs at the full size of 16 ports, and so does the whole switch, which
-# stops at the Yosys netlist and is then timed unit by unit. make starts the
-# runs in the order given, the longest first.
+# runs at the full size of 16 ports. The whole switch stops at the Yosys
+# netlist and is then timed unit by unit. It runs at 8 ports, because the
+# timing model of atq_twin alone took 51 minutes at 8 ports and the 16-port
+# unit is three times its size. SYNTH_WHOLE=atq_top_16 runs the full size.
+# make starts the runs in the order given, the longest first.
 SYNTH_UNITS ?= atq_plane atq_rsv atq_twin atq_rsq atq_csr atq_pmon atq_ing atq_rasm atq_dc \
                atq_egs atq_flush
-SYNTH_WHOLE ?= atq_top_16
+SYNTH_WHOLE ?= atq_top_8
 SYNTH_RUNS  ?= $(SYNTH_WHOLE) $(addsuffix _16,$(SYNTH_UNITS))
 
-# One job per SYNTH_CORES processors and at most one per 4 GiB of memory
+# One job per SYNTH_CORES processors and at most one per 3 GiB of memory
 # available at the start, because the largest runs peak at 5.5 GB
-# (atq_plane_16), 3.2 GB (atq_rsv_16) and 3.1 GB (the 16-port netlist), and
-# most others below 1.5 GB. nproc counts the processors that the process
-# may use, so a make synth run under taskset keeps to its share of the
-# machine.
+# (atq_plane_16), 3.2 GB (atq_rsv_16), 2.6 GB (the flat 8-port plane of the
+# unit timing) and 2.3 GB (the 8-port netlist), and most others below
+# 1.5 GB. nproc counts the processors that the process may use, so a make
+# synth run under taskset keeps to its share of the machine.
 SYNTH_CORES  ?= 1
-SYNTH_MEMORY ?= $(shell awk '/^MemAvailable:/ { print int($$2 / 4194304) }' /proc/meminfo)
+SYNTH_MEMORY ?= $(shell awk '/^MemAvailable:/ { print int($$2 / 3145728) }' /proc/meminfo)
 SYNTH_JOBS   ?= $(shell jobs=$$(( $$(nproc) / $(SYNTH_CORES) )); \
                   [ $(SYNTH_MEMORY) -lt $$jobs ] && jobs=$(SYNTH_MEMORY); \
                   echo $$(( jobs < 1 ? 1 : jobs )))
