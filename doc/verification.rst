@@ -2140,17 +2140,33 @@ whole switch, atq_dc and atq_rsq take the port index and are kept once per
 port, and their submodules are mapped once.
 
 The flow's buffering estimate did not end on the whole plane (stopped after
-35 minutes at 4.9 GB), so a netlist with kept modules is timed by ``make
-synth-units SYNTH_UNIT_RUN=<run>`` (``syn/unit_timing.sh``). Every module that
-the top level instantiates is timed on its own with the port budgets of
-``syn/atq.sdc`` (``timing.tcl`` with ``ATQ_MODULE``) and written as a timing
-model. OpenSTA then times the top level with every instance in place, so a
-path that crosses a module boundary is timed through both modules. The
-top-level nets keep their synthesized fanout and ideal wires in that step,
-because the models have no layout view for the buffering estimate. The
-worst slack of a whole unit is the lower of the assembled figure and the
-figures of its modules alone, because the models hold only the paths that
-reach a module port.
+35 minutes at 4.9 GB), so ``make synth`` stops a whole-switch run at its
+netlist and then times it unit by unit (``syn/unit_timing.sh``), in the job
+slots of the same make. Every module that the top level instantiates is
+timed on its own with the port budgets of ``syn/atq.sdc`` (``timing.tcl``
+with ``ATQ_MODULE``) and written as a timing model. OpenSTA then times the
+top level with every instance in place, so a path that crosses a module
+boundary is timed through both modules. The top-level nets keep their
+synthesized fanout and ideal wires in that step, because the models have no
+layout view for the buffering estimate. The models hold only the paths that
+reach a module port, so the slack of the whole switch is the lower of the
+assembled figure and the worst path between registers of every unit run,
+and of a unit timed from its own modules (the 16-port plane), the paths
+between those modules. ``make synth-units SYNTH_UNIT_RUN=<run>`` repeats the
+unit timing of a netlist where a model is missing.
+
+A run of ``make synth`` fails on a missing or unparsed report and on a
+negative estimated slack, and ``syn/report.sh`` then lists the failing paths
+with their logic depth and the unit models that they pass. The runs share
+one job per processor that ``nproc`` reports and at most one per 3 GiB of
+memory available at the start, each with one OpenROAD thread
+(``SYNTH_CORES``).
+
+Each unit run of the unit timing is named after its module with the
+instance path appended (``atq_csr_atq_top_u_csr``), so the rows of the SDC
+table of late interfaces, which match the plain unit name, do not apply to
+it. This changes the unit's figure alone but neither its model nor the
+assembled slack.
 
 The reset port of a unit is left out of the buffering estimate, because the
 estimate does not repair the port buffer that it puts on that net, and the
@@ -2207,6 +2223,41 @@ scheduler's grant output arrives 7.51 ns after the clock and the ingress
 needs it 6.39 ns before the next, and atq_rasm alone -1.25 ns, although the
 16-port atq_rasm run passes with 0.91 ns. Every
 other unit passes in place.
+
+The whole 8-port build on the RTL of commit 0c90aec, before the timing fixes
+of atq_rsv, atq_csr, atq_rasm and atq_rsq, was synthesized by ``make synth``
+in 3,401 s at 2.2 GB (3,954,481 cells, 452,150 flops, 258 SRAM macros) and
+timed unit by unit on two jobs in 5,880 s, with 11,471 s of unit runs and a
+peak of 2.6 GB (the flat plane). The timing model of atq_twin took 3,057 s of
+that, 35 minutes of it in writing the model. The worst paths are listed in
+the following table. Every path between two units passes, the worst being
++1.19 ns from atq_dc to the ``tw_take_valid`` input of atq_twin, and the
+worst hold slack is +0.05 ns at the ``irq`` output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Units
+     - Slack (ns)
+   * - atq_csr register to the ``s_apb_pslverr`` output of the switch
+     - atq_csr
+     - -1.66
+   * - ``s_apb_psel`` input to the ``s_apb_pready`` output of the switch
+     - atq_csr
+     - -1.37
+   * - atq_ing register to the ``s_axis_tready`` output of each port
+     - atq_ing
+     - -1.28
+   * - ``step_flow`` register to a ``force_mask`` register inside
+       ``atq_rsq_flow``, every egress
+     - atq_rsq
+     - -0.03
+
+The three outputs of the switch are stated late in the SDC table of late
+interfaces (4.0 ns and 6.5 ns), and those rows apply only where the design
+is the sending unit, so the top level times them against the 2.0 ns send
+budget.
 
 The 16-port build (``make synth SYNTH_RUNS=atq_top_16
 SYNTH_NETLIST=atq_top_16``) was synthesized on the RTL of commit e242e2e,

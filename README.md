@@ -113,9 +113,25 @@ unit testbench.
 
 `make synth` runs the OpenROAD flow for IHP SG13G2 through synthesis and the
 pre-placement timing estimate at 80 MHz (12.5 ns) on the slow corner (1.08
-V), with every cell and counter RAM mapped to the PDK's SRAM macros. The slack
-is the estimate after the flow's buffering step. Method, module-level
-figures and the area account are in section 10 of the verification plan.
+V), with every cell and counter RAM mapped to the PDK's SRAM macros. Each of
+the eleven units is synthesized and timed alone at 16 ports, and its slack
+is the estimate after the flow's buffering step. The whole 8-port switch is
+synthesized with its units kept and timed unit by unit (`syn/unit_timing.sh`).
+Every unit instance of its netlist is timed in its own run and written as a
+timing model, and OpenSTA then times the top level with all models in place,
+so that a path between units is timed through both. The slack of the whole
+switch is the lower of that assembled figure and the worst path between
+registers inside each unit, which the models leave out. A run fails on a
+missing or unparsed report and on a negative estimated slack, and
+`syn/report.sh` lists the failing paths under the line of the run.
+
+The runs take one job per processor that `nproc` reports and at most one per
+3 GiB of memory available at the start, and the unit timing of the whole
+switch shares those job slots. The whole 16-port switch is timed by `make
+synth SYNTH_WHOLE=atq_top_16`. It is left out of the default because the
+timing model of atq_twin alone took 3,057 s at 8 ports, and the 16-port unit
+is three times that size. Method, module-level figures and the area account
+are in section 10 of the verification plan.
 
 | Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path | RTL  Constraints |
 |---|---|---|---|---|---|---|------|
