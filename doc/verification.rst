@@ -2259,6 +2259,59 @@ interfaces (4.0 ns and 6.5 ns), and those rows apply only where the design
 is the sending unit, so the top level times them against the 2.0 ns send
 budget.
 
+The plain ``make synth`` of the final RTL (commit 0c90aec with the atq_rsv,
+atq_rasm and atq_ing timing changes) ran from a clean checkout with three
+jobs of one core, the number that the available memory allowed on a
+machine shared with several layouts, and had not ended when this section
+was written. Its finished runs are listed in the following table. The
+8-port netlist has 3,983,722 cells, 452,814 flops and 258 macros, and its
+unit timing had not started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Estimated worst slack (ns)
+     - Wall time (s)
+     - Processor time (s)
+     - Peak (GB)
+   * - atq_plane, 16 ports
+     - +0.16
+     - 7,141
+     - 4,331
+     - 5.4
+   * - atq_rsv, 16 ports
+     - -1.39
+     - 7,057
+     - 4,230
+     - 3.3
+   * - atq_rsq, 16 ports
+     - +0.71
+     - 1,498
+     - 1,501
+     - 1.1
+   * - atq_csr, 16 ports
+     - -0.44
+     - 716
+     - 718
+     - 0.9
+   * - atq_pmon, 16 ports
+     - +0.91
+     - 736
+     - 737
+     - 0.6
+   * - atq_top, 8 ports, netlist
+     - not timed
+     - 5,213
+     - 2,716
+     - 2.3
+
+The wall times are about 1.7 times the processor times because the machine
+was loaded past its eight cores. On an idle machine with five jobs the whole
+target is estimated at about two hours, from about 29,000 s of runs of which
+the 8-port netlist (about 3,400 s) and the atq_twin model of its unit timing
+(about 3,100 s) form the longest chain.
+
 The 16-port build (``make synth SYNTH_RUNS=atq_top_16
 SYNTH_NETLIST=atq_top_16``) was synthesized on the RTL of commit e242e2e,
 where one shared reset register drives every unit, before the resequencer

@@ -133,25 +133,28 @@ timing model of atq_twin alone took 3,057 s at 8 ports, and the 16-port unit
 is three times that size. Method, module-level figures and the area account
 are in section 10 of the verification plan.
 
-| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path | RTL  Constraints |
-|---|---|---|---|---|---|---|------|
-| atq_csr, 16 ports | 185,324 | 16,925 | 2 | 2,787,351 | 1.99 | quota total register to the quota output of port 9 | before the AGING clamp and the SCHED_IDLE bit (194,641 cells before the shared counter select) | earlier SDC |
-| atq_dc, 16 ports | 71,399 | 6,832 | 0 | 1,016,667 | 2.32 | plane in service to a twin sequence register | unchanged since measured | earlier SDC |
-| atq_egs, 16 ports | 11,212 | 1,462 | 0 | 189,050 | 2.02 | shaper configuration to the shaper token register | unchanged since measured | earlier SDC |
-| atq_flush, 16 ports | 11,727 | 624 | 0 | 138,462 | 5.92 | twin credit input to the twin pop register | before the early flush restore and the park store wait | earlier SDC |
-| atq_ing, 16 ports | 144,175 | 11,288 | 12 | 4,934,867 | 0.68 | grant link RAM read through the cell count to the VOQ cells-left register | previous release (before the admission count change) | earlier SDC |
-| atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | 5.23 | plane 0 valid of link 12 through the CRC check to its check flag | unchanged since measured | earlier SDC |
-| atq_rasm, 16 ports | 94,511 | 9,287 | 2 | 1,751,407 | 0.91 | flush to the context queue counts | before the registered walk discards | earlier SDC |
-| atq_rasm, 8 ports | 37,865 | not reported | 2 | not reported | 1.09 alone; 1.12 in place in the whole 8-port build (was -1.25) | discard context register to the first-cell register of a walk entry | unchanged since measured | earlier SDC |
-| atq_rsq, 16 ports | 220,599 | 12,748 | 18 | 6,412,366 | 0.08 | `free_valid` input, at its stated 8.9 ns, to the free ring count | this release | shipped SDC |
-| atq_rsq, 8 ports | 135,213 | 8,242 | 16 | 5,460,051 | 0.08 | `flush_active` input to the `gap_valid` output, at its stated 4.5 ns (the `free_valid` input has +0.21) | this release | shipped SDC |
-| atq_rsv, 8 ports | 112,795 | 7,800 | 0 | 1,472,336 | 2.21 (was 1.54) | credit return source through the return select and the raise test to the applied quota register | before the delayed replica count | earlier SDC |
-| atq_rsv, 16 ports | 446,471 (was 475,165) | 29,130 | 0 | 5,894,761 | 0.01 (was -1.38) | `voq_pending` input through the pick to a pair-send count register | unchanged since measured | earlier SDC |
-| atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | unchanged since measured | earlier SDC |
-| atq_plane, 16 ports | 717,278 | 177,853 | 0 | 15,277,742 | 0.26 with the elements in place | sideband input through the stage 0 element and the plane's uncorrectable count to its output | before the per-stage phase copies and the registered sideband counts | earlier SDC |
-| atq_twin, 16 ports | 360,662 (697,222 before the shared lookup lanes) | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place (`make synth-units`, 2.73 before), 2.40 for the unit synthesized whole | whole unit: outlet check input to the original flag of a record | unchanged since measured | earlier SDC |
-| atq_top, 8 ports | 3,734,290 | 445,551 | 258 | 118,781,167 | -5.93 for atq_rsq alone, -1.66 with the units in place, every other unit positive | atq_rsq: arrival flow register to the cell RAM enable; in place: atq_rsv grant output to the atq_ing grant input | previous release | earlier SDC |
-| atq_top, 16 ports | 9,561,851 | 1,074,353 | 514 | 265,259,045 | -2.73 with the units in place (`make synth-units`) | atq_csr register to the `s_apb_pslverr` output; next atq_dc `tw_take_valid` to atq_twin (-2.10) | before the gap sent alone, the registered sideband counts and the reset copies | split port budgets before the table of late interfaces |
+The following table lists the runs of `make synth` under the shipped SDC.
+"Final RTL" is commit 0c90aec with the atq_rsv, atq_rasm and atq_ing
+changes of the timing fixes merged at 22:04 UTC, run from a clean checkout
+with three jobs on a shared machine (`make synth` started 22:04, still
+running when this table was written). Rows marked earlier were measured
+on older RTL or under an earlier SDC.
+
+| Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path | Wall time, peak | Make target | RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| atq_plane, 16 ports | 717,165 | 177,870 | 0 | 15,280,719 | +0.16 | `s_valid[2]` input to the `plane_empty` output | 7,141 s, 5.4 GB | `make synth` | final |
+| atq_rsv, 16 ports | 456,616 | 29,146 | 0 | 5,954,925 | -1.39, fails | `credit_valid[0]` input to the applied quota registers of `g_egress[0].u_egress`, depth 15 | 7,057 s, 3.3 GB | `make synth` | final |
+| atq_rsq, 16 ports | 220,599 | 12,748 | 18 | 6,412,366 | +0.71 | information RAM macro to the `rel_bytes[0]` output | 1,498 s, 1.1 GB | `make synth` | final |
+| atq_csr, 16 ports | 170,219 | 16,925 | 2 | 2,812,523 | -0.44, fails | quota register to the `s_apb_pslverr` output (`s_apb_paddr` to `flush_req` -0.26) | 716 s, 0.9 GB | `make synth` | final |
+| atq_pmon, 16 ports | 130,039 | 2,950 | 0 | 1,384,721 | +0.91 | link 4 check register to the `ev[189]` output | 736 s, 0.6 GB | `make synth` | final |
+| atq_twin, atq_ing, atq_rasm, atq_dc, atq_egs, atq_flush, 16 ports | | | | | not finished | | | `make synth` | final |
+| atq_top, 8 ports, whole | 3,983,722 | 452,814 | 258 | 121,276,822 | unit timing not finished on the final RTL. On 0c90aec: -1.66 assembled, -0.03 inside atq_rsq, fails | atq_csr register to the `s_apb_pslverr` output; `s_apb_psel` to `s_apb_pready` -1.37; atq_ing to `s_axis_tready` -1.28; every path between units passes (+1.19) | netlist 5,213 s, 2.3 GB; unit timing on 0c90aec 5,880 s on two jobs, 2.6 GB | `make synth` (netlist), `make synth-units` (timing on 0c90aec) | final netlist; timing earlier (0c90aec) |
+| atq_rasm, 8 ports | 37,865 | not reported | 2 | not reported | 1.09 alone; 1.12 in place in the whole 8-port build (was -1.25) | discard context register to the first-cell register of a walk entry | | `make synth` | earlier, earlier SDC |
+| atq_rsq, 8 ports | 135,213 | 8,242 | 16 | 5,460,051 | 0.08 | `flush_active` input to the `gap_valid` output | | `make synth` | earlier |
+| atq_rsv, 8 ports | 112,795 | 7,800 | 0 | 1,472,336 | 2.21 | credit return source to the applied quota register | | `make synth` | earlier, earlier SDC |
+| atq_se, one element of a 16-port plane | 22,360 | 5,559 | 0 | 476,613 | 4.04 | queue send place through the oldest-cell search to the contention counter | | `make synth` | earlier, earlier SDC |
+| atq_twin, 16 ports | 360,662 | 21,309 | 0 | 5,785,581 | 3.46 with the modules in place, 2.40 whole | outlet check input to the original flag of a record | | `make synth-units`, `make synth` | earlier, earlier SDC |
+| atq_top, 16 ports, whole | 9,561,851 | 1,074,353 | 514 | 265,259,045 | -2.73 with the units in place | atq_csr register to the `s_apb_pslverr` output; atq_dc `tw_take_valid` to atq_twin (-2.10) | netlist 3,715 s, 3.1 GB | `make synth SYNTH_WHOLE=atq_top_16`, `make synth-units` | earlier, split port budgets before the table of late interfaces |
 
 The earlier SDC gave 2.5 ns of every port path to the neighbour on both
 sides, so the budgets of two units did not compose. The shipped SDC splits
@@ -166,12 +169,12 @@ units shown, at 16 ports.
 |---|---|---|---|
 | atq_egs, 16 ports | +0.21 | `rsq_credit_valid` input to the `rsq_credit_ready` output | this release |
 | atq_flush, 16 ports | +1.17 | `egr_flush_idle` input to the `flush_restore_early` output | this release |
-| atq_rasm, 16 ports | -0.02 | `flush_active` input to a walk entry register (the `free_addr` output, at its stated 8.4 ns, has +0.08) | this release |
-| atq_rasm, 4 ports | +0.08 | link RAM macro output to the `free_addr` output | this release |
+| atq_rasm, 16 ports | -0.02 | `flush_active` input to a walk entry register (the `free_addr` output, at its stated 8.4 ns, has +0.08) | before the final RTL |
+| atq_rasm, 4 ports | +0.08 | link RAM macro output to the `free_addr` output | before the final RTL |
 | atq_rsq, 16 ports | +0.08 | `free_valid` input, at its stated 8.9 ns, to the free ring count (register to register +0.75) | this release |
 | atq_rsq, 4 ports | -0.06 | `free_valid` input, at its stated 8.9 ns, to the free ring count (register to register +0.84) | this release |
-| atq_rsv, 4 ports | +0.03 | quota used register to the `quota_full` output, which the top level leaves open | this release |
-| atq_ing, 4 ports | +0.29 | VOQ flush count register to the event output | this release |
+| atq_rsv, 4 ports | +0.03 | quota used register to the `quota_full` output, which the top level leaves open | before the final RTL |
+| atq_ing, 4 ports | +0.29 | VOQ flush count register to the event output | before the final RTL |
 | atq_dc, 4 ports | +0.37 | `tw_query_failed` input, at its stated 10.0 ns, to a twin busy register | this release |
 | atq_plane, 4 ports | +0.45 | stage 1 queue register to the `m_data` output | this release |
 | atq_pmon, 4 ports | +1.02 | | this release |
