@@ -48,6 +48,16 @@ static char        last_msg[512];
 /* Configuration seen by admission */
 static int         voq_thresh[REF_MAX_PORTS];
 static int         class_thresh[REF_MAX_PORTS][REF_CLASSES];
+
+/* Largest thresholds set since reset. An admission leaves the queued cells
+ * of its VOQ and class within the thresholds of that cycle, and only an
+ * admission adds queued cells, so these bound the queued cells from above
+ * however many admitted cells are still in the planes or the egress. */
+static int         voq_cap[REF_MAX_PORTS];
+static int         class_cap[REF_MAX_PORTS][REF_CLASSES];
+
+/* Tag of the newest packet of each flow when its egress was last flushed */
+static long long   flush_mark[REF_MAX_PORTS][REF_MAX_PORTS][REF_CLASSES];
 static int         quota_prot[REF_MAX_PORTS][REF_MAX_PORTS];
 static int         quota_other[REF_MAX_PORTS][REF_MAX_PORTS];
 
@@ -162,6 +172,9 @@ static void voq_bounds(int i, int e, int c, int *lo, int *hi) {
     upper = adm_hi[i][e][c] - stop_adm_lo[i][e][c];
     lower = adm_lo[i][e][c] - stop_adm_hi[i][e][c];
   }
+  if (!sched_stopped && upper > voq_cap[i]) {
+    upper = voq_cap[i];
+  }
   *hi = upper < 0 ? 0 : upper;
   *lo = lower < 0 ? 0 : lower;
 }
@@ -199,6 +212,9 @@ static void class_bounds(int i, int c, int *lo, int *hi) {
     voq_bounds(i, e, c, &vlo, &vhi);
     *lo += vlo;
     *hi += vhi;
+  }
+  if (!sched_stopped && *hi > class_cap[i][c]) {
+    *hi = class_cap[i][c];
   }
 }
 
@@ -249,6 +265,7 @@ void ref_init(int ports) {
   memset(loss_budget, 0, sizeof(loss_budget));
   memset(lossy_missing_cells, 0, sizeof(lossy_missing_cells));
   memset(flush_hi, 0, sizeof(flush_hi));
+  memset(flush_mark, 0xff, sizeof(flush_mark));
   memset(prot_cells_in, 0, sizeof(prot_cells_in));
   memset(stop_adm_lo, 0, sizeof(stop_adm_lo));
   memset(stop_adm_hi, 0, sizeof(stop_adm_hi));
@@ -265,8 +282,10 @@ void ref_init(int ports) {
   /* Register reset values */
   for (i = 0; i < REF_MAX_PORTS; i++) {
     voq_thresh[i] = 64;
+    voq_cap[i]    = 64;
     for (c = 0; c < REF_CLASSES; c++) {
       class_thresh[i][c] = 256;
+      class_cap[i][c]    = 256;
     }
     for (e = 0; e < REF_MAX_PORTS; e++) {
       quota_prot[i][e]  = (n_ports == 16) ? 28 : 48;
@@ -279,12 +298,18 @@ void ref_init(int ports) {
 void ref_set_voq_thresh(int ingress, int cells) {
   if (valid_port(ingress)) {
     voq_thresh[ingress] = cells;
+    if (cells > voq_cap[ingress]) {
+      voq_cap[ingress] = cells;
+    }
   }
 }
 
 void ref_set_class_thresh(int ingress, int cls, int cells) {
   if (valid_port(ingress) && cls >= 0 && cls < REF_CLASSES) {
     class_thresh[ingress][cls] = cells;
+    if (cells > class_cap[ingress][cls]) {
+      class_cap[ingress][cls] = cells;
+    }
   }
 }
 
@@ -1757,12 +1782,43 @@ void ref_flush_egress(int egress) {
   }
   ref_allow_loss(-1, egress, -1);
   for (i = 0; i < n_ports; i++) {
+    int       c;
     long long prot  = ref_pending_cells(i, egress, 0);
+    for (c = 0; c < REF_CLASSES; c++) {
+      ref_flow_t *flow = &flows[i][egress][c];
+      flush_mark[i][egress][c] = flow->tail ? flow->tail->tag : -1;
+    }
     long long cells = ref_pending_cells(i, egress, -1);
     flush_hi[i][0] += cells;
     flush_hi[i][1] += cells + prot;
     flush_hi[egress][2] += cells + prot;
     flush_hi[egress][3] += cells;
+  }
+}
+
+/* Once a flush of the egress has completed and its cut packet has left,
+ * none of the packets pending at its start can arrive */
+void ref_flush_settle(int egress) {
+  int i;
+  int c;
+  if (!valid_port(egress)) {
+    return;
+  }
+  for (i = 0; i < n_ports; i++) {
+    for (c = 0; c < REF_CLASSES; c++) {
+      ref_flow_t *flow = &flows[i][egress][c];
+      while (flow->head && flow->head->tag <= flush_mark[i][egress][c]) {
+        ref_pkt_t *pkt = flow->head;
+        flow->head = pkt->next;
+        if (!flow->head) {
+          flow->tail = NULL;
+        }
+        flow->count--;
+        settle_missing(i, egress, pkt);
+        free(pkt);
+      }
+      flush_mark[i][egress][c] = -1;
+    }
   }
 }
 
@@ -1827,6 +1883,26 @@ int ref_pending_must(void) {
         for (pkt = flows[i][e][c].head; pkt; pkt = pkt->next) {
           n += (pkt->kind == REF_PKT_MUST && !pkt->lossy);
         }
+      }
+    }
+  }
+  return n;
+}
+
+/* Packets admitted for certain to one egress and not yet delivered, lossy
+ * ones left out */
+int ref_egress_pending_must(int egress) {
+  int i;
+  int c;
+  int n = 0;
+  if (!valid_port(egress)) {
+    return 0;
+  }
+  for (i = 0; i < n_ports; i++) {
+    for (c = 0; c < REF_CLASSES; c++) {
+      ref_pkt_t *pkt;
+      for (pkt = flows[i][egress][c].head; pkt; pkt = pkt->next) {
+        n += (pkt->kind == REF_PKT_MUST && !pkt->lossy);
       }
     }
   }

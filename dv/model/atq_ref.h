@@ -78,6 +78,7 @@ void        ref_allow_class_loss(int cls_mask, int packets);
  * cells that can be discarded. ref_lossy_missing_cells returns the cells of
  * such packets of an ingress that went missing. */
 void        ref_flush_egress(int egress);
+void        ref_flush_settle(int egress);
 void        ref_flush_ingress(int ingress);
 long long   ref_lossy_missing_cells(int ingress);
 long long   ref_pending_cells(int ingress, int egress, int cls);
@@ -92,6 +93,7 @@ long long   ref_prot_cells_out(int egress);
 long long   ref_prot_cells_from(int ingress);
 
 int         ref_pending_must(void);
+int         ref_egress_pending_must(int egress);
 int         ref_pending_unexcused(void);
 int         ref_pending_all(void);
 int         ref_flow_pending(int ingress, int egress, int cls);

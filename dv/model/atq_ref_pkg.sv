@@ -94,6 +94,7 @@ package atq_ref_pkg;
     input int packets
   );
   import "DPI-C" function void ref_flush_egress(input int egress);
+  import "DPI-C" function void ref_flush_settle(input int egress);
   import "DPI-C" function void ref_flush_ingress(input int ingress);
   import "DPI-C" function longint ref_lossy_missing_cells(input int ingress);
   import "DPI-C" function longint ref_pending_cells(
@@ -105,6 +106,7 @@ package atq_ref_pkg;
   import "DPI-C" function longint ref_prot_cells_out(input int egress);
   import "DPI-C" function longint ref_prot_cells_from(input int ingress);
   import "DPI-C" function int ref_pending_must();
+  import "DPI-C" function int ref_egress_pending_must(input int egress);
   import "DPI-C" function int ref_pending_unexcused();
   import "DPI-C" function int ref_pending_all();
   import "DPI-C" function int ref_flow_pending(
