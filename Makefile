@@ -189,7 +189,8 @@ TOP_TESTS      ?= smoke regs counters drops drop_order reset reset_first_apb crc
                   forced_stream prot_twin_rate forced_dr26 forced_dr29 late_cell \
                   forced_dr30 stale_pair aging_worst half_sent \
                   last_lost aging_lower flush_gap \
-                  armed_pause blind_pause loss_rounds gap_age_top
+                  armed_pause blind_pause loss_rounds gap_age_top \
+                  flush_sweep flush_long egress_full voq_last apb_b2b
 TOP_SEEDS      ?= 1
 MEASURE_PORTS  ?= 16
 MEASURE_TESTS  ?= m_load85 m_hotspot m_hotspot_weights m_latency m_single m_failover seq_wrap

@@ -43,6 +43,13 @@ package atq_tb_pkg;
   // index per certain reason, and index 9 when the reason is uncertain
   longint refused_pkts[16][10];
 
+  // Packets whose admission the model could not decide, per egress, those
+  // of them with more than one possible drop reason, and packets delivered
+  // per flow (ingress, egress, class)
+  longint uncertain_pkts[16];
+  longint ambiguous_pkts[16];
+  longint delivered_flow[16][16][4];
+
   // Latency samples in cycles, protected class only
   int cell_latency[$];
   int pkt_latency[$];
@@ -155,6 +162,9 @@ package atq_tb_pkg;
       out_flush_state[i] = REF_NO;
     end
     foreach (refused_pkts[e, r]) refused_pkts[e][r] = 0;
+    foreach (uncertain_pkts[e]) uncertain_pkts[e] = 0;
+    foreach (ambiguous_pkts[e]) ambiguous_pkts[e] = 0;
+    foreach (delivered_flow[i, e, c]) delivered_flow[i][e][c] = 0;
     foreach (window_class_bytes[i, e, c]) window_class_bytes[i][e][c] = 0;
     cell_latency.delete();
     pkt_latency.delete();
@@ -213,6 +223,8 @@ package atq_tb_pkg;
         offered_bytes[port][dest] += longint'(pkt.len());
         if ((pkt.outcome & REF_ADMIT) == 0)
           refused_pkts[dest][$onehot(pkt.outcome)?$clog2(pkt.outcome) : 9]++;
+        if (!$onehot(pkt.outcome)) uncertain_pkts[dest]++;
+        if ($countones(pkt.outcome & ~REF_ADMIT) > 1) ambiguous_pkts[dest]++;
       end
       if ((pkt.outcome & REF_ADMIT) != 0) in_flight[pkt.id] = pkt;
     endfunction
@@ -261,6 +273,7 @@ package atq_tb_pkg;
       end
       if (pkt.src < n_ports) begin
         delivered_pkts[pkt.src][port]++;
+        delivered_flow[pkt.src][port][pkt.cls]++;
         delivered_bytes[pkt.src][port] += longint'(pkt.data.size());
         if (window_open) begin
           window_bytes[pkt.src][port] += longint'(pkt.data.size());

@@ -1190,6 +1190,11 @@ task automatic run_test(string name);
     "armed_pause":         test_armed_pause();
     "blind_pause":         test_blind_pause();
     "gap_age_top":         test_gap_age_top();
+    "flush_sweep":         test_flush_sweep();
+    "flush_long":          test_flush_long();
+    "egress_full":         test_egress_full();
+    "voq_last":            test_voq_last();
+    "apb_b2b":             test_apb_b2b();
     default:               fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -464,6 +464,7 @@ module tb_top;
   `include "atq_rsq_tests.svh"
   `include "atq_gap_tests.svh"
   `include "atq_loss_tests.svh"
+  `include "atq_edge_tests.svh"
 
   // --------------------------------------------------------------------------
   // Main sequence
