@@ -40,7 +40,10 @@ count and the timer restarts that fix R4-1 and R4-2, and DR-48 to DR-51 by
 reading the resequencer, reassembly and twin records for other places of
 the same cause. Cases DR-52 to DR-55 were found by reading every unit, bound
 checker, model and proof harness for other ages and counts that can pass
-their modulus, after the gap timer fault DR-48. Each fault, its fix and the test or run that covers it are listed
+their modulus, after the gap timer fault DR-48. Cases R6-1 to R6-11 were
+found by an independent review of the move of the egress flush mask from
+the ingress pending flags into the scheduler, made from the requirements
+and the rule alone. Each fault, its fix and the test or run that covers it are listed
 below. The status column says whether that test runs
 today.
 
@@ -1199,6 +1202,90 @@ The findings are listed in the following table.
        the port.
      - none
      - open, listed in the README
+   * - R6-1
+     - The pending flag must come from the state after a grant, or a one-cell
+       VOQ picked at phase 1 is picked again at phase 3.
+     - high
+     - No fault in the change. The pending term is the unchanged ungranted
+       register, and the pick reads it two cycles after the previous grant.
+       The move changes only the flush and hide terms.
+     - ``make unit NAME=ing``, ``make unit NAME=rsv``, ``make test-top8``,
+       ``make test-top16``
+     - see the README
+   * - R6-2
+     - A flush that rises or falls next to a pick or a grant in flight.
+     - none
+     - No fault. The live flush term is the last term of each candidate and
+       of the egress demand, so a rise hides the VOQs in its own pick cycle
+       as before.
+     - atq_rsv_chk checks that no grant names an egress whose flush input
+       was set at its pick; ``out_flush`` and ``in_flush_disable`` top-level tests
+     - see the README
+   * - R6-3
+     - A flush mask applied after the pick window would let VOQs of a
+       flushed egress take the window.
+     - none
+     - No fault. The mask is applied to the candidates before the pick.
+     - found by reading
+     - read, no run
+   * - R6-4
+     - The quiet count of SCHED_IDLE taken from a registered pick.
+     - none
+     - No fault. SCHED_IDLE is a status bit, and the flag masks the cycle
+       after a pick.
+     - ``regs`` top-level test
+     - see the README
+   * - R6-5
+     - Other readers of the pending flags that relied on the mask.
+     - low
+     - Only atq_rsv reads them. The candidates and the egress demand take
+       the live flush term. The class turn order of classes 1 to 3 reads the
+       unmasked flags in the first flush cycle, when no VOQ of that egress
+       can be picked, so no pick or count depends on it.
+     - found by reading
+     - read, no run
+   * - R6-6
+     - A flush completion test on the pending flags would wait for cells that
+       are never picked.
+     - none
+     - No fault. The ingress flush busy flag is formed from the ungranted
+       flags and the flush input, not from the pending output.
+     - ``out_flush`` top-level test
+     - see the README
+   * - R6-7
+     - The egress decode of the mask at 8 ports.
+     - none
+     - No fault. The mask is formed only for egress numbers below the port
+       count.
+     - ``make lint`` at both builds; ``make test-top8``
+     - see the README
+   * - R6-8
+     - The pair-send count taken from the registered pair grant.
+     - none
+     - No fault. The count tracks the pair cells in flight, not a table, and
+       picks come only at phases 1 and 3, two cycles after a grant.
+     - ``make unit NAME=rsv``; the replica-count proof (``make formal``)
+     - see the README
+   * - R6-9
+     - The registered quota_full flag after a quota write.
+     - none
+     - No fault. The flag is loaded from the next counts, and the top level
+       leaves the output open.
+     - found by reading
+     - read, no run
+   * - R6-10
+     - Reset of the hide register.
+     - none
+     - No fault. The register has a synchronous reset to zero.
+     - ``reset`` top-level test from random initial state
+     - see the README
+   * - R6-11
+     - The hide register must follow the cut VOQ index every cycle.
+     - none
+     - No fault. It is loaded every cycle from the next cut state and the
+       next VOQ index.
+     - ``make unit NAME=ing``
+     - see the README
 
 3 Status
 ========
