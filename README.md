@@ -196,7 +196,7 @@ the platform's setting until that run has shown its effect.
 | Protected latency misses its target | the 99.9th percentile is several times the 320 cycles of the target (measured results above). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
-| The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon and atq_csr meet the port split at 4 ports only (`make synth`). atq_rsv at 16 ports gave +0.01 ns under the earlier SDC from its `voq_pending` input at 2.5 ns, and the shipped SDC states `voq_pending` at 4.5 ns, because the OUT_FLUSH mask passes through atq_ing in the same cycle. It is therefore expected to miss by about 2 ns until that path is registered |
+| The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon and atq_csr meet the port split at 4 ports only (`make synth`). `voq_pending` now leaves atq_ing from registers and takes the ordinary budget, because atq_rsv applies the egress flush mask from its own `flush_active` input. atq_rsv at 16 ports (`make synth SYNTH_RUNS=atq_rsv_16`) misses by 1.39 ns on this release, from the `credit_valid` input at its stated 6.5 ns through the raise test to an applied quota register, after the `quota_full` output was registered from the next counts. The step before that change gave -0.75 ns on `quota_full` and -0.66 ns from `flush_active` to the idle flag, both since removed, and no failing `voq_pending` path. atq_ing at 16 ports gives +0.06 ns with `voq_pending` at the ordinary budget. atq_rsv at 4 and 8 ports was not timed on this release |
 | The free list return has no margin | atq_rasm drives `free_addr` from its link RAM macro, and atq_rsq pushes it into its free ring in the same cycle. The stated time of 8.4 ns leaves +0.08 ns at atq_rasm (16 ports) in the estimate, before layout. At atq_rsq the `free_valid` input, at its stated 8.9 ns, misses by 0.06 ns at 4 ports and leaves +0.21 ns at 8 ports and +0.08 ns at 16 ports |
 | atq_rasm at 16 ports misses by 0.02 ns | the estimate of `make synth` under the shipped SDC, from the `flush_active` input to a walk entry register |
 | The whole 16-port switch misses timing | `make synth SYNTH_RUNS=atq_top_16 SYNTH_NETLIST=atq_top_16` wrote the netlist (9,561,851 cells, 1,074,353 flops, 514 SRAM macros) in 3,715 s at 3.1 GB, and `make synth-units SYNTH_UNIT_RUN=atq_top_16` (the plane timed from its element models, atq_twin with a 7,200 s limit) timed it with all 41 unit models in place: -2.73 ns from an atq_csr register to the `s_apb_pslverr` output of the switch, then -2.10 ns from atq_dc `tw_take_valid` into atq_twin, -1.56 ns from the plane sideband counts into atq_csr (registered in the plane since) and -1.39 ns from `s_apb_psel` to `s_apb_pready`. Worst hold +0.05 ns. The run was on the RTL before the gap sent alone, the registered sideband counts and the reset copies, and under the SDC before its table of late interfaces, which does not change the assembled paths. The whole 8-port build was not timed on this release |
