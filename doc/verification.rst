@@ -519,10 +519,24 @@ of ``dv/top/tests.txt`` and of the unit testbenches.
      - seq_wrap
      - sole copy lost at sequence number 65,535
    * - Egress and ingress flush, disable
-     - out_flush, flush_unid, in_flush_disable, drops, flush_gap
+     - out_flush, flush_unid, in_flush_disable, drops, flush_gap,
+       flush_sweep, flush_long
      - flush with grants, schedules, planes and wire busy; full quota after
        the flush; credit lost with a cell of no identity and recovered;
-       ingress flush with a partly granted packet; ingress disable
+       ingress flush with a partly granted packet; ingress disable; flush
+       started at each slot phase under line-rate load; cut beat during
+       reassembly of full-size packets
+   * - Egress buffer full
+     - egress_full
+     - every place of one egress buffer taken, flushed and refilled; slow
+       drain with every packet sent again; drain at line rate
+   * - Grants of the last cell of a VOQ
+     - voq_last
+     - one-cell VOQs granted at both picks of a slot
+   * - APB transfer timing
+     - apb_b2b
+     - back-to-back transfers; wait states of a counter low word; counter
+       reads against the port events of their access
 
 4 Measurements
 ==============
@@ -899,6 +913,35 @@ with seed 1.
      - fails on both builds (known issue): the wait-bound assertions of the
        switch-element checkers compare the losses counted under AGING 20
        with the lowered value
+   * - flush_sweep
+     - top level, 20 egress flushes of one egress while every ingress sends
+       at line rate, the starts swept over the five slot phases and
+       restarted at once, a few slots later or after the egress resumed:
+       other egresses exact and never quiet with packets owed, the cut beat
+       and idle wire checked, whole quota after the last flush
+     - passes on 8 ports (seed 1, 64 processor seconds); not run on 16 ports
+   * - flush_long
+     - top level, 10 egress flushes during reassembly of 1,536-byte packets,
+       at a swept beat of the wire and slot phase, the sink held over some
+       starts: cut beat, idle wire until completion, the egress resumes
+     - passes on 8 ports (seed 1, 85 processor seconds); not run on 16 ports
+   * - egress_full
+     - top level, one plane in service and every ingress sends its whole
+       quota and 8 cells more per group to a held egress: two flushes that
+       each find exactly 1,024 cells at the egress and the extra cells at
+       the ingresses, a slow drain with every packet sent again, a drain at
+       line rate, and a fill and line-rate drain on two planes
+     - passes on 8 ports (seed 1, 103 processor seconds); not run on 16 ports
+   * - voq_last
+     - top level, short packets to two egresses in two classes per ingress,
+       so most grants take the last cell of their VOQ: exact delivery
+     - passes on 8 ports (seeds 1 and 2, 27 processor seconds); not run on 16 ports
+   * - apb_b2b
+     - top level, APB transfers with no idle cycle or one to three between
+       them during traffic: exact wait states, every PSLVERR, registers
+       against the last write, counter low words against the port events
+       before and during the access
+     - passes on 8 ports (seed 1, 35 processor seconds); not run on 16 ports
    * - flush_gap
      - top level, eight egress flushes of a hot egress at 50 percent load,
        each written at a seeded point of the gap age after 1 to 3 corrupted
