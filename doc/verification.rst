@@ -2676,48 +2676,38 @@ Hold repair after clock tree synthesis stops 0.1 ns above zero
 sign-off script also fails a run in which a data port has lost its minimum or
 maximum delay.
 
-The 8-port build is not laid out whole. Its synthesis gives 3,734,290 cells,
-far past what routes in one working day here (about 30,000 cells an
-hour). ``make pnr`` lays out the 16-port
-build unit by unit. The units of about 11,000 cells (``atq_egs``, ``atq_flush``)
-are laid out whole at 16 ports, and every other unit at 4 ports, the
-smallest size that elaborates.
+The 8-port build is not laid out whole. Its synthesis gives about 3.98
+million cells, far past what routes in one working day here. ``make pnr``
+lays out the 16-port build unit by unit. The units of about 11,000 cells
+(``atq_egs``, ``atq_flush``) are laid out whole at 16 ports, and every other
+unit at 4 ports, the smallest size that elaborates. The runs of this
+release and their figures are listed in the Layout table of the README.
+atq_dc and atq_pmon pass, and no other unit has a passing layout on this
+release. The flow settings of this release (global-route layer adjustment
+of 50 % on every layer, cell rails ending at the core edge) were not used
+for the atq_egs and atq_flush runs, which passed on the previous release.
 
-The layout runs are listed in the following table. Each row was measured by
-``make pnr`` on the RTL named in its last column. The atq_egs and atq_flush
-runs were made and signed off under the shipped SDC. The other rows were made
-under the earlier SDC, which gave 2.5 ns of every port path to the neighbour
-on both sides, and the atq_csr run also with the delays counted from the
-clock port and a 0.2 ns hold margin.
-
-The other 4-port units (``atq_ing``, ``atq_rsv``, ``atq_dc``, ``atq_plane``,
-``atq_pmon``, ``atq_twin``, ``atq_rsq``) have not been laid out. Their sizes at 4
-ports are listed in the following table, from ``make synth`` on the previous release.
-``atq_dc`` keeps its full size at 4 ports.
+The sizes at 4 ports after synthesis are listed in the following table,
+from ``make pnr`` on this release. ``atq_dc`` keeps its full size at 4
+ports, and atq_ing keeps state for 64 VOQs at every port count.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit, 4 ports
-     - Cells
-     - Flops
-     - Macros
+     - Cells after synthesis
    * - atq_pmon
      - 17,867
-     - 786
-     - 0
-   * - atq_rsv
-     - 39,373
-     - 2,005
-     - 0
+   * - atq_rasm
+     - 29,420
    * - atq_dc
      - 70,685
-     - 6,832
-     - 0
    * - atq_plane
-     - 89,214
-     - 22,231
-     - 0
+     - 89,382
+   * - atq_rsq
+     - 92,662
+   * - atq_ing
+     - 147,246
 
 
 The whole switch is also simulated at gate level at 4 ports. The netlist was

@@ -189,24 +189,45 @@ and the shipped SDC at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
 corners. A run passes with every net routed, no router DRC violation, no
 negative setup or hold slack at either corner, separate minimum and maximum
 delays on every port, and a sign-off SDC equal to the shipped one
-(`make pnr-report` prints its checksum). The Constraints column names the
-SDC that each row was signed off under.
+(`make pnr-report` prints its checksum). A run that stops before its final
+report fails. `make pnr-signoff` times a finished routed run again against
+the SDC of the checkout.
+
+The 8-port build is not laid out whole (see the known issues). The 16-port
+build is laid out unit by unit from the one config and SDC. atq_egs and
+atq_flush are laid out at 16 ports, and every other unit at 4 ports, the
+smallest size that elaborates. The runs start longest first, and the number
+of runs side by side and their threads follow `nproc` and the memory
+available (4 runs of 2 threads on 8 processors and 24 GiB).
+
+Global routing takes the flow's default layer adjustment of 50 % on every
+layer, in place of the 5 % of the IHP platform's script, which left detailed
+routing with 15,000 to 24,000 Metal2 violations. The standard cell rails
+end at the core edge, because their via stacks to the core ring left stuck
+Metal3 spacing violations beside the edge pins.
+
+The following table lists the layout runs of this release. Each row was
+measured by `make pnr`, and the last column gives the SDC of its sign-off.
 
 | Run | Cells | Area (um2) | Utilization | Setup slack, slow / fast (ns) | Hold slack, slow / fast (ns) | DRC | Result | RTL | Constraints |
 |---|---|---|---|---|---|---|---|---|---|
-| atq_egs, 16 ports | 14,060 | 216,590 | 46.1 % | 0.106 / 0.494 | 0.363 / 0.091 | 0 | pass | this release | shipped SDC |
-| atq_flush, 16 ports | 11,438 | 137,463 | 39.9 % | 0.177 / 1.096 | 0.377 / 0.073 | 0 | pass | this release | shipped SDC |
-| atq_rasm, 4 ports, third attempt | 30,593 | 574,040 | 41.6 % | 0.992 / 6.187 | 0.040 / 0.011 (descriptor RAM pin `A_DIN[5]`) | 0 | pass under the earlier SDC | unchanged since measured | earlier SDC, read from the run's own SDC |
-| atq_rsv, 4 ports, first attempt | 32,522 after synthesis, 34,124 at global routing | 414,338 at global routing | 41.5 % at global routing | +0.050 estimated after global routing (`flush_active[0]` input to `grant_pair[3]` output) | +0.107 estimated after global routing | 16,953 after the second detailed-routing pass | not finished: stopped in the third detailed-routing pass | before the registered scheduler outputs | earlier SDC |
-| atq_pmon, 4 ports | 17,867 after synthesis | | 42 % at global routing | | | 15,991 after the first detailed-routing pass | not finished, mostly Metal2 shorts and spacing. A second attempt with the flow's default global-route layer adjustment and a placement density of 0.50 is configured and not run | unchanged since started | earlier SDC |
-| atq_csr, 4 ports | | | 48 % | | | 17,780 after the third detailed-routing pass | not finished in two attempts, Metal2 shorts and spacing | previous release | earlier SDC |
+| atq_dc, 4 ports | 70,685 after synthesis, 47,035 final | 834,539 | 32.6 % | +0.062 / +1.046 | +0.356 / +0.089 | 0 | pass, 2.55 h, 2.7 GB | this release (atq_dc unchanged) | shipped SDC, timed again by `make pnr-signoff` |
+| atq_pmon, 4 ports | 18,883 | 254,470 | 42.1 % | +0.108 / +1.080 | +0.366 / +0.004 | 0 | pass, 1.04 h, 1.3 GB | this release (atq_pmon unchanged) | shipped SDC, timed again by `make pnr-signoff` |
+| atq_se, one element of the 16-port plane | 33,275 | 613,040 | 51.6 % | -3.204 / -1.725 | +0.326 / +0.019 | 0 | fail: the `s1_sb` input to the `sb_unc` output in one cycle | this release | shipped SDC |
+| atq_rsv, 4 ports | about 33,000 | 396,416 at global routing | 42 % | +0.03 estimated after clock tree | | 2,077 at 80 % of the fourth detailed-routing pass | not finished, stopped | this release | |
+| atq_ing, 4 ports | 147,246 after synthesis | | 36 % | -2.135 after clock tree | -0.262 after repair | | not finished, stopped after clock tree | before the flush mask move | |
+| atq_plane, 4 ports | 89,382 after synthesis | | 42 % | | | | not finished, stopped in global placement | this release | |
+| atq_rsq, 4 ports | 92,662 after synthesis | | | | | | not finished, in global placement after three hours | this release | |
+| atq_rasm, 4 ports | 29,420 after synthesis | | | | | 109 in a later detailed-routing pass | not finished when this table was written | this release | |
+| atq_twin, 4 ports | | | | | | 17,483 in the first detailed-routing pass | not finished | this release | |
+| atq_csr, 4 ports | | | | | | | not run on this release | | |
+| atq_egs, 16 ports | 14,060 | 216,590 | 46.1 % | 0.106 / 0.494 | 0.363 / 0.091 | 0 | pass on the previous release, not run again | this release (atq_egs unchanged) | previous flow settings and SDC |
+| atq_flush, 16 ports | 11,438 | 137,463 | 39.9 % | 0.177 / 1.096 | 0.377 / 0.073 | 0 | pass on the previous release, not run again | this release (atq_flush unchanged) | previous flow settings and SDC |
 
-The IHP platform's global-route script keeps 95 % of each routing layer's
-tracks, so global routing puts 96 to 98 % of the wire on Metal2 and Metal3
-and detailed routing starts from more than 24,000 Metal2 violations. atq_rasm
-cleared them in six passes. `syn/config.mk` gives atq_pmon the flow's
-default adjustment of 50 % as a second attempt, and the other units keep
-the platform's setting until that run has shown its effect.
+The atq_dc and atq_pmon runs were routed under the SDC before this release
+removed the late rows of `voq_pending` and of the free return, which name
+neither unit, and `make pnr-signoff` then timed both routed designs against
+the shipped SDC with the figures above.
 
 ## Known issues
 
@@ -215,11 +236,9 @@ the platform's setting until that run has shown its effect.
 | Protected latency misses its target | the 99.9th percentile is several times the 320 cycles of the target (measured results above). The scheduler probe (`make sched-probe`) puts the tail in the wait for the allowance reload and then the table count at the cap (architecture 4.6). A protected-class rule was tried twice. The second trial, with the fixes of design review R1-1 to R1-3, gives at best 603 to 652 cycles in the probe, which reads low against the switch, so the shipped rule is unchanged (architecture 4.7) |
 | Weighted shares at 16 ports need the quota rule | `share_weights_reset` gives 0.1344, 0.2622, 0.2956 and 0.3078 for IN_WEIGHT 1 to 4 on the reset quotas (16 ports, seed 1), which are the rule's quotas for equal weights only. On the quotas of the rule of interface 6.4, `share_weights` passes with a worst deviation of 4.44 % at 16 ports on seed 1, close to the 5 % limit. In `m_hotspot_weights` the shares of classes 1 to 3 taken alone depart from the weights by up to 35 % (design review R3-1) |
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
-| The larger units at 16 ports are not timed under the shipped SDC | atq_rsv, atq_plane, atq_twin, atq_ing, atq_dc, atq_pmon and atq_csr meet the port split at 4 ports only (`make synth`). `voq_pending` now leaves atq_ing from registers and takes the ordinary budget, because atq_rsv applies the egress flush mask from its own `flush_active` input. atq_rsv at 16 ports (`make synth SYNTH_RUNS=atq_rsv_16`) misses by 1.39 ns on this release, from the `credit_valid` input at its stated 6.5 ns through the raise test to an applied quota register, after the `quota_full` output was registered from the next counts. The step before that change gave -0.75 ns on `quota_full` and -0.66 ns from `flush_active` to the idle flag, both since removed, and no failing `voq_pending` path. atq_ing at 16 ports gives +0.06 ns with `voq_pending` at the ordinary budget. atq_rsv at 4 and 8 ports was not timed on this release |
-| The free list return has no margin | atq_rasm drives `free_addr` from its link RAM macro, and atq_rsq pushes it into its free ring in the same cycle. The stated time of 8.4 ns leaves +0.08 ns at atq_rasm (16 ports) in the estimate, before layout. At atq_rsq the `free_valid` input, at its stated 8.9 ns, misses by 0.06 ns at 4 ports and leaves +0.21 ns at 8 ports and +0.08 ns at 16 ports |
-| atq_rasm at 16 ports misses by 0.02 ns | the estimate of `make synth` under the shipped SDC, from the `flush_active` input to a walk entry register |
-| The whole 16-port switch misses timing | `make synth SYNTH_RUNS=atq_top_16 SYNTH_NETLIST=atq_top_16` wrote the netlist (9,561,851 cells, 1,074,353 flops, 514 SRAM macros) in 3,715 s at 3.1 GB, and `make synth-units SYNTH_UNIT_RUN=atq_top_16` (the plane timed from its element models, atq_twin with a 7,200 s limit) timed it with all 41 unit models in place: -2.73 ns from an atq_csr register to the `s_apb_pslverr` output of the switch, then -2.10 ns from atq_dc `tw_take_valid` into atq_twin, -1.56 ns from the plane sideband counts into atq_csr (registered in the plane since) and -1.39 ns from `s_apb_psel` to `s_apb_pready`. Worst hold +0.05 ns. The run was on the RTL before the gap sent alone, the registered sideband counts and the reset copies, and under the SDC before its table of late interfaces, which does not change the assembled paths. The whole 8-port build was not timed on this release |
-| Layouts | atq_egs and atq_flush at 16 ports pass under the shipped SDC. atq_rasm at 4 ports passed on its third attempt under the earlier SDC and has not been laid out under the shipped one. atq_rsv, atq_pmon and atq_csr at 4 ports did not finish detailed routing, all under the earlier SDC. atq_ing, atq_dc, atq_plane, atq_twin and atq_rsq have not been laid out, and atq_ing keeps 146,027 cells at 4 ports |
+| `make synth` fails | on this release the plain target fails on two unit runs and did not finish the others on a shared machine (Synthesis above). atq_rsv at 16 ports misses by 1.39 ns, from the `credit_valid` input at its stated 6.5 ns through the raise test to an applied quota register, after the `quota_full` output was registered from the next counts (the step before gave -0.75 ns). atq_csr at 16 ports misses by 0.44 ns, from a quota register to the `s_apb_pslverr` output. atq_rasm at 16 ports misses by 0.04 ns from its read wait register to the `rd_req` output (`make synth SYNTH_RUNS=atq_rasm_16`, 0.02 ns before this release). The runs of atq_twin, atq_ing, atq_dc, atq_egs and atq_flush at 16 ports and the unit timing of the whole switch were not finished on this release |
+| The whole switch misses timing at its ports | the whole 8-port switch timed with its unit models (`make synth`, on the RTL before this release's timing changes) gives -1.66 ns from an atq_csr register to the `s_apb_pslverr` output, -1.37 ns from `s_apb_psel` to `s_apb_pready`, -1.28 ns from atq_ing to each `s_axis_tready` output and -0.03 ns inside atq_rsq_flow. Every path between units passes (+1.19 ns). The SDC states these switch outputs late only in the runs of their own units (4.0 and 6.5 ns), and at the top level they take the ordinary 2.0 ns output budget. The whole 16-port switch (`make synth SYNTH_WHOLE=atq_top_16`) is not in the default run, because its unit timing alone did not fit a working day here, and it gave -2.73 ns on an earlier release |
+| `make pnr` fails | atq_dc and atq_pmon at 4 ports pass on this release, and atq_egs and atq_flush at 16 ports passed on the previous release and were not run again. No other unit has a passing layout (Layout above). atq_plane at 4 ports (89,382 cells) was stopped in global placement, and its element alone (atq_se, the unit-by-unit fallback) routes cleanly but misses setup by 3.20 ns, because the `sb_cor`, `sb_unc` and `empty` outputs are decoded from inputs in the same cycle. atq_ing at 4 ports keeps 147,246 cells, because atq_ing_voq sizes its VOQ state for 64 VOQs at every port count, and it reached -2.14 ns after the clock tree from the cell RAM macro output through the SECDED decode. atq_rsv, atq_twin, atq_rsq and atq_rasm at 4 ports did not finish routing in the session, and atq_csr at 4 ports was not run |
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
 | A record leaked by a copy lost with no identity is held up to two timer periods | at the reset AGING of 16 that is 66 ms on 16 ports and 4.1 ms on 8 (interface 7.5). A link that corrupts both CRC and sideband can leak all 16 records of one ingress before its plane is quarantined (design review R2-11, not fixed) |
