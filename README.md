@@ -134,11 +134,12 @@ is three times that size. Method, module-level figures and the area account
 are in section 10 of the verification plan.
 
 The following table lists the runs of `make synth` under the shipped SDC.
-"Final RTL" is commit 0c90aec with the atq_rsv, atq_rasm and atq_ing
-changes of the timing fixes merged at 22:04 UTC, run from a clean checkout
-with three jobs on a shared machine (`make synth` started 22:04, still
-running when this table was written). Rows marked earlier were measured
-on older RTL or under an earlier SDC.
+"Final" rows were run on the RTL of this release, from a clean checkout
+with three jobs on a shared machine, except that the run had the atq_rasm
+changes before the last one (atq_rasm itself did not finish). The run was
+stopped before its other units and the unit timing of the whole switch
+had finished. Rows marked earlier were measured on older RTL or under an
+earlier SDC.
 
 | Run | Cells | Flops | Macros | Area (um2) | Estimated worst slack (ns) | Worst path | Wall time, peak | Make target | RTL |
 |---|---|---|---|---|---|---|---|---|---|
