@@ -919,29 +919,31 @@ with seed 1.
        restarted at once, a few slots later or after the egress resumed:
        other egresses exact and never quiet with packets owed, the cut beat
        and idle wire checked, whole quota after the last flush
-     - passes on 8 ports (seed 1, 64 processor seconds); not run on 16 ports
+     - passes on 8 ports (seed 1, 64 processor seconds); passes on 16 ports (``make ci``, seed 1)
    * - flush_long
      - top level, 10 egress flushes during reassembly of 1,536-byte packets,
        at a swept beat of the wire and slot phase, the sink held over some
        starts: cut beat, idle wire until completion, the egress resumes
-     - passes on 8 ports (seed 1, 85 processor seconds); not run on 16 ports
+     - passes on 8 ports (seed 1, 85 processor seconds); fails on 16 ports
+       (``make ci``, seed 1): egress 10 sent no packet after a flush. The
+       cause was not found, and the test is listed in the README
    * - egress_full
      - top level, one plane in service and every ingress sends its whole
        quota and 8 cells more per group to a held egress: two flushes that
        each find exactly 1,024 cells at the egress and the extra cells at
        the ingresses, a slow drain with every packet sent again, a drain at
        line rate, and a fill and line-rate drain on two planes
-     - passes on 8 ports (seed 1, 103 processor seconds); not run on 16 ports
+     - passes on 8 ports (seed 1, 103 processor seconds); passes on 16 ports (``make ci``, seed 1)
    * - voq_last
      - top level, short packets to two egresses in two classes per ingress,
        so most grants take the last cell of their VOQ: exact delivery
-     - passes on 8 ports (seeds 1 and 2, 27 processor seconds); not run on 16 ports
+     - passes on 8 ports (seeds 1 and 2, 27 processor seconds); passes on 16 ports (``make ci``, seed 1)
    * - apb_b2b
      - top level, APB transfers with no idle cycle or one to three between
        them during traffic: exact wait states, every PSLVERR, registers
        against the last write, counter low words against the port events
        before and during the access
-     - passes on 8 ports (seed 1, 35 processor seconds); not run on 16 ports
+     - passes on 8 ports (seed 1, 35 processor seconds); passes on 16 ports (``make ci``, seed 1)
    * - flush_gap
      - top level, eight egress flushes of a hot egress at 50 percent load,
        each written at a seeded point of the gap age after 1 to 3 corrupted

@@ -221,9 +221,9 @@ measured by `make pnr`, and the last column gives the SDC of its sign-off.
 | atq_rsq, 4 ports | 92,662 after synthesis | | | | | | not finished, in global placement after three hours | this release | |
 | atq_rasm, 4 ports | 29,420 after synthesis | | | | | 109 in a later detailed-routing pass | not finished when this table was written | this release | |
 | atq_twin, 4 ports | | | | | | 17,483 in the first detailed-routing pass | not finished | this release | |
-| atq_csr, 4 ports | | | | | | | not run on this release | | |
-| atq_egs, 16 ports | 14,060 | 216,590 | 46.1 % | 0.106 / 0.494 | 0.363 / 0.091 | 0 | pass on the previous release, not run again | this release (atq_egs unchanged) | previous flow settings and SDC |
-| atq_flush, 16 ports | 11,438 | 137,463 | 39.9 % | 0.177 / 1.096 | 0.377 / 0.073 | 0 | pass on the previous release, not run again | this release (atq_flush unchanged) | previous flow settings and SDC |
+| atq_csr, 4 ports | | | | | | | not finished, in detailed routing | this release (atq_csr unchanged) | |
+| atq_egs, 16 ports | 14,060 | 216,590 | 46.1 % | 0.106 / 0.494 | 0.363 / 0.091 | 0 | pass on the previous release; the run with this release's flow settings had 1,383 violations in its first detailed-routing pass and did not finish | this release (atq_egs unchanged) | previous flow settings and SDC |
+| atq_flush, 16 ports | 11,438 | 137,463 | 39.9 % | 0.177 / 1.096 | 0.377 / 0.073 | 0 | pass on the previous release; the run with this release's flow settings had 5,399 violations in its first detailed-routing pass and did not finish | this release (atq_flush unchanged) | previous flow settings and SDC |
 
 The atq_dc and atq_pmon runs were routed under the SDC before this release
 removed the late rows of `voq_pending` and of the free return, which name
@@ -239,7 +239,8 @@ the shipped SDC with the figures above.
 | The grant wait bound covers one VOQ per sender | the bound of interface 6.3 holds for senders that each offer one VOQ to the congested egress, keep credit and stay within the pair-send limit. At tau = N/2 on two planes the limit is reached often, and those waits (at most 116 slots at 16 ports, `make unit NAME=rsv`) are printed but not covered by the bound (design review DR-38, DR-39) |
 | `make synth` fails | on this release the plain target fails on two unit runs and did not finish the others on a shared machine (Synthesis above). atq_rsv at 16 ports misses by 1.39 ns, from the `credit_valid` input at its stated 6.5 ns through the raise test to an applied quota register, after the `quota_full` output was registered from the next counts (the step before gave -0.75 ns). atq_csr at 16 ports misses by 0.44 ns, from a quota register to the `s_apb_pslverr` output. atq_rasm at 16 ports misses by 0.04 ns from its read wait register to the `rd_req` output (`make synth SYNTH_RUNS=atq_rasm_16`, 0.02 ns before this release). The runs of atq_twin, atq_ing, atq_dc, atq_egs and atq_flush at 16 ports and the unit timing of the whole switch were not finished on this release |
 | The whole switch misses timing at its ports | the whole 8-port switch timed with its unit models (`make synth`, on the RTL before this release's timing changes) gives -1.66 ns from an atq_csr register to the `s_apb_pslverr` output, -1.37 ns from `s_apb_psel` to `s_apb_pready`, -1.28 ns from atq_ing to each `s_axis_tready` output and -0.03 ns inside atq_rsq_flow. Every path between units passes (+1.19 ns). The SDC states these switch outputs late only in the runs of their own units (4.0 and 6.5 ns), and at the top level they take the ordinary 2.0 ns output budget. The whole 16-port switch (`make synth SYNTH_WHOLE=atq_top_16`) is not in the default run, because its unit timing alone did not fit a working day here, and it gave -2.73 ns on an earlier release |
-| `make pnr` fails | atq_dc and atq_pmon at 4 ports pass on this release, and atq_egs and atq_flush at 16 ports passed on the previous release and were not run again. No other unit has a passing layout (Layout above). atq_plane at 4 ports (89,382 cells) was stopped in global placement, and its element alone (atq_se, the unit-by-unit fallback) routes cleanly but misses setup by 3.20 ns, because the `sb_cor`, `sb_unc` and `empty` outputs are decoded from inputs in the same cycle. atq_ing at 4 ports keeps 147,246 cells, because atq_ing_voq sizes its VOQ state for 64 VOQs at every port count, and it reached -2.14 ns after the clock tree from the cell RAM macro output through the SECDED decode. atq_rsv, atq_twin, atq_rsq and atq_rasm at 4 ports did not finish routing in the session, and atq_csr at 4 ports was not run |
+| `make pnr` fails | atq_dc and atq_pmon at 4 ports pass on this release, and atq_egs and atq_flush at 16 ports passed on the previous release only. No other unit has a passing layout (Layout above). atq_plane at 4 ports (89,382 cells) was stopped in global placement, and its element alone (atq_se, the unit-by-unit fallback) routes cleanly but misses setup by 3.20 ns, because the `sb_cor`, `sb_unc` and `empty` outputs are decoded from inputs in the same cycle. atq_ing at 4 ports keeps 147,246 cells, because atq_ing_voq sizes its VOQ state for 64 VOQs at every port count, and it reached -2.14 ns after the clock tree from the cell RAM macro output through the SECDED decode. atq_rsv, atq_twin, atq_rsq, atq_rasm and atq_csr at 4 ports did not finish routing in the time given, nor did atq_egs and atq_flush at 16 ports with this release's flow settings |
+| `flush_long` fails on the 16-port build | egress 10 sent no packet after one of its ten flushes during reassembly (`make ci`, seed 1), while every packet of the other egresses was delivered. The test passes on 8 ports. It was first run on 16 ports on the RTL of this release, so it is not known whether the earlier RTL fails too, and the cause was not found. A stalled egress after a flush would be a release blocker |
 | The 8-port build is not laid out whole | its synthesis gives about 3.7 million cells and 258 SRAM macros, far past what routes in a working day here (about 30,000 cells an hour), so it is laid out unit by unit, a miss of the requirement |
 | The whole-switch netlist has not run a top-level test | `make gate-top-reset` passed on the 4-port netlist of an earlier release, and `make gate-top` exceeded 12 GB in Verilator reading it |
 | A record leaked by a copy lost with no identity is held up to two timer periods | at the reset AGING of 16 that is 66 ms on 16 ports and 4.1 ms on 8 (interface 7.5). A link that corrupts both CRC and sideband can leak all 16 records of one ingress before its plane is quarantined (design review R2-11, not fixed) |
@@ -265,7 +266,7 @@ the shipped SDC with the figures above.
 | The resequencer no-repeat proof is bounded at 20 cycles | closing it by induction needs invariants over the verdict, lookup and arrival registers and the park store. The place proof closes by induction |
 | Mutant M16 is proved outside CI | its eqy proof (`make mutant-equiv-slow`) takes about 1,900 s of processor time |
 | The counter high word, 64-bit wrap and sideband count saturation are not exercised | they need about 2^32 events |
-| CI on two cores is estimated over its limit of 90 minutes | no complete cold run on two idle cores exists. Half the processor time of the last cold run (`make ci` through `.ci/run`, 15,876 processor seconds on a loaded 8-core machine, 51 minutes wall) is about 132 minutes, over the limit of 90, of which the two runs of `gap_age_top` take about 14. The runs are limited by the design's own evaluation speed (verification plan, section 2) |
+| CI on two cores is estimated over its limit of 90 minutes | no complete cold run on two idle cores exists. Half the processor time of the last cold run (`make ci` through `.ci/run`, 15,876 processor seconds on a loaded 8-core machine, 51 minutes wall) is about 132 minutes, over the limit of 90, of which the two runs of `gap_age_top` take about 14. The five edge tests of this release (flush_sweep, flush_long, egress_full, voq_last, apb_b2b) raised the C++ compile of the 8-port testbench from about 520 to 2,814 processor seconds, and of the 16-port one by more, so a cold run is now longer still. The runs are limited by the design's own evaluation speed (verification plan, section 2) |
 | `make synth-units` cannot time the atq_twin event decoder alone | the module has no clock or register for the reference pin of the SDC, so the figure of that module (+4.93 ns) was taken with a virtual clock |
 
 ## Documents
